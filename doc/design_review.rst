@@ -1,0 +1,131 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row is a fault they could show with a concrete
+case, the fix now in the design, and the test or run that covers it. A second
+reading of the plan against the requirements gave the rows marked R2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - The offset loop moved against sign(sum - mean). A sub-ADC reading
+       +32 LSB got a smaller offset each window and ran to -128 LSB, leaving
+       spurs near -30 dBc.
+     - high
+     - offset_k += step * sign(sum_k - mean), because the correction
+       subtracts the offset.
+     - not built yet (calibration)
+   * - 2
+     - Snapshots every D cycles see a tone at j*fs/(D*L) at one phase. On the
+       small build with D = 6, tones at fs/24 and 5fs/24 drove the offsets to
+       their limits.
+     - high
+     - Every window takes every beat. The MAC bank is time-multiplexed
+       across product types, one type per window.
+     - not built yet (calibration)
+   * - 3
+     - The raw tone test |sum lag| >= c * sum sq gets +o^2 on both sides. A
+       tone at fs/8 with +24 LSB offsets gave 0.99931 < c and was not frozen.
+     - high
+     - Mean-removed moments for odd multiples, raw moments for even ones
+       (refined by R2-3).
+     - not built yet (qualifier)
+   * - 4
+     - A group-wide freeze coupled channels. Channel 0 at fs/16 and channel 1
+       at 0.2 fs gave a group ratio of 0.905, so channel 0 was not frozen.
+     - medium
+     - Each channel is qualified alone without pair mode, the pair as one
+       with it.
+     - not built yet (qualifier)
+   * - 5
+     - Writing began at the first word after the divider restart, so any
+       settle time above about 10 cycles overflowed the 16-word buffer and
+       every alignment ended in ERROR.
+     - high
+     - Write sides count from the restart but write nothing until a start
+       point m SYSREF periods after the divider edge.
+     - pending (alignment tests)
+   * - 6
+     - With the relock policy, one ADC domain held in reset looped the whole
+       chip through SEARCH, DIVRESET and RELEASE every N+2 periods.
+     - high
+     - Relock waits in SEARCH, with no divider reset, until every enabled
+       write side runs. ERROR retries only once its cause has cleared.
+     - pending (alignment tests)
+   * - 7
+     - A periodic SYSREF keeps its sub-sample phase, so a marginal phase
+       flagged every edge and SEARCH never completed, or a flagged reference
+       edge put a chip one sample off.
+     - high
+     - Flagged edges resolve by a fixed rule, the start point absorbs the
+       resolved minus nominal difference, and SEARCH has a timeout.
+       Refined by R2-1.
+     - pending (alignment and four-chip tests)
+   * - 8
+     - The release happens in the cycle holding sample reference + R, so an
+       index taken from the local timebase varied by up to 7 samples with the
+       reference lane.
+     - high
+     - The index comes from a data-side counter loaded at release.
+     - pending (four-chip test sweeping the reference lane)
+   * - 9
+     - Sign-sign updates against a mean never see the mean, so the common
+       offset and gain random-walk into a limit during long tracking.
+     - medium
+     - The mean offset and mean gain are re-centered after each update, as
+       the trims are.
+     - not built yet (calibration)
+   * - 10
+     - Switching pair mode while locked changed the frame length at a
+       core-timed boundary that the ADC domain cannot follow, causing a slip.
+     - medium
+     - F and P count channel samples in every mode. Pair mode is an alignment
+       register that changes only at the next alignment start.
+     - pending (alignment tests, large build)
+   * - R2-1
+     - The copy on the far side of the disagreement always equals the nominal
+       copy. An edge just before sample 100 resolves to 100 and one just after
+       to 101, so the same instant gets indexes one apart across resets and
+       chips.
+     - high
+     - Software selects one copy (late by default) for every flagged edge,
+       whichever copy disagrees. The resolved position is then the same on
+       every edge inside the early/late window.
+     - pending (alignment tests with a marginal phase, four-chip test)
+   * - R2-2
+     - With w = 10 and F = 8192 a tone at 1228.5/4096 fs leaves 3 LSB of
+       leakage in every window mean, the same in every window because windows
+       start on frame markers. The offset loop settles near -56 dBc.
+     - high
+     - Settled in the calibration specification before its RTL.
+     - not built yet (calibration)
+   * - R2-3
+     - The tone test compares a lag window with the squares window before
+       it to 0.05 %, so a 0.1 % power change lets a tone at fs/4 through and
+       a 1 % rise freezes a legal tone.
+     - high
+     - Settled in the calibration specification before its RTL.
+     - not built yet (qualifier)
+   * - R2-4
+     - A chip locked at a marginal phase flags every edge. After a real slip
+       of one sample every edge is still flagged and was classed as a margin
+       violation, so no phase move was ever raised.
+     - high
+     - MOVE_CONFIRM consecutive edges off the grid by the same amount are a
+       phase move, flagged or not, and a clean edge off the grid is one at
+       once.
+     - pending (alignment tests)
+   * - R2-5
+     - In pair mode the merged index reaches 2P - 1, which does not fit 24
+       bits when P = 2^24, so instants half a period apart shared an index.
+     - medium
+     - The TUSER index field is 25 bits in every build.
+     - not built yet (pair mode)

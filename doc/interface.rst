@@ -1,0 +1,524 @@
+Roselite-TIADC interface specification
+======================================
+
+Roselite-TIADC takes eight (large build) or four (small build) 12-bit sub-ADC
+samples per channel per ADC clock cycle, moves them into the core clock through
+a 16-word elastic buffer, corrects offset and gain per sub-ADC, and sends them
+out as one non-stalling AXI4-Stream per channel. A SYSREF-driven alignment unit
+resets the analog clock dividers and releases every channel at a programmed
+latency, so every chip of a panel gives the same sample index to the same
+analog instant. This document gives what is seen at the ports and registers.
+It is the reference for the testbench and the reference model.
+
+Builds
+------
+
+Both builds are the one module ``rsl_top`` with three parameters. Each build
+has its own file list in ``rtl/``.
+
+============================= ============ ============
+parameter                     large build  small build
+============================= ============ ============
+``NUM_CH`` (C)                4            2
+``NUM_LANES`` (L)             8            4
+``PAIR_EN``                   1            0
+sample rate per channel       4.6 GS/s     2.3 GS/s
+TDATA width per channel       128          64
+calibration groups            2            1
+============================= ============ ============
+
+All clocks run at 575 MHz. A core cycle holds L samples of every channel.
+
+Number formats
+--------------
+
+================= =========================================================
+quantity          format
+================= =========================================================
+input sample      12-bit two's complement, one overrange bit per sample
+offset            10-bit two's complement, quarter-LSB units
+gain              16-bit unsigned Q2.14, unity is 16384
+output sample     16-bit two's complement, 1/16 LSB units
+trim              8-bit unsigned code, 25 fs per code, center 128
+================= =========================================================
+
+The correction of sample x with offset o and gain g is::
+
+    y = sat16( ((4*x - o) * g + 2048) >>> 12 )
+
+where ``>>>`` is an arithmetic shift and ``sat16`` clamps to -32768..32767.
+Unity coefficients (o = 0, g = 16384) give exactly 16x. A beat that carries
+the ramp flag (see Ramp test mode) is not corrected: lane k of the output is
+the 12-bit ramp value with four zero bits above it.
+
+Clocks, resets and domains
+--------------------------
+
+====================== =====================================================
+domain                 signals
+====================== =====================================================
+core (``clk``)         ``rst_n``, APB, SYSREF capture words,
+                       ``div_reset_req``, ``trim_load``, ``trim_code``,
+                       ``afe_pair_mode``, AXI4-Stream ports, ``irq``
+ADC c (``adc_clk[c]``) ``adc_rst_n[c]``, ``adc_valid[c]``, ``adc_data[c]``,
+                       ``adc_ovr[c]``
+asynchronous           ``div_reset_ack``, ``trim_ack[c]``
+====================== =====================================================
+
+``adc_clk[c]`` has the frequency of ``clk`` and an unknown phase that may drift
+slowly. Every reset is synchronous and active low in its own domain.
+
+Core reset alone
+   Every core unit returns to its reset state. TVALID, ``div_reset_req``
+   and ``trim_load`` are low during the reset. PREADY is low during the reset
+   and in the first cycle after it. Each ingress write side is held flushed by
+   a flush request that is asserted during the core reset and crosses into the
+   ADC domain through a synchronizer, so the write side writes nothing while
+   the read side is in reset. The alignment FSM leaves reset in IDLE with the
+   register defaults.
+
+ADC reset of channel c alone
+   The write side of channel c clears and writes nothing. Its running status
+   crosses to the core domain. When the read side sees the write side leave
+   the running state, it flushes, stops the channel's output (TVALID low from
+   the next beat on) and raises CH_IRQ_LOST. A locked FSM treats this as a
+   lost lock (see Lock monitoring). Other channels keep running. When the
+   reset ends, the channel resumes as described under Ingress.
+
+No port accepts a transfer while the logic behind it is in reset. The ADC
+ports ignore ``adc_valid`` while ``adc_rst_n[c]`` is low and while the core
+domain holds the channel flushed.
+
+Top-level ports
+---------------
+
+Arrays are packed with element 0 in the low bits. ``adc_data`` of channel c,
+lane k occupies bits ``[12*(L*c+k) +: 12]`` of the flat port.
+
+========================= ===== ======== ========================================
+port                      dir   domain   meaning
+========================= ===== ======== ========================================
+clk                       in    core     core clock
+rst_n                     in    core     core reset, active low
+adc_clk[C]                in    ADC c    ADC output clocks
+adc_rst_n[C]              in    ADC c    ADC domain resets, active low
+adc_valid[C]              in    ADC c    word valid
+adc_data[C*L*12]          in    ADC c    samples, lane k is sub-ADC k
+adc_ovr[C*L]              in    ADC c    overrange per sample
+sysref_phase[L]           in    core     nominal SYSREF capture word
+sysref_early[L]           in    core     early copy
+sysref_late[L]            in    core     late copy
+div_reset_req             out   core     divider reset request
+div_reset_ack             in    async    divider reset acknowledge
+trim_load[C]              out   core     trim load request per channel
+trim_code[C*L*8]          out   core     trim codes, lane k of channel c at
+                                         ``[8*(L*c+k) +: 8]``
+trim_ack[C]               in    async    trim acknowledge per channel
+afe_pair_mode[C/2]        out   core     pair-mode select per group
+m_axis_tdata[C*L*16]      out   core     stream data, channel c at
+                                         ``[16*L*c +: 16*L]``
+m_axis_tuser[C*32]        out   core     stream side band, channel c at
+                                         ``[32*c +: 32]``
+m_axis_tvalid[C]          out   core     stream valid
+m_axis_tready[C]          in    core     stream ready
+paddr[16]                 in    core     APB address, byte address
+psel, penable, pwrite     in    core     APB control
+pwdata[32], pstrb[4]      in    core     APB write data and strobes
+pprot[3]                  in    core     ignored
+pready, pslverr           out   core     APB response
+prdata[32]                out   core     APB read data
+irq                       out   core     interrupt, level, active high
+========================= ===== ======== ========================================
+
+Analog contracts
+----------------
+
+ADC words
+   On each rising edge of ``adc_clk[c]`` with ``adc_valid[c]`` high, lane k of
+   ``adc_data[c]`` holds sub-ADC k's sample, which is channel sample
+   ``n*L + k`` of word n. The overrange bit goes with its sample. A word with
+   ``adc_valid`` low carries nothing and is not counted.
+
+SYSREF capture words
+   In each core cycle bit k of ``sysref_phase`` is the SYSREF level at sample
+   instant k of that cycle, as seen by the nominal capture flop.
+   ``sysref_early`` and ``sysref_late`` are the same level sampled slightly
+   before and slightly after the nominal instant. SYSREF is a level that
+   stays high for at least two samples and low for at least two samples.
+
+Divider reset handshake
+   ``div_reset_req`` rises in a cycle chosen by the alignment FSM. The analog
+   block resets every channel's clock dividers on the first SYSREF rising edge
+   after it sees the request, at the sample where the nominal flop first sees
+   SYSREF high (the nominal position). It holds ``adc_valid`` low on every
+   channel from at most four ADC cycles after the request rises until the first
+   word after the restart. That word (the restart word) holds, in lane 0, the
+   sample taken at the nominal position. After the restart word the analog
+   block raises ``div_reset_ack``. The request stays high until the
+   acknowledge is seen or times out. The acknowledge falls after the request
+   falls. A request that falls before any edge arrived resets nothing. An
+   acknowledge that is still high when a request would rise delays that
+   request until it falls.
+
+Trim load handshake
+   ``trim_load[c]`` rises with new codes on ``trim_code[c]`` in a cycle that
+   holds a local frame boundary. The codes stay stable while ``trim_load[c]``
+   is high. The trim DAC raises ``trim_ack[c]``, ``trim_load[c]`` falls, then
+   ``trim_ack[c]`` falls. An acknowledge that does not rise within the
+   programmed timeout raises CAL_IRQ_TRIM_TIMEOUT and drops the request.
+
+Pair-mode select
+   ``afe_pair_mode[g]`` is high when group g runs in pair mode. It changes only
+   while ``div_reset_req`` is high. The analog front end then offsets channel
+   2g+1's sampling clock by half a sample.
+
+Time, frames and indexes
+------------------------
+
+F (frame length) and P (multiframe length, the SYSREF period) count channel
+samples in every mode. F is 2L to 65,536 and need not be a multiple of L.
+P is 32L to 2^24 and must be a multiple of F and of L.
+
+Local timebase
+   The alignment FSM counts core samples: cycle c holds local samples
+   ``c*L .. c*L+L-1``, where cycle 0 is the first cycle with ``rst_n`` high. The local multiframe phase counts modulo P and the local
+   frame phase modulo F. Both free-run from reset and are re-phased at lock so
+   that phase 0 falls on the reference instant. A cycle holds a local frame
+   boundary when one of its samples has frame phase 0. Shadow commits and trim
+   loads act only in such cycles.
+
+Data frame markers
+   The ingress write side marks frame starts in the data: the sample at which
+   writing began, and every F-th sample after it. A marker is carried with its
+   word as a valid bit and the lane of the sample. Coefficient swaps, TUSER's
+   frame start and statistics windows follow these markers.
+
+Sample index
+   The index of a sample is its distance in samples from the reference sample,
+   modulo P. The ingress read side loads a counter from the head word at
+   release and advances it by L per beat, so TUSER carries the index of lane 0.
+   Outside alignment the reference sample is the first sample written after the
+   flush.
+
+SYSREF capture
+--------------
+
+A rising edge at sample k of a cycle is a 1 at bit k with a 0 at the sample
+before it (bit k-1, or bit L-1 of the previous cycle). The edge position is the
+local sample number of that sample. The same rule applied to the early and
+late copies gives their positions. The nominal copy decides whether there is an
+edge. If the early or the late position of that edge differs from the nominal
+position, the edge carries a margin flag.
+
+Margin resolution
+   A flagged edge is resolved to the position of the copy selected by
+   ALIGN_CTRL.MARGIN_SIDE (late by default), whichever copy disagrees. If the
+   selected copy shows no edge within one sample of the nominal position, the
+   nominal position is used. An unflagged edge resolves to its nominal
+   position. The resolved minus nominal difference d is -1, 0 or +1.
+
+   Using one fixed copy for every flagged edge makes the resolved position the
+   same on every edge, every reset and every chip, as long as the edge lies
+   inside the early/late window. The copy on the far side of the
+   disagreement would always equal the nominal copy and resolve nothing.
+
+Period check
+   Each edge is compared with the previous edge by resolved position.
+   Periodic mode requires exactly P samples, gapped mode a whole non-zero
+   multiple of P. In one-shot mode only the first edge after arming is used
+   and the rest are ignored until the next arm. An edge that breaks the rule
+   raises IRQ_PERIOD_ERROR. In periodic mode, when no edge arrives within P+1
+   samples of the previous edge, IRQ_GAP is raised once per missing edge.
+
+Alignment
+---------
+
+The alignment registers (ALIGN_CTRL, FRAME_LEN, MFRAME_LEN, RELEASE, SETTLE,
+SEARCH_TIMEOUT) are taken by the FSM each time it enters SEARCH, or DIVRESET
+in one-shot mode. Writes while an alignment runs or holds take effect only
+at the next alignment. Illegal values (F < 2L, P < 32L, P not a multiple of F
+or L, N = 0, m = 0, mode 3, R < L, OCC_MIN > OCC_MAX, no enabled channel)
+raise IRQ_CONFIG_ERROR and the FSM enters ERROR with cause CONFIG instead of
+SEARCH.
+
+===========  ==============================================================
+state        operation
+===========  ==============================================================
+IDLE         Timebase free-runs. Ingress runs unaligned: each read side
+             releases itself at half depth. Left on CMD.ALIGN_START.
+SEARCH       Waits until every enabled write side runs, then counts
+             consecutive period-correct edges by resolved position. A wrong
+             edge restarts the count. After N edges it goes to DIVRESET.
+             After SEARCH_TIMEOUT multiframes without success, ERROR with
+             cause SEARCH_TIMEOUT.
+DIVRESET     Half a period after the last edge, flushes every enabled
+             ingress and raises ``div_reset_req``. The next edge is the
+             divider edge. It must lie on the SEARCH grid by resolved
+             position, otherwise the request is dropped and repeated half a
+             period after that edge. On the acknowledge the request falls and
+             the FSM enters SETTLE. Without acknowledge within ACK_TIMEOUT,
+             ERROR with cause ACK_TIMEOUT.
+SETTLE       Waits SETTLE_TIME. Each write side counts samples from its
+             restart word and writes nothing.
+START        The reference instant is the divider edge's resolved position
+             plus m·P. Each write side receives its start point m·P + d,
+             counted in restart samples, where d is the divider edge's
+             resolved minus nominal difference. A write side that had already
+             passed its start point reports late, and the FSM enters ERROR
+             with cause START_LATE. The local timebase is re-phased to the
+             reference instant.
+RELEASE      In the cycle that holds local sample (reference + R), every
+             enabled read side is released. The head word must carry the
+             first-word tag (else cause HEAD_WORD) and the occupancy must lie
+             in OCC_MIN..OCC_MAX (else cause OCCUPANCY).
+LOCKED       Checks each edge against the grid (see Lock monitoring).
+ERROR        Raises IRQ_ALIGN_ERROR on entry. Under the relock policy it
+             goes back to SEARCH once every enabled write side runs, except
+             for cause CONFIG, which waits for a command.
+===========  ==============================================================
+
+In one-shot mode, CMD.ALIGN_START arms the capture, flushes the ingress and
+raises the request at once (N is taken as 1). The single pulse is both the
+divider edge and the grid.
+
+CMD.ALIGN_STOP returns to IDLE from any state. A request in flight is dropped.
+It also flushes every ingress, applies FRAME_LEN, MFRAME_LEN and CH_ENABLE to
+free mode, and restarts the local frame and multiframe phases at 0 in the
+cycle after the command. This is how software changes F and P for unaligned
+operation.
+CMD.RELOCK enters SEARCH from LOCKED or ERROR and is ignored in every other
+state, so a relock request during DIVRESET, SETTLE, START or RELEASE has no
+effect. CMD.ALIGN_START in any state other than IDLE restarts from SEARCH.
+
+Lock monitoring
+   In LOCKED each edge's resolved position is compared with reference + jP.
+   An edge on the grid is correct. A flagged edge off the grid by exactly one
+   sample raises IRQ_MARGIN. When MOVE_CONFIRM consecutive edges lie off the
+   grid by the same amount, or any edge lies off the grid without a margin
+   flag, a phase move is declared (IRQ_PHASE_MOVE). A phase move, a slip, a
+   buffer overflow or underflow, or a lost channel is a lock loss. Under the
+   alarm policy the FSM stays in LOCKED, raises IRQ_LOCK_LOST and clears the
+   aligned flag until the next alignment. Under the relock policy it raises
+   IRQ_LOCK_LOST and enters SEARCH. A relock resets the dividers of all
+   channels. A missing edge raises IRQ_GAP in periodic mode and is normal in
+   gapped mode.
+
+Deterministic index
+   The reference sample is a SYSREF edge resolved by the fixed rule, and the
+   data counter starts from it, so the index does not depend on the divider
+   phase, the ADC clock phase, the core clock phase or on which edge a chip
+   locked to.
+
+Ingress
+-------
+
+The write side writes one buffer word per valid ADC word. Free mode (FSM in
+IDLE, SEARCH or ERROR): after its reset or a flush it writes every valid word,
+tags the first with the first-word flag and marks lane 0 of it as a frame
+start. Aligned mode (from DIVRESET): after the flush it waits for the gap in
+``adc_valid`` that follows the request and counts samples from the restart
+word. It writes nothing until its count reaches the start point, then writes
+from the word that holds the start point, tags it first and marks the start
+point's lane as a frame start. If the FSM leaves aligned mode while a write
+side waits, that write side starts writing in free mode.
+
+The read side holds until released. In free mode it releases itself when the
+buffer holds 8 words. Once released it pops one word per cycle. An empty
+buffer at a pop is an underflow (CH_IRQ_UNDERFLOW), and the channel stops and
+re-releases as after a flush. A full buffer at a write is an overflow
+(CH_IRQ_OVERFLOW), and the word is dropped. Every marker is checked against
+the read side's own frame count, loaded at release. A marker where none is
+expected, or a missing marker, is a slip (CH_IRQ_SLIP).
+
+Ramp test mode
+   With DP_CTRL.RAMP_EN[c] set, the write side replaces the samples with a
+   12-bit ramp: lane k of the n-th valid word since the write side's last reset
+   or flush is ``(n*L + k) mod 4096``. Overrange bits are zero. The words carry
+   the ramp flag, which the correction honours.
+
+Output stream
+-------------
+
+Each channel has one AXI4-Stream master. TDATA holds L 16-bit samples, lane 0
+in the low bits. After release there is one beat per cycle.
+
+========== ===== ==============================================================
+TUSER bits name  meaning
+========== ===== ==============================================================
+[24:0]     INDEX sample index of lane 0 (bit 24 is used in pair mode only)
+[28:25]    LANE  lane of the frame start, valid with SOF
+[29]       SOF   a frame start lies in this beat
+[30]       ALIGN the channel is locked and no lock loss has been raised since
+[31]       OVR   an input overrange bit of the beat is set or a sample saturated
+========== ===== ==============================================================
+
+The stream cannot stall. When TREADY is low the beat on the port is held
+unchanged until it is taken. A beat that arrives while the port holds an
+untaken beat is dropped and counted in DROP_COUNT[c], with CH_IRQ_DROP. A
+beat that arrives in the cycle a held beat is taken replaces it.
+
+Pair mode
+   In pair mode (large build) group g's two ports carry one 2L-way stream whose
+   merged sample order is A0 B0 A1 B1 ..., where A is channel 2g and B channel
+   2g+1. Port 2g carries merged samples 0 to L-1 of each 2L-sample group and
+   port 2g+1 merged samples L to 2L-1. INDEX is the merged index of the port's
+   lane 0 (twice the channel index, plus L on port 2g+1), so it counts to
+   2P-1 and needs 25 bits. SOF and LANE describe the pair's frame start, LANE
+   being the merged lane 0 to 2L-1, and are the same on both ports.
+
+Latency
+-------
+
+Let the reference sample fall on lane k of core cycle c_ref. The read sides are
+released in cycle ``c_rel = c_ref + floor((k + R) / L)``. The head beat is on
+TDATA with TVALID in cycle ``c_rel + 6``: one cycle of read register, four
+cycles of correction and one of framer register. The local timebase then
+leads the data index by ``R - ((k + R) mod L)`` samples, which the read side
+does not need because it keeps its own count.
+
+R must exceed the longest path from the reference instant to the head word
+being readable, which is the ADC's own latency plus at most 5 words
+(input register, storage write, pointer synchronizer and ADC clock phase), and
+R minus the shortest such path must leave the occupancy at release within
+OCC_MIN..OCC_MAX.
+
+Register map
+------------
+
+All registers are 32 bits at word addresses. PSLVERR is raised on an unmapped
+address (including channels, lanes and groups that the build lacks) and on a
+write to a read-only register. A write with PSLVERR changes nothing. Reads take
+one wait state (PREADY low in the first access cycle), writes none. Reserved
+bits read 0.
+
+Access types: RW read-write; RWS read-write shadowed (reads return the shadow);
+RO read-only; W1C write one to clear; WO write-only, reads 0; RC read-only
+counter that any write clears.
+
+====== ================== ===== =================================================
+offset name               type  fields
+====== ================== ===== =================================================
+0x000  ID                 RO    0x52534C01
+0x004  BUILD              RO    [3:0] C, [7:4] L, [8] PAIR_EN
+0x008  CMD                WO    [0] COMMIT, [1] ALIGN_START, [2] ALIGN_STOP,
+                                [3] RELOCK, [4] SYSREF_ARM
+0x00C  STATUS             RO    [0] COMMIT_PENDING, [7:4] ALIGN_STATE,
+                                [8] LOCKED, [9] ALIGNED, [19:16] CH_RUNNING
+0x010  IRQ_STATUS         W1C   global events, see Interrupts
+0x014  IRQ_ENABLE         RW    same layout, reset 0
+0x018  CH_IRQ_STATUS      W1C   channel c events at bits 8c+i
+0x01C  CH_IRQ_ENABLE      RW    same layout, reset 0
+0x020  CAL_IRQ_STATUS     W1C   group g events at bits 8g+i
+0x024  CAL_IRQ_ENABLE     RW    same layout, reset 0
+0x040  ALIGN_CTRL         RW    [3:0] EDGES_N (2), [5:4] MODE (0 periodic,
+                                1 gapped, 2 one-shot), [6] POLICY (0 alarm,
+                                1 relock), [7] MARGIN_SIDE (0 late, 1 early),
+                                [11:8] REF_PERIODS m (1), [15:12] MOVE_CONFIRM
+                                (2), [19:16] CH_ENABLE (all built channels),
+                                [21:20] PAIR_MODE (large build only)
+0x044  FRAME_LEN          RW    [15:0] F-1 (1023)
+0x048  MFRAME_LEN         RW    [23:0] P-1 (8191)
+0x04C  RELEASE            RW    [9:0] R in samples (8L), [20:16] OCC_MIN (1),
+                                [28:24] OCC_MAX (15)
+0x050  SETTLE             RW    [15:0] SETTLE_TIME in 16-cycle units (16),
+                                [31:16] ACK_TIMEOUT in 16-cycle units (256)
+0x054  SEARCH_TIMEOUT     RW    [15:0] multiframes, 0 disables (16)
+0x060  ALIGN_STATUS       RO    [3:0] STATE, [7:4] CAUSE, [8] LOCKED,
+                                [9] ALIGNED, [14:12] REF_LANE,
+                                [19:16] EDGE_COUNT, [23:20] DIVRESET_TRIES
+0x064  SYSREF_STATUS      RO    [2:0] NOMINAL_LANE, [6:4] RESOLVED_LANE,
+                                [9:8] DELTA, [12] MARGIN, [16] ARMED
+0x068  LOCK_COUNT         RC    entries into LOCKED, saturating
+0x080  DP_CTRL            RWS   [3:0] RAMP_EN per channel (0)
+0x084  SKEW_CTRL          RWS   [15:0] WINDOW_FRAMES (256),
+                                [23:16] DRIFT_MAX samples (16)
+0x088  SKEW_WINDOW        RWS   [7:0] OCC_LOW (0), [15:8] OCC_HIGH (255)
+0x0A0  SKEW_STAT[c]       RO    [7:0] MIN, [15:8] MAX, [23:16] LOCK_REF,
+                                [31:24] LAST, at 0x0A0 + 4c
+0x0C0  DROP_COUNT[c]      RC    dropped beats, saturating, at 0x0C0 + 4c
+0x100  COEF[c][k]         RWS   [9:0] OFFSET (0), [31:16] GAIN (16384),
+                                at 0x100 + 4(8c+k)
+0x200  COEF_ACTIVE[c][k]  RO    same layout, the correction's active set
+0x300  TRIM[c][k]         RWS   [7:0] CODE (128), at 0x300 + 4(8c+k)
+0x380  TRIM_ACTIVE[c][k]  RO    [7:0] last code loaded, at 0x380 + 4(8c+k)
+0x400  CAL group g        ...   see Calibration registers, at 0x400 + 0x40g
+====== ================== ===== =================================================
+
+Calibration registers (group g, offset from 0x400 + 0x40g):
+
+====== ================ ===== ===================================================
+offset name             type  fields
+====== ================ ===== ===================================================
+0x00   CAL_CTRL         RWS   [0] ENABLE (0), [1] HOLD (0), [7:4] WINDOW_LOG2-10
+                              (0), [15:8] TRACK_INTERVAL (16, values below 16
+                              act as 16), [16] OFFSET_EN (1), [17] GAIN_EN (1),
+                              [18] SKEW_EN (1)
+0x04   CAL_GEAR_OFFSET  RWS   steps of gears 0..3 in bytes 0..3, quarter LSB
+                              (16, 4, 2, 1)
+0x08   CAL_GEAR_GAIN    RWS   steps in gain LSB (64, 16, 4, 1)
+0x0C   CAL_GEAR_SKEW    RWS   steps in trim codes (8, 4, 2, 1)
+0x10   CAL_REVERSALS    RWS   [7:0] reversals per gear shift (4),
+                              [15:8] reversals at gear 3 for convergence (8)
+0x14   CAL_QUAL_OVR     RWS   [15:0] overrange count per window above which
+                              the window is frozen (16)
+0x18   CAL_QUAL_POWER   RWS   [31:0] mean square in LSB squared below which the
+                              window is frozen (256)
+0x1C   CAL_QUAL_TONE    RWS   [15:0] c in Q0.16 (65503, cos(0.01 pi))
+0x20   CAL_TRIM_CTRL    RWS   [7:0] CENTER (128), [15:8] MIN (0), [23:16] MAX
+                              (255), [31:24] ACK_TIMEOUT in 16-cycle units (16)
+0x24   CAL_STATUS       RO    [1:0] STATE, [3:2] GEAR_OFFSET, [5:4] GEAR_GAIN,
+                              [7:6] GEAR_SKEW, [8] FROZEN, [11:9]
+                              FREEZE_REASON (overload, power, tone),
+                              [12] CONVERGED
+0x28   CAL_WINDOWS      RC    windows completed
+====== ================ ===== ===================================================
+
+Interrupts
+   IRQ_STATUS bits: 0 COMMIT_DONE, 1 LOCKED, 2 ALIGN_ERROR, 3 PHASE_MOVE,
+   4 MARGIN, 5 PERIOD_ERROR, 6 GAP, 7 CONFIG_ERROR, 8 LOCK_LOST.
+   CH_IRQ_STATUS bits of channel c at 8c+i: 0 SLIP, 1 OVERFLOW, 2 UNDERFLOW,
+   3 LOST, 4 DROP, 5 DRIFT. CAL_IRQ_STATUS bits of group g at 8g+i:
+   0 CONVERGED, 1 FREEZE_ON, 2 FREEZE_OFF, 3 TRIM_RANGE, 4 TRIM_TIMEOUT.
+   ``irq`` is registered. It is high in the cycle after any status bit and
+   its enable are both set.
+
+Shadow registers and commit
+   Writing CMD.COMMIT sets COMMIT_PENDING from the next cycle. In the first
+   cycle after that which holds a local frame boundary, every shadow is
+   copied to the active set, COMMIT_PENDING clears and COMMIT_DONE is set.
+   The active manual coefficients are then offered to the correction of every
+   channel whose group calibration is in IDLE, which takes them at its next
+   data frame marker. The active manual trims are loaded on the trim bus of
+   such channels.
+
+Collisions
+----------
+
+========================================= =====================================
+case                                      outcome
+========================================= =====================================
+CMD.COMMIT written in a boundary cycle    applied at the next boundary, not in
+                                          this one
+shadow write while a commit is pending    taken; the copy uses the shadow as it
+                                          is at the start of the boundary cycle
+shadow write completing in the boundary   not part of this copy; needs another
+cycle of a pending commit                 commit
+COMMIT written while one is pending       one copy, no second interrupt
+W1C write in the cycle its event fires    the bit stays set
+counter write in the cycle it increments  the counter reads 1 afterwards
+manual COEF write and commit while the    the manual active set is updated but
+group's calibration runs                  not offered to the correction; the
+                                          calibration owns it until IDLE
+CMD.RELOCK in DIVRESET, SETTLE, START or  ignored
+RELEASE
+CMD.ALIGN_STOP with the request raised    request dropped, IDLE
+alignment register write while locked     no effect until the next alignment
+two commands in one CMD write             COMMIT acts; then ALIGN_STOP wins
+                                          over ALIGN_START, which wins over
+                                          RELOCK
+APB access in the first cycle after       PREADY stays low in that cycle; an
+core reset                                access started then completes
+                                          normally one cycle later
+second coefficient offer before the       replaces the pending set
+pending set was taken
+========================================= =====================================

@@ -1,0 +1,41 @@
+// One beat of L samples per core cycle, with its marker and index
+interface rsl_beat_if #(
+  parameter int unsigned NUM_LANES = 8,
+  parameter int unsigned SAMPLE_BITS = rsl_pkg::SAMPLE_W
+);
+  import rsl_pkg::*;
+
+  logic                                    valid;
+  logic [NUM_LANES-1:0][SAMPLE_BITS-1:0]   sample;
+  logic [NUM_LANES-1:0]                    ovr;
+  logic                                    mark;
+  logic [2:0]                              mark_lane;
+  logic                                    first;
+  logic                                    ramp;
+  logic [INDEX_W-1:0]                      index;
+  logic                                    aligned;
+
+  modport tx(
+    output valid,
+    output sample,
+    output ovr,
+    output mark,
+    output mark_lane,
+    output first,
+    output ramp,
+    output index,
+    output aligned
+  );
+
+  modport rx(
+    input valid,
+    input sample,
+    input ovr,
+    input mark,
+    input mark_lane,
+    input first,
+    input ramp,
+    input index,
+    input aligned
+  );
+endinterface
