@@ -1,0 +1,70 @@
+// Assertions of rsl_correction
+module rsl_correction_chk
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               din_valid,
+    input logic                               din_mark,
+    input logic                               dout_valid,
+    input logic                               coef_update,
+    input logic [NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
+    input logic [NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
+    input logic                               pending,
+    input logic                               swapped
+);
+
+  localparam int unsigned STAGES = 4;
+
+  logic [STAGES-1:0] valid_history_q;
+  logic              out_of_reset_q;
+  logic              marker_beat;
+
+  assign marker_beat = din_valid & din_mark;
+
+  // Reference delay line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_history_q <= '0;
+      out_of_reset_q  <= 1'b0;
+    end else begin
+      valid_history_q <= {valid_history_q[STAGES-2:0], din_valid};
+      out_of_reset_q  <= 1'b1;
+    end
+  end
+
+  // Latency, and nothing in flight survives a reset
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) dout_valid == valid_history_q[STAGES-1]);
+
+  // Active set changes only behind a marker beat with a pending set
+  a_active_at_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && !$stable(
+      {active_offset, active_gain}
+  ) |-> $past(
+      marker_beat && pending
+  ));
+
+  a_swapped_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> swapped == $past(
+      marker_beat && pending
+  ));
+
+  // Pending flag
+  a_pending_set :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_update |=> pending);
+
+  a_pending_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending && !coef_update && !marker_beat |=> pending);
+
+  a_pending_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_beat && !coef_update |=> !pending);
+
+  // Swaps seen
+  c_swap_same_cycle_update :
+  cover property (@(posedge clk) disable iff (!rst_n) marker_beat && pending && coef_update);
+
+endmodule
