@@ -7,3 +7,11 @@ rtl/if/rsl_coef_if.sv
 rtl/if/rsl_align_if.sv
 rtl/if/rsl_csr_if.sv
 rtl/lib/rsl_sync.sv
+rtl/core/rsl_corr_lane.sv
+rtl/core/rsl_correction.sv
+rtl/core/rsl_framer.sv
+rtl/lib/rsl_dc_ram.sv
+rtl/core/rsl_ingress_wr.sv
+rtl/core/rsl_ingress_rd.sv
+rtl/core/rsl_ingress.sv
+rtl/core/rsl_skew_monitor.sv

@@ -1,0 +1,405 @@
+"""Ingress and skew monitor unit tests."""
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from ingress_harness import CORE_PERIOD, Harness
+
+TOPLEVEL = "rsl_ingress_tb"
+SOURCES = [
+    "rtl/pkg/rsl_pkg.sv",
+    "rtl/if/rsl_align_if.sv",
+    "rtl/if/rsl_beat_if.sv",
+    "rtl/if/rsl_csr_if.sv",
+    "rtl/lib/rsl_sync.sv",
+    "rtl/lib/rsl_dc_ram.sv",
+    "rtl/core/rsl_ingress_wr.sv",
+    "rtl/core/rsl_ingress_rd.sv",
+    "rtl/core/rsl_ingress.sv",
+    "rtl/core/rsl_skew_monitor.sv",
+    "dv/unit/ingress/rsl_ingress_tb.sv",
+]
+
+# Path from the ADC edge that samples a word to the start of the first core
+# cycle in which it can be popped, in ADC cycles: one cycle into the buffer,
+# the clock phase (0 to 1) and one synchronizer cycle. A metastable first
+# synchronizer flop adds a cycle in silicon, which simulation never shows.
+PATH_MIN_CYCLES = 2.0
+PATH_MAX_CYCLES = 3.0
+
+
+def drift(step_ps, half_cycles):
+    """Slow triangular phase drift with the mean period equal to the core period."""
+    return lambda cycle: CORE_PERIOD + (step_ps if (cycle // half_cycles) % 2 == 0 else -step_ps)
+
+
+async def aligned_start(h, start_point, release_words, gap_cycles=5, late_start=False):
+    """One aligned start as the FSM runs it: flush and arm together, a short
+    restart gap that ends before the flush handshake does, start point, release.
+    Returns the number of the restart word."""
+    dut = h.dut
+    dut.flush.value = 1
+    dut.align_mode.value = 1
+    dut.restart_arm.value = 1
+    await h.adc_cycles(2)
+    restart_from = h.adc_cycle + 1
+    h.valid_fn = lambda cycle: not (restart_from <= cycle < restart_from + gap_cycles)
+    await h.wait_for("wr_flushed")
+    dut.flush.value = 0
+    flush_end = h.adc_cycle
+    await h.wait_for("wr_restarted")
+    restart_cycle, restart_word = next(
+        (cycle, h.word_number[samples])
+        for cycle, _, taken, samples, _ in h.sampled
+        if taken and cycle >= restart_from + gap_cycles
+    )
+    # The write side stays flushed for the request flop and two synchronizer
+    # cycles after flush falls, so this word reached a flushed write side.
+    assert restart_cycle < flush_end + 2, "restart word did not arrive during the flush"
+
+    if late_start:
+        await h.adc_cycles((start_point >> h.lane_bits) + 4)
+    dut.start_point.value = start_point
+    dut.start_valid.value = 1
+    if late_start:
+        return restart_word
+    await h.wait_for("wr_writing", limit=4000)
+    while int(dut.rd_occupancy.value) < release_words:
+        await FallingEdge(dut.clk)
+    assert int(dut.rd_head_first.value) == 1, "head word is not tagged first at release"
+    await h.pulse("release_pulse")
+    dut.restart_arm.value = 0
+    dut.start_valid.value = 0
+    await h.core_cycles(2)
+    h.release_cycle = h.releases[-1]
+    return restart_word
+
+
+@cocotb.test()
+async def test_free_mode_drift(dut):
+    """Free mode after reset: self-release at 8 words, every word once, markers and index, phase drift."""
+    h = Harness(dut, seed=11)
+    h.period_fn = drift(4, 150)
+    await h.start()
+    await h.core_cycles(1500)
+    assert not h.events["underflow"] and not h.events["overflow"] and not h.events["slip"]
+    runs = h.runs()
+    assert len(runs) == 1
+    assert h.check_run(runs[0]) > 1000
+    assert h.word_number[runs[0][0].samples] <= 12, "write side started late after reset"
+    assert min(words for _, words, _ in h.occupancy[-1000:]) >= 5, "occupancy left the half-depth region"
+
+
+@cocotb.test()
+async def test_valid_gaps_underflow(dut):
+    """Valid gaps drain the buffer until an underflow; the channel flushes and re-releases."""
+    h = Harness(dut, seed=12)
+    await h.start()
+    await h.core_cycles(100)
+    h.valid_fn = lambda cycle: cycle % 20 != 0
+    await h.core_cycles(400)
+    h.valid_fn = None
+    await h.core_cycles(200)
+    assert h.events["underflow"], "no underflow"
+    assert not h.events["slip"] and not h.events["overflow"]
+    runs = h.runs()
+    assert len(runs) >= 2
+    for run in runs:
+        h.check_run(run)
+
+
+@cocotb.test()
+async def test_full_edge_and_slip(dut):
+    """Aligned mode: the buffer fills to exactly 16 words, the 17th word overflows, and the lost word is a slip."""
+    h = Harness(dut, seed=13)
+    await h.start()
+    await h.core_cycles(50)
+    start = h.mframe_len + 1
+    await h.flush_channel(align_mode=1)
+    dut.restart_arm.value = 1
+    await h.adc_cycles(6)
+    h.valid_fn = lambda cycle, begin=h.adc_cycle: not (begin <= cycle < begin + 10)
+    await h.wait_for("wr_restarted", limit=200)
+    dut.start_point.value = start
+    dut.start_valid.value = 1
+    await h.wait_for("wr_writing", limit=4000)
+    await h.wait_for("rd_occupancy", 16, limit=100)
+    assert not h.events["overflow"], "overflow before the buffer was full"
+    await h.core_cycles(8)
+    assert h.events["overflow"], "no overflow on a full buffer"
+    assert int(dut.rd_occupancy.value) == 16
+    release_from = h.core_cycle
+    await h.pulse("release_pulse")
+    await h.core_cycles(100)
+    assert h.events["slip"], "dropped words were not reported as a slip"
+    runs = h.runs(since_cycle=release_from)
+    assert len(runs) == 1
+    # The first 16 words are intact
+    h.check_run(runs[0][:16], start_lane=start % h.lanes)
+
+
+@cocotb.test()
+async def test_empty_edge(dut):
+    """A release pulse while the buffer is empty is an underflow; the channel then runs free."""
+    h = Harness(dut, seed=14)
+    await h.start()
+    await h.core_cycles(50)
+    await h.flush_channel(align_mode=1)
+    dut.restart_arm.value = 1
+    await h.core_cycles(20)
+    assert int(dut.rd_occupancy.value) == 0
+    release_from = h.core_cycle
+    await h.pulse("release_pulse")
+    await h.core_cycles(3)
+    assert len(h.events["underflow"]) == 1
+    assert not h.runs(since_cycle=release_from), "beat popped from an empty buffer"
+    # Runs free until the next FSM flush
+    await h.core_cycles(100)
+    runs = h.runs(since_cycle=release_from)
+    assert len(runs) == 1
+    h.check_run(runs[0])
+
+
+@cocotb.test()
+async def test_aligned_start(dut):
+    """Aligned mode: restart word, start point on a lane other than 0, release pulse, index and markers."""
+    h = Harness(dut, seed=15)
+    h.period_fn = drift(2, 200)
+    await h.start()
+    await h.core_cycles(40)
+    start = h.mframe_len + 3 % h.lanes
+    restart_word = await aligned_start(h, start, release_words=6)
+    await h.core_cycles(1200)
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow", "lost"))
+    runs = h.runs(since_cycle=h.release_cycle)
+    assert len(runs) == 1
+    # The monitor sees an input one sample after it was driven and an output
+    # right after the edge, so a head beat in the cycle after the release
+    # shows up in the same sample as the release pulse.
+    assert [c for c, _ in h.beats if c >= h.release_cycle][0] == h.release_cycle, "head beat not in the cycle after release"
+    h.check_run(runs[0], start_lane=start % h.lanes, first_word=restart_word + (start >> h.lane_bits))
+    assert runs[0][0].index == (h.mframe_len - start % h.lanes) % h.mframe_len
+
+
+@cocotb.test()
+async def test_late_start(dut):
+    """A start point that has already passed raises wr_late and writes nothing."""
+    h = Harness(dut, seed=16)
+    await h.start()
+    await h.core_cycles(40)
+    flush_from = h.core_cycle
+    await aligned_start(h, 2 * h.lanes + 1, release_words=0, late_start=True)
+    await h.wait_for("wr_late", limit=50)
+    assert int(dut.wr_writing.value) == 0
+    await h.core_cycles(30)
+    assert int(dut.rd_occupancy.value) == 0
+    # Leaving aligned mode lets the channel run free
+    dut.align_mode.value = 0
+    dut.restart_arm.value = 0
+    dut.start_valid.value = 0
+    await h.core_cycles(60)
+    runs = h.runs(since_cycle=flush_from + 10)
+    assert len(runs) == 1
+    h.check_run(runs[-1])
+
+
+@cocotb.test()
+async def test_mode_falls_while_waiting(dut):
+    """align_mode falling while the write side waits for the restart starts free mode at once."""
+    h = Harness(dut, seed=17)
+    await h.start()
+    await h.core_cycles(40)
+    await h.flush_channel(align_mode=1)
+    await h.core_cycles(30)
+    assert int(dut.wr_writing.value) == 0
+    dut.align_mode.value = 0
+    await h.core_cycles(40)
+    assert int(dut.rd_released.value) == 1
+    runs = h.runs()
+    h.check_run(runs[-1])
+
+
+@cocotb.test()
+async def test_ramp(dut):
+    """Ramp mode, free and aligned, with drift: no sample lost, duplicated or reordered."""
+    h = Harness(dut, seed=18)
+    h.period_fn = drift(4, 120)
+    await h.start()
+    dut.ramp_en.value = 1
+    await h.flush_channel(align_mode=0)
+    await h.core_cycles(600)
+    runs = h.runs()
+    h.check_run(runs[-1], ramp=True)
+    assert runs[-1][0].samples == tuple(range(h.lanes)), "ramp does not start at 0 after the flush"
+    mark = h.core_cycle
+    start = 2 * h.mframe_len + 1
+    await aligned_start(h, start, release_words=5)
+    await h.core_cycles(800)
+    runs = h.runs(since_cycle=h.release_cycle)
+    assert len(runs) == 1
+    h.check_run(runs[0], start_lane=start % h.lanes, ramp=True)
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow"))
+
+
+@cocotb.test()
+async def test_adc_reset_mid_traffic(dut):
+    """ADC reset alone: lost event, output stops, a word in the first cycle after the reset is not taken."""
+    h = Harness(dut, seed=19)
+    await h.start()
+    await h.core_cycles(200)
+    await FallingEdge(dut.adc_clk)
+    dut.adc_rst_n.value = 0
+    await h.adc_cycles(3)
+    reset_cycle = h.core_cycle
+    await h.wait_for("wr_running", 0, limit=10)
+    await h.core_cycles(20)
+    assert len(h.events["lost"]) == 1
+    stopped = [c for c, _ in h.beats if c > h.events["lost"][0] + 1]
+    assert not stopped, "beats after the lost event"
+    await FallingEdge(dut.adc_clk)
+    dut.adc_rst_n.value = 1
+    first_after = len(h.valid_words) + 1  # word sampled at the first edge out of reset
+    await h.core_cycles(200)
+    assert int(dut.wr_running.value) == 1
+    runs = h.runs(since_cycle=h.events["lost"][0])
+    assert len(runs) == 1
+    head = h.word_number[runs[0][0].samples]
+    assert head > first_after - 1, "the word in the first cycle after the ADC reset was taken"
+    h.check_run(runs[0])
+    assert runs[0][0].index == 0
+    assert not h.events["slip"]
+
+
+@cocotb.test()
+async def test_core_reset_mid_traffic(dut):
+    """Core reset alone: no beats in reset, write side held flushed, clean restart and a release pulse right after."""
+    h = Harness(dut, seed=20)
+    await h.start()
+    await h.core_cycles(200)
+    # The beat sampled at the edge that drives the reset is still from before it
+    reset_start = h.core_cycle + 1
+    dut.rst_n.value = 0
+    await h.core_cycles(8)
+    dut.rst_n.value = 1
+    words_at_reset_end = len(h.valid_words)
+    reset_end = h.core_cycle
+    # A release pulse in the first cycle after the reset meets a read side that is still flushing
+    await h.pulse("release_pulse")
+    await h.core_cycles(3)
+    assert not [c for c, _ in h.beats if reset_start < c <= reset_end + 3]
+    await h.core_cycles(200)
+    runs = h.runs(since_cycle=reset_end)
+    assert len(runs) == 1
+    head = h.word_number[runs[0][0].samples]
+    assert head >= words_at_reset_end, "a word written during the core reset came out"
+    h.check_run(runs[0])
+    assert not h.events["underflow"] and not h.events["lost"]
+
+
+@cocotb.test()
+async def test_path_latency(dut):
+    """Path from the ADC edge that samples the start word to the first core cycle that can pop it, over the clock phase."""
+    h = Harness(dut, seed=21)
+    await h.start(phase_ps=0)
+    await h.core_cycles(40)
+    latencies = []
+    for step in range(12):
+        # One long ADC cycle moves the clock phase by a twelfth of a period
+        h.phase_shift = CORE_PERIOD // 12
+        await h.adc_cycles(2)
+        start = h.mframe_len + step % h.lanes
+        restart_word = await aligned_start(h, start, release_words=1)
+        edge = h.valid_time[restart_word + (start >> h.lane_bits)]
+        visible = next(time for _, words, time in h.occupancy if time > edge and words >= 1)
+        latencies.append((visible - CORE_PERIOD // 2 - edge) / CORE_PERIOD)
+        runs = h.runs(since_cycle=h.release_cycle)
+        h.check_run(runs[0], start_lane=start % h.lanes, first_word=restart_word + (start >> h.lane_bits))
+        await h.core_cycles(10)
+    dut._log.info("path from sampling edge to first pop cycle, ADC cycles: %s", ", ".join(f"{value:.2f}" for value in latencies))
+    dut._log.info("minimum %.2f, maximum %.2f", min(latencies), max(latencies))
+    assert PATH_MIN_CYCLES < min(latencies) and max(latencies) <= PATH_MAX_CYCLES
+    assert max(latencies) - min(latencies) > 0.8, "the phase sweep did not cover the clock period"
+
+
+@cocotb.test()
+async def test_skew_monitor(dut):
+    """Window minimum and maximum, LAST, LOCK_REF and drift alarms against a model fed by the marker pops."""
+    h = Harness(dut, seed=22)
+    h.period_fn = drift(30, 60)
+    await h.start()
+    dut.window_frames.value = 5
+    dut.occ_low.value = 7 * h.lanes
+    dut.occ_high.value = 9 * h.lanes
+    dut.drift_max.value = h.lanes - 1
+    await h.core_cycles(200)
+    dut.aligned.value = 1
+    await h.pulse("lock_event")
+    lock_cycle = h.core_cycle
+    await h.core_cycles(1500)
+    window, low, high, drift_max = 5, 7 * h.lanes, 9 * h.lanes, h.lanes - 1
+    # Windows count from the release; every pop of a marker is one sample
+    samples = [value for _, value in h.mark_pops]
+    after_lock = [value for cycle, value in h.mark_pops if cycle > lock_cycle + 1]
+    lock_ref = after_lock[0]
+    assert int(dut.skew_lock_ref.value) == lock_ref
+    expected_alarms = 0
+    lock_index = len(samples) - len(after_lock)
+    complete = len(samples) // window
+    for number in range(complete):
+        chunk = samples[number * window : (number + 1) * window]
+        bad = min(chunk) < low or max(chunk) > high
+        if (number + 1) * window > lock_index:
+            bad |= lock_ref - min(chunk) > drift_max or max(chunk) - lock_ref > drift_max
+        expected_alarms += bad
+    last_chunk = samples[(complete - 1) * window : complete * window]
+    await h.core_cycles(1)
+    assert int(dut.skew_last.value) == samples[-1]
+    assert (int(dut.skew_min.value), int(dut.skew_max.value)) == (min(last_chunk), max(last_chunk))
+    assert len(set(samples)) > 1, "occupancy did not move, the test has no drift"
+    assert 0 < expected_alarms < complete, "the settings give no mix of clean and alarmed windows"
+    assert len(h.events["drift"]) == expected_alarms, f"{len(h.events['drift'])} alarms, expected {expected_alarms}"
+
+
+@cocotb.test()
+async def test_disabled_channel(dut):
+    """A channel outside ch_enable stays in free mode through an aligned flush and ignores release_pulse."""
+    h = Harness(dut, seed=23)
+    await h.start()
+    await h.core_cycles(40)
+    dut.ch_enable.value = 0
+    flush_from = h.core_cycle
+    await h.flush_channel(align_mode=1)
+    dut.restart_arm.value = 1
+    await h.core_cycles(60)
+    assert int(dut.rd_released.value) == 1, "disabled channel did not release itself"
+    await h.pulse("release_pulse")
+    await h.core_cycles(100)
+    runs = h.runs(since_cycle=flush_from + 2)
+    assert len(runs) == 1
+    h.check_run(runs[0])
+    assert int(dut.wr_restarted.value) == 0
+
+
+@cocotb.test()
+async def test_slip_fast_adc(dut):
+    """A faster ADC clock overflows a running buffer: words are dropped, never duplicated or reordered, and the gap is a slip."""
+    h = Harness(dut, seed=24)
+    await h.start()
+    await h.core_cycles(100)
+    h.adc_period = CORE_PERIOD - 240
+    await h.adc_cycles(80)
+    h.adc_period = CORE_PERIOD
+    await h.core_cycles(200)
+    assert h.events["overflow"], "no overflow"
+    assert h.events["slip"], "no slip"
+    assert not h.events["underflow"]
+    runs = h.runs()
+    assert len(runs) == 1
+    numbers = [h.word_number[beat.samples] for beat in runs[0]]
+    assert all(later > earlier for earlier, later in zip(numbers, numbers[1:])), "word duplicated or reordered"
+    dropped = sum(later - earlier - 1 for earlier, later in zip(numbers, numbers[1:]))
+    assert dropped == len(h.events["overflow"]), f"{dropped} words missing, {len(h.events['overflow'])} overflow events"
+    # After the last drop the stream is intact again
+    last_gap = max(position for position in range(1, len(numbers)) if numbers[position] != numbers[position - 1] + 1)
+    tail = runs[0][last_gap:]
+    assert all(beat.index == (tail[0].index + position * h.lanes) % h.mframe_len for position, beat in enumerate(tail))

@@ -1,0 +1,81 @@
+// Assertions for one ingress channel
+module rsl_ingress_chk
+  import rsl_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    input logic                adc_clk,
+    input logic                adc_rst_n,
+    input logic [EB_PTR_W-1:0] wr_gray,
+    input logic [EB_PTR_W-1:0] rd_gray,
+    input logic                ram_we,
+    input logic                wr_full,
+    input logic                wr_flushed_adc,
+    input logic                rd_pop,
+    input logic                rd_release_now,
+    input logic                rd_equalize,
+    input logic [   OCC_W-1:0] rd_occupancy,
+    input logic                rd_released,
+    input logic                beat_valid
+);
+
+  // Pointer steps
+  logic [EB_PTR_W-1:0] wr_gray_q;
+  logic [EB_PTR_W-1:0] rd_gray_q;
+  logic [EB_PTR_W-1:0] wr_gray_change;
+  logic [EB_PTR_W-1:0] rd_gray_change;
+
+  always_ff @(posedge adc_clk) wr_gray_q <= wr_gray;
+  always_ff @(posedge clk) rd_gray_q <= rd_gray;
+
+  assign wr_gray_change = wr_gray ^ wr_gray_q;
+  assign rd_gray_change = rd_gray ^ rd_gray_q;
+
+  a_wr_gray_step :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) $past(
+      adc_rst_n
+  ) |-> $countones(
+      wr_gray_change
+  ) <= 1)
+  else $error("write pointer changed more than one Gray bit");
+
+  // The read pointer jumps once per flush when it is set to the write pointer
+  a_rd_gray_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && !$past(
+      rd_equalize
+  )) |-> $countones(
+      rd_gray_change
+  ) <= 1)
+  else $error("read pointer changed more than one Gray bit");
+
+  // Buffer edges
+  a_no_write_full :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) ram_we |-> !wr_full)
+  else $error("write into a full buffer");
+
+  a_no_write_flushed :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) ram_we |-> !wr_flushed_adc)
+  else $error("write while the write side is flushed");
+
+  a_no_read_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> (rd_occupancy != '0))
+  else $error("pop from an empty buffer");
+
+  // Release
+  a_pop_released :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> (rd_released || rd_release_now))
+  else $error("pop before release");
+
+  a_beat_released :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> $past(
+      rd_pop && (rd_released || rd_release_now)
+  ))
+  else $error("beat valid without a released pop");
+
+  a_no_beat_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !beat_valid)
+  else $error("beat valid after a core reset cycle");
+
+endmodule

@@ -1,0 +1,31 @@
+// Assertions for the skew monitor
+module rsl_skew_monitor_chk
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_CH = 4
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input skew_stat_t [NUM_CH-1:0] skew_stat,
+    input logic       [NUM_CH-1:0] evt_drift,
+    input logic       [NUM_CH-1:0] rd_mark_pop
+);
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
+    a_min_le_max :
+    assert property (@(posedge clk) disable iff (!rst_n) skew_stat[ch].min <= skew_stat[ch].max)
+    else $error("published minimum above maximum");
+
+    // Markers are at least two beats apart, so one window ends per two cycles at most
+    a_drift_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_drift[ch] |=> !evt_drift[ch])
+    else $error("drift alarm longer than one cycle");
+
+    a_drift_after_marker :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_drift[ch] |-> $past(
+        rd_mark_pop[ch], 3
+    ))
+    else $error("drift alarm without a marker three cycles earlier");
+  end
+
+endmodule

@@ -1,0 +1,346 @@
+// Ingress write side, ADC clock domain.
+// Registers each ADC word, stamps frame markers, the first-word tag and the
+// ramp pattern, and writes it into the elastic buffer behind a Gray pointer.
+// In aligned mode it counts words from the restart word and starts writing
+// only at the word that holds the start point given by the alignment FSM.
+module rsl_ingress_wr
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned WORD_W = NUM_LANES * (SAMPLE_W + 1) + 6
+) (
+    input  logic                               adc_clk,
+    input  logic                               adc_rst_n,
+    input  logic                               adc_valid,
+    input  logic [NUM_LANES-1:0][SAMPLE_W-1:0] adc_data,
+    input  logic [NUM_LANES-1:0]               adc_ovr,
+    // Core-domain flops, synchronized here
+    input  logic                               flush_req,
+    input  logic                               align_mode,
+    input  logic                               ramp_en,
+    input  logic                               restart_arm,
+    input  logic                               start_valid,
+    input  logic [ EB_PTR_W-1:0]               rd_gray,
+    // Quasi-static, qualified by start_valid or stable while flushed
+    input  logic [  START_W-1:0]               start_point,
+    input  logic [  FRAME_W-1:0]               frame_len_m1,
+    // Buffer write port
+    output logic                               ram_we,
+    output logic [ EB_PTR_W-2:0]               ram_waddr,
+    output logic [   WORD_W-1:0]               ram_wdata,
+    // Status flops, synchronized by the read side
+    output logic [ EB_PTR_W-1:0]               wr_gray,
+    output logic                               running,
+    output logic                               flush_ack,
+    output logic                               restarted,
+    output logic                               writing,
+    output logic                               late,
+    output logic                               overflow_toggle,
+    // For the checker
+    output logic                               wr_full,
+    output logic                               wr_flushed
+);
+
+  localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
+  localparam int unsigned WORD_INDEX_W = START_W - LANE_BITS;
+  localparam int unsigned MARK_W = FRAME_W + 2;
+  localparam int unsigned OVR_LSB = NUM_LANES * SAMPLE_W;
+  localparam int unsigned LANE_LSB = NUM_LANES * (SAMPLE_W + 1);
+  localparam int unsigned MARK_BIT = LANE_LSB + 3;
+  localparam int unsigned FIRST_BIT = LANE_LSB + 4;
+  localparam int unsigned RAMP_BIT = LANE_LSB + 5;
+
+  typedef enum logic [1:0] {
+    WR_FLUSHED    = 2'd0,
+    WR_WAIT_START = 2'd1,
+    WR_LATE       = 2'd2,
+    WR_WRITE      = 2'd3
+  } wr_state_e;
+
+  // Crossings from the core
+  logic flush_sync;
+  logic align_mode_sync;
+  logic ramp_en_sync;
+  logic restart_arm_sync;
+  logic start_valid_sync;
+  logic [EB_PTR_W-1:0] rd_gray_sync;
+
+  // The flush request resets to 1 so that the write side stays stopped until
+  // the core side has seen it and released it.
+  rsl_sync #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_sync_flush (
+      .clk  (adc_clk),
+      .rst_n(adc_rst_n),
+      .d    (flush_req),
+      .q    (flush_sync)
+  );
+
+  rsl_sync #(
+      .WIDTH(4)
+  ) u_sync_ctrl (
+      .clk  (adc_clk),
+      .rst_n(adc_rst_n),
+      .d    ({align_mode, ramp_en, restart_arm, start_valid}),
+      .q    ({align_mode_sync, ramp_en_sync, restart_arm_sync, start_valid_sync})
+  );
+
+  rsl_sync #(
+      .WIDTH(EB_PTR_W)
+  ) u_sync_rd_ptr (
+      .clk  (adc_clk),
+      .rst_n(adc_rst_n),
+      .d    (rd_gray),
+      .q    (rd_gray_sync)
+  );
+
+  // Input register
+  logic                               valid_q;
+  logic [NUM_LANES-1:0][SAMPLE_W-1:0] data_q;
+  logic [NUM_LANES-1:0]               ovr_q;
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= adc_valid;
+    end
+  end
+
+  always_ff @(posedge adc_clk) begin
+    data_q <= adc_data;
+    ovr_q  <= adc_ovr;
+  end
+
+  // Buffer level seen from the write side
+  logic [EB_PTR_W-1:0] wr_ptr_q;
+  logic [EB_PTR_W-1:0] rd_ptr_bin;
+
+  always_comb begin
+    rd_ptr_bin[EB_PTR_W-1] = rd_gray_sync[EB_PTR_W-1];
+    for (int bit_index = EB_PTR_W - 2; bit_index >= 0; bit_index--) begin
+      rd_ptr_bin[bit_index] = rd_ptr_bin[bit_index+1] ^ rd_gray_sync[bit_index];
+    end
+  end
+
+  assign wr_full = (wr_ptr_q[EB_PTR_W-1] != rd_ptr_bin[EB_PTR_W-1]) &&
+      (wr_ptr_q[EB_PTR_W-2:0] == rd_ptr_bin[EB_PTR_W-2:0]);
+
+  // Frame and start-point arithmetic
+  logic signed [MARK_W-1:0] frame_step;
+  logic signed [MARK_W-1:0] next_mark_q;
+  logic signed [MARK_W-1:0] next_mark_minus;
+  logic signed [MARK_W-1:0] next_mark_wrap;
+  logic                     mark_due;
+
+  assign frame_step = MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
+  assign next_mark_minus = next_mark_q - MARK_W'(NUM_LANES);
+  assign next_mark_wrap = next_mark_q + frame_step;
+  assign mark_due = next_mark_minus < 0;
+
+  // Restart tracking. It runs through a flush because the FSM flushes and
+  // arms in the same cycle, and with a short multiframe the restart word can
+  // arrive before the flush handshake is over.
+  typedef enum logic [1:0] {
+    RESTART_IDLE  = 2'd0,
+    RESTART_GAP   = 2'd1,
+    RESTART_COUNT = 2'd2
+  } restart_state_e;
+
+  restart_state_e                    restart_q;
+  logic           [WORD_INDEX_W-1:0] word_index_q;
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n || !align_mode_sync || !restart_arm_sync) begin
+      restart_q    <= RESTART_IDLE;
+      word_index_q <= '0;
+      restarted    <= 1'b0;
+    end else begin
+      unique case (restart_q)
+        RESTART_IDLE: begin
+          restart_q <= RESTART_GAP;
+        end
+        RESTART_GAP: begin
+          if (!valid_q) begin
+            restart_q    <= RESTART_COUNT;
+            word_index_q <= '0;
+          end
+        end
+        RESTART_COUNT: begin
+          if (valid_q) begin
+            word_index_q <= word_index_q + 1'b1;
+            restarted    <= 1'b1;
+          end
+        end
+        default: begin
+          restart_q <= RESTART_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Start point hand-over
+  logic [WORD_INDEX_W-1:0] start_word_q;
+  logic [   LANE_BITS-1:0] start_lane_q;
+  logic                    start_taken_q;
+  logic                    counting;
+  logic                    start_hit;
+  logic                    start_passed;
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n || !align_mode_sync || !start_valid_sync) begin
+      start_taken_q <= 1'b0;
+    end else if (!start_taken_q) begin
+      start_taken_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge adc_clk) begin
+    if (!start_taken_q) begin
+      start_word_q <= start_point[START_W-1:LANE_BITS];
+      start_lane_q <= start_point[LANE_BITS-1:0];
+    end
+  end
+
+  assign counting = start_taken_q && (restart_q == RESTART_COUNT);
+  assign start_hit = counting && (word_index_q == start_word_q);
+  assign start_passed = counting && (word_index_q > start_word_q);
+
+  // Write sequencing
+  wr_state_e state_q;
+  logic      first_q;
+  logic      accept;
+  logic      start_now;
+  logic      free_now;
+  logic      free_start;
+
+  assign free_now = !align_mode_sync && (state_q inside {WR_WAIT_START, WR_LATE});
+  assign free_start = (state_q == WR_FLUSHED) && !align_mode_sync;
+  assign start_now = (state_q == WR_WAIT_START) && align_mode_sync && valid_q && start_hit;
+  assign accept = valid_q && !flush_sync && ((state_q == WR_WRITE) || start_now || free_start);
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n || flush_sync) begin
+      state_q     <= WR_FLUSHED;
+      first_q     <= 1'b0;
+      next_mark_q <= '0;
+      late        <= 1'b0;
+    end else if (free_now) begin
+      state_q     <= WR_WRITE;
+      first_q     <= 1'b1;
+      next_mark_q <= '0;
+      late        <= 1'b0;
+    end else begin
+      unique case (state_q)
+        WR_FLUSHED: begin
+          if (align_mode_sync) begin
+            state_q <= WR_WAIT_START;
+          end else begin
+            state_q     <= WR_WRITE;
+            first_q     <= !valid_q;
+            next_mark_q <= valid_q ? next_mark_wrap : '0;
+          end
+        end
+        WR_WAIT_START: begin
+          if (start_now) begin
+            state_q     <= WR_WRITE;
+            next_mark_q <= MARK_W'(start_lane_q) + frame_step;
+          end else if (start_passed) begin
+            state_q <= WR_LATE;
+            late    <= 1'b1;
+          end
+        end
+        WR_LATE: begin
+        end
+        WR_WRITE: begin
+          if (valid_q) begin
+            first_q     <= 1'b0;
+            next_mark_q <= mark_due ? next_mark_wrap : next_mark_minus;
+          end
+        end
+        default: begin
+          state_q <= WR_FLUSHED;
+        end
+      endcase
+    end
+  end
+
+  // Ramp pattern, counted over every valid word since the last reset or flush
+  logic [SAMPLE_W-1:0] ramp_base_q;
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n || flush_sync) begin
+      ramp_base_q <= '0;
+    end else if (valid_q) begin
+      ramp_base_q <= ramp_base_q + SAMPLE_W'(NUM_LANES);
+    end
+  end
+
+  // Word assembly
+  logic                 word_mark;
+  logic [LANE_BITS-1:0] word_lane;
+  logic [   WORD_W-1:0] word;
+
+  always_comb begin
+    if (start_now) begin
+      word_mark = 1'b1;
+      word_lane = start_lane_q;
+    end else begin
+      word_mark = mark_due;
+      word_lane = next_mark_q[LANE_BITS-1:0];
+    end
+
+    word = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      word[lane*SAMPLE_W+:SAMPLE_W] = ramp_en_sync ? ramp_base_q + SAMPLE_W'(lane) : data_q[lane];
+      word[OVR_LSB+lane] = ramp_en_sync ? 1'b0 : ovr_q[lane];
+    end
+    word[LANE_LSB+:3] = 3'(word_lane);
+    word[MARK_BIT]    = word_mark;
+    word[FIRST_BIT]   = first_q || start_now || free_start;
+    word[RAMP_BIT]    = ramp_en_sync;
+  end
+
+  // Buffer write and pointer
+  logic [EB_PTR_W-1:0] wr_ptr_next;
+
+  assign ram_we = accept && !wr_full;
+  assign ram_waddr = wr_ptr_q[EB_PTR_W-2:0];
+  assign ram_wdata = word;
+  assign wr_ptr_next = wr_ptr_q + EB_PTR_W'(ram_we);
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n) begin
+      wr_ptr_q        <= '0;
+      wr_gray         <= '0;
+      overflow_toggle <= 1'b0;
+      writing         <= 1'b0;
+    end else begin
+      wr_ptr_q <= wr_ptr_next;
+      wr_gray  <= wr_ptr_next ^ (wr_ptr_next >> 1);
+      if (accept && wr_full) begin
+        overflow_toggle <= !overflow_toggle;
+      end
+      if (flush_sync) begin
+        writing <= 1'b0;
+      end else if (ram_we) begin
+        writing <= 1'b1;
+      end
+    end
+  end
+
+  // Status
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n) begin
+      running   <= 1'b0;
+      flush_ack <= 1'b1;
+    end else begin
+      running   <= 1'b1;
+      flush_ack <= flush_sync;
+    end
+  end
+
+  assign wr_flushed = flush_sync;
+
+endmodule
