@@ -1,0 +1,705 @@
+"""Unit tests of SYSREF capture and the alignment FSM."""
+
+import random
+
+import cocotb
+
+from align_env import Bench
+from align_model import (DECISION_DELAY, EARLY, GAPPED, LATE, ONE_SHOT, PERIODIC,
+                         LockMonitor, grid_offset, half_period_cycle, release_cycle)
+
+TOPLEVEL = "tb_align"
+SOURCES = [
+    "rtl/pkg/rsl_pkg.sv",
+    "rtl/if/rsl_csr_if.sv",
+    "rtl/if/rsl_align_if.sv",
+    "rtl/if/rsl_sysref_if.sv",
+    "rtl/lib/rsl_sync.sv",
+    "rtl/core/rsl_timebase.sv",
+    "rtl/core/rsl_align_setup.sv",
+    "rtl/core/rsl_sysref_capture.sv",
+    "rtl/core/rsl_align_fsm.sv",
+    "rtl/check/rsl_align_chk.sv",
+    "rtl/check/rsl_sysref_chk.sv",
+    "rtl/check/rsl_align_bind.sv",
+    "dv/unit/align/tb_align.sv",
+]
+BUILDS = ("small", "large")
+PARAMETERS = {
+    "small": {"NUM_CH": 2, "NUM_LANES": 4, "PAIR_EN": 0},
+    "large": {"NUM_CH": 4, "NUM_LANES": 8, "PAIR_EN": 1},
+}
+
+ALIGN_LIMIT = 3000
+
+
+async def setup(dut, **fields):
+    bench = Bench(dut)
+    lanes = bench.lanes
+    bench.cfg.period = 32 * lanes
+    bench.cfg.frame_len = 8 * lanes
+    bench.cfg.release = 8 * lanes
+    bench.cfg.settle_time = 1
+    bench.cfg.ack_timeout = 8
+    bench.cfg.search_timeout = 8
+    for key, value in fields.items():
+        setattr(bench.cfg, key, value)
+    await bench.start()
+    return bench
+
+
+def periodic(bench, first_cycle, count, phase=0.3, period=None, skip=()):
+    period = bench.cfg.period if period is None else period
+    base = first_cycle * bench.lanes + phase
+    return [base + j * period for j in range(count) if j not in skip]
+
+
+def search_edges(bench, edges, search_entry, rise):
+    """Edges decided in SEARCH, and the one that completed it."""
+    count = 0
+    last = None
+    for e in edges:
+        decided = e.word + DECISION_DELAY
+        if decided < search_entry or decided >= rise:
+            continue
+        count = 1 if (count == 0 or not e.period_ok) else count + 1
+        last = e
+        if count >= bench.cfg.edges_n:
+            return last
+    return last
+
+
+def expected_lock(bench, result, search_entry):
+    """Request cycle, divider edge, reference, start point and release cycle."""
+    cfg = bench.cfg
+    lanes = bench.lanes
+    if cfg.mode == ONE_SHOT:
+        rise = bench.req_rises[0]
+        last = None
+    else:
+        last = search_edges(bench, result.edges, search_entry, bench.req_rises[0])
+        assert last is not None, "model finds no SEARCH edge"
+        rise = half_period_cycle(last, cfg.period, lanes) + 1
+    divider = next(e for e in result.edges if e.nominal >= rise * lanes)
+    reference = divider.resolved + cfg.ref_periods * cfg.period
+    return {
+        "rise": rise,
+        "last": last,
+        "divider": divider,
+        "reference": reference,
+        "start_point": cfg.ref_periods * cfg.period + divider.delta,
+        "release": release_cycle(reference, cfg.release, lanes),
+        "ref_lane": reference % lanes,
+        "start": bench.first_cycle("START", rise),
+    }
+
+
+def check_lock(bench, expect):
+    lanes = bench.lanes
+    assert bench.req_rises[0] == expect["rise"], (bench.req_rises, expect["rise"])
+    assert bench.divider_edges[0][1] == expect["divider"].nominal
+    assert bench.start_points[0][1] == expect["start_point"], (bench.start_points, expect)
+    assert bench.releases == [expect["release"]], (bench.releases, expect["release"])
+    assert bench.lock_events == [expect["release"] + 1]
+    assert bench.evt_locks == [expect["release"] + 1]
+    assert bench.irq_cycles("LOCKED") == [expect["release"] + 1]
+    assert bench.status["ref_lane"] == expect["ref_lane"]
+    assert bench.status["aligned"] == 1
+    # Local frame boundaries follow the reference after the re-phase
+    f = bench.cfg.frame_len
+    after = [c for c in bench.boundaries if c >= expect["start"]]
+    for c in after:
+        assert (expect["reference"] - c * lanes) % f < lanes, (c, expect["reference"])
+    expected_count = sum(1 for c in range(expect["start"], bench.cycle + 1)
+                         if (expect["reference"] - c * lanes) % f < lanes)
+    assert len(after) == expected_count
+
+
+async def lock(bench, first_cycle=60, count=16, phase=0.3, start_at=2):
+    bench.source.add(periodic(bench, first_cycle, count, phase))
+    await bench.cycles(start_at)
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT), bench.status
+    result = bench.model_capture()
+    expect = expected_lock(bench, result, bench.first_cycle("SEARCH"))
+    check_lock(bench, expect)
+    return expect
+
+
+@cocotb.test()
+async def test_periodic_lock(dut):
+    bench = await setup(dut)
+    expect = await lock(bench)
+    await bench.cycles(200)
+    assert bench.status["state"] == "LOCKED"
+    assert not bench.irq_cycles("PERIOD_ERROR") and not bench.irq_cycles("GAP")
+    assert not bench.irq_cycles("LOCK_LOST")
+    assert bench.status["tries"] == 1
+    assert all(c != "BIT0" for _, c in bench.irqs)
+    # Flush of the enabled channels with the request
+    assert bench.flush_rises[-1][0] == expect["rise"]
+    # Before the re-phase the frame phase runs from reset with the default F
+    lanes = bench.lanes
+    before = [c for c in bench.boundaries if c < expect["start"]]
+    assert before == [c for c in range(expect["start"]) if (-c * lanes) % 1024 < lanes]
+
+
+@cocotb.test()
+async def test_gapped_lock(dut):
+    bench = await setup(dut, mode=GAPPED, edges_n=3)
+    lanes = bench.lanes
+    edges = periodic(bench, 60, 30, skip=(1, 4, 5, 9, 13, 14))
+    bench.source.add(edges)
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", 4000), bench.status
+    result = bench.model_capture()
+    expect = expected_lock(bench, result, bench.first_cycle("SEARCH"))
+    check_lock(bench, expect)
+    await bench.cycles(400)
+    assert not bench.irq_cycles("GAP")
+    assert not bench.irq_cycles("PERIOD_ERROR")
+    assert not bench.irq_cycles("LOCK_LOST")
+    assert all(e.period_ok for e in result.edges[1:])
+    del lanes
+
+
+@cocotb.test()
+async def test_one_shot(dut):
+    bench = await setup(dut, mode=ONE_SHOT)
+    lanes = bench.lanes
+    bench.command("align_start")
+    assert await bench.wait_state("DIVRESET", 200)
+    await bench.cycles(5)
+    assert bench.req_rises, "request not raised at once"
+    rise = bench.req_rises[0]
+    pulse = (rise + 20) * lanes + 0.4
+    bench.source.add([pulse])
+    assert await bench.wait_state("LOCKED", 800), bench.status
+    result = bench.model_capture(arm_words=(rise,))
+    assert len(result.edges) == 1
+    expect = expected_lock(bench, result, 0)
+    check_lock(bench, expect)
+    assert bench.sysref_status["armed"] == 0
+    # Later pulses are ignored until the next arm
+    bench.source.add([(bench.cycle + 30) * lanes + 0.4])
+    await bench.cycles(100)
+    assert bench.status["state"] == "LOCKED"
+    assert len(bench.edge_reports) == 1
+
+
+async def margin_case(dut, side, phase):
+    bench = await setup(dut, margin_side=side)
+    expect = await lock(bench, phase=phase)
+    result = bench.model_capture()
+    flagged = [e for e in result.edges if e.margin]
+    assert flagged, "stimulus gave no flagged edge"
+    for (cycle, margin, delta), e in zip(bench.edge_reports, result.edges):
+        assert (margin, delta) == (int(e.margin), e.delta), (cycle, e)
+    assert bench.sysref_status["margin"] == 1
+    assert bench.sysref_status["delta"] == result.edges[-1].delta
+    assert bench.sysref_status["resolved"] == result.edges[-1].resolved % bench.lanes
+    await bench.cycles(100)
+    assert not bench.irq_cycles("MARGIN") and not bench.irq_cycles("PHASE_MOVE")
+    return expect
+
+
+@cocotb.test()
+async def test_margin_late_side(dut):
+    # The late copy sees the edge one sample before the nominal flop
+    expect = await margin_case(dut, LATE, 0.05)
+    assert expect["divider"].delta == -1
+
+
+@cocotb.test()
+async def test_margin_early_side(dut):
+    # The early copy sees the edge one sample after the nominal flop
+    expect = await margin_case(dut, EARLY, -0.05 + 1.0)
+    assert expect["divider"].delta == 1
+
+
+async def jitter_case(dut, side):
+    bench = await setup(dut, margin_side=side, edges_n=4)
+    rng = random.Random(7 + side)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    base = 60 * lanes + 3
+    bench.source.add([base + j * period + rng.uniform(-0.08, 0.08) for j in range(24)])
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT), bench.status
+    result = bench.model_capture()
+    expect = expected_lock(bench, result, bench.first_cycle("SEARCH"))
+    check_lock(bench, expect)
+    resolved = {(e.resolved - base) % period for e in result.edges}
+    assert resolved == {0 if side == LATE else 1}, resolved
+    assert any(e.delta != 0 for e in result.edges)
+    assert any(e.margin and e.delta == 0 for e in result.edges)
+    await bench.cycles(300)
+    assert bench.status["state"] == "LOCKED" and bench.status["aligned"] == 1
+    assert not bench.irq_cycles("PHASE_MOVE") and not bench.irq_cycles("PERIOD_ERROR")
+
+
+@cocotb.test()
+async def test_marginal_phase_jitter_late(dut):
+    await jitter_case(dut, LATE)
+
+
+@cocotb.test()
+async def test_marginal_phase_jitter_early(dut):
+    await jitter_case(dut, EARLY)
+
+
+@cocotb.test()
+async def test_gap_and_period_after_lock(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    first = 60
+    # Edges 12 is missing and edge 16 arrives 3 samples late
+    times = periodic(bench, first, 24, skip=(12,))
+    times = [t + 3 if abs(t - (first * lanes + 0.3 + 16 * period)) < 1e-6 else t for t in times]
+    bench.source.add(times)
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT)
+    lock_cycle = bench.lock_events[0]
+    await bench.wait_for(lambda: bench.cycle > (first * lanes + 20 * period) // lanes, 2000)
+    result = bench.model_capture()
+    # On the small build the late edge also leaves the window P + 1 in a
+    # cycle of its own and adds a second gap
+    gaps = [w + 5 for w in result.gaps if w + 5 <= bench.cycle]
+    assert bench.irq_cycles("GAP") == gaps and gaps, (bench.irq_cycles("GAP"), gaps)
+    errors = [e.word + 5 for e in result.edges if e.period_error and e.word + 5 <= bench.cycle]
+    assert bench.irq_cycles("PERIOD_ERROR") == errors, (bench.irq_cycles("PERIOD_ERROR"), errors)
+    # Edge after the gap is on the grid but 2P after its predecessor, so it is
+    # a period error without a phase move. The late edge is a clean move.
+    monitor = LockMonitor(bench_reference(bench, result), period, bench.cfg.move_confirm)
+    moves = [e.word + DECISION_DELAY + 1 for e in result.edges
+             if lock_cycle < e.word + DECISION_DELAY < bench.cycle and monitor.edge(e)[2]]
+    assert bench.irq_cycles("PHASE_MOVE") == moves and len(moves) == 1
+    assert bench.irq_cycles("LOCK_LOST") == moves
+    assert bench.status["state"] == "LOCKED" and bench.status["aligned"] == 0
+    assert bench.status["cause"] == "LOCK_LOST"
+
+
+def bench_reference(bench, result):
+    rise = bench.req_rises[0]
+    divider = next(e for e in result.edges if e.nominal >= rise * bench.lanes)
+    return divider.resolved + bench.cfg.ref_periods * bench.cfg.period
+
+
+async def move_case(dut, flagged, confirm):
+    bench = await setup(dut, move_confirm=confirm)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    first = 60
+    # From edge 12 on, SYSREF arrives one sample later. A clean move keeps the
+    # phase in the middle of the sample. A flagged move puts it just after a
+    # sample instant, where the late copy resolves it one sample off the grid.
+    times = periodic(bench, first, 24, phase=0.5)
+    shift = 1.0 if not flagged else 1.55
+    times = [t + shift if j >= 12 else t for j, t in enumerate(times)]
+    bench.source.add(times)
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT)
+    lock_cycle = bench.lock_events[0]
+    await bench.wait_for(lambda: bench.cycle > (first * lanes + 22 * period) // lanes, 3000)
+    result = bench.model_capture()
+    monitor = LockMonitor(bench_reference(bench, result), period, confirm)
+    margins, moves = [], []
+    for e in result.edges:
+        decided = e.word + DECISION_DELAY
+        if decided <= lock_cycle or decided >= bench.cycle:
+            continue
+        _, margin, move = monitor.edge(e)
+        if margin:
+            margins.append(decided + 1)
+        if move:
+            moves.append(decided + 1)
+    assert bench.irq_cycles("MARGIN") == margins, (bench.irq_cycles("MARGIN"), margins)
+    assert bench.irq_cycles("PHASE_MOVE") == moves, (bench.irq_cycles("PHASE_MOVE"), moves)
+    return bench, margins, moves
+
+
+@cocotb.test()
+async def test_phase_move_clean(dut):
+    bench, margins, moves = await move_case(dut, flagged=False, confirm=3)
+    assert not margins and len(moves) >= 1
+    assert bench.irq_cycles("LOCK_LOST")[0] == moves[0]
+
+
+@cocotb.test()
+async def test_phase_move_flagged(dut):
+    bench, margins, moves = await move_case(dut, flagged=True, confirm=3)
+    assert len(margins) >= 3 and moves
+    assert moves[0] == margins[2]
+
+
+@cocotb.test()
+async def test_search_timeout(dut):
+    bench = await setup(dut, search_timeout=3)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    bench.command("align_start")
+    assert await bench.wait_state("ERROR", 2000)
+    entry = bench.first_cycle("SEARCH")
+    error = bench.first_cycle("ERROR")
+    assert error == entry + 3 * period // lanes, (entry, error)
+    assert bench.status["cause"] == "SEARCH_TIMEOUT"
+    assert bench.irq_cycles("ALIGN_ERROR") == [error]
+    assert not bench.req_rises
+
+
+@cocotb.test()
+async def test_ack_timeout(dut):
+    bench = await setup(dut, ack_timeout=4)
+    bench.ack_enabled = False
+    bench.source.add(periodic(bench, 60, 12))
+    bench.command("align_start")
+    assert await bench.wait_state("ERROR", 2000)
+    rise = bench.req_rises[0]
+    error = bench.first_cycle("ERROR")
+    assert error == rise + 4 * 16, (rise, error)
+    assert bench.status["cause"] == "ACK_TIMEOUT"
+    assert bench.req_falls == [error]
+
+
+@cocotb.test()
+async def test_start_late(dut):
+    bench = await setup(dut)
+    bench.late = True
+    bench.source.add(periodic(bench, 60, 12))
+    bench.command("align_start")
+    assert await bench.wait_state("ERROR", 2000)
+    assert bench.status["cause"] == "START_LATE"
+    assert not bench.releases
+    assert bench.states[bench.first_cycle("ERROR") - 1] == "START"
+    # Settling that runs past the release point is late as well
+    bench2 = bench
+    bench2.late = False
+    bench2.set_config(settle_time=8)
+    bench2.command("align_start")
+    start = bench2.cycle
+    assert await bench2.wait_for(lambda: bench2.cycle > start + 5 and bench2.status["state"] == "ERROR", 2000)
+    assert bench2.states[bench2.cycle - 1] == "SETTLE"
+    assert bench2.status["cause"] == "START_LATE"
+
+
+@cocotb.test()
+async def test_config_errors(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    good = dict(vars(bench.cfg))
+    cases = [
+        {"frame_len": 2 * lanes - 1},
+        {"period": 32 * lanes - lanes},
+        {"period": 32 * lanes + 2},
+        {"period": 48 * lanes, "frame_len": 32 * lanes},
+        {"edges_n": 0},
+        {"ref_periods": 0},
+        {"mode": 3},
+        {"release": lanes - 1},
+        {"occ_min": 9, "occ_max": 8},
+        {"ch_enable": 0},
+        {"ch_enable": 1 << bench.channels} if bench.channels < 4 else {"occ_max": 0},
+    ]
+    for case in cases:
+        bench.set_config(**good)
+        bench.set_config(**case)
+        assert not bench.cfg.legal(lanes, bench.channels), case
+        bench.command("align_start")
+        start = bench.cycle
+        assert await bench.wait_for(lambda: bench.cycle > start + 2 and bench.status["state"] == "ERROR", 200), case
+        assert bench.status["cause"] == "CONFIG"
+        assert bench.irq_cycles("CONFIG_ERROR", start), case
+        await bench.cycles(3)
+    # A legal P that is a multiple of F passes
+    bench.set_config(**good)
+    bench.set_config(period=48 * lanes, frame_len=16 * lanes)
+    bench.command("align_start")
+    start = bench.cycle
+    assert await bench.wait_for(lambda: bench.cycle > start + 2 and bench.status["state"] == "SEARCH", 200)
+    # Under the relock policy a configuration error still waits for a command
+    bench.set_config(**good)
+    bench.set_config(policy=1, edges_n=0)
+    bench.command("align_start")
+    await bench.cycles(200)
+    assert bench.status["state"] == "ERROR" and bench.status["cause"] == "CONFIG"
+
+
+@cocotb.test()
+async def test_relock_during_divreset(dut):
+    bench = await setup(dut, settle_time=1)
+    bench.source.add(periodic(bench, 60, 16))
+    bench.command("align_start")
+    # A relock in every state between the request and the release is ignored
+    for state in ("DIVRESET", "SETTLE", "START"):
+        assert await bench.wait_state(state, 2000), state
+        bench.command("relock")
+        await bench.cycles(2)
+    assert await bench.wait_state("LOCKED", 2000)
+    relocks = [c for c, name in bench.commands if name == "relock"]
+    assert [bench.states[c] for c in relocks] == ["DIVRESET", "SETTLE", "START"]
+    assert bench.status["tries"] == 1 and len(bench.req_rises) == 1
+    result = bench.model_capture()
+    expect = expected_lock(bench, result, bench.first_cycle("SEARCH"))
+    check_lock(bench, expect)
+
+
+@cocotb.test()
+async def test_registers_while_locked(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    expect = await lock(bench, count=30)
+    frame_len = int(dut.frame_len_m1.value)
+    bench.set_config(frame_len=16 * lanes, release=12 * lanes, mode=GAPPED, edges_n=3,
+                     pair_mode=1)
+    await bench.cycles(300)
+    assert bench.status["state"] == "LOCKED" and bench.status["aligned"] == 1
+    assert int(dut.frame_len_m1.value) == frame_len
+    after = [c for c in bench.boundaries if c >= expect["release"]]
+    for c in after:
+        assert (expect["reference"] - c * lanes) % (8 * lanes) < lanes
+    assert not bench.irq_cycles("PERIOD_ERROR")
+    # The next alignment takes them
+    bench.command("align_start")
+    await bench.wait_state("DIVRESET", 3000)
+    await bench.wait_state("SETTLE", 1000)
+    assert int(dut.frame_len_m1.value) == 16 * lanes - 1
+    assert bench.status["edge_count"] == 0
+    # Pair mode follows only on a build that has it, while the request is high
+    pair_en = bench.channels == 4
+    if pair_en:
+        assert len(bench.pair_changes) == 1
+        cycle, pair, req = bench.pair_changes[0]
+        assert pair == (1, 1) and req == 1 and cycle > bench.req_rises[-1]
+    else:
+        assert not bench.pair_changes
+
+
+async def adc_reset_case(dut, policy):
+    bench = await setup(dut, policy=policy)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    bench.source.add(periodic(bench, 60, 60))
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT)
+    await bench.cycles(20)
+    hold = 12 * period // lanes
+    lost = bench.cycle + 1
+    bench.running &= ~1
+    bench.ingress_event(lost, "lost", 0)
+    rises_before = len(bench.req_rises)
+    await bench.cycles(hold)
+    assert len(bench.req_rises) == rises_before, "divider reset while a channel is in reset"
+    assert bench.irq_cycles("LOCK_LOST") == [lost + 1]
+    if policy == 0:
+        assert bench.status["state"] == "LOCKED" and bench.status["aligned"] == 0
+    else:
+        assert bench.status["state"] == "SEARCH"
+        assert not bench.irq_cycles("ALIGN_ERROR")
+    bench.running = bench.all_channels
+    if policy == 1:
+        assert await bench.wait_state("LOCKED", ALIGN_LIMIT)
+        assert len(bench.req_rises) == rises_before + 1
+    else:
+        await bench.cycles(200)
+        assert bench.status["state"] == "LOCKED" and bench.status["aligned"] == 0
+
+
+@cocotb.test()
+async def test_adc_reset_alarm(dut):
+    await adc_reset_case(dut, 0)
+
+
+@cocotb.test()
+async def test_adc_reset_relock(dut):
+    await adc_reset_case(dut, 1)
+
+
+@cocotb.test()
+async def test_release_every_lane(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    release = 8 * lanes + 3
+    for lane in range(lanes):
+        bench.set_config(release=release)
+        bench.source.edges = []
+        first = bench.cycle + 60
+        bench.source.add(periodic(bench, first, 12, phase=lane + 0.3 - 1.0 + 1.0))
+        bench.releases.clear()
+        bench.req_rises.clear()
+        bench.divider_edges.clear()
+        bench.start_points.clear()
+        bench.lock_events.clear()
+        bench.evt_locks.clear()
+        bench.irqs.clear()
+        bench.boundaries.clear()
+        bench.command("align_start")
+        start = bench.cycle
+        assert await bench.wait_for(lambda: bench.cycle > start + 2 and bench.status["state"] == "LOCKED", ALIGN_LIMIT)
+        result = bench.model_capture()
+        search_entry = bench.first_cycle("SEARCH", start + 1)
+        expect = expected_lock(bench, result, search_entry)
+        assert expect["reference"] % lanes == (lane + 1) % lanes
+        k = expect["reference"] % lanes
+        c_ref = expect["reference"] // lanes
+        assert expect["release"] == c_ref + (k + release) // lanes
+        check_lock(bench, expect)
+        await bench.cycles(20)
+        bench.command("align_stop")
+        await bench.cycles(40)
+
+
+@cocotb.test()
+async def test_divider_off_grid(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    first = 60
+    # Edges 0..3 form the grid, then SYSREF jumps by 5 samples for two edges
+    # and returns to the grid.
+    times = periodic(bench, first, 20)
+    times = [t + 5 if j in (2, 3) else t for j, t in enumerate(times)]
+    bench.source.add(times)
+    bench.set_config(edges_n=2)
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT), bench.status
+    result = bench.model_capture()
+    edges = result.edges
+    assert bench.status["tries"] >= 2
+    # Each repeat is raised in the cycle after half a period past the off-grid edge
+    rises = bench.req_rises
+    for rise, nxt in zip(rises, rises[1:]):
+        divider = next(e for e in edges if e.nominal >= rise * lanes)
+        assert nxt == half_period_cycle(divider, period, lanes) + 1
+    divider = next(e for e in edges if e.nominal >= rises[-1] * lanes)
+    grid = search_edges(bench, edges, bench.first_cycle("SEARCH"), rises[0])
+    assert grid_offset(divider.resolved, grid.resolved, period) == 0
+    reference = divider.resolved + period
+    assert bench.releases == [release_cycle(reference, bench.cfg.release, lanes)]
+
+
+@cocotb.test()
+async def test_ack_high_delays_request(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    bench.ack_extra_hold = 40
+    times = periodic(bench, 60, 20)
+    times = [t + 5 if j == 2 else t for j, t in enumerate(times)]
+    bench.source.add(times)
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT), bench.status
+    assert len(bench.req_rises) == 2
+    # The second request waits for the acknowledge of the first to fall
+    result = bench.model_capture()
+    first_divider = next(e for e in result.edges if e.nominal >= bench.req_rises[0] * lanes)
+    due = half_period_cycle(first_divider, bench.cfg.period, lanes) + 1
+    assert bench.req_rises[1] > due
+    assert bench.req_rises[1] >= bench.req_falls[0] + 40
+
+
+@cocotb.test()
+async def test_release_checks(dut):
+    bench = await setup(dut)
+    bench.head_first = bench.all_channels & ~1
+    bench.source.add(periodic(bench, 60, 12))
+    bench.command("align_start")
+    assert await bench.wait_state("ERROR", 2000)
+    assert bench.status["cause"] == "HEAD_WORD"
+    assert bench.releases and bench.status["aligned"] == 0
+    bench.head_first = bench.all_channels
+    bench.occupancy[bench.channels - 1] = 0
+    bench.source.edges = []
+    bench.source.add(periodic(bench, bench.cycle + 40, 12))
+    bench.command("align_start")
+    start = bench.cycle
+    assert await bench.wait_for(lambda: bench.cycle > start + 2 and bench.status["state"] == "ERROR", 2000)
+    assert bench.status["cause"] == "OCCUPANCY"
+
+
+@cocotb.test()
+async def test_align_stop(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    await lock(bench)
+    bench.set_config(frame_len=10 * lanes + 1, period=40 * lanes, ch_enable=1)
+    bench.command("align_stop")
+    await bench.cycles(60)
+    stop = bench.commands[-1][0]
+    assert bench.status["state"] == "IDLE" and bench.status["aligned"] == 0
+    assert int(dut.frame_len_m1.value) == 10 * lanes
+    assert int(dut.mframe_len_m1.value) == 40 * lanes - 1
+    assert int(dut.ch_enable.value) == 1
+    assert int(dut.flush.value) == 0
+    assert bench.flush_rises[-1] == (stop + 1, bench.all_channels)
+    f = 10 * lanes + 1
+    expected = [c for c in range(stop + 1, bench.cycle + 1) if (-(c - stop - 1) * lanes) % f < lanes]
+    assert [c for c in bench.boundaries if c > stop] == expected
+
+
+@cocotb.test()
+async def test_relock_policy_phase_move(dut):
+    bench = await setup(dut, policy=1)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    times = periodic(bench, 60, 40)
+    times = [t + 2 if j >= 12 else t for j, t in enumerate(times)]
+    bench.source.add(times)
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT)
+    first_lock = bench.lock_events[0]
+    assert await bench.wait_for(lambda: len(bench.lock_events) == 2, 4000)
+    assert bench.irq_cycles("LOCK_LOST")
+    assert bench.status["tries"] == 1
+    result = bench.model_capture()
+    search_entry = bench.first_cycle("SEARCH", first_lock)
+    bench.req_rises = bench.req_rises[1:]
+    bench.divider_edges = bench.divider_edges[1:]
+    expect = expected_lock(bench, result, search_entry)
+    assert bench.releases[1] == expect["release"]
+    del period
+
+
+@cocotb.test()
+async def test_core_reset_mid_lock(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    await lock(bench)
+    await bench.cycles(37)
+    bench.reset_cycles = 4
+    await bench.cycles(2)
+    assert bench.dut.rst_n.value == 0
+    assert int(dut.div_reset_req.value) == 0
+    assert int(dut.flush.value) == bench.all_channels
+    assert await bench.wait_for(lambda: bench.released_at is not None, 20)
+    restart = bench.released_at
+    # Register defaults after the reset, then a start in its first cycle
+    bench.set_config(period=32 * lanes, frame_len=8 * lanes)
+    for name in ("releases", "req_rises", "divider_edges", "start_points", "lock_events",
+                 "evt_locks", "irqs"):
+        getattr(bench, name).clear()
+    bench.source.edges = []
+    bench.source.add(periodic(bench, restart + 60, 16))
+    await bench.cycles(3)
+    assert bench.status["state"] == "IDLE" and bench.status["aligned"] == 0
+    early = [c for c in bench.boundaries if restart <= c < restart + 300]
+    assert early and early[0] == restart
+    bench.reset_cycles = 0
+    assert await bench.wait_for(lambda: int(dut.flush.value) == 0, 50)
+    bench.command("align_start")
+    assert await bench.wait_for(lambda: bench.status["state"] == "LOCKED", ALIGN_LIMIT)
+    result = bench.model_capture()
+    expect = expected_lock(bench, result, bench.first_cycle("SEARCH", restart))
+    check_lock(bench, expect)
+
+
+@cocotb.test()
+async def test_short_odd_frame(dut):
+    # F = 2L + 1 is the shortest frame that is not a multiple of L
+    bench = await setup(dut)
+    lanes = bench.lanes
+    frame = 2 * lanes + 1
+    period = lanes * frame * -(-32 // frame)
+    bench.set_config(frame_len=frame, period=period, release=8 * lanes + 5)
+    expect = await lock(bench, count=12)
+    await bench.cycles(150)
+    check_lock(bench, expect)

@@ -1,0 +1,92 @@
+// Assertions of the alignment FSM and its divider reset handshake
+module rsl_align_chk #(
+    parameter int unsigned NUM_CH = 4,
+    parameter int unsigned NUM_LANES = 8
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      div_reset_req,
+    input logic                      ack_sync,
+    input logic                      leaving_align,
+    input logic                      divider_edge,
+    input logic                      in_start,
+    input logic                      align_mode,
+    input logic                      restart_arm,
+    input logic                      start_valid,
+    input logic                      release_pulse,
+    input logic                      lock_event,
+    input logic                      in_locked,
+    input logic [        NUM_CH-1:0] flush,
+    input logic [        NUM_CH-1:0] wr_flushed,
+    input logic [        NUM_CH-1:0] wr_running,
+    input logic                      frame_boundary,
+    input logic [rsl_pkg::FRAME_W:0] frame_len,
+    input logic                      frame_restart,
+    input logic                      frame_rephase
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Four-phase divider reset handshake
+  a_req_rise_ack_low :
+  assert property ($rose(div_reset_req) |-> !$past(ack_sync));
+
+  a_req_held :
+  assert property ($fell(div_reset_req) |-> $past(ack_sync || leaving_align || divider_edge));
+
+  // Release only from START into aligned mode
+  a_release_after_start :
+  assert property (release_pulse |-> $past(in_start));
+
+  a_release_aligned :
+  assert property (release_pulse |-> align_mode);
+
+  a_release_one_cycle :
+  assert property (release_pulse |=> !release_pulse);
+
+  a_restart_arm_aligned :
+  assert property (restart_arm |-> align_mode);
+
+  a_start_valid_armed :
+  assert property (start_valid |-> restart_arm);
+
+  a_lock_event :
+  assert property (lock_event |-> in_locked && $past(release_pulse));
+
+  // Flush held until the ingress reports it done
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_flush
+    a_flush_done :
+    assert property ($fell(flush[c]) |-> $past(wr_flushed[c] || !wr_running[c]));
+  end
+
+  // Frame boundaries every F samples. The first boundary after a reset,
+  // restart or re-phase only has to come within F samples.
+  int unsigned cycles_since, span, frame_samples;
+  logic exact;
+
+  assign span = cycles_since * NUM_LANES;
+  assign frame_samples = 32'(frame_len);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_restart || frame_rephase) begin
+      cycles_since <= 0;
+      exact <= 1'b0;
+    end else if (frame_boundary) begin
+      cycles_since <= 1;
+      exact <= 1'b1;
+    end else if (cycles_since < 32'h0010_0000) begin
+      cycles_since <= cycles_since + 1;
+    end
+  end
+
+  a_frame_period :
+  assert property (frame_boundary && exact |->
+      span + NUM_LANES > frame_samples && span < frame_samples + NUM_LANES);
+
+  a_frame_not_late :
+  assert property (!frame_boundary |-> span < frame_samples + NUM_LANES);
+
+endmodule

@@ -1,0 +1,234 @@
+// SYSREF capture: finds the rising edge of the nominal capture word, resolves
+// it against the early or late copy and checks its distance to the previous
+// edge. We register the words once and then look at one word with its
+// neighbours, so an edge near a cycle boundary sees both sides. Each edge is
+// reported EDGE_LATENCY cycles after its word was on the ports.
+module rsl_sysref_capture #(
+    parameter int unsigned NUM_LANES = 8
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                 [NUM_LANES-1:0] sysref_phase,
+    input logic                 [NUM_LANES-1:0] sysref_early,
+    input logic                 [NUM_LANES-1:0] sysref_late,
+          rsl_sysref_if.capture                 sysref
+);
+  import rsl_pkg::*;
+
+  localparam int unsigned LANE_W = $clog2(NUM_LANES);
+  localparam int unsigned POS_W = LANE_W + 2;
+  localparam int unsigned PERIOD_W = MFRAME_W + 1;
+  localparam int unsigned DIST_W = PERIOD_W + 1;
+  localparam int unsigned EXT_W = NUM_LANES + 3;
+  localparam logic [DIST_W-1:0] LANES = DIST_W'(NUM_LANES);
+
+  // Input registers
+  logic [NUM_LANES-1:0] nominal_in_q, early_in_q, late_in_q;
+  logic [NUM_LANES-1:0] nominal_q, early_q, late_q;
+  logic [1:0] nominal_prev_q, early_prev_q, late_prev_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nominal_in_q <= '0;
+      early_in_q <= '0;
+      late_in_q <= '0;
+      nominal_q <= '0;
+      early_q <= '0;
+      late_q <= '0;
+      nominal_prev_q <= '0;
+      early_prev_q <= '0;
+      late_prev_q <= '0;
+    end else begin
+      nominal_in_q <= sysref_phase;
+      early_in_q <= sysref_early;
+      late_in_q <= sysref_late;
+      nominal_q <= nominal_in_q;
+      early_q <= early_in_q;
+      late_q <= late_in_q;
+      nominal_prev_q <= nominal_q[NUM_LANES-1-:2];
+      early_prev_q <= early_q[NUM_LANES-1-:2];
+      late_prev_q <= late_q[NUM_LANES-1-:2];
+    end
+  end
+
+  // Rising edges from sample -1 to sample L of the word in nominal_q
+  logic [EXT_W-1:0] nominal_ext, early_ext, late_ext;
+  logic [NUM_LANES+1:0] nominal_rise, early_rise, late_rise;
+
+  assign nominal_ext = {nominal_in_q[0], nominal_q, nominal_prev_q};
+  assign early_ext = {early_in_q[0], early_q, early_prev_q};
+  assign late_ext = {late_in_q[0], late_q, late_prev_q};
+
+  always_comb begin
+    for (int i = 0; i < NUM_LANES + 2; i++) begin
+      nominal_rise[i] = nominal_ext[i+1] & ~nominal_ext[i];
+      early_rise[i] = early_ext[i+1] & ~early_ext[i];
+      late_rise[i] = late_ext[i+1] & ~late_ext[i];
+    end
+  end
+
+  // First nominal edge of the word. A legal SYSREF (P of at least 32L) never
+  // puts two rising edges in one word, so a second one is not looked for.
+  logic found;
+  logic [LANE_W-1:0] lane;
+
+  always_comb begin
+    found = 1'b0;
+    lane  = '0;
+    for (int k = NUM_LANES - 1; k >= 0; k--) begin
+      if (nominal_rise[k+1]) begin
+        found = 1'b1;
+        lane  = LANE_W'(k);
+      end
+    end
+  end
+
+  // Margin flag and resolution
+  logic early_at_lane, late_at_lane;
+  logic chosen_at_lane, chosen_before, chosen_after;
+  logic flagged;
+  logic signed [1:0] delta;
+
+  logic [LANE_W:0] at_index;
+
+  assign at_index = {1'b0, lane} + 1'b1;
+
+  always_comb begin
+    early_at_lane = early_rise[at_index];
+    late_at_lane  = late_rise[at_index];
+    if (sysref.margin_side == MARGIN_EARLY) begin
+      chosen_at_lane = early_rise[at_index];
+      chosen_before  = early_rise[at_index-1'b1];
+      chosen_after   = early_rise[at_index+1'b1];
+    end else begin
+      chosen_at_lane = late_rise[at_index];
+      chosen_before  = late_rise[at_index-1'b1];
+      chosen_after   = late_rise[at_index+1'b1];
+    end
+
+    flagged = !(early_at_lane && late_at_lane);
+    if (!flagged || chosen_at_lane) delta = 2'sd0;
+    else if (chosen_before) delta = -2'sd1;
+    else if (chosen_after) delta = 2'sd1;
+    else delta = 2'sd0;
+  end
+
+  // One-shot arming
+  logic arm_q, armed_q, accept;
+
+  assign accept = found && (sysref.mode != SYSREF_ONE_SHOT || armed_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_q   <= 1'b0;
+      armed_q <= 1'b0;
+    end else begin
+      arm_q <= sysref.arm;
+      if (arm_q) armed_q <= 1'b1;
+      else if (found) armed_q <= 1'b0;
+    end
+  end
+
+  assign sysref.armed = armed_q;
+
+  // Stage A result
+  logic found_q;
+  logic signed [POS_W-1:0] offset_q;
+  logic [LANE_W-1:0] lane_q;
+  logic signed [1:0] delta_q;
+  logic margin_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      found_q  <= 1'b0;
+      offset_q <= '0;
+      lane_q   <= '0;
+      delta_q  <= '0;
+      margin_q <= 1'b0;
+    end else begin
+      found_q  <= accept;
+      offset_q <= $signed({2'b00, lane}) + POS_W'(delta);
+      lane_q   <= lane;
+      delta_q  <= delta;
+      margin_q <= flagged;
+    end
+  end
+
+  // Period thresholds, static between alignments
+  logic [DIST_W-1:0] period_q, gap_threshold_q, period_minus_lanes_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      period_q <= '0;
+      gap_threshold_q <= '0;
+      period_minus_lanes_q <= '0;
+    end else begin
+      period_q <= DIST_W'(sysref.period);
+      gap_threshold_q <= DIST_W'(sysref.period) + DIST_W'(2) - LANES;
+      period_minus_lanes_q <= DIST_W'(sysref.period) - LANES;
+    end
+  end
+
+  // Distance from the previous edge to lane 0 of the word being checked.
+  // When a cycle without an edge reaches sample prev + P + 1 we count one
+  // missing edge and move the reference forward by P, so the distance never
+  // grows past P + L + 1.
+  logic have_prev_q, missed_q;
+  logic [DIST_W-1:0] since_q;
+  logic [DIST_W-1:0] distance;
+  logic periodic, checked, period_ok, period_error, gap;
+
+  assign periodic = sysref.mode == SYSREF_PERIODIC;
+  assign checked = have_prev_q && sysref.mode != SYSREF_ONE_SHOT;
+  assign distance = since_q + DIST_W'(offset_q);
+  assign period_ok = checked && distance == period_q && (!periodic || !missed_q);
+  assign period_error = found_q && checked && !period_ok;
+  assign gap = !found_q && checked && since_q >= gap_threshold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have_prev_q <= 1'b0;
+      missed_q <= 1'b0;
+      since_q <= '0;
+    end else begin
+      if (found_q) begin
+        since_q  <= LANES - DIST_W'(offset_q);
+        missed_q <= 1'b0;
+      end else if (gap) begin
+        since_q  <= since_q - period_minus_lanes_q;
+        missed_q <= 1'b1;
+      end else if (have_prev_q) begin
+        since_q <= since_q + LANES;
+      end
+
+      if (sysref.clear) have_prev_q <= 1'b0;
+      else if (found_q) have_prev_q <= 1'b1;
+    end
+  end
+
+  // Edge report
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sysref.edge_valid <= 1'b0;
+      sysref.edge_offset <= '0;
+      sysref.nominal_lane <= '0;
+      sysref.resolved_lane <= '0;
+      sysref.delta <= '0;
+      sysref.margin <= 1'b0;
+      sysref.period_ok <= 1'b0;
+      sysref.period_error <= 1'b0;
+      sysref.gap <= 1'b0;
+    end else begin
+      sysref.edge_valid <= found_q;
+      sysref.edge_offset <= offset_q;
+      sysref.nominal_lane <= lane_q;
+      sysref.resolved_lane <= LANE_W'(offset_q);
+      sysref.delta <= delta_q;
+      sysref.margin <= margin_q;
+      sysref.period_ok <= found_q && period_ok;
+      sysref.period_error <= period_error;
+      sysref.gap <= gap && periodic;
+    end
+  end
+
+endmodule

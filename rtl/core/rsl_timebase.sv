@@ -1,0 +1,101 @@
+// Local frame counter and the SYSREF grid counters of the alignment FSM.
+// The frame counter free-runs and only changes at a restart (ALIGN_STOP) or a
+// re-phase (START). The grid counters follow the last anchored edge with the
+// taken F and P, and the re-phase copies the frame grid into the frame counter.
+module rsl_timebase #(
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned ANCHOR_DELAY = 7
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic        [   rsl_pkg::FRAME_W:0] frame_len,
+    input  logic        [  rsl_pkg::MFRAME_W:0] period,
+    input  logic                                anchor,
+    input  logic signed [$clog2(NUM_LANES)+1:0] anchor_offset,
+    input  logic                                restart,
+    input  logic        [   rsl_pkg::FRAME_W:0] restart_frame_len,
+    input  logic                                rephase,
+    output logic                                frame_boundary,
+    output logic        [  rsl_pkg::MFRAME_W:0] grid_phase
+);
+  import rsl_pkg::*;
+
+  localparam int unsigned FRAME_LEN_W = FRAME_W + 1;
+  localparam int unsigned GRID_FRAME_W = FRAME_W + 3;
+  localparam int unsigned PERIOD_W = MFRAME_W + 1;
+  localparam int unsigned ANCHOR_SPAN = ANCHOR_DELAY * NUM_LANES;
+  localparam logic [FRAME_LEN_W-1:0] FRAME_LEN_RESET = FRAME_LEN_W'(1024);
+
+  // Derived lengths
+  logic [FRAME_LEN_W-1:0] grid_frame_step_q;
+  logic [PERIOD_W-1:0] period_step_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grid_frame_step_q <= FRAME_LEN_RESET - FRAME_LEN_W'(NUM_LANES);
+      period_step_q <= '0;
+    end else begin
+      grid_frame_step_q <= frame_len - FRAME_LEN_W'(NUM_LANES);
+      period_step_q <= period - PERIOD_W'(NUM_LANES);
+    end
+  end
+
+  // Local frame counter, samples from lane 0 to the next frame start
+  logic [FRAME_LEN_W-1:0] frame_left_q, frame_step_q;
+  logic signed [GRID_FRAME_W-1:0] grid_frame_left_q, grid_frame_next;
+
+  // An anchor can leave the frame grid counter negative or above F when F is
+  // short. Adding F - L until it is back in range keeps it congruent to the
+  // grid, and it settles long before the re-phase reads it.
+  always_comb begin
+    if (anchor) begin
+      grid_frame_next = GRID_FRAME_W'($signed({1'b0, frame_len})) - GRID_FRAME_W'(ANCHOR_SPAN) +
+          GRID_FRAME_W'(anchor_offset);
+    end else if (grid_frame_left_q < $signed(GRID_FRAME_W'(NUM_LANES))) begin
+      grid_frame_next = grid_frame_left_q + $signed({2'b00, grid_frame_step_q});
+    end else begin
+      grid_frame_next = grid_frame_left_q - GRID_FRAME_W'(NUM_LANES);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_left_q <= '0;
+      frame_step_q <= FRAME_LEN_RESET - FRAME_LEN_W'(NUM_LANES);
+      grid_frame_left_q <= '0;
+    end else begin
+      grid_frame_left_q <= grid_frame_next;
+      if (restart) begin
+        frame_left_q <= '0;
+        frame_step_q <= restart_frame_len - FRAME_LEN_W'(NUM_LANES);
+      end else if (rephase) begin
+        frame_left_q <= FRAME_LEN_W'(grid_frame_next);
+        frame_step_q <= grid_frame_step_q;
+      end else if (frame_boundary) begin
+        frame_left_q <= frame_left_q + frame_step_q;
+      end else begin
+        frame_left_q <= frame_left_q - FRAME_LEN_W'(NUM_LANES);
+      end
+    end
+  end
+
+  assign frame_boundary = frame_left_q < FRAME_LEN_W'(NUM_LANES);
+
+  // Multiframe grid phase of lane 0
+  logic [PERIOD_W-1:0] grid_phase_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grid_phase_q <= '0;
+    end else if (anchor) begin
+      grid_phase_q <= PERIOD_W'(ANCHOR_SPAN) - PERIOD_W'(anchor_offset);
+    end else if (grid_phase_q >= period_step_q) begin
+      grid_phase_q <= grid_phase_q - period_step_q;
+    end else begin
+      grid_phase_q <= grid_phase_q + PERIOD_W'(NUM_LANES);
+    end
+  end
+
+  assign grid_phase = grid_phase_q;
+
+endmodule
