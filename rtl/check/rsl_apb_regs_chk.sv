@@ -1,0 +1,121 @@
+// Assertions of the APB register block
+module rsl_apb_regs_chk
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_CH = 4,
+    parameter int unsigned NUM_LANES = 8
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic      [          15:0]                      paddr,
+    input logic                                            psel,
+    input logic                                            penable,
+    input logic                                            pwrite,
+    input logic      [          31:0]                      pwdata,
+    input logic      [           3:0]                      pstrb,
+    input logic                                            pready,
+    input logic      [          31:0]                      prdata,
+    input logic                                            pslverr,
+    input logic                                            irq,
+    input logic                                            frame_boundary,
+    input logic                                            commit_pending,
+    input logic                                            commit_apply,
+    input logic      [          31:0]                      irq_status,
+    input logic      [          31:0]                      irq_enable,
+    input logic      [          31:0]                      ch_irq_status,
+    input logic      [          31:0]                      ch_irq_enable,
+    input logic      [          31:0]                      cal_irq_status,
+    input logic      [          31:0]                      cal_irq_enable,
+    input logic                                            cmd_align_start,
+    input logic                                            cmd_align_stop,
+    input logic                                            cmd_relock,
+    input logic      [    NUM_CH-1:0]                      ramp_committed,
+    input skew_cfg_t                                       skew_committed,
+    input logic      [    NUM_CH-1:0][NUM_LANES-1:0][31:0] coef_committed,
+    input logic      [    NUM_CH-1:0][NUM_LANES-1:0][31:0] trim_committed,
+    input logic      [(NUM_CH/2)-1:0][          8:0][31:0] cal_committed
+);
+
+  logic irq_any;
+
+  assign irq_any = |(irq_status & irq_enable) || |(ch_irq_status & ch_irq_enable) ||
+      |(cal_irq_status & cal_irq_enable);
+
+  // Master side of APB4
+  apb_setup_then_access :
+  assume property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  apb_enable_with_select :
+  assume property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  apb_stable_while_waiting :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  // Slave response
+  pready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !pready);
+
+  pready_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  pready_single_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+
+  pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  write_without_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && pwrite |=> pready);
+
+  read_one_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && !penable && !pwrite |=> !pready ##1 pready);
+
+  prdata_changes_on_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(prdata) |-> pready && !pwrite);
+
+  // Commit and committed set
+  commit_on_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_apply |-> frame_boundary && commit_pending);
+
+  commit_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pending && frame_boundary |-> commit_apply);
+
+  committed_set_only_on_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      commit_apply
+  ) |-> $stable(
+      ramp_committed
+  ) && $stable(
+      skew_committed
+  ) && $stable(
+      coef_committed
+  ) && $stable(
+      trim_committed
+  ) && $stable(
+      cal_committed
+  ));
+
+  // Interrupt and commands
+  irq_follows_status :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> irq == $past(irq_any));
+
+  one_alignment_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {cmd_align_start, cmd_align_stop, cmd_relock}
+  ));
+
+endmodule
