@@ -278,13 +278,19 @@ ERROR        Raises IRQ_ALIGN_ERROR on entry. Under the relock policy it
 ===========  ==============================================================
 
 In one-shot mode, CMD.ALIGN_START arms the capture, flushes the ingress and
-raises the request at once (N is taken as 1). The single pulse is both the
+raises the request as soon as the configuration check has passed and every
+enabled write side runs (N is taken as 1). The single pulse is both the
 divider edge and the grid.
+
+A command takes effect in the FSM two cycles after the APB write that carries
+it completes (one cycle in the register block, one in the FSM). The exact
+cycle counts of the alignment sequence are given in Alignment timing
+(doc/alignment.rst).
 
 CMD.ALIGN_STOP returns to IDLE from any state. A request in flight is dropped.
 It also flushes every ingress, applies FRAME_LEN, MFRAME_LEN and CH_ENABLE to
-free mode, and restarts the local frame and multiframe phases at 0 in the
-cycle after the command. This is how software changes F and P for unaligned
+free mode, and restarts the local frame and multiframe phases at 0. Lane 0 of
+the second cycle after the APB write completes holds local sample 0. This is how software changes F and P for unaligned
 operation.
 CMD.RELOCK enters SEARCH from LOCKED or ERROR and is ignored in every other
 state, so a relock request during DIVRESET, SETTLE, START or RELEASE has no
@@ -322,6 +328,11 @@ from the word that holds the start point, tags it first and marks the start
 point's lane as a frame start. If the FSM leaves aligned mode while a write
 side waits, that write side starts writing in free mode.
 
+The FSM flushes the ingress and arms restart tracking in the same cycle. The
+tracking is not cleared by the flush and depends only on the aligned mode and
+the arm, so a gap and restart word that arrive while the flush handshake is
+still running are counted.
+
 The read side holds until released. In free mode it releases itself when the
 buffer holds 8 words. Once released it pops one word per cycle. An empty
 buffer at a pop is an underflow (CH_IRQ_UNDERFLOW), and the channel stops and
@@ -330,11 +341,70 @@ re-releases as after a flush. A full buffer at a write is an overflow
 the read side's own frame count, loaded at release. A marker where none is
 expected, or a missing marker, is a slip (CH_IRQ_SLIP).
 
+A word with ``adc_valid`` low is not written and not counted, so a gap in
+``adc_valid`` never causes a slip. Only words dropped on overflow do. After a
+slip the read side takes the marker that arrived as its new frame position,
+so one disturbance raises CH_IRQ_SLIP once.
+
+Flush handshake
+   The read side asks the write side to stop. The write side stops writing
+   and returns an acknowledge, which crosses back through a synchronizer. The
+   read side then waits two cycles for the pointer crossing to settle and sets
+   its read pointer to the write pointer, which leaves the buffer empty. The
+   channel counts as flushed in this drained state for as long as the FSM
+   holds its flush. The request falls only once the buffer is drained, and it
+   cannot rise again until the acknowledge has fallen.
+
+   After an ADC reset or a flush the write side writes nothing until the
+   handshake has completed. Because the handshake crosses both domains twice,
+   the first word after an ADC reset is written 8 to 12 ADC cycles after
+   ``adc_rst_n[c]`` rises, and a test must not expect one exact count.
+
+Free running after a fault
+   After an underflow or a lost write side (CH_IRQ_LOST), the channel runs in
+   free mode even while the FSM stays in an aligned state. It releases itself
+   at 8 words, expects the frame start on lane 0 of the head word and restarts
+   its index at 0. It returns to aligned operation only when the FSM next
+   flushes it or leaves aligned mode.
+
+Marker occupancy
+   When a word that carries a frame marker is popped, the read side reports
+   the occupancy before that pop in samples (words times L). The value is
+   registered and accompanies the beat one cycle after the pop. The skew
+   monitor uses it.
+
 Ramp test mode
    With DP_CTRL.RAMP_EN[c] set, the write side replaces the samples with a
    12-bit ramp: lane k of the n-th valid word since the write side's last reset
    or flush is ``(n*L + k) mod 4096``. Overrange bits are zero. The words carry
-   the ramp flag, which the correction honours.
+   the ramp flag, which the correction honours. In free mode the first word
+   written after a reset or flush has n = 0.
+
+Skew monitor
+------------
+
+The skew monitor watches each channel's buffer occupancy at frame markers.
+Every popped marker gives one sample, the marker occupancy in samples, and
+SKEW_STAT.LAST shows the latest one. The monitor keeps the minimum and
+maximum over a window of WINDOW_FRAMES markers (a value of 0 acts as 1). At
+the end of a window it copies them to SKEW_STAT.MIN and SKEW_STAT.MAX and
+raises CH_IRQ_DRIFT when any of these holds:
+
+* MIN is below OCC_LOW
+* MAX is above OCC_HIGH
+* a lock reference is valid and LOCK_REF minus MIN, or MAX minus LOCK_REF,
+  exceeds DRIFT_MAX
+
+The drift event is raised 3 cycles after the pop of the marker that ends the
+window. A window counts only markers popped while the read side is released.
+Whenever the read side is not released, the running window is discarded and
+the next marker after the release starts a new one.
+
+LOCK_REF is the sample of the first marker popped after the FSM enters
+LOCKED. The reference test applies from that marker until the aligned flag
+falls, and again after the next lock. For example, with L = 8, LOCK_REF = 40
+and DRIFT_MAX = 16, a window with MIN = 24 passes and one with MIN = 16 raises
+CH_IRQ_DRIFT. Every SKEW_STAT field reads 0 after a core reset.
 
 Output stream
 -------------
@@ -354,8 +424,9 @@ TUSER bits name  meaning
 
 The stream cannot stall. When TREADY is low the beat on the port is held
 unchanged until it is taken. A beat that arrives while the port holds an
-untaken beat is dropped and counted in DROP_COUNT[c], with CH_IRQ_DROP. A
-beat that arrives in the cycle a held beat is taken replaces it.
+untaken beat is dropped and counted in DROP_COUNT[c], with CH_IRQ_DROP. The
+count and the status bit change in the cycle after the dropped beat arrived.
+A beat that arrives in the cycle a held beat is taken replaces it.
 
 Pair mode
    In pair mode (large build) group g's two ports carry one 2L-way stream whose
@@ -370,28 +441,50 @@ Latency
 -------
 
 Let the reference sample fall on lane k of core cycle c_ref. The read sides are
-released in cycle ``c_rel = c_ref + floor((k + R) / L)``. The head beat is on
-TDATA with TVALID in cycle ``c_rel + 6``: one cycle of read register, four
-cycles of correction and one of framer register. The local timebase then
-leads the data index by ``R - ((k + R) mod L)`` samples, which the read side
-does not need because it keeps its own count.
+released in cycle ``c_rel = c_ref + n_rel``, where
+``n_rel = floor((k + R) / L)``. The head beat is on TDATA with TVALID in cycle
+``c_rel + 6``: one cycle of read register, four cycles of correction and one
+of framer register. The local timebase then leads the data index by
+``R - ((k + R) mod L)`` samples, which the read side does not need because it
+keeps its own count.
 
-R must exceed the longest path from the reference instant to the head word
-being readable, which is the ADC's own latency plus at most 5 words
-(input register, storage write, pointer synchronizer and ADC clock phase), and
-R minus the shortest such path must leave the occupancy at release within
-OCC_MIN..OCC_MAX.
+Path through the buffer
+   Take e0 as the ``adc_clk[c]`` edge that registers a word at the pins, and
+   let phi (0 < phi <= 1) be the time from an ADC clock edge to the next core
+   clock edge, in cycles. The earliest core cycle that can pop the word begins
+   2 + phi cycles after e0. One cycle goes to the storage write and the Gray
+   pointer flop, phi to the first synchronizer flop and one cycle to the
+   second. The path is therefore just over 2 cycles at best and 3 at worst,
+   or 4 when the first synchronizer flop resolves late.
+
+Legal range of R
+   Let A be the time from the start of cycle c_ref to the edge e0 of the
+   reference word, in cycles. A contains the ADC pipeline latency and the ADC
+   clock phase, and lies between A_min and A_max over chips and resets. The
+   occupancy at release is ``ceil(n_rel - A) - 2`` words, or one less when
+   the synchronizer resolves late. R is legal when, for every reference lane
+   k (n_rel takes the values ``floor(R/L)`` and ``floor((R+L-1)/L)``):
+
+   * ``n_rel >= A_max + 4``, so the head word is readable at release
+   * ``ceil(n_rel - A_max) - 3 >= OCC_MIN``
+   * ``ceil(n_rel - A_min) - 2 <= OCC_MAX``
+
+   For example, the default R = 8L gives n_rel = 8 for every lane. With A
+   between 1.5 and 2.5 cycles, the head word is readable with a margin of 1.5
+   cycles and the occupancy at release is 4 or 5 words (3 after a late
+   synchronizer).
 
 Register map
 ------------
 
 All registers are 32 bits at word addresses. PSLVERR is raised on an unmapped
 address (including channels, lanes and groups that the build lacks) and on a
-write to a read-only register. A write with PSLVERR changes nothing. Reads take
+write to a read-only register. An address that is not a multiple of 4 is
+unmapped. A write with PSLVERR changes nothing. Reads take
 one wait state (PREADY low in the first access cycle), writes none. Reserved
 bits read 0.
 
-Access types: RW read-write; RWS read-write shadowed (reads return the shadow);
+Fields whose reset value is not given reset to 0. Access types: RW read-write; RWS read-write shadowed (reads return the shadow);
 RO read-only; W1C write one to clear; WO write-only, reads 0; RC read-only
 counter that any write clears.
 
@@ -434,13 +527,15 @@ offset name               type  fields
                                 [23:16] DRIFT_MAX samples (16)
 0x088  SKEW_WINDOW        RWS   [7:0] OCC_LOW (0), [15:8] OCC_HIGH (255)
 0x0A0  SKEW_STAT[c]       RO    [7:0] MIN, [15:8] MAX, [23:16] LOCK_REF,
-                                [31:24] LAST, at 0x0A0 + 4c
+                                [31:24] LAST, at 0x0A0 + 4c, reset 0
 0x0C0  DROP_COUNT[c]      RC    dropped beats, saturating, at 0x0C0 + 4c
 0x100  COEF[c][k]         RWS   [9:0] OFFSET (0), [31:16] GAIN (16384),
                                 at 0x100 + 4(8c+k)
-0x200  COEF_ACTIVE[c][k]  RO    same layout, the correction's active set
+0x200  COEF_ACTIVE[c][k]  RO    same layout, the correction's active set,
+                                at 0x200 + 4(8c+k)
 0x300  TRIM[c][k]         RWS   [7:0] CODE (128), at 0x300 + 4(8c+k)
-0x380  TRIM_ACTIVE[c][k]  RO    [7:0] last code loaded, at 0x380 + 4(8c+k)
+0x380  TRIM_ACTIVE[c][k]  RO    [7:0] last code loaded, at 0x380 + 4(8c+k),
+                                reset 128
 0x400  CAL group g        ...   see Calibration registers, at 0x400 + 0x40g
 ====== ================== ===== =================================================
 
@@ -484,12 +579,16 @@ Interrupts
 
 Shadow registers and commit
    Writing CMD.COMMIT sets COMMIT_PENDING from the next cycle. In the first
-   cycle after that which holds a local frame boundary, every shadow is
-   copied to the active set, COMMIT_PENDING clears and COMMIT_DONE is set.
-   The active manual coefficients are then offered to the correction of every
-   channel whose group calibration is in IDLE, which takes them at its next
-   data frame marker. The active manual trims are loaded on the trim bus of
-   such channels.
+   cycle after that which holds a local frame boundary (the copy cycle),
+   every shadow is copied to the active set. COMMIT_PENDING reads 0 and
+   COMMIT_DONE reads 1 from the cycle after the copy cycle, and ``irq`` can
+   rise one cycle later. The active manual coefficients are offered to the
+   correction of every channel whose group calibration is in IDLE in the
+   cycle after the copy cycle. The correction takes them at the first marker
+   beat that reaches it after the offer. Seen at the port, the swap happens
+   on the first beat with SOF whose TVALID cycle is at least 7 cycles after
+   the copy cycle, at the SOF lane. The active manual trims are loaded on the
+   trim bus of such channels.
 
 Collisions
 ----------
@@ -504,6 +603,10 @@ shadow write while a commit is pending    taken; the copy uses the shadow as it
 shadow write completing in the boundary   not part of this copy; needs another
 cycle of a pending commit                 commit
 COMMIT written while one is pending       one copy, no second interrupt
+COMMIT written in the copy cycle of a     the pending commit is copied in that
+pending commit                            cycle and the new one stays pending
+                                          for the next boundary (two copies,
+                                          two COMMIT_DONE)
 W1C write in the cycle its event fires    the bit stays set
 counter write in the cycle it increments  the counter reads 1 afterwards
 manual COEF write and commit while the    the manual active set is updated but
@@ -513,12 +616,15 @@ CMD.RELOCK in DIVRESET, SETTLE, START or  ignored
 RELEASE
 CMD.ALIGN_STOP with the request raised    request dropped, IDLE
 alignment register write while locked     no effect until the next alignment
-two commands in one CMD write             COMMIT acts; then ALIGN_STOP wins
-                                          over ALIGN_START, which wins over
-                                          RELOCK
+two commands in one CMD write             COMMIT and SYSREF_ARM act beside
+                                          any other bit; ALIGN_STOP wins over
+                                          ALIGN_START, which wins over RELOCK
 APB access in the first cycle after       PREADY stays low in that cycle; an
 core reset                                access started then completes
                                           normally one cycle later
 second coefficient offer before the       replaces the pending set
 pending set was taken
+commit while a channel is stopped         the channel takes the last offered
+                                          set at its first marker after it
+                                          restarts
 ========================================= =====================================

@@ -6,6 +6,7 @@ rtl/if/rsl_beat_if.sv
 rtl/if/rsl_coef_if.sv
 rtl/if/rsl_align_if.sv
 rtl/if/rsl_csr_if.sv
+rtl/if/rsl_sysref_if.sv
 rtl/lib/rsl_sync.sv
 rtl/core/rsl_corr_lane.sv
 rtl/core/rsl_correction.sv
@@ -15,3 +16,12 @@ rtl/core/rsl_ingress_wr.sv
 rtl/core/rsl_ingress_rd.sv
 rtl/core/rsl_ingress.sv
 rtl/core/rsl_skew_monitor.sv
+rtl/core/rsl_reg_counter.sv
+rtl/core/rsl_irq_reg.sv
+rtl/core/rsl_apb_config.sv
+rtl/core/rsl_apb_regs.sv
+rtl/core/rsl_sysref_capture.sv
+rtl/core/rsl_timebase.sv
+rtl/core/rsl_align_setup.sv
+rtl/core/rsl_align_fsm.sv
+rtl/core/rsl_top.sv

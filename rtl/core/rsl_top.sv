@@ -1,0 +1,243 @@
+// Roselite-TIADC top level.
+// Each channel runs ingress, correction and framer in a row. SYSREF capture
+// and the alignment FSM control every ingress, and the register block holds
+// the configuration that the units read. Calibration outputs are held at their
+// idle values until the calibration units are in place.
+module rsl_top
+  import rsl_pkg::*;
+#(
+  parameter int unsigned NUM_CH = 4,
+  parameter int unsigned NUM_LANES = 8,
+  parameter bit PAIR_EN = 1'b1
+) (
+  input  logic                            clk,
+  input  logic                            rst_n,
+
+  // ADC words
+  input  logic [NUM_CH-1:0]               adc_clk,
+  input  logic [NUM_CH-1:0]               adc_rst_n,
+  input  logic [NUM_CH-1:0]               adc_valid,
+  input  logic [NUM_CH*NUM_LANES*SAMPLE_W-1:0] adc_data,
+  input  logic [NUM_CH*NUM_LANES-1:0]     adc_ovr,
+
+  // SYSREF capture words
+  input  logic [NUM_LANES-1:0]            sysref_phase,
+  input  logic [NUM_LANES-1:0]            sysref_early,
+  input  logic [NUM_LANES-1:0]            sysref_late,
+
+  // Divider reset handshake
+  output logic                            div_reset_req,
+  input  logic                            div_reset_ack,
+
+  // Trim load buses
+  output logic [NUM_CH-1:0]               trim_load,
+  output logic [NUM_CH*NUM_LANES*TRIM_W-1:0] trim_code,
+  input  logic [NUM_CH-1:0]               trim_ack,
+
+  // Analog front end
+  output logic [NUM_CH/2-1:0]             afe_pair_mode,
+
+  // Output streams
+  output logic [NUM_CH*NUM_LANES*OUT_W-1:0] m_axis_tdata,
+  output logic [NUM_CH*TUSER_W-1:0]       m_axis_tuser,
+  output logic [NUM_CH-1:0]               m_axis_tvalid,
+  input  logic [NUM_CH-1:0]               m_axis_tready,
+
+  // APB4
+  input  logic [15:0]                     paddr,
+  input  logic                            psel,
+  input  logic                            penable,
+  input  logic                            pwrite,
+  input  logic [31:0]                     pwdata,
+  input  logic [3:0]                      pstrb,
+  input  logic [2:0]                      pprot,
+  output logic                            pready,
+  output logic [31:0]                     prdata,
+  output logic                            pslverr,
+
+  output logic                            irq
+);
+
+  localparam int unsigned NUM_GROUPS = NUM_CH / 2;
+
+  // Shared buses
+  rsl_csr_if #(
+    .NUM_CH(NUM_CH),
+    .NUM_LANES(NUM_LANES)
+  ) csr ();
+
+  rsl_align_if #(
+    .NUM_CH(NUM_CH)
+  ) align_bus ();
+
+  rsl_sysref_if #(
+    .NUM_LANES(NUM_LANES)
+  ) sysref_bus ();
+
+  rsl_beat_if #(
+    .NUM_LANES(NUM_LANES),
+    .SAMPLE_BITS(SAMPLE_W)
+  ) raw_beat[NUM_CH] ();
+
+  rsl_beat_if #(
+    .NUM_LANES(NUM_LANES),
+    .SAMPLE_BITS(OUT_W)
+  ) out_beat[NUM_CH] ();
+
+  rsl_coef_if #(
+    .NUM_LANES(NUM_LANES)
+  ) coef_bus[NUM_CH] ();
+
+  logic [NUM_GROUPS-1:0] pair_mode;
+  logic                  coef_offer_q;
+
+  // Register block
+  rsl_apb_regs #(
+    .NUM_CH(NUM_CH),
+    .NUM_LANES(NUM_LANES),
+    .PAIR_EN(PAIR_EN)
+  ) u_regs (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pprot(pprot),
+    .pready(pready),
+    .prdata(prdata),
+    .pslverr(pslverr),
+    .irq(irq),
+    .csr(csr.regs)
+  );
+
+  // SYSREF capture and alignment
+  rsl_sysref_capture #(
+    .NUM_LANES(NUM_LANES)
+  ) u_sysref (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sysref_phase(sysref_phase),
+    .sysref_early(sysref_early),
+    .sysref_late(sysref_late),
+    .sysref(sysref_bus.capture)
+  );
+
+  rsl_align_fsm #(
+    .NUM_CH(NUM_CH),
+    .NUM_LANES(NUM_LANES),
+    .PAIR_EN(PAIR_EN)
+  ) u_align (
+    .clk(clk),
+    .rst_n(rst_n),
+    .csr(csr.align),
+    .ingress(align_bus.fsm),
+    .sysref(sysref_bus.fsm),
+    .div_reset_req(div_reset_req),
+    .div_reset_ack(div_reset_ack),
+    .afe_pair_mode(afe_pair_mode),
+    .pair_mode(pair_mode)
+  );
+
+  rsl_skew_monitor #(
+    .NUM_CH(NUM_CH)
+  ) u_skew (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mon(align_bus.monitor),
+    .csr(csr.skew)
+  );
+
+  // The active manual set is written at the end of the commit cycle, so the
+  // offer to the corrections follows one cycle later to carry the new values.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coef_offer_q <= 1'b0;
+    end else begin
+      coef_offer_q <= csr.commit_applied;
+    end
+  end
+
+  // Channel data paths
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+    localparam int unsigned PARTNER = c ^ 1;
+
+    rsl_ingress #(
+      .CH(c),
+      .NUM_CH(NUM_CH),
+      .NUM_LANES(NUM_LANES)
+    ) u_ingress (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_clk(adc_clk[c]),
+      .adc_rst_n(adc_rst_n[c]),
+      .adc_valid(adc_valid[c]),
+      .adc_data(adc_data[c*NUM_LANES*SAMPLE_W+:NUM_LANES*SAMPLE_W]),
+      .adc_ovr(adc_ovr[c*NUM_LANES+:NUM_LANES]),
+      .ramp_en(csr.ramp_en[c]),
+      .ctrl(align_bus.ingress),
+      .beat(raw_beat[c].tx)
+    );
+
+    rsl_correction #(
+      .NUM_LANES(NUM_LANES)
+    ) u_correction (
+      .clk(clk),
+      .rst_n(rst_n),
+      .din(raw_beat[c].rx),
+      .dout(out_beat[c].tx),
+      .coef(coef_bus[c].dst)
+    );
+
+    rsl_framer #(
+      .NUM_LANES(NUM_LANES),
+      .PAIR_EN(PAIR_EN),
+      .UPPER(1'(c % 2))
+    ) u_framer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .own(out_beat[c].rx),
+      .partner(out_beat[PARTNER].rx),
+      .pair_mode(pair_mode[c/2]),
+      .m_axis_tdata(m_axis_tdata[c*NUM_LANES*OUT_W+:NUM_LANES*OUT_W]),
+      .m_axis_tuser(m_axis_tuser[c*TUSER_W+:TUSER_W]),
+      .m_axis_tvalid(m_axis_tvalid[c]),
+      .m_axis_tready(m_axis_tready[c]),
+      .evt_drop(csr.evt_drop[c])
+    );
+
+    // Manual coefficients reach the correction at every commit while the
+    // group's calibration is idle, which it always is until calibration exists.
+    assign coef_bus[c].update = coef_offer_q;
+    assign coef_bus[c].offset = csr.coef_offset[c];
+    assign coef_bus[c].gain = csr.coef_gain[c];
+    assign csr.coef_active_offset[c] = coef_bus[c].active_offset;
+    assign csr.coef_active_gain[c] = coef_bus[c].active_gain;
+
+    assign csr.evt_ingress[c] = {
+      align_bus.evt_lost[c],
+      align_bus.evt_underflow[c],
+      align_bus.evt_overflow[c],
+      align_bus.evt_slip[c]
+    };
+  end
+
+  assign csr.ch_running = align_bus.wr_running;
+
+  // Calibration and trim control are idle until those units are in place: no
+  // trim loads, trims at the center code and no calibration events.
+  assign trim_load = '0;
+  assign trim_code = {(NUM_CH * NUM_LANES) {TRIM_CENTER}};
+  assign csr.trim_active = {(NUM_CH * NUM_LANES) {TRIM_CENTER}};
+  assign csr.cal_status = '0;
+  assign csr.evt_cal = '0;
+
+  // The trim acknowledges have no receiver until the trim controller exists
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_trim_ack;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_trim_ack = ^trim_ack;
+
+endmodule

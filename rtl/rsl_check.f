@@ -1,0 +1,14 @@
+// Checker modules and their bind files, for simulation and lint only
+rtl/check/rsl_apb_regs_chk.sv
+rtl/check/rsl_apb_regs_bind.sv
+rtl/check/rsl_correction_chk.sv
+rtl/check/rsl_correction_bind.sv
+rtl/check/rsl_framer_chk.sv
+rtl/check/rsl_framer_bind.sv
+rtl/check/rsl_ingress_chk.sv
+rtl/check/rsl_ingress_bind.sv
+rtl/check/rsl_skew_monitor_chk.sv
+rtl/check/rsl_skew_monitor_bind.sv
+rtl/check/rsl_align_chk.sv
+rtl/check/rsl_sysref_chk.sv
+rtl/check/rsl_align_bind.sv
