@@ -1,0 +1,132 @@
+"""Analog divider reset responder of one chip."""
+
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
+
+from model.align_model import ceil_div
+
+
+def read_int(handle):
+    """Integer value of a port, one bit or many."""
+    value = handle.value
+    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+
+
+@dataclass
+class DividerReset:
+    request_fs: int
+    rise_fs: int = None
+    nominal: int = None
+    restart_fs: int = None
+    ack_fs: int = None
+    release_fs: int = None
+    aborted: bool = False
+
+
+class DividerResponder:
+    """Resets the chip's dividers on the first SYSREF edge after it sees the request.
+
+    adc_valid drops within hold_cycles ADC cycles of the request and comes back with the
+    restart word, whose lane 0 is the nominal edge sample. The acknowledge follows the
+    restart word after ack_cycles core cycles (None never acknowledges) and falls
+    release_cycles after the request falls.
+    """
+
+    def __init__(self, chip, plan, ack_cycles=8, hold_cycles=1, detect_fs=0, release_cycles=2, seed=0):
+        self.chip = chip
+        self.plan = plan
+        self.ack_cycles = ack_cycles
+        self.hold_cycles = hold_cycles
+        self.detect_fs = detect_fs
+        self.release_cycles = release_cycles
+        self.random = random.Random(seed)
+        self.resets = []
+        self.task = None
+        self.restarted = None
+
+    @property
+    def requests(self):
+        return len(self.resets)
+
+    def done(self):
+        return [reset for reset in self.resets if reset.nominal is not None]
+
+    def start(self):
+        self.chip.ports.div_reset_ack.value = 0
+        self.task = cocotb.start_soon(self._run())
+        return self
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    def _request_high(self):
+        return bool(read_int(self.chip.ports.div_reset_req))
+
+    async def _until(self, time_fs):
+        """Wait until time_fs or the request falls. True if the request is still high."""
+        now = int(get_sim_time("fs"))
+        if time_fs > now:
+            await First(Timer(time_fs - now, "fs"), FallingEdge(self.chip.ports.div_reset_req))
+        return self._request_high()
+
+    async def _run(self):
+        chip = self.chip
+        core_fs = chip.grid.core_fs
+        while True:
+            if not self._request_high():
+                await RisingEdge(chip.ports.div_reset_req)
+            record = DividerReset(int(get_sim_time("fs")))
+            self.resets.append(record)
+
+            # Valid drops within a few ADC cycles
+            if not await self._until(record.request_fs + self.hold_cycles * core_fs):
+                record.aborted = True
+                continue
+            chip.hold(True)
+
+            # Divider edge
+            seen = record.request_fs + self.detect_fs
+            rise = self.plan.first_rise_after(seen)
+            while rise is None:
+                await First(self.plan.changed.wait(), FallingEdge(chip.ports.div_reset_req))
+                if not self._request_high():
+                    break
+                rise = self.plan.first_rise_after(seen)
+            if rise is None:
+                record.aborted = True
+                chip.hold(False)
+                continue
+            nominal = ceil_div(rise, chip.grid.sample_fs)
+            if not await self._until(nominal * chip.grid.sample_fs):
+                record.aborted = True
+                chip.hold(False)
+                continue
+            record.rise_fs = rise
+            record.nominal = nominal
+            chip.restart(nominal)
+            record.restart_fs = chip.restart_seen_fs(nominal)
+            if self.restarted is not None:
+                self.restarted(record)
+
+            # Acknowledge
+            if self.ack_cycles is None:
+                if self._request_high():
+                    await FallingEdge(chip.ports.div_reset_req)
+                record.release_fs = int(get_sim_time("fs"))
+                continue
+            ack_fs = record.restart_fs + self.ack_cycles * core_fs + self.random.randrange(core_fs)
+            if await self._until(ack_fs):
+                chip.ports.div_reset_ack.value = 1
+                record.ack_fs = int(get_sim_time("fs"))
+                await FallingEdge(chip.ports.div_reset_req)
+                record.release_fs = int(get_sim_time("fs"))
+                await Timer(self.release_cycles * core_fs + self.random.randrange(core_fs), "fs")
+                chip.ports.div_reset_ack.value = 0
+            else:
+                record.release_fs = int(get_sim_time("fs"))
