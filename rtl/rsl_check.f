@@ -12,3 +12,5 @@ rtl/check/rsl_skew_monitor_bind.sv
 rtl/check/rsl_align_chk.sv
 rtl/check/rsl_sysref_chk.sv
 rtl/check/rsl_align_bind.sv
+rtl/check/rsl_trim_ctrl_chk.sv
+rtl/check/rsl_trim_ctrl_bind.sv

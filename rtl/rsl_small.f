@@ -6,6 +6,7 @@ rtl/if/rsl_beat_if.sv
 rtl/if/rsl_coef_if.sv
 rtl/if/rsl_align_if.sv
 rtl/if/rsl_csr_if.sv
+rtl/if/rsl_trim_if.sv
 rtl/if/rsl_sysref_if.sv
 rtl/lib/rsl_sync.sv
 rtl/core/rsl_corr_lane.sv
@@ -24,4 +25,5 @@ rtl/core/rsl_sysref_capture.sv
 rtl/core/rsl_timebase.sv
 rtl/core/rsl_align_setup.sv
 rtl/core/rsl_align_fsm.sv
+rtl/core/rsl_trim_ctrl.sv
 rtl/core/rsl_top.sv

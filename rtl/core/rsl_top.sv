@@ -2,7 +2,7 @@
 // Each channel runs ingress, correction and framer in a row. SYSREF capture
 // and the alignment FSM control every ingress, and the register block holds
 // the configuration that the units read. Calibration outputs are held at their
-// idle values until the calibration units are in place.
+// idle values until the calibration sequencer is in place.
 module rsl_top
   import rsl_pkg::*;
 #(
@@ -201,6 +201,7 @@ module rsl_top
       .own(out_beat[c].rx),
       .partner(out_beat[PARTNER].rx),
       .pair_mode(pair_mode[c/2]),
+      .mframe_len_m1(align_bus.mframe_len_m1),
       .m_axis_tdata(m_axis_tdata[c*NUM_LANES*OUT_W+:NUM_LANES*OUT_W]),
       .m_axis_tuser(m_axis_tuser[c*TUSER_W+:TUSER_W]),
       .m_axis_tvalid(m_axis_tvalid[c]),
@@ -226,18 +227,37 @@ module rsl_top
 
   assign csr.ch_running = align_bus.wr_running;
 
-  // Calibration and trim control are idle until those units are in place: no
-  // trim loads, trims at the center code and no calibration events.
-  assign trim_load = '0;
-  assign trim_code = {(NUM_CH * NUM_LANES) {TRIM_CENTER}};
-  assign csr.trim_active = {(NUM_CH * NUM_LANES) {TRIM_CENTER}};
-  assign csr.cal_status = '0;
-  assign csr.evt_cal = '0;
+  // Trim control per group. The sequencer does not exist yet, so the trim
+  // controllers only load the manual trims at commits.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    rsl_trim_if #(
+      .NUM_LANES(NUM_LANES)
+    ) trim_bus ();
 
-  // The trim acknowledges have no receiver until the trim controller exists
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_trim_ack;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_trim_ack = ^trim_ack;
+    assign trim_bus.update = 1'b0;
+    assign trim_bus.update_ch = '0;
+    assign trim_bus.pair_mode = 1'b0;
+    assign trim_bus.step = '0;
+    assign trim_bus.cal_idle = 1'b1;
+
+    rsl_trim_ctrl #(
+      .NUM_LANES(NUM_LANES),
+      .GROUP(g)
+    ) u_trim_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq(trim_bus.ctrl),
+      .csr(csr.trim),
+      .trim_load(trim_load[2*g+:2]),
+      .trim_code(trim_code[2*g*NUM_LANES*TRIM_W+:2*NUM_LANES*TRIM_W]),
+      .trim_ack(trim_ack[2*g+:2])
+    );
+
+    assign csr.evt_cal[g][CAL_IRQ_CONVERGED] = 1'b0;
+    assign csr.evt_cal[g][CAL_IRQ_FREEZE_ON] = 1'b0;
+    assign csr.evt_cal[g][CAL_IRQ_FREEZE_OFF] = 1'b0;
+  end
+
+  assign csr.cal_status = '0;
 
 endmodule

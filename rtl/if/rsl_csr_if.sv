@@ -94,4 +94,13 @@ interface rsl_csr_if #(
     output skew_stat,
     output evt_drift
   );
+
+  modport trim(
+    input  cal_cfg,
+    input  trim_code,
+    input  commit_applied,
+    input  frame_boundary,
+    output trim_active,
+    output evt_cal
+  );
 endinterface

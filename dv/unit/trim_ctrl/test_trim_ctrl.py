@@ -1,0 +1,293 @@
+"""Skew trim controller unit tests."""
+
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from trim_bench import TRIM_W, Bench, pack
+from trim_model import CENTER, is_boundary
+
+TOPLEVEL = "rsl_trim_ctrl_tb"
+SOURCES = [
+    "rtl/pkg/rsl_pkg.sv",
+    "rtl/if/rsl_csr_if.sv",
+    "rtl/if/rsl_trim_if.sv",
+    "rtl/lib/rsl_sync.sv",
+    "rtl/core/rsl_trim_ctrl.sv",
+    "rtl/check/rsl_trim_ctrl_chk.sv",
+    "rtl/check/rsl_trim_ctrl_bind.sv",
+    "dv/unit/trim_ctrl/rsl_trim_ctrl_tb.sv",
+]
+PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
+
+# The acknowledge is driven at the start of a cycle and reaches the controller
+# through two synchronizer flops, so a load lasts ack_delay + 3 cycles.
+SYNC_CYCLES = 3
+
+
+def uniform(lanes, *per_channel):
+    return [[value] * lanes for value in per_channel]
+
+
+async def commit(bench, codes, cal_idle=1):
+    """Pulses commit_applied in a boundary cycle, with the active manual codes
+    changing in the next cycle as the register block does. Returns the cycle."""
+    dut = bench.dut
+    dut.cal_idle.value = cal_idle
+    cycle = await bench.next_boundary()
+    dut.commit_applied.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit_applied.value = 0
+    dut.manual_code.value = pack([value for row in codes for value in row], TRIM_W)
+    return cycle
+
+
+async def manual_load(bench, codes):
+    first = len(bench.loads)
+    cycle = await commit(bench, codes)
+    bench.model.manual(codes)
+    await bench.wait_idle()
+    bench.model.loaded((0, 1))
+    return cycle, bench.loads[first:]
+
+
+@cocotb.test()
+async def manual_load_at_commit(dut):
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    rng = random.Random(1)
+
+    codes = [[rng.randrange(256) for _ in range(lanes)] for _ in range(2)]
+    cycle, loads = await manual_load(bench, codes)
+    expected_cycle = cycle + 2
+    while not is_boundary(expected_cycle, lanes, bench.frame_len):
+        expected_cycle += 1
+    assert [(when, ch) for when, ch, _ in loads] == [(expected_cycle, 0), (expected_cycle, 1)], loads
+    assert [codes for _, _, codes in loads] == codes
+    bench.check_active()
+    assert not bench.events["applied"], "manual load reported as a calibration update"
+
+    # Codes outside MIN..MAX are loaded as written
+    bench.config(low=100, high=150)
+    codes = uniform(lanes, 20, 250)
+    _, loads = await manual_load(bench, codes)
+    assert [codes for _, _, codes in loads] == codes
+    assert not bench.events["range"]
+
+    # No load while calibration runs
+    first = len(bench.loads)
+    await commit(bench, uniform(lanes, 1, 2), cal_idle=0)
+    await bench.cycles(6 * bench.frame_len)
+    assert len(bench.loads) == first, "manual load while calibration ran"
+    dut.cal_idle.value = 1
+
+    # A second commit during a slow handshake loads the newer codes afterwards
+    for dac in bench.dacs:
+        dac.ack_delay = 10
+    first = len(bench.loads)
+    await commit(bench, uniform(lanes, 60, 61))
+    await bench.cycles(lanes + 6)
+    newest = uniform(lanes, 70, 71)
+    await commit(bench, newest)
+    bench.model.manual(newest)
+    await bench.wait_idle()
+    bench.model.loaded((0, 1))
+    assert [codes for _, _, codes in bench.loads[first:]] == uniform(lanes, 60, 61) + newest
+    bench.check_active()
+
+
+@cocotb.test()
+async def step_and_clamp(dut):
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    bench.config(low=100, high=160)
+
+    # Worked example: two lanes clamp, then the channel mean is one code high
+    start = [[158, 100] + [128] * (lanes - 2), [128] * lanes]
+    await manual_load(bench, start)
+    steps = [[8, -8] + [0] * (lanes - 2), [0] * lanes]
+    first = len(bench.loads)
+    await bench.update(steps, channels=(1, 0))
+    expected = [159, 100] + [127] * (lanes - 2) if lanes == 4 else [160, 100] + [128] * (lanes - 2)
+    assert bench.loads[first][2] == expected, bench.loads[first]
+
+    # Random steps within the gear limit near both ends of the range
+    rng = random.Random(2)
+    for _ in range(12):
+        steps = [[rng.randint(-8, 8) for _ in range(lanes)] for _ in range(2)]
+        channels = rng.choice([(1, 0), (0, 1), (1, 1)])
+        await bench.update(steps, channels)
+    bench.check_active()
+
+
+@cocotb.test()
+async def recenter_per_channel(dut):
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+
+    # Worked example from the reset codes
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 3, 0), channels=(1, 0))
+    assert [(ch, codes) for _, ch, codes in bench.loads[first:]] == [(0, [130] * lanes)]
+    first = len(bench.loads)
+    await bench.update([[1] + [0] * (lanes - 1), [0] * lanes], channels=(1, 0))
+    assert bench.loads[first][2] == [130] + [129] * (lanes - 1)
+
+    # A one-lane move of one code leaves the mean under a code away
+    first = len(bench.loads)
+    await bench.update([[0] * lanes, [1] + [0] * (lanes - 1)], channels=(0, 1))
+    assert bench.loads[first][2] == [129] + [128] * (lanes - 1)
+
+    rng = random.Random(3)
+    bench.config(center=rng.randrange(90, 170))
+    for _ in range(12):
+        steps = [[rng.randint(-8, 8) for _ in range(lanes)] for _ in range(2)]
+        await bench.update(steps, rng.choice([(1, 0), (0, 1), (1, 1)]))
+    bench.check_active()
+
+
+@cocotb.test()
+async def recenter_pair(dut):
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+
+    # Opposite moves keep the pair mean on the center, though each channel is off
+    await bench.update(uniform(lanes, 2, -2), pair=True)
+    assert [codes for _, _, codes in bench.loads[-2:]] == uniform(lanes, 130, 126)
+    await bench.update(uniform(lanes, 3, -1), pair=True)
+    loads = bench.loads[-2:]
+    assert loads[0][0] == loads[1][0], "pair loads in different cycles"
+    assert [codes for _, _, codes in loads] == uniform(lanes, 132, 124)
+
+    # The channel mask does not matter in pair mode
+    await bench.update(uniform(lanes, -1, 1), channels=(1, 0), pair=True)
+
+    rng = random.Random(4)
+    for _ in range(12):
+        steps = [[rng.randint(-8, 8) for _ in range(lanes)] for _ in range(2)]
+        await bench.update(steps, pair=rng.random() < 0.7)
+    bench.check_active()
+
+
+@cocotb.test()
+async def acknowledge_delays(dut):
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    rng = random.Random(5)
+
+    for timeout in (1, 2):
+        bench.config(ack_timeout=timeout)
+        window = 16 * timeout
+        for delay in (1, 5, window - SYNC_CYCLES, window - SYNC_CYCLES + 1, window + 20, None):
+            for dac in bench.dacs:
+                dac.ack_delay = delay
+                dac.hold = rng.randint(0, 3)
+            first_length = len(bench.load_lengths)
+            timeouts = len(bench.events["timeout"])
+            steps = [[rng.randint(-2, 2) for _ in range(lanes)] for _ in range(2)]
+            await bench.update(steps)
+            await bench.wait_idle()
+            late = delay is None or delay + SYNC_CYCLES > window
+            length = window if late else delay + SYNC_CYCLES
+            assert bench.load_lengths[first_length:] == [(0, length), (1, length)], (delay, bench.load_lengths[first_length:])
+            assert len(bench.events["timeout"]) - timeouts == int(late), (delay, bench.events["timeout"])
+            bench.check_active()
+
+    # An acknowledge that stays high times out once more and holds off the next load
+    bench.config(ack_timeout=1)
+    for dac in bench.dacs:
+        dac.ack_delay, dac.hold = 2, 60
+    timeouts = len(bench.events["timeout"])
+    await bench.update(uniform(lanes, 1, 1))
+    assert len(bench.events["timeout"]) - timeouts == 1
+    for dac in bench.dacs:
+        dac.hold = 1
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 1, 1))
+    assert len(bench.loads) - first == 2
+
+
+@cocotb.test()
+async def update_refused_while_busy(dut):
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    for dac in bench.dacs:
+        dac.ack_delay = 6
+
+    for gap in (1, 2, 5, 12):
+        cycle, accepted = await bench.pulse_update(uniform(lanes, 4, -4))
+        assert accepted
+        affected, _ = bench.model.update(uniform(lanes, 4, -4), (1, 1), False)
+        await bench.cycles(gap - 1)
+        _, accepted = await bench.pulse_update(uniform(lanes, 8, 8))
+        assert not accepted, f"second update {gap} cycles later was taken"
+        await bench.wait_for("applied", cycle + 1)
+        bench.model.loaded(affected)
+        await bench.wait_idle()
+        assert [codes for _, _, codes in bench.loads[-2:]] == bench.model.trims
+    assert len(bench.events["applied"]) == 4
+
+    # A pending manual load also makes the controller busy
+    await commit(bench, uniform(lanes, 90, 91))
+    _, accepted = await bench.pulse_update(uniform(lanes, 1, 1))
+    assert not accepted
+    bench.model.manual(uniform(lanes, 90, 91))
+    await bench.wait_idle()
+    bench.model.loaded((0, 1))
+    await bench.update(uniform(lanes, 1, 1))
+    bench.check_active()
+
+
+@cocotb.test()
+async def reset_mid_handshake(dut):
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    for dac in bench.dacs:
+        dac.ack_delay, dac.hold = 4, 25
+
+    await bench.pulse_update(uniform(lanes, 5, 5))
+    while not bench.loads:
+        await RisingEdge(dut.clk)
+    await bench.cycles(2)
+    await bench.reset(2)
+    bench.check_active()
+    assert [int(dut.trim_code.value) >> (TRIM_W * index) & 0xFF for index in range(2 * lanes)] == [CENTER] * (2 * lanes)
+
+    # Accepted in the first cycle after reset, loaded only once the acknowledge falls
+    first = len(bench.loads)
+    ack_high = [dac.ack for dac in bench.dacs]
+    await bench.update(uniform(lanes, -3, 2), now=True)
+    assert ack_high == [1, 1], "acknowledge fell before the reset ended"
+    assert [ch for _, ch, _ in bench.loads[first:]] == [0, 1]
+    assert bench.loads[first][0] > 25, "load rose while the acknowledge of the old load was high"
+    bench.check_active()
+
+
+@cocotb.test()
+async def loads_on_boundaries(dut):
+    lanes = int(dut.NUM_LANES.value)
+    rng = random.Random(6)
+    bench = Bench(dut, frame_len=rng.randint(2 * lanes, 5 * lanes + 3))
+    await bench.start()
+    bench.config(center=rng.randrange(110, 150), low=rng.randrange(0, 60), high=rng.randrange(200, 256))
+    for _ in range(40):
+        for dac in bench.dacs:
+            dac.ack_delay = rng.choice([1, 3, 8, 14, None])
+            dac.hold = rng.randint(0, 5)
+        if rng.random() < 0.2:
+            await manual_load(bench, [[rng.randrange(256) for _ in range(lanes)] for _ in range(2)])
+        else:
+            steps = [[rng.randint(-8, 8) for _ in range(lanes)] for _ in range(2)]
+            await bench.update(steps, rng.choice([(1, 0), (0, 1), (1, 1)]), pair=rng.random() < 0.4)
+        await bench.wait_idle()
+        await bench.cycles(rng.randint(0, 5))
+    bench.check_active()
+    assert len(bench.loads) > 40

@@ -1,0 +1,108 @@
+// Assertions for the skew trim controller
+module rsl_trim_ctrl_chk
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned STEP_W = 5
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  frame_boundary,
+    input logic [7:0]                            ack_timeout,
+    input logic                                  pair_mode,
+    input logic                                  update,
+    input logic                                  busy,
+    input logic [1:0][NUM_LANES-1:0][STEP_W-1:0] step,
+    input logic [1:0]                            trim_load,
+    input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
+    input logic [1:0]                            ack_sync
+);
+
+  localparam int unsigned COUNT_W = 13;
+  localparam logic [COUNT_W-1:0] LOAD_CYCLES_MAX = COUNT_W'(16 * 255);
+
+  logic [COUNT_W-1:0] load_window;
+
+  assign load_window = (ack_timeout == '0) ? COUNT_W'(16) : {1'b0, ack_timeout, 4'h0};
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_ch
+
+    // Cycles with the load high, including this one
+    logic [COUNT_W-1:0] load_cycles_q;
+    logic [COUNT_W-1:0] load_cycles;
+    logic may_fall_q;
+
+    assign load_cycles = load_cycles_q + COUNT_W'(trim_load[ch]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !trim_load[ch]) begin
+        load_cycles_q <= '0;
+      end else begin
+        load_cycles_q <= load_cycles;
+      end
+    end
+
+    // A $past of the combinational count gave false failures in Verilator,
+    // so the permission to fall is registered here instead.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        may_fall_q <= 1'b0;
+      end else begin
+        may_fall_q <= ack_sync[ch] || load_cycles >= load_window;
+      end
+    end
+
+    a_rise_on_boundary :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(trim_load[ch]) |-> frame_boundary)
+    else $error("trim_load[%0d] rose outside a frame boundary cycle", ch);
+
+    a_no_load_while_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(trim_load[ch]) |-> !ack_sync[ch])
+    else $error("trim_load[%0d] rose while the acknowledge was still high", ch);
+
+    a_codes_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) trim_load[ch] && $past(
+        trim_load[ch]
+    ) |-> $stable(
+        trim_code[ch]
+    ))
+    else $error("trim_code[%0d] changed while trim_load was high", ch);
+
+    a_fall_after_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(trim_load[ch]) |-> may_fall_q)
+    else $error("trim_load[%0d] fell without an acknowledge or a timeout", ch);
+
+    a_load_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) load_cycles <= LOAD_CYCLES_MAX)
+    else $error("trim_load[%0d] held beyond the longest timeout", ch);
+  end
+
+  // Steps beyond the largest gear step of 8 codes
+  localparam logic signed [STEP_W-1:0] STEP_MAX = STEP_W'(8);
+
+  logic step_too_large;
+
+  always_comb begin
+    step_too_large = 1'b0;
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if ($signed(step[ch][lane]) > STEP_MAX || $signed(step[ch][lane]) < -STEP_MAX) begin
+          step_too_large = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_step_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) update && !busy |-> !step_too_large)
+  else $error("update step beyond 8 codes");
+
+  a_pair_together :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_mode |-> $rose(
+      trim_load[0]
+  ) == $rose(
+      trim_load[1]
+  ))
+  else $error("pair-mode loads did not rise together");
+
+endmodule

@@ -1,0 +1,40 @@
+// Calibration sequencer to trim controller, one per calibration group
+interface rsl_trim_if #(
+    parameter int unsigned NUM_LANES = 8
+);
+  // Signed trim step, wide enough for the largest gear step of 8 codes
+  localparam int unsigned STEP_W = 5;
+
+  // Update request, one cycle, with a step per sub-ADC of the two channels
+  logic                                  update;
+  logic [1:0]                            update_ch;
+  logic                                  pair_mode;
+  logic [1:0][NUM_LANES-1:0][STEP_W-1:0] step;
+
+  // Group calibration in IDLE, so manual trims may be loaded
+  logic                                  cal_idle;
+
+  // Controller status
+  logic                                  busy;
+  logic                                  applied;
+
+  modport seq(
+      output update,
+      output update_ch,
+      output pair_mode,
+      output step,
+      output cal_idle,
+      input busy,
+      input applied
+  );
+
+  modport ctrl(
+      input update,
+      input update_ch,
+      input pair_mode,
+      input step,
+      input cal_idle,
+      output busy,
+      output applied
+  );
+endinterface
