@@ -1,0 +1,437 @@
+"""Bit-exact model of the calibration: window statistics, qualifier and sign-sign LMS sequencer."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# Formats
+OFFSET_MIN = -512
+OFFSET_MAX = 511
+GAIN_MAX = 65535
+GAIN_UNITY = 16384
+OUT_MIN = -32768
+OUT_MAX = 32767
+
+# Taper table
+TAPER_BITS = 10
+TAPER_LEN = 1 << TAPER_BITS
+TAPER_SCALE = 65535
+BLACKMAN_HARRIS = (0.35875, 0.48829, 0.14128, 0.01168)
+
+# Window kinds, in rotation order
+QUAL = "qual"
+SQUARES = "squares"
+ADJACENT = "adjacent"
+ROTATION = (QUAL, SQUARES, ADJACENT)
+
+# Sequencer states, as in CAL_STATUS.STATE
+IDLE = 0
+ACQUIRE = 1
+TRACK = 2
+HOLD = 3
+
+# Freeze reasons, as in CAL_STATUS.FREEZE_REASON
+FREEZE_OVERLOAD = 1
+FREEZE_POWER = 2
+FREEZE_TONE = 4
+
+# CAL_IRQ_STATUS bits
+IRQ_CONVERGED = 0
+IRQ_FREEZE_ON = 1
+IRQ_FREEZE_OFF = 2
+IRQ_TRIM_RANGE = 3
+IRQ_TRIM_TIMEOUT = 4
+
+QUANTITIES = ("offset", "gain", "skew")
+LAST_GEAR = 3
+
+
+def taper_table():
+    """Four-term Blackman-Harris taper, 1024 unsigned 16-bit words, symmetric about 511.5."""
+    x = (np.arange(TAPER_LEN) + 0.5) / TAPER_LEN
+    a0, a1, a2, a3 = BLACKMAN_HARRIS
+    value = a0 - a1 * np.cos(2 * np.pi * x) + a2 * np.cos(4 * np.pi * x) - a3 * np.cos(6 * np.pi * x)
+    return np.floor(value * TAPER_SCALE + 0.5).astype(np.int64)
+
+
+TAPER = taper_table()
+
+
+def taper_weights(log2n):
+    """Weight of each of the 2^w samples of one sub-ADC in a window."""
+    position = np.arange(1 << log2n, dtype=np.int64)
+    return TAPER[position >> (log2n - TAPER_BITS)]
+
+
+def taper_sum(log2n):
+    """Sum of the weights of one sub-ADC over a window."""
+    return int(TAPER.sum()) << (log2n - TAPER_BITS)
+
+
+def correct(codes, offset, gain):
+    """y = sat16(((4x - o) * g + 2^11) >>> 12), elementwise."""
+    codes = np.asarray(codes, dtype=np.int64)
+    value = ((4 * codes - np.asarray(offset, dtype=np.int64)) * np.asarray(gain, dtype=np.int64) + 2048) >> 12
+    return np.clip(value, OUT_MIN, OUT_MAX)
+
+
+def sign(value):
+    return (value > 0) - (value < 0)
+
+
+def deadband_sign(value, band):
+    """Sign of value, zero when |value| <= band."""
+    return sign(value) if abs(value) > band else 0
+
+
+@dataclass
+class WindowStats:
+    """Results of one window for one reference set, indexed by sub-ADC."""
+
+    kind: str
+    log2n: int
+    ovr: list
+    total: list = field(default_factory=list)  # taper-weighted sum, squares and adjacent windows
+    product: list = field(default_factory=list)  # weighted square or weighted adjacent product
+    diff_sq: list = field(default_factory=list)  # qualifier window
+    sum_sq: list = field(default_factory=list)
+    pair_sum: list = field(default_factory=list)
+
+
+def window_stats(samples, ovr, start, log2n, lanes, kind):
+    """Statistics of the window that starts at channel sample start of a reference set.
+
+    samples holds the corrected 16-bit samples of the set in sample order (channel order, or the
+    merged order A0 B0 A1 B1 in pair mode), so sample t belongs to sub-ADC t mod lanes. The window
+    covers lanes * 2^w samples, and products also read the lanes samples that follow it.
+    """
+    count = 1 << log2n
+    span = count * lanes
+    y = np.asarray(samples, dtype=np.int64)
+    if start + span + lanes > len(y):
+        raise ValueError("window runs past the samples")
+    flags = np.asarray(ovr, dtype=np.int64)[start : start + span].reshape(count, lanes)
+    block = y[start : start + span].reshape(count, lanes)
+    after = y[start + lanes : start + span + lanes].reshape(count, lanes)
+    following = y[start + 1 : start + span + 1].reshape(count, lanes)
+
+    # Columns in sub-ADC order
+    order = np.argsort((start + np.arange(lanes)) % lanes)
+    flags, block, after, following = flags[:, order], block[:, order], after[:, order], following[:, order]
+    stats = WindowStats(kind=kind, log2n=log2n, ovr=[int(v) for v in flags.sum(axis=0)])
+
+    if kind == QUAL:
+        diff = after - block
+        pair = after + block
+        stats.diff_sq = [int(v) for v in (diff * diff).sum(axis=0)]
+        stats.sum_sq = [int(v) for v in (pair * pair).sum(axis=0)]
+        stats.pair_sum = [int(v) for v in pair.sum(axis=0)]
+        return stats
+
+    weight = taper_weights(log2n)[:, None]
+    weighted = (weight * block + 32768) >> 16
+    other = block if kind == SQUARES else following
+    stats.total = [int(v) for v in weighted.sum(axis=0)]
+    stats.product = [int(v) for v in (weighted * other).sum(axis=0)]
+    return stats
+
+
+def qualify(stats, lanes, config):
+    """Freeze reasons of one reference set from its qualifier window."""
+    reasons = 0
+    if sum(stats.ovr) > config.qual_ovr:
+        reasons |= FREEZE_OVERLOAD
+
+    diff = sum(stats.diff_sq)
+    pair = sum(stats.sum_sq)
+    power = diff + pair
+    if power < config.qual_power << (stats.log2n + 10 + (lanes.bit_length() - 1)):
+        reasons |= FREEZE_POWER
+
+    dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
+    margin = (1 << 16) - config.qual_tone_c
+    even = (diff << 17) <= margin * power
+    odd = ((pair - dc) << 17) <= margin * (power - dc)
+    if even or odd:
+        reasons |= FREEZE_TONE
+    return reasons
+
+
+@dataclass
+class CalConfig:
+    """Active calibration registers of one group."""
+
+    log2n: int = 10
+    track_interval: int = 16
+    offset_en: bool = True
+    gain_en: bool = True
+    skew_en: bool = True
+    gear_offset: tuple = (16, 4, 2, 1)
+    gear_gain: tuple = (64, 16, 4, 1)
+    gear_skew: tuple = (8, 4, 2, 1)
+    rev_shift: int = 4
+    rev_converge: int = 8
+    skew_average: int = 4
+    qual_ovr: int = 16
+    qual_power: int = 256
+    qual_tone_c: int = 65503
+    trim_center: int = 128
+    trim_min: int = 0
+    trim_max: int = 255
+
+    def enabled(self, quantity):
+        return {"offset": self.offset_en, "gain": self.gain_en, "skew": self.skew_en}[quantity]
+
+
+class ReferenceSet:
+    """Coefficients, trims and loop state of the sub-ADCs that share one reference."""
+
+    def __init__(self, lanes, offsets, gains, trims):
+        self.lanes = lanes
+        self.offset = list(offsets)
+        self.gain = list(gains)
+        self.trim = list(trims)
+        self.restart()
+
+    def restart(self):
+        self.gear = {q: 0 for q in QUANTITIES}
+        self.last_sign = {q: [0] * self.lanes for q in QUANTITIES}
+        self.reversals = {q: [0] * self.lanes for q in QUANTITIES}
+        self.verdict = None
+        self.overloaded = False
+        self.squares = None
+        self.skew_sum = [0] * self.lanes
+        self.skew_count = 0
+
+    @property
+    def frozen(self):
+        return bool(self.verdict) or self.overloaded
+
+    def converged(self, config):
+        for quantity in QUANTITIES:
+            if not config.enabled(quantity):
+                continue
+            if self.gear[quantity] != LAST_GEAR or min(self.reversals[quantity]) < config.rev_converge:
+                return False
+        return True
+
+    def _count(self, quantity, signs, config, shifting):
+        last = self.last_sign[quantity]
+        count = self.reversals[quantity]
+        for k, s in enumerate(signs):
+            if s == 0 or (last[k] != 0 and s != last[k]):
+                count[k] = min(count[k] + 1, 255)
+            if s != 0:
+                last[k] = s
+        if shifting and self.gear[quantity] < LAST_GEAR and min(count) >= config.rev_shift:
+            self.gear[quantity] += 1
+            self.reversals[quantity] = [0] * self.lanes
+
+    def update_offset(self, stats, config, shifting):
+        step = config.gear_offset[self.gear["offset"]]
+        total = sum(stats.total)
+        band = self.lanes * ((step * taper_sum(stats.log2n)) >> 15)
+        signs = [deadband_sign(self.lanes * s - total, band) for s in stats.total]
+        value = [o + step * s for o, s in zip(self.offset, signs)]
+        common = sum(value)
+        if abs(common) >= self.lanes * step:
+            value = [o - step * sign(common) for o in value]
+        self.offset = [min(max(o, OFFSET_MIN), OFFSET_MAX) for o in value]
+        self._count("offset", signs, config, shifting)
+
+    def update_gain(self, stats, config, shifting):
+        step = config.gear_gain[self.gear["gain"]]
+        total = sum(stats.product)
+        band = (step * total) >> 14
+        signs = [deadband_sign(self.lanes * p - total, band) for p in stats.product]
+        value = [g - step * s for g, s in zip(self.gain, signs)]
+        common = sum(value) - self.lanes * GAIN_UNITY
+        if abs(common) >= self.lanes * step:
+            value = [g - step * sign(common) for g in value]
+        self.gain = [min(max(g, 0), GAIN_MAX) for g in value]
+        self._count("gain", signs, config, shifting)
+
+    def update_skew(self, stats, squares, config, shifting):
+        """Returns True when a trim was clamped to the programmed range."""
+        step = config.gear_skew[self.gear["skew"]]
+        corr = stats.product
+        power = squares.product
+        n = self.lanes
+        shift = max(sum(power).bit_length() - 16, 0)
+        p = sum(power) >> shift
+        c = sum(corr) >> shift
+        spacing = [2 * p * corr[j] - c * (power[j] + power[(j + 1) % n]) for j in range(n)]
+        total = sum(spacing)
+        position = [0] * n
+        for k in range(1, n):
+            position[k] = position[k - 1] + n * spacing[k - 1] - total
+        mean = sum(position)
+        signs = [sign(n * e - mean) for e in position]
+        if self.gear["skew"] == LAST_GEAR and config.skew_average > 1:
+            self.skew_sum = [a + n * e - mean for a, e in zip(self.skew_sum, position)]
+            self.skew_count += 1
+            if self.skew_count < config.skew_average:
+                return False
+            signs = [sign(a) for a in self.skew_sum]
+            self.skew_sum = [0] * n
+            self.skew_count = 0
+        move = [step * s for s in signs]
+        common = sum(t + m - config.trim_center for t, m in zip(self.trim, move))
+        if abs(common) >= self.lanes:
+            move = [m - sign(common) for m in move]
+        move = [min(max(m, -step), step) for m in move]
+        clamped = False
+        for k in range(self.lanes):
+            value = self.trim[k] + move[k]
+            if value < config.trim_min or value > config.trim_max:
+                clamped = True
+            self.trim[k] = min(max(value, config.trim_min), config.trim_max)
+        self._count("skew", signs, config, shifting)
+        return clamped
+
+
+@dataclass
+class WindowResult:
+    kind: str
+    updated: list
+    reasons: list
+    events: set
+    trims_changed: list
+    coefs_changed: list
+
+
+class CalSequencer:
+    """One group's sequencer, qualifier and trim arithmetic, advanced one window at a time.
+
+    sets lists the reference sets of the group: two channels of L sub-ADCs without pair mode, one
+    pair of 2L sub-ADCs with it. Coefficients and trims start from the given active values.
+    """
+
+    def __init__(self, config, lanes, sets=2, offsets=None, gains=None, trims=None):
+        self.config = config
+        self.lanes = lanes
+        self.sets = []
+        for r in range(sets):
+            self.sets.append(
+                ReferenceSet(
+                    lanes,
+                    offsets[r] if offsets is not None else [0] * lanes,
+                    gains[r] if gains is not None else [GAIN_UNITY] * lanes,
+                    trims[r] if trims is not None else [config.trim_center] * lanes,
+                )
+            )
+        self.state = IDLE
+        self.resume = ACQUIRE
+        self.slot = 0
+        self.windows = 0
+        self.frozen = False
+        self.converged = False
+
+    def enable(self):
+        """ENABLE rises: ACQUIRE from the present coefficients, gears at 0."""
+        self.state = ACQUIRE
+        self.slot = 0
+        self.converged = False
+        for ref in self.sets:
+            ref.restart()
+
+    def disable(self):
+        self.state = IDLE
+
+    def hold(self):
+        if self.state in (ACQUIRE, TRACK):
+            self.resume = self.state
+            self.state = HOLD
+
+    def release(self):
+        """HOLD clears: back to the state before it, with a fresh qualifier verdict."""
+        if self.state == HOLD:
+            self.state = self.resume
+            self.slot = 0
+            for ref in self.sets:
+                ref.verdict = None
+                ref.overloaded = False
+                ref.squares = None
+                ref.skew_sum = [0] * ref.lanes
+                ref.skew_count = 0
+
+    def next_kind(self):
+        return ROTATION[self.slot]
+
+    def tracking_rate(self):
+        """True when the next window waits the tracking interval."""
+        return self.state == TRACK or all(ref.verdict for ref in self.sets)
+
+    def step(self, stats):
+        """Take one window's statistics (one WindowStats per reference set) and make its updates."""
+        if self.state not in (ACQUIRE, TRACK):
+            raise RuntimeError("no window runs outside ACQUIRE and TRACK")
+        kind = ROTATION[self.slot]
+        config = self.config
+        shifting = self.state == ACQUIRE
+        events = set()
+        updated, reasons, trims_changed, coefs_changed = [], [], [], []
+
+        for ref, window in zip(self.sets, stats):
+            if window.kind != kind:
+                raise ValueError(f"expected a {kind} window")
+            before = (list(ref.offset), list(ref.gain), list(ref.trim))
+            ref.overloaded = sum(window.ovr) > config.qual_ovr
+            done = False
+            if kind == QUAL:
+                ref.verdict = qualify(window, ref.lanes, config)
+                ref.overloaded = False
+                ref.squares = None
+            elif ref.verdict == 0 and not ref.overloaded:
+                done = True
+                if config.offset_en:
+                    ref.update_offset(window, config, shifting)
+                if kind == SQUARES:
+                    ref.squares = window
+                elif ref.squares is not None:
+                    if config.gain_en:
+                        ref.update_gain(ref.squares, config, shifting)
+                    if config.skew_en and ref.update_skew(window, ref.squares, config, shifting):
+                        events.add(IRQ_TRIM_RANGE)
+            updated.append(done)
+            reasons.append((ref.verdict or 0) | (FREEZE_OVERLOAD if ref.overloaded else 0))
+            coefs_changed.append((ref.offset, ref.gain) != before[:2])
+            trims_changed.append(ref.trim != before[2])
+
+        # Freeze status
+        frozen = any(ref.frozen for ref in self.sets)
+        if frozen and not self.frozen:
+            events.add(IRQ_FREEZE_ON)
+        if self.frozen and not frozen:
+            events.add(IRQ_FREEZE_OFF)
+        self.frozen = frozen
+
+        # Convergence
+        if self.state == ACQUIRE and all(ref.converged(config) for ref in self.sets):
+            self.state = TRACK
+            self.converged = True
+            events.add(IRQ_CONVERGED)
+
+        # Rotation, held on the qualifier while every set is frozen by its verdict
+        if kind == QUAL and all(ref.verdict for ref in self.sets):
+            self.slot = 0
+        else:
+            self.slot = (self.slot + 1) % len(ROTATION)
+        self.windows += 1
+        return WindowResult(kind, updated, reasons, events, trims_changed, coefs_changed)
+
+    def status(self):
+        """CAL_STATUS fields of the group."""
+        reasons = 0
+        for ref in self.sets:
+            reasons |= ref.verdict or 0
+            reasons |= FREEZE_OVERLOAD if ref.overloaded else 0
+        return {
+            "state": self.state,
+            "gear_offset": min(ref.gear["offset"] for ref in self.sets),
+            "gear_gain": min(ref.gear["gain"] for ref in self.sets),
+            "gear_skew": min(ref.gear["skew"] for ref in self.sets),
+            "frozen": int(self.frozen),
+            "freeze_reason": reasons,
+            "converged": int(self.converged),
+        }

@@ -1,0 +1,358 @@
+"""Calibration reference model: update rules, qualifier arithmetic and the closed-loop spur targets."""
+
+import numpy as np
+import pytest
+
+from model import analog
+from model import cal_model as cm
+from model import cal_study as cs
+
+BUILDS = ("small",)
+
+FS = cs.SMALL_RATE
+LANES = cs.SMALL_LANES
+SPUR_TARGET = -75.0
+TRACK_TARGET = -72.0
+
+
+def tone_codes(frequency, count, amplitude=cs.TONE_AMPLITUDE, offsets=None, gains=None, skews=None, noise=0.5, seed=3):
+    adc = analog.TiAdc(
+        LANES,
+        FS,
+        [analog.Tone(amplitude, frequency, 0.7)],
+        offsets=offsets,
+        gains=gains,
+        skews=skews,
+        noise=noise,
+        seed=seed,
+    )
+    codes, over = adc.words(-(-count // LANES))
+    return codes.reshape(-1)[:count], over.reshape(-1)[:count]
+
+
+def unity(codes):
+    return cm.correct(codes, 0, cm.GAIN_UNITY)
+
+
+def stats_of(kind, total=None, product=None, log2n=10, ovr=None):
+    return cm.WindowStats(
+        kind=kind,
+        log2n=log2n,
+        ovr=ovr or [0] * LANES,
+        total=total or [0] * LANES,
+        product=product or [0] * LANES,
+    )
+
+
+def passing_qual():
+    # A quiet, broadband-looking window that the qualifier passes
+    return cm.WindowStats(kind=cm.QUAL, log2n=10, ovr=[0] * LANES, diff_sq=[1 << 40] * LANES, sum_sq=[1 << 40] * LANES, pair_sum=[0] * LANES)
+
+
+# Taper table
+
+def test_taper_table():
+    taper = cm.TAPER
+    assert len(taper) == 1024
+    assert np.array_equal(taper, taper[::-1])
+    assert taper.max() == 65535 and taper.min() == 4
+    assert int(taper.sum()) == 24074974
+    assert cm.taper_sum(12) == 4 * 24074974
+
+    # No entry sits close to a rounding tie, so the generator is platform independent
+    x = (np.arange(1024) + 0.5) / 1024
+    a0, a1, a2, a3 = cm.BLACKMAN_HARRIS
+    exact = (a0 - a1 * np.cos(2 * np.pi * x) + a2 * np.cos(4 * np.pi * x) - a3 * np.cos(6 * np.pi * x)) * 65535
+    assert np.abs(exact - np.floor(exact) - 0.5).min() > 1e-3
+
+
+# Statistics
+
+@pytest.mark.parametrize("kind", [cm.QUAL, cm.SQUARES, cm.ADJACENT])
+def test_window_stats_against_loops(kind):
+    rng = np.random.default_rng(11)
+    log2n = 10
+    count = 1 << log2n
+    start = 4 * 37 + 3
+    y = rng.integers(-32768, 32768, start + count * LANES + LANES + 5)
+    ovr = rng.random(len(y)) < 0.01
+    got = cm.window_stats(y, ovr, start, log2n, LANES, kind)
+    weight = cm.taper_weights(log2n)
+
+    for k in range(LANES):
+        ovr_count = total = product = diff_sq = sum_sq = pair_sum = 0
+        for t in range(start, start + count * LANES):
+            if t % LANES != k:
+                continue
+            n = (t - start) // LANES
+            ovr_count += int(ovr[t])
+            u = (int(weight[n]) * int(y[t]) + 32768) >> 16
+            total += u
+            if kind == cm.SQUARES:
+                product += u * int(y[t])
+            if kind == cm.ADJACENT:
+                product += u * int(y[t + 1])
+            d = int(y[t + LANES]) - int(y[t])
+            s = int(y[t + LANES]) + int(y[t])
+            diff_sq += d * d
+            sum_sq += s * s
+            pair_sum += s
+        assert got.ovr[k] == ovr_count
+        if kind == cm.QUAL:
+            assert (got.diff_sq[k], got.sum_sq[k], got.pair_sum[k]) == (diff_sq, sum_sq, pair_sum)
+        else:
+            assert (got.total[k], got.product[k]) == (total, product)
+
+
+# LMS update signs
+
+def test_offset_moves_with_a_high_sub_adc():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES, sets=1)
+    seq.enable()
+    seq.step([passing_qual()])
+    # Sub-ADC 2 reads 16 LSB high, which is 256 output units
+    high = 256 * cm.taper_sum(10) >> 16
+    seq.step([stats_of(cm.SQUARES, total=[0, 0, high, 0], product=[1 << 40] * LANES)])
+    assert seq.sets[0].offset == [-16, -16, 16, -16]
+
+
+def test_gain_and_trim_signs_from_samples():
+    frequency = 0.3131 * FS
+    count = 1 << 10
+    # Sub-ADC 1 is 1 ps late and 1% hot
+    codes, over = tone_codes(frequency, count * LANES + LANES, gains=[1, 1.01, 1, 1], skews=[0, 1e-12, 0, 0])
+    y = unity(codes)
+    squares = cm.window_stats(y, over, 0, 10, LANES, cm.SQUARES)
+    adjacent = cm.window_stats(y, over, 0, 10, LANES, cm.ADJACENT)
+
+    seq = cm.CalSequencer(cm.CalConfig(offset_en=False), LANES, sets=1)
+    seq.enable()
+    seq.step([passing_qual()])
+    seq.step([squares])
+    result = seq.step([adjacent])
+    ref = seq.sets[0]
+    assert ref.gain[1] == cm.GAIN_UNITY - 64
+    assert ref.trim[1] == 128 - 8
+    assert ref.trim[0] > 120 and ref.trim[2] > 120 and ref.trim[3] > 120
+    assert result.trims_changed == [True]
+
+
+def test_skew_ignores_gain_mismatch():
+    frequency = 0.47 * FS
+    count = 1 << 10
+    codes, over = tone_codes(frequency, count * LANES + LANES, gains=[1, 1.004, 1, 0.996], noise=0.0)
+    y = unity(codes)
+    squares = cm.window_stats(y, over, 0, 10, LANES, cm.SQUARES)
+    adjacent = cm.window_stats(y, over, 0, 10, LANES, cm.ADJACENT)
+    seq = cm.CalSequencer(cm.CalConfig(offset_en=False, gain_en=False), LANES, sets=1)
+    seq.enable()
+    seq.step([passing_qual()])
+    seq.step([squares])
+    seq.step([adjacent])
+
+    # Equal instants: no trim may leave the centre by more than the re-centering code
+    assert all(abs(t - 128) <= 8 for t in seq.sets[0].trim)
+    assert max(seq.sets[0].trim) - min(seq.sets[0].trim) <= 16
+
+
+# Re-centering, step limit and clamp
+
+def test_recentering_keeps_the_mean():
+    ref = cm.ReferenceSet(LANES, [40, 40, 40, 40], [cm.GAIN_UNITY] * LANES, [128] * LANES)
+    config = cm.CalConfig()
+    band = 16 * cm.taper_sum(10) >> 15
+    ref.update_offset(stats_of(cm.SQUARES, total=[4 * band, 0, 0, 0]), config, True)
+    # +16 on sub-ADC 0, then the mean (44) is more than a step above zero
+    assert ref.offset == [40, 24, 24, 24]
+
+    gain = cm.ReferenceSet(LANES, [0] * LANES, [16384 + 100] * LANES, [128] * LANES)
+    gain.update_gain(stats_of(cm.SQUARES, product=[1 << 30] * LANES), config, True)
+    assert gain.gain == [16384 + 36] * LANES
+
+
+def test_trim_step_limit_and_clamp():
+    config = cm.CalConfig(trim_min=100, trim_max=150)
+    ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [149, 101, 150, 140])
+    squares = stats_of(cm.SQUARES, product=[1 << 30] * LANES)
+    corr = [0, 1 << 28, 0, -(1 << 28)]
+    before = list(ref.trim)
+    clamped = ref.update_skew(stats_of(cm.ADJACENT, product=corr), squares, config, True)
+    for old, new in zip(before, ref.trim):
+        assert abs(new - old) <= config.gear_skew[0]
+        assert config.trim_min <= new <= config.trim_max
+    assert clamped
+
+
+# Gears and convergence
+
+def test_gears_shift_and_converge():
+    config = cm.CalConfig(gain_en=False, skew_en=False, rev_shift=2, rev_converge=3)
+    seq = cm.CalSequencer(config, LANES, sets=1)
+    seq.enable()
+    band = cm.taper_sum(10) >> 15
+    events, gears = set(), []
+    for _ in range(60):
+        if seq.next_kind() == cm.QUAL:
+            seq.step([passing_qual()])
+            continue
+        # The error flips sign on every update, far outside the deadband
+        sign = 1 if len(gears) % 2 else -1
+        total = [sign * 40 * band * (1 if k % 2 else -1) for k in range(LANES)]
+        result = seq.step([stats_of(seq.next_kind(), total=total, product=[1 << 40] * LANES)])
+        events |= result.events
+        gears.append(seq.sets[0].gear["offset"])
+        if seq.state == cm.TRACK:
+            break
+    assert gears[:3] == [0, 0, 1]
+    assert 3 in gears
+    assert seq.state == cm.TRACK and cm.IRQ_CONVERGED in events
+
+
+def test_offset_deadband_settles():
+    # Inside half a step the sign is zero and counts as settled
+    config = cm.CalConfig()
+    ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
+    ref.gear["offset"] = 3
+    band = cm.taper_sum(10) >> 15
+    ref.update_offset(stats_of(cm.SQUARES, total=[band - 1, 0, 0, 0]), config, True)
+    assert ref.offset == [0, 0, 0, 0]
+    assert ref.reversals["offset"] == [1, 1, 1, 1]
+
+
+# Qualifier
+
+def qualifier_reasons(frequency, amplitude=cs.TONE_AMPLITUDE, offsets=None, step=1.0, noise=0.5, config=None):
+    count = 1 << 10
+    codes, over = tone_codes(frequency, count * LANES + LANES, amplitude=amplitude, offsets=offsets, noise=noise)
+    if step != 1.0:
+        half = len(codes) // 2
+        codes = codes.astype(float)
+        codes[half:] *= step
+        codes = np.round(codes).astype(np.int64)
+    window = cm.window_stats(unity(codes), over, 0, 10, LANES, cm.QUAL)
+    return cm.qualify(window, LANES, config or cm.CalConfig())
+
+
+@pytest.mark.parametrize("k", [1, 2, 3])
+def test_qualifier_freezes_at_multiples(k):
+    rng = np.random.default_rng(k)
+    offsets = rng.choice([-32.0, 32.0], LANES)
+    for frequency in (k * FS / 8, k * FS / 8 + 0.001 * FS, k * FS / 8 - 0.001 * FS):
+        assert qualifier_reasons(frequency, offsets=offsets) & cm.FREEZE_TONE
+    assert qualifier_reasons(k * FS / 8, offsets=[24.0] * LANES) & cm.FREEZE_TONE
+
+
+@pytest.mark.parametrize("k", [1, 2, 3, 4])
+def test_qualifier_passes_outside_the_band(k):
+    for frequency in (k * FS / 8 - 0.0026 * FS, k * FS / 8 + 0.0026 * FS):
+        if frequency < FS / 2:
+            assert qualifier_reasons(frequency, offsets=[32.0, -32.0, 20.0, 0.0]) == 0
+
+
+def test_qualifier_ignores_power_change():
+    # A 1% step inside the window neither freezes a legal tone nor frees an excluded one
+    assert qualifier_reasons(0.25 * FS + 0.0026 * FS, step=1.01) == 0
+    assert qualifier_reasons(0.25 * FS + 0.0026 * FS, step=0.99) == 0
+    assert qualifier_reasons(0.25 * FS, step=1.01) & cm.FREEZE_TONE
+
+
+def test_qualifier_power_and_overload():
+    assert qualifier_reasons(0.2 * FS, amplitude=15.0) & cm.FREEZE_POWER
+    assert qualifier_reasons(0.2 * FS, amplitude=40.0) == 0
+    assert qualifier_reasons(0.2 * FS, amplitude=2300.0) & cm.FREEZE_OVERLOAD
+
+
+def test_channels_qualified_apart():
+    count = 1 << 10
+    stats = []
+    for frequency in (FS / 8, 0.2 * FS):
+        codes, over = tone_codes(frequency, count * LANES + LANES)
+        stats.append(cm.window_stats(unity(codes), over, 0, 10, LANES, cm.QUAL))
+    seq = cm.CalSequencer(cm.CalConfig(), LANES)
+    seq.enable()
+    result = seq.step(stats)
+    assert result.reasons[0] & cm.FREEZE_TONE and result.reasons[1] == 0
+    assert cm.IRQ_FREEZE_ON in result.events
+    assert seq.next_kind() == cm.SQUARES and not seq.tracking_rate()
+
+
+# Sequencer states
+
+def test_hold_and_frozen_rotation():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES, sets=1)
+    seq.enable()
+    frozen = cm.WindowStats(kind=cm.QUAL, log2n=10, ovr=[0] * LANES, diff_sq=[0] * LANES, sum_sq=[1 << 40] * LANES, pair_sum=[0] * LANES)
+    seq.step([frozen])
+    assert seq.next_kind() == cm.QUAL and seq.tracking_rate()
+    seq.step([passing_qual()])
+    assert seq.next_kind() == cm.SQUARES and not seq.tracking_rate()
+
+    seq.hold()
+    assert seq.state == cm.HOLD
+    with pytest.raises(RuntimeError):
+        seq.step([passing_qual()])
+    seq.release()
+    assert seq.state == cm.ACQUIRE and seq.next_kind() == cm.QUAL
+    before = list(seq.sets[0].offset)
+    seq.step([passing_qual()])
+    assert seq.sets[0].offset == before
+
+
+def test_no_update_before_first_verdict():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES, sets=1)
+    seq.enable()
+    assert seq.next_kind() == cm.QUAL
+    result = seq.step([passing_qual()])
+    assert result.updated == [False]
+
+
+# Closed loop on the small build
+
+def test_frame_locked_tone_needs_the_taper():
+    frequency = 1228.5 / 4096 * FS
+    bare = cs.acquire(cs.Scenario(frequency=frequency, frame=8192, taper=False))
+    tapered = cs.acquire(cs.Scenario(frequency=frequency, frame=8192))
+    assert bare.worst() > -65.0
+    assert tapered.worst() <= SPUR_TARGET
+
+
+ACQUIRE_TONES = [
+    0.02,
+    1 / 24,
+    5 / 24,
+    1228.5 / 4096,
+    0.25 + 0.0026,
+    0.125 - 0.0026,
+    0.3131,
+    0.4413,
+    0.47,
+    0.48,
+]
+
+
+@pytest.mark.parametrize("frame", [1024, 8192])
+@pytest.mark.parametrize("tone", ACQUIRE_TONES)
+def test_acquire_spurs(tone, frame):
+    worst = []
+    for seed in (1, 2):
+        run = cs.acquire(cs.Scenario(frequency=tone * FS, frame=frame, seed=seed))
+        worst.append(run.worst())
+    assert max(worst) <= SPUR_TARGET, worst
+
+
+@pytest.mark.parametrize("tone", [0.2087, 0.48])
+def test_clipping_during_acquisition(tone):
+    run = cs.acquire(cs.Scenario(frequency=tone * FS, seed=5, clip_windows=(10, 19)))
+    clipped = [h for h in run.history if 10 <= h[0] <= 19]
+    assert all(not any(h[3].updated) for h in clipped)
+    assert any(h[3].reasons[0] & cm.FREEZE_OVERLOAD for h in clipped)
+    assert run.worst() <= SPUR_TARGET
+
+
+@pytest.mark.parametrize("tone", [0.2087, 0.48])
+def test_tracking_with_skew_drift(tone):
+    scenario = cs.Scenario(frequency=tone * FS, seed=4, windows=240, drift=5e-11, track_windows=240)
+    run, worst = cs.track(scenario)
+    assert run.seq.state == cm.TRACK
+    assert max(worst) <= TRACK_TARGET, worst
+    assert run.duty() <= 1 / 16
