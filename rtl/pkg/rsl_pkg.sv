@@ -241,6 +241,7 @@ package rsl_pkg;
     logic [31:0] gear_skew;
     logic [7:0]  reversals_shift;
     logic [7:0]  reversals_converge;
+    logic [3:0]  skew_average;
     logic [15:0] qual_ovr_thresh;
     logic [31:0] qual_power_thresh;
     logic [15:0] qual_tone_c;
