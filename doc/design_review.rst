@@ -22,7 +22,8 @@ reading of the plan against the requirements gave the rows marked R2.
      - high
      - offset_k += step * sign(sum_k - mean), because the correction
        subtracts the offset.
-     - not built yet (calibration)
+     - model: ``test_cal_model.test_offset_moves_with_a_high_sub_adc``,
+       ``test_cal_model.test_acquire_spurs``; RTL not built yet
    * - 2
      - Snapshots every D cycles see a tone at j*fs/(D*L) at one phase. On the
        small build with D = 6, tones at fs/24 and 5fs/24 drove the offsets to
@@ -30,21 +31,24 @@ reading of the plan against the requirements gave the rows marked R2.
      - high
      - Every window takes every beat. The MAC bank is time-multiplexed
        across product types, one type per window.
-     - not built yet (calibration)
+     - model: ``test_cal_model.test_acquire_spurs`` (tones at fs/24 and
+       5fs/24); RTL not built yet
    * - 3
      - The raw tone test |sum lag| >= c * sum sq gets +o^2 on both sides. A
        tone at fs/8 with +24 LSB offsets gave 0.99931 < c and was not frozen.
      - high
      - Mean-removed moments for odd multiples, raw moments for even ones
        (refined by R2-3).
-     - not built yet (qualifier)
+     - model: ``test_cal_model.test_qualifier_freezes_at_multiples``
+       (+-32 LSB offsets); RTL not built yet
    * - 4
      - A group-wide freeze coupled channels. Channel 0 at fs/16 and channel 1
        at 0.2 fs gave a group ratio of 0.905, so channel 0 was not frozen.
      - medium
      - Each channel is qualified alone without pair mode, the pair as one
        with it.
-     - not built yet (qualifier)
+     - model: ``test_cal_model.test_channels_qualified_apart``; RTL not
+       built yet
    * - 5
      - Writing began at the first word after the divider restart, so any
        settle time above about 10 cycles overflowed the 16-word buffer and
@@ -52,14 +56,15 @@ reading of the plan against the requirements gave the rows marked R2.
      - high
      - Write sides count from the restart but write nothing until a start
        point m SYSREF periods after the divider edge.
-     - pending (alignment tests)
+     - ``test_align.test_longest_settle_and_ack``
    * - 6
      - With the relock policy, one ADC domain held in reset looped the whole
        chip through SEARCH, DIVRESET and RELEASE every N+2 periods.
      - high
      - Relock waits in SEARCH, with no divider reset, until every enabled
        write side runs. ERROR retries only once its cause has cleared.
-     - pending (alignment tests)
+     - ``test_align.test_adc_reset_hold_alarm``,
+       ``test_align.test_adc_reset_hold_relock``
    * - 7
      - A periodic SYSREF keeps its sub-sample phase, so a marginal phase
        flagged every edge and SEARCH never completed, or a flagged reference
@@ -68,28 +73,32 @@ reading of the plan against the requirements gave the rows marked R2.
      - Flagged edges resolve by a fixed rule, the start point absorbs the
        resolved minus nominal difference, and SEARCH has a timeout.
        Refined by R2-1.
-     - pending (alignment and four-chip tests)
+     - ``test_align.test_margin_every_edge_late``,
+       ``test_align.test_margin_every_edge_early``,
+       ``test_align.test_search_timeout``,
+       ``test_latency.test_latency_four_chips``
    * - 8
      - The release happens in the cycle holding sample reference + R, so an
        index taken from the local timebase varied by up to 7 samples with the
        reference lane.
      - high
      - The index comes from a data-side counter loaded at release.
-     - pending (four-chip test sweeping the reference lane)
+     - ``test_latency.test_latency_four_chips`` (every reference lane)
    * - 9
      - Sign-sign updates against a mean never see the mean, so the common
        offset and gain random-walk into a limit during long tracking.
      - medium
      - The mean offset and mean gain are re-centered after each update, as
        the trims are.
-     - not built yet (calibration)
+     - model: ``test_cal_model.test_recentering_keeps_the_mean``; RTL not
+       built yet
    * - 10
      - Switching pair mode while locked changed the frame length at a
        core-timed boundary that the ADC domain cannot follow, causing a slip.
      - medium
      - F and P count channel samples in every mode. Pair mode is an alignment
        register that changes only at the next alignment start.
-     - pending (alignment tests, large build)
+     - ``test_align.test_align_registers_while_locked`` (large build)
    * - R2-1
      - The copy on the far side of the disagreement always equals the nominal
        copy. An edge just before sample 100 resolves to 100 and one just after
@@ -99,21 +108,30 @@ reading of the plan against the requirements gave the rows marked R2.
      - Software selects one copy (late by default) for every flagged edge,
        whichever copy disagrees. The resolved position is then the same on
        every edge inside the early/late window.
-     - pending (alignment tests with a marginal phase, four-chip test)
+     - ``test_align.test_margin_every_edge_late``,
+       ``test_latency.test_latency_four_chips`` (SYSREF phase swept across
+       the early/late window)
    * - R2-2
      - With w = 10 and F = 8192 a tone at 1228.5/4096 fs leaves 3 LSB of
        leakage in every window mean, the same in every window because windows
        start on frame markers. The offset loop settles near -56 dBc.
      - high
-     - Settled in the calibration specification before its RTL.
-     - not built yet (calibration)
+     - Every window is weighted by a four-term Blackman-Harris taper from
+       a constant table, at one more multiplier per sub-ADC. With it the
+       same tone reaches -75.7 dBc or better in the model.
+     - model: ``test_cal_model.test_frame_locked_tone_needs_the_taper``,
+       ``test_cal_model.test_acquire_spurs``; RTL not built yet
    * - R2-3
      - The tone test compares a lag window with the squares window before
        it to 0.05 %, so a 0.1 % power change lets a tone at fs/4 through and
        a 1 % rise freezes a legal tone.
      - high
-     - Settled in the calibration specification before its RTL.
-     - not built yet (qualifier)
+     - The qualifier window measures the small quantity directly, squares
+       of x[n+1]-x[n] for even multiples and of mean-removed x[n+1]+x[n] for
+       odd ones, against the power of the same window.
+     - model: ``test_cal_model.test_qualifier_ignores_power_change``,
+       ``test_cal_model.test_qualifier_freezes_at_multiples``; RTL not built
+       yet
    * - R2-4
      - A chip locked at a marginal phase flags every edge. After a real slip
        of one sample every edge is still flagged and was classed as a margin
@@ -122,7 +140,9 @@ reading of the plan against the requirements gave the rows marked R2.
      - MOVE_CONFIRM consecutive edges off the grid by the same amount are a
        phase move, flagged or not, and a clean edge off the grid is one at
        once.
-     - pending (alignment tests)
+     - ``test_align.test_phase_move_alarm``,
+       ``test_align.test_phase_move_relock``, unit test
+       ``test_align_fsm.test_phase_move_flagged``
    * - R2-5
      - In pair mode the merged index reaches 2P - 1, which does not fit 24
        bits when P = 2^24, so instants half a period apart shared an index.

@@ -539,7 +539,9 @@ offset name               type  fields
 0x400  CAL group g        ...   see Calibration registers, at 0x400 + 0x40g
 ====== ================== ===== =================================================
 
-Calibration registers (group g, offset from 0x400 + 0x40g):
+Calibration registers (group g, offset from 0x400 + 0x40g). How the
+calibration uses them is given in the calibration specification
+(doc/calibration.rst).
 
 ====== ================ ===== ===================================================
 offset name             type  fields
@@ -553,19 +555,23 @@ offset name             type  fields
 0x08   CAL_GEAR_GAIN    RWS   steps in gain LSB (64, 16, 4, 1)
 0x0C   CAL_GEAR_SKEW    RWS   steps in trim codes (8, 4, 2, 1)
 0x10   CAL_REVERSALS    RWS   [7:0] reversals per gear shift (4),
-                              [15:8] reversals at gear 3 for convergence (8)
-0x14   CAL_QUAL_OVR     RWS   [15:0] overrange count per window above which
-                              the window is frozen (16)
+                              [15:8] reversals at gear 3 for convergence (8),
+                              [19:16] SKEW_AVERAGE, adjacent windows summed
+                              per trim move at gear 3 (4, 0 acts as 1)
+0x14   CAL_QUAL_OVR     RWS   [15:0] overrange count per window and reference
+                              set above which the window is frozen (16)
 0x18   CAL_QUAL_POWER   RWS   [31:0] mean square in LSB squared below which the
                               window is frozen (256)
 0x1C   CAL_QUAL_TONE    RWS   [15:0] c in Q0.16 (65503, cos(0.01 pi))
 0x20   CAL_TRIM_CTRL    RWS   [7:0] CENTER (128), [15:8] MIN (0), [23:16] MAX
                               (255), [31:24] ACK_TIMEOUT in 16-cycle units (16)
 0x24   CAL_STATUS       RO    [1:0] STATE, [3:2] GEAR_OFFSET, [5:4] GEAR_GAIN,
-                              [7:6] GEAR_SKEW, [8] FROZEN, [11:9]
-                              FREEZE_REASON (overload, power, tone),
-                              [12] CONVERGED
-0x28   CAL_WINDOWS      RC    windows completed
+                              [7:6] GEAR_SKEW (each the coarsest gear over
+                              the group's reference sets), [8] FROZEN, [11:9]
+                              FREEZE_REASON (bit 9 overload, 10 power,
+                              11 tone), [12] CONVERGED
+0x28   CAL_WINDOWS      RC    windows completed, qualifier and frozen
+                              windows included, discarded ones not
 ====== ================ ===== ===================================================
 
 Interrupts
@@ -612,6 +618,8 @@ counter write in the cycle it increments  the counter reads 1 afterwards
 manual COEF write and commit while the    the manual active set is updated but
 group's calibration runs                  not offered to the correction; the
                                           calibration owns it until IDLE
+commit that clears CAL_CTRL.ENABLE        the group counts as IDLE for this
+                                          commit's coefficient and trim offer
 CMD.RELOCK in DIVRESET, SETTLE, START or  ignored
 RELEASE
 CMD.ALIGN_STOP with the request raised    request dropped, IDLE
