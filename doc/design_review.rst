@@ -34,7 +34,7 @@ reading of the plan against the requirements gave the rows marked R2.
      - model: ``test_cal_model.test_acquire_spurs`` (tones at fs/24 and
        5fs/24); RTL not built yet
    * - 3
-     - The raw tone test |sum lag| >= c * sum sq gets +o^2 on both sides. A
+     - The raw tone test abs(sum lag) >= c * sum sq gets +o^2 on both sides. A
        tone at fs/8 with +24 LSB offsets gave 0.99931 < c and was not frozen.
      - high
      - Mean-removed moments for odd multiples, raw moments for even ones
