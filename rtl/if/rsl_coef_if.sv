@@ -34,4 +34,9 @@ interface rsl_coef_if #(
     output pending,
     output swapped
   );
+
+  modport mon(
+    input pending,
+    input swapped
+  );
 endinterface

@@ -1,0 +1,590 @@
+"""Unit tests of rsl_stats_engine against the reference model's window statistics."""
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from model import cal_model
+
+TOPLEVEL = "rsl_stats_engine_tb"
+SOURCES = [
+    "rtl/pkg/rsl_pkg.sv",
+    "rtl/if/rsl_beat_if.sv",
+    "rtl/if/rsl_coef_if.sv",
+    "rtl/if/rsl_stats_if.sv",
+    "rtl/lib/rsl_mult.sv",
+    "rtl/core/rsl_taper_rom.sv",
+    "rtl/core/rsl_stats_acc.sv",
+    "rtl/core/rsl_stats_lane.sv",
+    "rtl/core/rsl_stats_window.sv",
+    "rtl/core/rsl_stats_engine.sv",
+    "rtl/check/rsl_stats_engine_chk.sv",
+    "rtl/check/rsl_stats_engine_bind.sv",
+    "dv/unit/stats_engine/rsl_stats_engine_tb.sv",
+]
+PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
+TIMEOUT = 900
+
+SAMPLE_W = 16
+RESULT_W = 54
+
+KIND_CODE = {cal_model.QUAL: 0, cal_model.SQUARES: 1, cal_model.ADJACENT: 2}
+QUANTITY = {"SUM": 0, "SQ": 1, "ADJ": 2, "DSQ": 3, "SSQ": 4, "PS": 5, "OVR": 6}
+
+# Beats between the request and the first marker the engine may use. The engine
+# needs about five, and no test puts a marker closer than this to a request.
+ARM_GUARD = 8
+# The model's window ends before these extra beats of its stream
+TAIL = 4
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def pack(row, width):
+    word = 0
+    for k, value in enumerate(row):
+        word |= (int(value) & ((1 << width) - 1)) << (width * k)
+    return word
+
+
+class Channel:
+    """Beats of one channel, one per cycle, with markers, gaps and the pending flag."""
+
+    def __init__(self, samples, ovr):
+        self.samples = np.asarray(samples, dtype=np.int64)
+        self.ovr = np.asarray(ovr, dtype=np.int64)
+        self.beats, self.lanes = self.samples.shape
+        self.marks = {}
+        self.valid = np.ones(self.beats, dtype=bool)
+        self.pending = np.zeros(self.beats, dtype=bool)
+        self.words = [pack(row, SAMPLE_W) for row in self.samples]
+        self.ovr_words = [pack(row, 1) for row in self.ovr]
+
+    def first_mark(self, beat):
+        """First marker beat at or after beat."""
+        later = sorted(b for b in self.marks if b >= beat)
+        return later[0] if later else None
+
+    def start(self, beat):
+        return beat * self.lanes + self.marks[beat]
+
+
+def random_channel(rng, beats, lanes, ovr_rate=0.05):
+    samples = rng.integers(-32768, 32768, size=(beats, lanes))
+    ovr = (rng.random((beats, lanes)) < ovr_rate).astype(np.int64)
+    return Channel(samples, ovr)
+
+
+def merged(a, b, field):
+    """Pair-mode stream in the order A0 B0 A1 B1."""
+    x, y = getattr(a, field), getattr(b, field)
+    return np.stack([x, y], axis=2).reshape(-1)
+
+
+def expected_values(stats, previous_squares=None):
+    """Quantity name to per sub-ADC values, in the set's sub-ADC order."""
+    values = {"OVR": stats.ovr}
+    if stats.kind == cal_model.QUAL:
+        values.update(DSQ=stats.diff_sq, SSQ=stats.sum_sq, PS=stats.pair_sum)
+    elif stats.kind == cal_model.SQUARES:
+        values.update(SUM=stats.total, SQ=stats.product)
+    else:
+        values.update(SUM=stats.total, ADJ=stats.product)
+        if previous_squares is not None:
+            values["SQ"] = previous_squares.product
+    return values
+
+
+def model_window(a, b, starts, log2n, kind, pair):
+    """Expected results in storage order ch*L + lane."""
+    lanes = a.lanes
+    if pair:
+        stats = cal_model.window_stats(merged(a, b, "samples"), merged(a, b, "ovr"),
+                                       2 * starts[0] * lanes + 2 * a.marks[starts[0]], log2n,
+                                       2 * lanes, kind)
+        per_set = expected_values(stats)
+        return {q: [v[2 * (i % lanes) + i // lanes] for i in range(2 * lanes)] for q, v in per_set.items()}, [stats]
+    sets = []
+    for channel, beat in zip((a, b), starts):
+        sets.append(cal_model.window_stats(channel.samples.reshape(-1), channel.ovr.reshape(-1),
+                                           channel.start(beat), log2n, lanes, kind))
+    values = {}
+    for q in expected_values(sets[0]):
+        values[q] = list(expected_values(sets[0])[q]) + list(expected_values(sets[1])[q])
+    return values, sets
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.lanes = len(dut.a_ovr)
+        self.subadcs = 2 * self.lanes
+        self.cycle = 0
+        self.channels = None
+        self.started_at = []
+        self.done_at = []
+        self.discarded_at = []
+        self.active_idle = 0
+        self.watch_idle = False
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
+        d = self.dut
+        for name in ("a", "b"):
+            for field in ("valid", "sample", "ovr", "mark", "mark_lane", "pending"):
+                getattr(d, f"{name}_{field}").value = 0
+        d.enable.value = 0
+        d.request.value = 0
+        d.kind.value = 0
+        d.window_log2_m10.value = 0
+        d.pair_mode.value = 0
+        d.read_en.value = 0
+        d.read_subadc.value = 0
+        d.read_quantity.value = 0
+        d.rst_n.value = 0
+        for _ in range(3):
+            await FallingEdge(d.clk)
+        d.rst_n.value = 1
+        d.enable.value = 1
+
+    def load(self, a, b):
+        self.channels = (a, b)
+        self.cycle = 0
+
+    async def tick(self):
+        """One cycle: beat self.cycle of both channels goes to the tap."""
+        await FallingEdge(self.dut.clk)
+        d = self.dut
+        if d.started.value:
+            self.started_at.append(self.cycle)
+        if d.done.value and (not self.done_at or self.done_at[-1] != self.cycle - 1):
+            self.done_at.append(self.cycle)
+        elif d.done.value:
+            self.done_at[-1] = self.cycle
+        if d.discarded.value:
+            self.discarded_at.append(self.cycle)
+        if self.watch_idle and not d.busy.value and int(d.u_engine.lane_active.value) != 0:
+            self.active_idle += 1
+        for name, channel in zip(("a", "b"), self.channels):
+            beat = self.cycle
+            present = beat < channel.beats and channel.valid[beat]
+            getattr(d, f"{name}_valid").value = int(present)
+            getattr(d, f"{name}_pending").value = int(beat < channel.beats and channel.pending[beat])
+            if present:
+                getattr(d, f"{name}_sample").value = channel.words[beat]
+                getattr(d, f"{name}_ovr").value = channel.ovr_words[beat]
+                getattr(d, f"{name}_mark").value = int(beat in channel.marks)
+                getattr(d, f"{name}_mark_lane").value = channel.marks.get(beat, 0)
+            else:
+                getattr(d, f"{name}_mark").value = 0
+        self.cycle += 1
+
+    async def ticks(self, count):
+        for _ in range(count):
+            await self.tick()
+
+    async def until(self, condition, limit):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.tick()
+        assert condition(), f"timed out at cycle {self.cycle}"
+
+    async def window(self, kind, log2n, pair=False, expect_discard=False):
+        """Request one window now and wait for its end. Returns the request beat."""
+        d = self.dut
+        request_beat = self.cycle
+        d.kind.value = KIND_CODE[kind]
+        d.window_log2_m10.value = log2n - 10
+        d.pair_mode.value = int(pair)
+        d.request.value = 1
+        starts, dones, discards = len(self.started_at), len(self.done_at), len(self.discarded_at)
+        await self.until(lambda: len(self.started_at) > starts, 20000)
+        d.request.value = 0
+        limit = (3 << log2n) + 20000
+        if expect_discard:
+            await self.until(lambda: len(self.discarded_at) > discards, limit)
+        else:
+            await self.until(lambda: len(self.done_at) > dones or len(self.discarded_at) > discards, limit)
+            assert len(self.discarded_at) == discards, f"window discarded at cycle {self.discarded_at[-1]}"
+        return request_beat
+
+    async def read(self, subadc, quantity):
+        d = self.dut
+        d.read_en.value = 1
+        d.read_subadc.value = subadc
+        d.read_quantity.value = QUANTITY[quantity]
+        await self.tick()
+        d.read_en.value = 0
+        await self.tick()
+        return signed(int(d.read_data.value), RESULT_W)
+
+    async def check(self, expected, label):
+        errors = []
+        for quantity, values in expected.items():
+            for i, value in enumerate(values):
+                got = await self.read(i, quantity)
+                if got != int(value):
+                    errors.append(f"{label} {quantity}[{i}]: got {got}, expected {int(value)}")
+        assert not errors, "\n".join(errors[:12])
+
+
+def place_marks(channel, rng, first, spacing, count, lanes=None):
+    """Markers every spacing beats from first, on random lanes unless given."""
+    for n in range(count):
+        lane = int(rng.integers(channel.lanes)) if lanes is None else lanes[n % len(lanes)]
+        channel.marks[first + n * spacing] = lane
+
+
+def start_beats(bench, request_beat, pair):
+    a, b = bench.channels
+    first = request_beat + ARM_GUARD
+    for channel in (a, b):
+        assert not any(request_beat <= m < first for m in channel.marks), "marker too close to the request"
+    start_a = a.first_mark(first)
+    start_b = start_a if pair else b.first_mark(first)
+    return start_a, start_b
+
+
+async def run_and_check(bench, kind, log2n, pair=False, previous=None, label=""):
+    # Request only where no marker falls within the guard
+    while any(bench.cycle <= m < bench.cycle + ARM_GUARD for ch in bench.channels for m in ch.marks):
+        await bench.tick()
+    request_beat = await bench.window(kind, log2n, pair)
+    starts = start_beats(bench, request_beat, pair)
+    expected, sets = model_window(*bench.channels, starts, log2n, kind, pair)
+    if kind == cal_model.ADJACENT and previous is not None:
+        expected["SQ"] = previous
+    await bench.check(expected, label or f"{kind} w={log2n}")
+    return expected, sets
+
+
+async def setup(dut, seed):
+    bench = Bench(dut)
+    await bench.start()
+    return bench, np.random.default_rng(seed)
+
+
+@cocotb.test()
+async def test_kinds_random(dut):
+    """Every window kind with random data at w = 10 and 11, channels on their own markers."""
+    for log2n in (10, 11):
+        bench, rng = await setup(dut, 100 + log2n)
+        length = 1 << log2n
+        beats = 5 * (length + 300)
+        a = random_channel(rng, beats, len(dut.a_ovr))
+        b = random_channel(rng, beats, len(dut.a_ovr))
+        place_marks(a, rng, 30, length // 2 + 37, 9)
+        place_marks(b, rng, 45, length // 2 + 53, 9)
+        bench.load(a, b)
+        squares = None
+        for kind in cal_model.ROTATION:
+            expected, _ = await run_and_check(bench, kind, log2n, previous=squares)
+            if kind == cal_model.SQUARES:
+                squares = expected["SQ"]
+            await bench.ticks(int(rng.integers(1, 20)))
+
+
+@cocotb.test()
+async def test_marker_every_lane(dut):
+    """A window starting on each lane, in turn through the rotation."""
+    bench, rng = await setup(dut, 7)
+    lanes = len(dut.a_ovr)
+    length = 1 << 10
+    spacing = length + 400
+    beats = (lanes + 1) * spacing + 400
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 20, spacing, lanes + 1, lanes=list(range(lanes)))
+    place_marks(b, rng, 25, spacing, lanes + 1, lanes=list(reversed(range(lanes))))
+    bench.load(a, b)
+    squares = None
+    for n in range(lanes):
+        kind = cal_model.ROTATION[n % 3]
+        expected, _ = await run_and_check(bench, kind, 10, previous=squares, label=f"lane {n} {kind}")
+        if kind == cal_model.SQUARES:
+            squares = expected["SQ"]
+        await bench.until(lambda: bench.cycle % spacing == 10, spacing)
+
+
+@cocotb.test()
+async def test_pair_mode(dut):
+    """Pair mode takes channel 2g's markers for both channels and runs A0 B0 A1 B1."""
+    bench, rng = await setup(dut, 21)
+    lanes = len(dut.a_ovr)
+    length = 1 << 10
+    spacing = length + 400
+    beats = 5 * spacing + 400
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 20, spacing, 5, lanes=[0, lanes - 1, 1, lanes // 2, 0])
+    # Channel 2g+1 carries markers elsewhere, which pair mode ignores
+    place_marks(b, rng, 33, spacing, 5)
+    bench.load(a, b)
+    squares = None
+    for kind in (cal_model.SQUARES, cal_model.ADJACENT, cal_model.QUAL, cal_model.ADJACENT):
+        expected, _ = await run_and_check(bench, kind, 10, pair=True, previous=squares, label=f"pair {kind}")
+        if kind == cal_model.SQUARES:
+            squares = expected["SQ"]
+        elif kind == cal_model.QUAL:
+            squares = None
+        await bench.until(lambda: bench.cycle % spacing == 10, spacing)
+
+
+@cocotb.test()
+async def test_missing_beat(dut):
+    """A missing beat on either channel, or on the following beat, discards the window."""
+    bench, rng = await setup(dut, 33)
+    lanes = len(dut.a_ovr)
+    length = 1 << 10
+    spacing = length + 400
+    beats = 8 * spacing
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 20, spacing, 7, lanes=[2 % lanes, 0, 1, 3 % lanes, 0, 1, 0])
+    place_marks(b, rng, 20, spacing, 7, lanes=[1, 0, 2 % lanes, 0, 0, 1, 0])
+    # Gaps: channel 2g mid-window, channel 2g+1 mid-window, the following beat of
+    # channel 2g (marker lane 0 reads one beat past the window), both in pair mode
+    a.valid[20 + 500] = False
+    b.valid[20 + 2 * spacing + 300] = False
+    a.valid[20 + 4 * spacing + length] = False
+    b.valid[20 + 6 * spacing + 700] = False
+    bench.load(a, b)
+
+    plan = [
+        (cal_model.SQUARES, False, True),
+        (cal_model.SQUARES, False, False),
+        (cal_model.ADJACENT, False, True),
+        (cal_model.ADJACENT, False, False),
+        (cal_model.QUAL, False, True),
+        (cal_model.QUAL, False, False),
+        (cal_model.ADJACENT, True, True),
+    ]
+    squares = None
+    for n, (kind, pair, discard) in enumerate(plan):
+        await bench.until(lambda: bench.cycle >= n * spacing + 5, spacing * 2)
+        if discard:
+            dones = len(bench.done_at)
+            await bench.window(kind, 10, pair, expect_discard=True)
+            assert len(bench.done_at) == dones, "done after a discarded window"
+            assert not bench.dut.done.value
+        else:
+            expected, _ = await run_and_check(bench, kind, 10, pair, previous=squares, label=f"after discard {kind}")
+            if kind == cal_model.SQUARES:
+                squares = expected["SQ"]
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Windows requested as soon as the previous one is done, on closely spaced markers."""
+    bench, rng = await setup(dut, 44)
+    lanes = len(dut.a_ovr)
+    length = 1 << 10
+    spacing = 2 * ARM_GUARD + 3
+    beats = 7 * (length + 60) + 200
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 16, spacing, beats // spacing - 2)
+    place_marks(b, rng, 23, spacing, beats // spacing - 2)
+    bench.load(a, b)
+    squares = None
+    for n in range(6):
+        kind = cal_model.ROTATION[n % 3]
+        expected, _ = await run_and_check(bench, kind, 10, previous=squares, label=f"back to back {n}")
+        if kind == cal_model.SQUARES:
+            squares = expected["SQ"]
+
+
+@cocotb.test()
+async def test_pending_set(dut):
+    """The window waits for the marker at which the pending coefficient set is taken."""
+    bench, rng = await setup(dut, 55)
+    lanes = len(dut.a_ovr)
+    beats = 3 * 1100 + 400
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 40, 50, 60)
+    place_marks(b, rng, 60, 50, 60)
+    # The correction takes channel 2g's set at the marker of beat 240 and channel
+    # 2g+1's at beat 410. Its pending flag falls one cycle after the marker beat
+    # enters it, three beats before that beat reaches the tap.
+    a.pending[: 240 - 3] = True
+    b.pending[: 410 - 3] = True
+    bench.load(a, b)
+    await bench.ticks(100)
+    request_beat = await bench.window(cal_model.SQUARES, 10)
+    assert request_beat < 240
+    expected, _ = model_window(a, b, (240, 410), 10, cal_model.SQUARES, False)
+    await bench.check(expected, "pending")
+
+
+@cocotb.test()
+async def test_idle_between_windows(dut):
+    """No lane enable toggles between windows, and the bank holds while traffic flows."""
+    bench, rng = await setup(dut, 66)
+    lanes = len(dut.a_ovr)
+    beats = 2 * 1100 + 2000
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 20, 64, beats // 64 - 1)
+    place_marks(b, rng, 36, 64, beats // 64 - 1)
+    bench.load(a, b)
+    bench.watch_idle = True
+    await bench.ticks(40)
+    expected, _ = await run_and_check(bench, cal_model.QUAL, 10)
+    await bench.ticks(1500)
+    await bench.check(expected, "after idle traffic")
+    assert bench.active_idle == 0, f"lane enables high in {bench.active_idle} idle cycles"
+
+    # A request withdrawn before its marker leaves no trace
+    bench.dut.request.value = 1
+    bench.dut.kind.value = KIND_CODE[cal_model.SQUARES]
+    await bench.ticks(3)
+    bench.dut.request.value = 0
+    await bench.ticks(100)
+    assert not bench.dut.busy.value
+    await bench.check(expected, "after a withdrawn request")
+    assert bench.active_idle == 0
+
+
+async def deposit_window(bench, kind, targets):
+    """Run one window and preset the upper accumulator halves just after it starts.
+
+    targets maps a quantity to a function of (sub-ADC, model value) giving the value
+    the accumulator should end with. The preset is a whole multiple of the low half.
+    """
+    d = bench.dut
+    request_beat = bench.cycle
+    d.kind.value = KIND_CODE[kind]
+    d.window_log2_m10.value = 0
+    d.pair_mode.value = 0
+    d.request.value = 1
+    starts = len(bench.started_at)
+    await bench.until(lambda: len(bench.started_at) > starts, 5000)
+    d.request.value = 0
+    start_pair = start_beats(bench, request_beat, False)
+    expected, _ = model_window(*bench.channels, start_pair, 10, kind, False)
+    # Channel 2g+1 starts on its own marker, so wait for it before presetting
+    while bench.cycle < start_pair[1] + 2:
+        await bench.tick()
+    accumulator = {"SQ": "u_acc_sq", "DSQ": "u_acc_sq", "ADJ": "u_acc_adj", "SSQ": "u_acc_adj",
+                   "SUM": "u_acc_sum", "PS": "u_acc_sum"}
+    for quantity, target in targets.items():
+        for i in range(bench.subadcs):
+            lane = d.u_engine.g_channel[i // bench.lanes].g_lane[i % bench.lanes].u_lane
+            goal = target(i, int(expected[quantity][i]))
+            # Channel 2g may be well into its window, so the preset adds to what is there
+            if quantity == "OVR":
+                lane.acc_ovr.value = int(lane.acc_ovr.value) + goal - int(expected[quantity][i])
+            else:
+                acc = getattr(lane, accumulator[quantity])
+                low_w = len(acc.low_q)
+                high_w = len(acc.high_q)
+                shift = goal - int(expected[quantity][i])
+                assert shift % (1 << low_w) == 0
+                acc.high_q.value = (int(acc.high_q.value) + (shift >> low_w)) & ((1 << high_w) - 1)
+            expected[quantity][i] = goal
+    dones = len(bench.done_at)
+    await bench.until(lambda: len(bench.done_at) > dones, 4000)
+    return expected
+
+
+@cocotb.test()
+async def test_accumulator_range(dut):
+    """Full-scale samples with preset accumulators reach the largest values of a w = 20 window."""
+    bench, rng = await setup(dut, 77)
+    lanes = len(dut.a_ovr)
+    beats = 3 * 1200
+    low = np.full((beats, lanes), -32768)
+    # Alternate full scale on channel 2g+1 so DSQ sees the largest step
+    alternate = np.where((np.arange(beats) % 2)[:, None] == 0, 32767, -32768) * np.ones((1, lanes), dtype=np.int64)
+    a = Channel(low, np.ones((beats, lanes)))
+    b = Channel(alternate, np.ones((beats, lanes)))
+    place_marks(a, rng, 20, 1200, 3, lanes=[0])
+    place_marks(b, rng, 20, 1200, 3, lanes=[1 % lanes])
+    bench.load(a, b)
+    full = 1 << 20
+
+    def align(low_w):
+        # Nearest value to goal, on the side of value, that a preset can reach
+        def reach(goal, value):
+            step = abs(goal - value) >> low_w << low_w
+            return value + step if goal >= value else value - step
+        return reach
+
+    sq_low, adj_low, sum_low = 26, 26, 19
+    await bench.ticks(5)
+    expected = await deposit_window(bench, cal_model.QUAL, {
+        "SSQ": lambda i, v: align(adj_low)(1 << 52, v),
+        "DSQ": lambda i, v: align(sq_low)((1 << 52) - 1, v),
+        "PS": lambda i, v: align(sum_low)(-(1 << 36), v),
+        "OVR": lambda i, v: full,
+    })
+    assert expected["SSQ"][0] == 1 << 52 and expected["PS"][0] == -(1 << 36)
+    await bench.check(expected, "qualifier range")
+
+    await bench.until(lambda: bench.cycle >= 1200 + 5, 1300)
+    expected = await deposit_window(bench, cal_model.SQUARES, {
+        "SQ": lambda i, v: align(sq_low)((1 << 50) - 1, v),
+        "SUM": lambda i, v: align(sum_low)(-(1 << 35), v),
+    })
+    await bench.check(expected, "squares range")
+
+    await bench.until(lambda: bench.cycle >= 2400 + 5, 1300)
+    expected_adj = await deposit_window(bench, cal_model.ADJACENT, {
+        "ADJ": lambda i, v: align(adj_low)(-(1 << 50) if v < 0 else (1 << 50) - 1, v),
+    })
+    expected_adj["SQ"] = expected["SQ"]
+    await bench.check(expected_adj, "adjacent range")
+
+
+@cocotb.test()
+async def test_abort_and_reset(dut):
+    """Enable low or a reset in mid-window drops the window without a trace, and the next one is exact."""
+    bench, rng = await setup(dut, 88)
+    lanes = len(dut.a_ovr)
+    spacing = 1500
+    beats = 4 * spacing
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 20, spacing, 4)
+    place_marks(b, rng, 30, spacing, 4)
+    bench.load(a, b)
+    d = bench.dut
+
+    # Enable falls in mid-window
+    d.kind.value = KIND_CODE[cal_model.SQUARES]
+    d.window_log2_m10.value = 0
+    d.pair_mode.value = 0
+    d.request.value = 1
+    await bench.until(lambda: bench.started_at, 100)
+    d.request.value = 0
+    await bench.ticks(400)
+    d.enable.value = 0
+    await bench.tick()
+    await bench.tick()
+    assert not d.busy.value and not d.done.value
+    d.enable.value = 1
+    await bench.until(lambda: bench.cycle >= spacing + 5, spacing)
+    assert not bench.discarded_at and not bench.done_at
+    await run_and_check(bench, cal_model.SQUARES, 10, label="after enable low")
+
+    # Reset in mid-window
+    await bench.until(lambda: bench.cycle >= 2 * spacing + 5, spacing)
+    d.request.value = 1
+    d.kind.value = KIND_CODE[cal_model.QUAL]
+    starts = len(bench.started_at)
+    await bench.until(lambda: len(bench.started_at) > starts, 100)
+    d.request.value = 0
+    await bench.ticks(300)
+    d.rst_n.value = 0
+    await bench.ticks(2)
+    d.rst_n.value = 1
+    await bench.tick()
+    assert not d.busy.value and not d.done.value
+    await bench.until(lambda: bench.cycle >= 3 * spacing + 5, spacing)
+    await run_and_check(bench, cal_model.ADJACENT, 10, label="after reset")

@@ -1,0 +1,87 @@
+// Assertions of rsl_stats_engine
+module rsl_stats_engine_chk #(
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned GROUP = 0,
+    parameter int unsigned SQ_W = 52,
+    parameter int unsigned ADJ_W = 53,
+    parameter int unsigned SUM_W = 38,
+    parameter int unsigned OVR_W = 21
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              enable,
+    input logic                              busy,
+    input logic                              started,
+    input logic                              done,
+    input logic                              discarded,
+    input logic [            3:0]            window_log2_m10,
+    input logic [            1:0]            window_consume,
+    input logic [            1:0]            window_capture,
+    input logic [2*NUM_LANES-1:0]            lane_take,
+    input logic [2*NUM_LANES-1:0]            lane_clear,
+    input logic [2*NUM_LANES-1:0]            lane_update,
+    input logic [2*NUM_LANES-1:0]            lane_active,
+    input logic [2*NUM_LANES-1:0][ SQ_W-1:0] lane_sq,
+    input logic [2*NUM_LANES-1:0][ADJ_W-1:0] lane_adj,
+    input logic [2*NUM_LANES-1:0][SUM_W-1:0] lane_sum,
+    input logic [2*NUM_LANES-1:0][OVR_W-1:0] lane_ovr
+);
+
+  localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
+  localparam int unsigned COUNT_W = 22;
+
+  logic [NUM_SUBADC-1:0][COUNT_W-1:0] take_count_q;
+  logic [   COUNT_W-1:0]              window_length;
+
+  // Samples taken per sub-ADC since its window started
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_SUBADC; i++) begin
+      if (!rst_n || lane_clear[i]) begin
+        take_count_q[i] <= '0;
+      end else if (lane_take[i]) begin
+        take_count_q[i] <= take_count_q[i] + 1'b1;
+      end
+    end
+  end
+
+  assign window_length = COUNT_W'(1) << (10 + 32'(window_log2_m10));
+
+  // Window length exact
+  for (genvar i = 0; i < NUM_SUBADC; i++) begin : g_subadc
+    a_window_length :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        done
+    ) |-> take_count_q[i] == window_length)
+    else $error("group %0d sub-ADC %0d took %0d samples", GROUP, i, take_count_q[i]);
+  end
+
+  // No accumulator update and no enable outside a window
+  a_update_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_update != '0 |-> busy);
+
+  a_idle_between_windows :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |->
+      lane_active == '0 && window_consume == '0 && window_capture == '0);
+
+  // Nothing in flight when the window ends, since the end flushes the lanes
+  a_drained_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> $past(lane_active) == '0);
+
+  // Results stable while done
+  a_results_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) done && $past(
+      done
+  ) |-> $stable(
+      {lane_sq, lane_adj, lane_sum, lane_ovr}
+  ));
+
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> !done);
+
+  a_discard_without_done :
+  assert property (@(posedge clk) disable iff (!rst_n) discarded |-> !done && !started);
+
+  a_done_needs_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> $past(enable));
+
+endmodule

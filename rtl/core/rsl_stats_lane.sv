@@ -1,0 +1,211 @@
+// Window statistics of one sub-ADC: weighting, two 17x17 multipliers and the accumulators.
+// Squares and adjacent windows weight the sample with the taper in the first multiplier and
+// multiply the rounded result by the sample or its follower in the second. A qualifier
+// window squares the difference and the sum of two consecutive samples instead, one in
+// each multiplier. Every stage register is enabled by the valid bit travelling with it.
+module rsl_stats_lane #(
+    parameter int unsigned SAMPLE_W = 16,
+    parameter int unsigned WEIGHT_W = 16,
+    parameter int unsigned SQ_W = 52,
+    parameter int unsigned ADJ_W = 53,
+    parameter int unsigned SUM_W = 38,
+    parameter int unsigned OVR_W = 21
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                qual_mode,
+    input  logic                adjacent_mode,
+    input  logic                take,
+    input  logic                flush,
+    input  logic [SAMPLE_W-1:0] sample,
+    input  logic [SAMPLE_W-1:0] follower,
+    input  logic [SAMPLE_W-1:0] successor,
+    input  logic                overrange,
+    input  logic [WEIGHT_W-1:0] weight,
+    input  logic                clear_sq,
+    input  logic                clear_adj,
+    input  logic                clear_sum,
+    output logic [    SQ_W-1:0] acc_sq,
+    output logic [   ADJ_W-1:0] acc_adj,
+    output logic [   SUM_W-1:0] acc_sum,
+    output logic [   OVR_W-1:0] acc_ovr,
+    output logic                acc_update,
+    output logic                active
+);
+
+  localparam int unsigned OPERAND_W = SAMPLE_W + 1;
+  localparam int unsigned PRODUCT_W = 2 * OPERAND_W;
+  localparam int unsigned DEPTH = 6;
+
+  // Pipeline stages, valid_q[s] marks data in stage s+1
+  localparam int unsigned STAGE_OPERAND = 0;
+  localparam int unsigned STAGE_FIRST_PRODUCT = 2;
+  localparam int unsigned STAGE_WEIGHTED = 3;
+  localparam int unsigned STAGE_SECOND_PRODUCT = 5;
+
+  logic        [    DEPTH-1:0] valid_q;
+  logic signed [OPERAND_W-1:0] sample_wide;
+  logic signed [OPERAND_W-1:0] successor_wide;
+  logic signed [OPERAND_W-1:0] follower_wide;
+  logic signed [OPERAND_W-1:0] first_q;
+  logic signed [OPERAND_W-1:0] second_q;
+  logic signed [OPERAND_W-1:0] second_delay_q     [3];
+  logic                        overrange_q;
+  logic signed [OPERAND_W-1:0] first_multiplicand;
+  logic signed [PRODUCT_W-1:0] first_product;
+  logic signed [PRODUCT_W-1:0] second_product;
+  logic signed [OPERAND_W-1:0] weighted;
+  logic signed [OPERAND_W-1:0] weighted_q;
+  logic                        squares_mode;
+  logic                        sq_enable;
+  logic                        adj_enable;
+  logic                        sum_enable;
+  logic                        ovr_enable;
+  logic signed [PRODUCT_W-1:0] sq_addend;
+  logic                        sq_carry;
+  logic                        adj_carry;
+  logic                        sum_carry;
+
+  assign squares_mode = !qual_mode && !adjacent_mode;
+
+  // Valid pipeline
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[DEPTH-2:0], take};
+    end
+  end
+
+  // Operands
+  assign sample_wide = OPERAND_W'($signed(sample));
+  assign successor_wide = OPERAND_W'($signed(successor));
+  assign follower_wide = OPERAND_W'($signed(follower));
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      overrange_q <= overrange;
+      if (qual_mode) begin
+        first_q  <= successor_wide - sample_wide;
+        second_q <= successor_wide + sample_wide;
+      end else begin
+        first_q  <= sample_wide;
+        second_q <= adjacent_mode ? follower_wide : sample_wide;
+      end
+    end
+  end
+
+  // First multiplier, weight times sample or the difference squared
+  assign first_multiplicand = qual_mode ? first_q : $signed({1'b0, weight});
+
+  rsl_mult #(
+      .A_W(OPERAND_W),
+      .B_W(OPERAND_W)
+  ) u_first_mult (
+      .clk         (clk),
+      .stage_enable(valid_q[STAGE_OPERAND+:2]),
+      .multiplicand(first_multiplicand),
+      .multiplier  (first_q),
+      .product     (first_product)
+  );
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      second_delay_q[0] <= second_q;
+    end
+    if (valid_q[1]) begin
+      second_delay_q[1] <= second_delay_q[0];
+    end
+    if (valid_q[2]) begin
+      second_delay_q[2] <= second_delay_q[1];
+    end
+  end
+
+  // Rounded weighted sample, (a * y + 2^15) >>> 16. The product is below 2^31 in
+  // magnitude, so bit 15 decides the rounding and the result fits in 16 bits.
+  assign weighted = OPERAND_W'($signed(
+      first_product[31:16]
+  )) + OPERAND_W'({1'b0, first_product[15]});
+
+  always_ff @(posedge clk) begin
+    if (valid_q[STAGE_FIRST_PRODUCT]) begin
+      weighted_q <= qual_mode ? second_delay_q[1] : weighted;
+    end
+  end
+
+  // Second multiplier, weighted sample times sample or follower, or the sum squared
+  rsl_mult #(
+      .A_W(OPERAND_W),
+      .B_W(OPERAND_W)
+  ) u_second_mult (
+      .clk         (clk),
+      .stage_enable(valid_q[STAGE_WEIGHTED+:2]),
+      .multiplicand(weighted_q),
+      .multiplier  (second_delay_q[2]),
+      .product     (second_product)
+  );
+
+  // Accumulators. SQ and DSQ share one, ADJ and SSQ the other, SUM and PS the third,
+  // so SQ survives the adjacent window that follows its squares window.
+  assign sq_enable = qual_mode ? valid_q[STAGE_FIRST_PRODUCT] :
+      squares_mode & valid_q[STAGE_SECOND_PRODUCT];
+  assign sq_addend = qual_mode ? first_product : second_product;
+  assign adj_enable = !squares_mode & valid_q[STAGE_SECOND_PRODUCT];
+  assign sum_enable = valid_q[STAGE_WEIGHTED];
+  assign ovr_enable = valid_q[STAGE_OPERAND] & overrange_q;
+
+  rsl_stats_acc #(
+      .WIDTH   (SQ_W),
+      .ADDEND_W(PRODUCT_W)
+  ) u_acc_sq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear_sq),
+      .flush        (flush),
+      .enable       (sq_enable),
+      .addend       (sq_addend),
+      .total        (acc_sq),
+      .carry_pending(sq_carry)
+  );
+
+  rsl_stats_acc #(
+      .WIDTH   (ADJ_W),
+      .ADDEND_W(PRODUCT_W)
+  ) u_acc_adj (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear_adj),
+      .flush        (flush),
+      .enable       (adj_enable),
+      .addend       (second_product),
+      .total        (acc_adj),
+      .carry_pending(adj_carry)
+  );
+
+  rsl_stats_acc #(
+      .WIDTH   (SUM_W),
+      .ADDEND_W(OPERAND_W)
+  ) u_acc_sum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear_sum),
+      .flush        (flush),
+      .enable       (sum_enable),
+      .addend       (weighted_q),
+      .total        (acc_sum),
+      .carry_pending(sum_carry)
+  );
+
+  always_ff @(posedge clk) begin
+    if (clear_sum) begin
+      acc_ovr <= '0;
+    end else if (ovr_enable) begin
+      acc_ovr <= acc_ovr + 1'b1;
+    end
+  end
+
+  assign acc_update = sq_enable | adj_enable | sum_enable | ovr_enable | sq_carry | adj_carry |
+      sum_carry;
+  assign active = take | (|valid_q) | acc_update;
+
+endmodule

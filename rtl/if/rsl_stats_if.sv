@@ -1,0 +1,85 @@
+// Statistics engine to calibration sequencer and qualifier, one per calibration group
+interface rsl_stats_if #(
+    parameter int unsigned NUM_LANES = 8
+);
+  // Sub-ADCs of the group in storage order ch*L + lane
+  localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
+  localparam int unsigned SUBADC_W = $clog2(NUM_SUBADC);
+
+  // Every result is read sign-extended to this width, so SSQ up to 2^52 stays positive
+  localparam int unsigned RESULT_W = 54;
+
+  // Window kinds
+  localparam int unsigned KIND_W = 2;
+  localparam logic [KIND_W-1:0] KIND_QUAL = 2'd0;
+  localparam logic [KIND_W-1:0] KIND_SQUARES = 2'd1;
+  localparam logic [KIND_W-1:0] KIND_ADJACENT = 2'd2;
+
+  // Result quantities. SQ keeps the value of the latest squares window until the
+  // next qualifier or squares window starts, so it is still valid after the
+  // adjacent window that follows.
+  localparam int unsigned QUANTITY_W = 3;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_SUM = 3'd0;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_SQ = 3'd1;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_ADJ = 3'd2;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_DSQ = 3'd3;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_SSQ = 3'd4;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_PS = 3'd5;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_OVR = 3'd6;
+
+  // Window control. The engine takes a request while it is idle and captures kind,
+  // window_log2_m10 and pair_mode with it. A request seen in the cycle of started or
+  // later is only taken after request has been low, so one request gives one window.
+  // Enable low stops the engine at once and abandons a window without discarded.
+  logic                         enable;
+  logic                         request;
+  logic        [    KIND_W-1:0] kind;
+  logic        [           3:0] window_log2_m10;
+  logic                         pair_mode;
+
+  // Window status. Started pulses at the marker that opens the window (the first of the
+  // two channels without pair mode) and clears done. Done stays high with the results
+  // of the whole group until the next started. Discarded pulses when a beat is missing.
+  logic                         busy;
+  logic                         started;
+  logic                         done;
+  logic                         discarded;
+
+  // Result bank, registered read with one cycle of latency
+  logic                         read_en;
+  logic        [  SUBADC_W-1:0] read_subadc;
+  logic        [QUANTITY_W-1:0] read_quantity;
+  logic signed [  RESULT_W-1:0] read_data;
+
+  modport engine(
+      input enable,
+      input request,
+      input kind,
+      input window_log2_m10,
+      input pair_mode,
+      output busy,
+      output started,
+      output done,
+      output discarded,
+      input read_en,
+      input read_subadc,
+      input read_quantity,
+      output read_data
+  );
+
+  modport seq(
+      output enable,
+      output request,
+      output kind,
+      output window_log2_m10,
+      output pair_mode,
+      input busy,
+      input started,
+      input done,
+      input discarded,
+      output read_en,
+      output read_subadc,
+      output read_quantity,
+      input read_data
+  );
+endinterface
