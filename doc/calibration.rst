@@ -33,7 +33,8 @@ Windows
 -------
 
 A window is N = 2^w samples of every sub-ADC of the group, with
-w = 10 + CAL_CTRL.WINDOW_LOG2 (10 to 20). It takes every beat. Subsampling is
+w = 10 + CAL_CTRL.WINDOW_LOG2 (10 to 20, field values above 10 act as 10).
+It takes every beat. Subsampling is
 never used, because a subsampled tone leaves either a constant error or an
 error of about A/sqrt(2N) in every window mean.
 
@@ -54,6 +55,16 @@ The next window starts at the first marker at which all of these hold:
    further cycles have passed. The 256 cycles cover the longest path from the
    sampling instant to the tap allowed by the release latency R.
 4. At the tracking rate, the gap has passed (see Tracking rate).
+
+The results of a window stay in the engine's accumulators until the next
+window starts, so the sequencer reads them before it requests the next
+window. A window therefore starts at the first eligible marker after the
+sequencer's read, which can be one marker later than rule 1 alone allows.
+
+Both channels of a group take part in every window. Without pair mode the
+engine waits for a marker on each channel, so a channel that is disabled in
+ALIGN_CTRL.CH_ENABLE, held in reset or stopped keeps its group from starting
+windows until it runs again.
 
 A window in which a beat is missing (a flush, an underflow, a lost channel or
 an alignment restart) is discarded. It makes no update, is not counted in
@@ -85,7 +96,8 @@ qualifier   PS_k         y_k[n+1] + y_k[n]
 The weighted sample is ``u_k[n] = (a[n] * y_k[n] + 2^15) >>> 16``, where
 ``a[n] = TAPER[n >> (w - 10)]`` is the taper weight, the same for every
 sub-ADC. u_k[n] fits in 16 bits. All accumulators are exact. For w = 20,
-SQ_k and ADJ_k need 51 bits signed, DSQ_k and SSQ_k 52 bits unsigned, PS_k 38
+SQ_k and ADJ_k need 51 bits signed, DSQ_k 52 bits and SSQ_k 53 bits unsigned
+(SSQ_k reaches 2^52 when every sample is -32768), PS_k 38
 bits and SUM_k 36 bits signed.
 
 The squares and adjacent windows use two multipliers per sub-ADC, one for
