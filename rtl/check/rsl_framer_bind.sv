@@ -1,10 +1,17 @@
 // Attach the rsl_framer assertions
 bind rsl_framer rsl_framer_chk #(
-    .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES),
+    .PAIR_EN  (PAIR_EN),
+    .UPPER    (UPPER)
 ) u_rsl_framer_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .pair_mode    (pair_mode),
+    .mframe_len_m1(mframe_len_m1),
+    .own_index    (own.index),
+    .partner_index(partner.index),
     .beat_valid   (beat_valid),
+    .beat_index   (beat_user[TUSER_INDEX_LSB+:INDEX_W]),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tuser (m_axis_tuser),
     .m_axis_tvalid(m_axis_tvalid),

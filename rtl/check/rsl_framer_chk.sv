@@ -2,11 +2,18 @@
 module rsl_framer_chk
   import rsl_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = 8
+    parameter int unsigned NUM_LANES = 8,
+    parameter bit          PAIR_EN   = 1'b1,
+    parameter bit          UPPER     = 1'b0
 ) (
     input logic                       clk,
     input logic                       rst_n,
+    input logic                       pair_mode,
+    input logic [       MFRAME_W-1:0] mframe_len_m1,
+    input logic [        INDEX_W-1:0] own_index,
+    input logic [        INDEX_W-1:0] partner_index,
     input logic                       beat_valid,
+    input logic [        INDEX_W-1:0] beat_index,
     input logic [NUM_LANES*OUT_W-1:0] m_axis_tdata,
     input logic [        TUSER_W-1:0] m_axis_tuser,
     input logic                       m_axis_tvalid,
@@ -35,6 +42,30 @@ module rsl_framer_chk
 
   a_beat_shows :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |=> m_axis_tvalid);
+
+  // Merged index of a pair, for a channel index below P and a settled P
+  logic [INDEX_W-1:0] channel_index;
+  logic [INDEX_W-1:0] merged_index;
+  logic [INDEX_W-1:0] unwrapped_index;
+  logic [INDEX_W-1:0] double_period;
+  logic               index_checked;
+
+  assign channel_index = UPPER ? partner_index : own_index;
+  assign merged_index = beat_index;
+  assign unwrapped_index = {channel_index[INDEX_W-2:0], 1'b0} + (UPPER ? INDEX_W'(NUM_LANES) : '0);
+  assign double_period = {mframe_len_m1, 1'b0} + INDEX_W'(2);
+  assign index_checked = PAIR_EN && pair_mode && beat_valid
+      && channel_index < INDEX_W'(mframe_len_m1) + INDEX_W'(1);
+
+  a_pair_index_wraps :
+  assert property (@(posedge clk) disable iff (!rst_n) index_checked && $stable(
+      mframe_len_m1
+  ) |-> (merged_index == unwrapped_index || merged_index == unwrapped_index - double_period) &&
+      (double_period == '0 || merged_index < double_period));
+
+  c_pair_index_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    index_checked && merged_index < unwrapped_index);
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) evt_drop);

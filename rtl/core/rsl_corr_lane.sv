@@ -7,8 +7,11 @@ module rsl_corr_lane
     input  logic [SAMPLE_W-1:0] sample,
     input  logic                ovr,
     input  logic                bypass,
-    input  logic [OFFSET_W-1:0] offset,
-    input  logic [  GAIN_W-1:0] gain,
+    input  logic                swap,
+    input  logic [OFFSET_W-1:0] active_offset,
+    input  logic [  GAIN_W-1:0] active_gain,
+    input  logic [OFFSET_W-1:0] pending_offset,
+    input  logic [  GAIN_W-1:0] pending_gain,
     output logic [   OUT_W-1:0] result,
     output logic                result_ovr
 );
@@ -29,6 +32,9 @@ module rsl_corr_lane
   localparam logic signed [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
   localparam logic signed [OUT_W-1:0] OUT_MIN = {1'b1, {(OUT_W - 1) {1'b0}}};
 
+  logic signed [   DIFF_W-1:0] scaled;
+  logic signed [   DIFF_W-1:0] diff_active;
+  logic signed [   DIFF_W-1:0] diff_pending;
   logic signed [   DIFF_W-1:0] diff_q;
   logic        [   GAIN_W-1:0] gain_q;
   logic        [          2:0] ovr_q;
@@ -43,14 +49,24 @@ module rsl_corr_lane
   logic                        saturate;
 
   // Stage 1: subtract offset
+  // Both coefficient sets are subtracted and the swap only picks the result,
+  // which keeps the marker-lane decode off the adder path.
+  assign scaled = $signed({sample[SAMPLE_W-1], sample, 2'b00});
+  assign diff_active = scaled - DIFF_W'($signed(active_offset));
+  assign diff_pending = scaled - DIFF_W'($signed(pending_offset));
+
   always_ff @(posedge clk) begin
     if (stage_enable[0]) begin
-      diff_q <= $signed(
-          {sample[SAMPLE_W-1], sample, 2'b00}
-      ) - (bypass ? DIFF_W'(0) : DIFF_W'($signed(
-          offset
-      )));
-      gain_q <= bypass ? BYPASS_GAIN : gain;
+      if (bypass) begin
+        diff_q <= scaled;
+        gain_q <= BYPASS_GAIN;
+      end else if (swap) begin
+        diff_q <= diff_pending;
+        gain_q <= pending_gain;
+      end else begin
+        diff_q <= diff_active;
+        gain_q <= active_gain;
+      end
       ovr_q[0] <= ovr;
       bypass_q[0] <= bypass;
     end

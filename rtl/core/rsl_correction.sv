@@ -116,15 +116,18 @@ module rsl_correction
   // Lanes
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane
     rsl_corr_lane u_lane (
-        .clk         (clk),
-        .stage_enable(stage_enable),
-        .sample      (din.sample[k]),
-        .ovr         (din.ovr[k]),
-        .bypass      (din.ramp),
-        .offset      (swap_lanes[k] ? pending_offset_q[k] : active_offset_q[k]),
-        .gain        (swap_lanes[k] ? pending_gain_q[k] : active_gain_q[k]),
-        .result      (dout.sample[k]),
-        .result_ovr  (dout.ovr[k])
+        .clk           (clk),
+        .stage_enable  (stage_enable),
+        .sample        (din.sample[k]),
+        .ovr           (din.ovr[k]),
+        .bypass        (din.ramp),
+        .swap          (swap_lanes[k]),
+        .active_offset (active_offset_q[k]),
+        .active_gain   (active_gain_q[k]),
+        .pending_offset(pending_offset_q[k]),
+        .pending_gain  (pending_gain_q[k]),
+        .result        (dout.sample[k]),
+        .result_ovr    (dout.ovr[k])
     );
   end
 

@@ -31,8 +31,11 @@ def tuser(index, sof, lane, aligned, ovr):
     return (index & ((1 << INDEX_W) - 1)) | (lane << 25) | (sof << 29) | (aligned << 30) | (ovr << 31)
 
 
-def port_beat(beats, port, lanes, pair):
-    """TDATA and TUSER that port carries for channel beats (A, B), or None."""
+def port_beat(beats, port, lanes, pair, period):
+    """TDATA and TUSER that port carries for channel beats (A, B), or None.
+
+    The merged index counts modulo 2P, where P is the channel's multiframe length.
+    """
     a, b = beats
     if not pair:
         own = beats[port]
@@ -48,7 +51,7 @@ def port_beat(beats, port, lanes, pair):
         merged += [a["sample"][k], b["sample"][k]]
         merged_ovr += [a["ovr"][k], b["ovr"][k]]
     half = slice(port * lanes, (port + 1) * lanes)
-    index = 2 * a["index"] + port * lanes
+    index = (2 * a["index"] + port * lanes) % (2 * period)
     lane = 2 * a["mark_lane"] if a["mark"] else 0
     return (pack(merged[half], OUT_W),
             tuser(index, a["mark"], lane, a["aligned"] & b["aligned"], int(any(merged_ovr[half]))))
@@ -88,11 +91,13 @@ class Bench:
         self.cycle = 0
         self.seen_taken = [0, 0]
         self.seen_drops = [0, 0]
+        self.period = 1 << 24
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
         self.idle()
         self.dut.pair_mode.value = 0
+        self.dut.mframe_len_m1.value = self.period - 1
         self.dut.rst_n.value = 0
         for _ in range(3):
             await FallingEdge(self.dut.clk)
@@ -140,6 +145,7 @@ class Bench:
         self.idle()
         d.rst_n.value = 0 if reset else 1
         d.pair_mode.value = int(pair)
+        d.mframe_len_m1.value = self.period - 1
         d.m_axis_tready.value = ready[0] | (ready[1] << 1)
         valid = [int(b is not None) for b in beats]
         d.beat_valid.value = valid[0] | (valid[1] << 1)
@@ -154,7 +160,7 @@ class Bench:
             if reset:
                 port.reset()
             else:
-                port.step(port_beat(beats, p, self.lanes, pair and self.pair_en), ready[p])
+                port.step(port_beat(beats, p, self.lanes, pair and self.pair_en, self.period), ready[p])
         await FallingEdge(d.clk)
         self.cycle += 1
 
@@ -246,10 +252,11 @@ async def test_pair_merge(dut):
         await bench.cycle_with(pair=True)
         assert len(bench.ports[0].taken) == 100
         return
+    period = 1 << 12
+    bench.period = period
     await bench.start()
     rng = random.Random(3)
     lanes = bench.lanes
-    period = 1 << 12
     a = channel_stream(rng, lanes, 400, 0, period)
     b = [dict(beat) for beat in a]
     for beat in b:
@@ -268,9 +275,9 @@ async def test_pair_merge(dut):
     # Merged order checked directly on one beat
     lane_pairs = [(a[0]["sample"][k], b[0]["sample"][k]) for k in range(lanes)]
     merged = [s for pair in lane_pairs for s in pair]
-    assert port_beat((a[0], b[0]), 0, lanes, True)[0] == pack(merged[:lanes], OUT_W)
-    assert port_beat((a[0], b[0]), 1, lanes, True)[0] == pack(merged[lanes:], OUT_W)
-    assert port_beat((a[0], b[0]), 1, lanes, True)[1] & 0x1FFFFFF == 2 * a[0]["index"] + lanes
+    assert port_beat((a[0], b[0]), 0, lanes, True, period)[0] == pack(merged[:lanes], OUT_W)
+    assert port_beat((a[0], b[0]), 1, lanes, True, period)[0] == pack(merged[lanes:], OUT_W)
+    assert port_beat((a[0], b[0]), 1, lanes, True, period)[1] & 0x1FFFFFF == 2 * a[0]["index"] + lanes
 
     # Pair mode off again after the channels have gone quiet
     for _ in range(4):
@@ -280,6 +287,45 @@ async def test_pair_merge(dut):
     for n in range(50):
         await bench.cycle_with((a[n], b[n]))
     await bench.cycle_with()
+
+
+@cocotb.test()
+async def test_pair_index_wrap(dut):
+    """The upper port's merged index wraps at 2P for the shortest, an odd and the longest P."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(6)
+    lanes = bench.lanes
+    pair = bool(bench.pair_en)
+    wrapped = 0
+    taken = 0
+    for period in (32 * lanes, 43 * lanes, 1 << 24):
+        # P is quasi-static, so give it two idle cycles to settle before traffic
+        bench.period = period
+        await bench.cycle_with(pair=pair)
+        await bench.cycle_with(pair=pair)
+        # Lane-0 indexes from P-5 to P-2 cover no wrap, a wrap to 0 and a wrap past 0
+        for start in range(period - 5 - 4 * lanes, period - 1 - 4 * lanes):
+            a = channel_stream(rng, lanes, 12, start, period)
+            b = [dict(beat, sample=[rng.getrandbits(OUT_W) for _ in range(lanes)]) for beat in a]
+            for n in range(12):
+                ready = tuple(int(rng.random() < 0.8) for _ in range(2))
+                await bench.cycle_with((a[n], b[n]), ready, pair=pair)
+            for _ in range(2):
+                await bench.cycle_with(pair=pair)
+        if pair:
+            upper = [user & ((1 << INDEX_W) - 1) for _, user in bench.ports[1].taken[taken:]]
+            assert all(index < 2 * period for index in upper)
+            wrapped += sum(index < lanes for index in upper)
+            taken = len(bench.ports[1].taken)
+    if pair:
+        assert wrapped >= 6, f"only {wrapped} wrapped beats reached the upper port"
+        # Independent spot values with P = 256 on the large build
+        a = empty_beat(lanes)
+        for index, expected in ((250, 508), (251, 510), (252, 0), (253, 2)):
+            a["index"] = index
+            if lanes == 8:
+                assert port_beat((a, a), 1, lanes, True, 256)[1] & 0x1FFFFFF == expected
 
 
 @cocotb.test()
