@@ -25,23 +25,36 @@ module rsl_ingress_chk
   logic [EB_PTR_W-1:0] wr_gray_change;
   logic [EB_PTR_W-1:0] rd_gray_change;
 
-  always_ff @(posedge adc_clk) wr_gray_q <= wr_gray;
-  always_ff @(posedge clk) rd_gray_q <= rd_gray;
+  // Pointer steps are only judged once each domain has been through a reset,
+  // because the flops hold random values before that. The checker is never
+  // synthesized, so it may start from a declared value.
+  logic wr_reset_seen = 1'b0;
+  logic rd_reset_seen = 1'b0;
+
+  always_ff @(posedge adc_clk) begin
+    wr_gray_q <= wr_gray;
+    if (!adc_rst_n) wr_reset_seen <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    rd_gray_q <= rd_gray;
+    if (!rst_n) rd_reset_seen <= 1'b1;
+  end
 
   assign wr_gray_change = wr_gray ^ wr_gray_q;
   assign rd_gray_change = rd_gray ^ rd_gray_q;
 
   a_wr_gray_step :
-  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) $past(
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) (wr_reset_seen && $past(
       adc_rst_n
-  ) |-> $countones(
+  )) |-> $countones(
       wr_gray_change
   ) <= 1)
   else $error("write pointer changed more than one Gray bit");
 
   // The read pointer jumps once per flush when it is set to the write pointer
   a_rd_gray_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_reset_seen && $past(
       rst_n
   ) && !$past(
       rd_equalize
