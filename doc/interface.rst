@@ -161,11 +161,33 @@ Divider reset handshake
    request until it falls.
 
 Trim load handshake
-   ``trim_load[c]`` rises with new codes on ``trim_code[c]`` in a cycle that
-   holds a local frame boundary. The codes stay stable while ``trim_load[c]``
-   is high. The trim DAC raises ``trim_ack[c]``, ``trim_load[c]`` falls, then
-   ``trim_ack[c]`` falls. An acknowledge that does not rise within the
-   programmed timeout raises CAL_IRQ_TRIM_TIMEOUT and drops the request.
+   The codes are placed on ``trim_code[c]`` at least one cycle before
+   ``trim_load[c]`` rises, and they change only while both ``trim_load[c]``
+   and ``trim_ack[c]`` are low. ``trim_load[c]`` rises only in a cycle that
+   holds a local frame boundary, and never while ``trim_ack[c]`` is high. The
+   trim DAC raises ``trim_ack[c]`` once it has taken the codes and lowers it
+   after ``trim_load[c]`` has fallen. The acknowledge passes a two-flop
+   synchronizer, so ``trim_load[c]`` falls three cycles after the cycle in which
+   ``trim_ack[c]`` rises. TRIM_ACTIVE holds the codes last acknowledged and
+   takes the new ones in the cycle in which ``trim_load[c]`` falls. For example,
+   when ``trim_load[c]`` rises in cycle n and ``trim_ack[c]`` in cycle n+5,
+   ``trim_load[c]`` is high in cycles n to n+7 and TRIM_ACTIVE shows the new
+   codes from cycle n+8.
+
+   Let T be CAL_TRIM_CTRL.ACK_TIMEOUT, where 0 acts as 1. ``trim_load[c]`` is
+   high for at most 16T cycles. When no acknowledge has been seen by then, the
+   request falls and CAL_IRQ_TRIM_TIMEOUT is raised. TRIM_ACTIVE keeps the old
+   codes. The controller keeps the new ones and loads the channel again after
+   the next skew update, because its codes then differ from the acknowledged
+   ones. An acknowledge that is still high 16T cycles after the load fell
+   raises CAL_IRQ_TRIM_TIMEOUT once more, and the channel's next load waits
+   until it falls.
+
+   A commit while the group's calibration is IDLE loads the active TRIM codes
+   of both channels as written, without clamping, at the first local frame
+   boundary at least two cycles after the copy cycle. After a core reset
+   ``trim_code`` and TRIM_ACTIVE read 128 on every lane, but the DAC keeps its
+   codes until the next load.
 
 Pair-mode select
    ``afe_pair_mode[g]`` is high when group g runs in pair mode. It changes only
@@ -238,8 +260,9 @@ SEARCH_TIMEOUT) are taken by the FSM each time it enters SEARCH, or DIVRESET
 in one-shot mode. Writes while an alignment runs or holds take effect only
 at the next alignment. Illegal values (F < 2L, P < 32L, P not a multiple of F
 or L, N = 0, m = 0, mode 3, R < L, OCC_MIN > OCC_MAX, no enabled channel)
-raise IRQ_CONFIG_ERROR and the FSM enters ERROR with cause CONFIG instead of
-SEARCH.
+raise IRQ_CONFIG_ERROR. The check takes 11 cycles, during which STATE reads
+SEARCH (DIVRESET in one-shot mode), and a failed check enters ERROR with cause
+CONFIG.
 
 ===========  ==============================================================
 state        operation
@@ -279,7 +302,8 @@ ERROR        Raises IRQ_ALIGN_ERROR on entry. Under the relock policy it
 
 In one-shot mode, CMD.ALIGN_START arms the capture, flushes the ingress and
 raises the request as soon as the configuration check has passed and every
-enabled write side runs (N is taken as 1). The single pulse is both the
+enabled write side runs, 13 cycles after the command at the earliest (N is
+taken as 1). The single pulse is both the
 divider edge and the grid.
 
 A command takes effect in the FSM two cycles after the APB write that carries

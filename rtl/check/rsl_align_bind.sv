@@ -7,6 +7,7 @@ bind rsl_align_fsm rsl_align_chk #(
     .rst_n         (rst_n),
     .div_reset_req (div_reset_req),
     .ack_sync      (ack_sync),
+    .check_active  (check_active_q),
     .leaving_align (leaving_align),
     .divider_edge  (divider_edge),
     .in_start      (state_q == S_START),

@@ -7,6 +7,7 @@ module rsl_align_chk #(
     input logic                      rst_n,
     input logic                      div_reset_req,
     input logic                      ack_sync,
+    input logic                      check_active,
     input logic                      leaving_align,
     input logic                      divider_edge,
     input logic                      in_start,
@@ -36,6 +37,10 @@ module rsl_align_chk #(
 
   a_req_held :
   assert property ($fell(div_reset_req) |-> $past(ack_sync || leaving_align || divider_edge));
+
+  // No request before the register check has passed
+  a_req_after_check :
+  assert property ($rose(div_reset_req) |-> !$past(check_active));
 
   // Release only from START into aligned mode
   a_release_after_start :

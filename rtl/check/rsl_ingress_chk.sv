@@ -28,8 +28,10 @@ module rsl_ingress_chk
   // Pointer steps are only judged once each domain has been through a reset,
   // because the flops hold random values before that. The checker is never
   // synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
   logic wr_reset_seen = 1'b0;
   logic rd_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge adc_clk) begin
     wr_gray_q <= wr_gray;

@@ -26,8 +26,8 @@ module rsl_sysref_chk #(
   a_ok_with_edge :
   assert property (period_ok |-> edge_valid);
 
-  a_gap_without_edge :
-  assert property (gap |-> !edge_valid);
+  a_gap_with_late_edge :
+  assert property (gap && edge_valid |-> period_error);
 
   a_delta_flagged :
   assert property (edge_valid && delta != 2'sd0 |-> margin);

@@ -55,7 +55,6 @@ module rsl_align_fsm #(
 
   typedef enum logic [3:0] {
     S_IDLE,
-    S_CHECK,
     S_SEARCH,
     S_DIVRESET,
     S_SETTLE,
@@ -82,7 +81,7 @@ module rsl_align_fsm #(
   );
 
   // Commands, ALIGN_STOP first
-  logic cmd_stop, cmd_start, cmd_relock, entering_check;
+  logic cmd_stop, cmd_start, cmd_relock, begin_align;
 
   assign cmd_stop = csr.cmd_align_stop;
   assign cmd_start = csr.cmd_align_start && !cmd_stop;
@@ -102,7 +101,7 @@ module rsl_align_fsm #(
   logic [PERIOD_W-1:0] period_q;
   logic [PERIOD_W-1:0] half_base, multiframe_cycles_m1;
   logic [START_W-1:0] product, release_base;
-  logic check_done, config_legal;
+  logic check_done, config_legal, check_active_q;
 
   // Legal ALIGN_STOP lengths
   logic stop_legal;
@@ -114,7 +113,7 @@ module rsl_align_fsm #(
     if (!rst_n) begin
       frame_len_q <= FRAME_LEN_W'(1024);
       period_q <= PERIOD_W'(8192);
-    end else if (cmd_stop ? stop_legal : entering_check) begin
+    end else if (cmd_stop ? stop_legal : begin_align) begin
       frame_len_q <= FRAME_LEN_W'(csr.align_cfg.frame_len_m1) + 1'b1;
       period_q <= PERIOD_W'(csr.align_cfg.mframe_len_m1) + 1'b1;
     end
@@ -127,7 +126,7 @@ module rsl_align_fsm #(
   ) u_setup (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .run                 (state_q == S_CHECK && !cmd_start && !cmd_stop),
+      .run                 (check_active_q && !begin_align && !cmd_stop),
       .edges_n             (cfg_q.edges_n),
       .mode                (cfg_q.mode),
       .ref_periods         (cfg_q.ref_periods),
@@ -246,6 +245,13 @@ module rsl_align_fsm #(
   logic [IRQ_GLOBAL_W-1:0] events;
   logic lock_entry_q;
 
+  // SEARCH ignores its first three cycles. Their edges were found before the
+  // capture dropped the old predecessor, and the derived lengths are not valid yet.
+  logic search_run;
+  logic [1:0] fresh_q;
+
+  assign search_run = state_q == S_SEARCH && all_running && fresh_q == '0;
+
   // Per-state conditions
   logic divider_edge, release_next, head_ok, occupancy_ok;
   logic lock_loss, phase_move, margin_event, late;
@@ -315,25 +321,13 @@ module rsl_align_fsm #(
     state_next = state_q;
     cause_next = cause_q;
     anchor = 1'b0;
+    begin_align = 1'b0;
 
     unique case (state_q)
       S_IDLE: ;
 
-      S_CHECK: begin
-        if (check_done) begin
-          if (!config_legal) begin
-            state_next = S_ERROR;
-            cause_next = CAUSE_CONFIG;
-          end else if (cfg_q.mode == SYSREF_ONE_SHOT) begin
-            state_next = S_DIVRESET;
-          end else begin
-            state_next = S_SEARCH;
-          end
-        end
-      end
-
       S_SEARCH: begin
-        if (all_running && edge_q) begin
+        if (search_run && edge_q) begin
           anchor = 1'b1;
           if (edge_count_q == '0 || !edge_ok_q) begin
             if (cfg_q.edges_n == 4'd1) state_next = S_DIVRESET;
@@ -341,7 +335,7 @@ module rsl_align_fsm #(
             state_next = S_DIVRESET;
           end
         end
-        if (all_running && search_timeout) begin
+        if (search_run && search_timeout) begin
           state_next = S_ERROR;
           cause_next = CAUSE_SEARCH_TIMEOUT;
         end
@@ -390,27 +384,39 @@ module rsl_align_fsm #(
       S_LOCKED: begin
         if (lock_loss) begin
           cause_next = CAUSE_LOCK_LOST;
-          if (cfg_q.policy == POLICY_RELOCK) state_next = S_CHECK;
+          if (cfg_q.policy == POLICY_RELOCK) begin_align = 1'b1;
         end
       end
 
       S_ERROR: begin
         if (cfg_q.policy == POLICY_RELOCK && cause_q != CAUSE_CONFIG && all_running) begin
-          state_next = S_CHECK;
+          begin_align = 1'b1;
         end
       end
 
       default: state_next = S_IDLE;
     endcase
 
+    // The check runs alongside SEARCH or DIVRESET, so it can end in any state
+    if (check_done && !config_legal) begin
+      state_next = S_ERROR;
+      cause_next = CAUSE_CONFIG;
+    end
+
     if (cmd_stop) begin
-      state_next = S_IDLE;
-      cause_next = CAUSE_NONE;
-    end else if (cmd_start) begin
-      state_next = S_CHECK;
-      cause_next = CAUSE_NONE;
-    end else if (cmd_relock) begin
-      state_next = S_CHECK;
+      state_next  = S_IDLE;
+      cause_next  = CAUSE_NONE;
+      begin_align = 1'b0;
+    end else begin
+      if (cmd_start) begin
+        begin_align = 1'b1;
+        cause_next  = CAUSE_NONE;
+      end else if (cmd_relock) begin
+        begin_align = 1'b1;
+      end
+      if (begin_align) begin
+        state_next = csr.align_cfg.mode == SYSREF_ONE_SHOT ? S_DIVRESET : S_SEARCH;
+      end
     end
   end
 
@@ -419,17 +425,20 @@ module rsl_align_fsm #(
   // Sequencing
   logic leaving_align, want_request, raise_request;
 
-  assign entering_check = state_next == S_CHECK && (state_q != S_CHECK || cmd_start);
-  assign leaving_align = state_next inside {S_IDLE, S_CHECK, S_ERROR};
+  assign leaving_align = state_next inside {S_IDLE, S_ERROR} || begin_align;
   assign want_request = req_pending_q || (half_pending_q && half_left_q < PERIOD_W'(NUM_LANES));
+  // The request waits for the register check, so illegal settings never
+  // reach the analog block.
   assign raise_request = state_q == S_DIVRESET && want_request && !ack_sync && all_running
-      && state_next == S_DIVRESET;
+      && state_next == S_DIVRESET && !begin_align && !check_active_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
       cause_q <= CAUSE_NONE;
       cfg_q <= CFG_RESET;
+      check_active_q <= 1'b0;
+      fresh_q <= '0;
       edge_count_q <= '0;
       tries_q <= '0;
       confirm_count_q <= '0;
@@ -460,16 +469,19 @@ module rsl_align_fsm #(
       state_q <= state_next;
       cause_q <= cause_next;
       arm_q <= csr.cmd_sysref_arm;
-      clear_q <= entering_check || cmd_stop;
+      clear_q <= begin_align || cmd_stop;
       release_q <= state_q == S_START && state_next == S_RELEASE;
       lock_entry_q <= state_q == S_RELEASE && state_next == S_LOCKED;
 
       // Alignment start
-      if (entering_check) begin
+      if (begin_align) begin
         cfg_q   <= csr.align_cfg;
         tries_q <= '0;
       end
-      if (state_q == S_CHECK && state_next == S_DIVRESET) req_pending_q <= 1'b1;
+      if (begin_align) fresh_q <= 2'd3;
+      else if (fresh_q != '0) fresh_q <= fresh_q - 1'b1;
+      if (begin_align) check_active_q <= 1'b1;
+      else if (check_done || cmd_stop) check_active_q <= 1'b0;
       if (state_q != S_SEARCH) begin
         edge_count_q <= '0;
         search_cycles_q <= '0;
@@ -478,7 +490,7 @@ module rsl_align_fsm #(
 
       // SEARCH
       if (state_q == S_SEARCH) begin
-        if (!all_running) begin
+        if (!search_run) begin
           edge_count_q <= '0;
           search_cycles_q <= '0;
           search_frames_q <= '0;
@@ -547,7 +559,7 @@ module rsl_align_fsm #(
 
       // Timer: acknowledge wait, then settle time
       if ((half_pending_q && half_left_q < PERIOD_W'(NUM_LANES))
-          || (state_q == S_CHECK && state_next == S_DIVRESET)
+          || (begin_align && state_next == S_DIVRESET)
           || (state_q == S_DIVRESET && state_next == S_SETTLE)) begin
         timer_q <= '0;
       end else if (timer_q != '1) begin
@@ -583,6 +595,9 @@ module rsl_align_fsm #(
         start_valid_q <= 1'b0;
         aligned_q <= 1'b0;
       end
+
+      // One-shot mode asks for the divider reset as soon as the check passes
+      if (begin_align && state_next == S_DIVRESET) req_pending_q <= 1'b1;
 
       if (req_q) pair_mode_q <= cfg_q.pair_mode[NUM_GROUPS-1:0] & {NUM_GROUPS{PAIR_EN}};
     end

@@ -155,16 +155,18 @@ module rsl_sysref_capture #(
   end
 
   // Period thresholds, static between alignments
-  logic [DIST_W-1:0] period_q, gap_threshold_q, period_minus_lanes_q;
+  logic [DIST_W-1:0] period_q, gap_threshold_q, late_threshold_q, period_minus_lanes_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       period_q <= '0;
       gap_threshold_q <= '0;
+      late_threshold_q <= '0;
       period_minus_lanes_q <= '0;
     end else begin
       period_q <= DIST_W'(sysref.period);
       gap_threshold_q <= DIST_W'(sysref.period) + DIST_W'(2) - LANES;
+      late_threshold_q <= DIST_W'(sysref.period) + DIST_W'(2);
       period_minus_lanes_q <= DIST_W'(sysref.period) - LANES;
     end
   end
@@ -172,11 +174,12 @@ module rsl_sysref_capture #(
   // Distance from the previous edge to lane 0 of the word being checked.
   // When a cycle without an edge reaches sample prev + P + 1 we count one
   // missing edge and move the reference forward by P, so the distance never
-  // grows past P + L + 1.
+  // grows past P + L + 1. An edge that shares its word with that sample but
+  // comes after it still leaves one missing edge, which we count with the edge.
   logic have_prev_q, missed_q;
   logic [DIST_W-1:0] since_q;
   logic [DIST_W-1:0] distance;
-  logic periodic, checked, period_ok, period_error, gap;
+  logic periodic, checked, period_ok, period_error, gap, late_gap;
 
   assign periodic = sysref.mode == SYSREF_PERIODIC;
   assign checked = have_prev_q && sysref.mode != SYSREF_ONE_SHOT;
@@ -184,6 +187,7 @@ module rsl_sysref_capture #(
   assign period_ok = checked && distance == period_q && (!periodic || !missed_q);
   assign period_error = found_q && checked && !period_ok;
   assign gap = !found_q && checked && since_q >= gap_threshold_q;
+  assign late_gap = found_q && checked && distance >= late_threshold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,7 +205,8 @@ module rsl_sysref_capture #(
         since_q <= since_q + LANES;
       end
 
-      if (sysref.clear) have_prev_q <= 1'b0;
+      // An edge found with the clear is the first one of the new run
+      if (sysref.clear) have_prev_q <= found_q;
       else if (found_q) have_prev_q <= 1'b1;
     end
   end
@@ -227,7 +232,7 @@ module rsl_sysref_capture #(
       sysref.margin <= margin_q;
       sysref.period_ok <= found_q && period_ok;
       sysref.period_error <= period_error;
-      sysref.gap <= gap && periodic;
+      sysref.gap <= (gap || late_gap) && periodic;
     end
   end
 

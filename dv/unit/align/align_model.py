@@ -164,6 +164,9 @@ def capture(nominal, early, late, lanes, mode, margin_side, period,
                 ok = edge.resolved - ref == period and (mode == GAPPED or not missed)
                 edge.period_ok = ok
                 edge.period_error = not ok
+                # Sample ref + P + 1 went by in this word before the edge
+                if mode == PERIODIC and edge.resolved - ref >= period + 2:
+                    result.gaps.append(word)
             result.edges.append(edge)
             ref = edge.resolved
             missed = False

@@ -32,6 +32,11 @@ PARAMETERS = {
 
 ALIGN_LIMIT = 3000
 
+# SEARCH counts edges from its fourth cycle on, and the register check ends
+# in the eleventh cycle after the command
+FRESH_CYCLES = 3
+CHECK_CYCLES = 11
+
 
 async def setup(dut, **fields):
     bench = Bench(dut)
@@ -46,6 +51,10 @@ async def setup(dut, **fields):
         setattr(bench.cfg, key, value)
     await bench.start()
     return bench
+
+
+def search_start(bench, after=0):
+    return bench.first_cycle("SEARCH", after) + FRESH_CYCLES
 
 
 def periodic(bench, first_cycle, count, phase=0.3, period=None, skip=()):
@@ -121,7 +130,7 @@ async def lock(bench, first_cycle=60, count=16, phase=0.3, start_at=2):
     bench.command("align_start")
     assert await bench.wait_state("LOCKED", ALIGN_LIMIT), bench.status
     result = bench.model_capture()
-    expect = expected_lock(bench, result, bench.first_cycle("SEARCH"))
+    expect = expected_lock(bench, result, search_start(bench))
     check_lock(bench, expect)
     return expect
 
@@ -153,7 +162,7 @@ async def test_gapped_lock(dut):
     bench.command("align_start")
     assert await bench.wait_state("LOCKED", 4000), bench.status
     result = bench.model_capture()
-    expect = expected_lock(bench, result, bench.first_cycle("SEARCH"))
+    expect = expected_lock(bench, result, search_start(bench))
     check_lock(bench, expect)
     await bench.cycles(400)
     assert not bench.irq_cycles("GAP")
@@ -169,8 +178,8 @@ async def test_one_shot(dut):
     lanes = bench.lanes
     bench.command("align_start")
     assert await bench.wait_state("DIVRESET", 200)
-    await bench.cycles(5)
-    assert bench.req_rises, "request not raised at once"
+    await bench.cycles(14)
+    assert bench.req_rises, "request not raised after the check"
     rise = bench.req_rises[0]
     pulse = (rise + 20) * lanes + 0.4
     bench.source.add([pulse])
@@ -227,7 +236,7 @@ async def jitter_case(dut, side):
     bench.command("align_start")
     assert await bench.wait_state("LOCKED", ALIGN_LIMIT), bench.status
     result = bench.model_capture()
-    expect = expected_lock(bench, result, bench.first_cycle("SEARCH"))
+    expect = expected_lock(bench, result, search_start(bench))
     check_lock(bench, expect)
     resolved = {(e.resolved - base) % period for e in result.edges}
     assert resolved == {0 if side == LATE else 1}, resolved
@@ -340,7 +349,7 @@ async def test_search_timeout(dut):
     period = bench.cfg.period
     bench.command("align_start")
     assert await bench.wait_state("ERROR", 2000)
-    entry = bench.first_cycle("SEARCH")
+    entry = search_start(bench)
     error = bench.first_cycle("ERROR")
     assert error == entry + 3 * period // lanes, (entry, error)
     assert bench.status["cause"] == "SEARCH_TIMEOUT"
@@ -440,7 +449,7 @@ async def test_relock_during_divreset(dut):
     assert [bench.states[c] for c in relocks] == ["DIVRESET", "SETTLE", "START"]
     assert bench.status["tries"] == 1 and len(bench.req_rises) == 1
     result = bench.model_capture()
-    expect = expected_lock(bench, result, bench.first_cycle("SEARCH"))
+    expect = expected_lock(bench, result, search_start(bench))
     check_lock(bench, expect)
 
 
@@ -537,7 +546,7 @@ async def test_release_every_lane(dut):
         start = bench.cycle
         assert await bench.wait_for(lambda: bench.cycle > start + 2 and bench.status["state"] == "LOCKED", ALIGN_LIMIT)
         result = bench.model_capture()
-        search_entry = bench.first_cycle("SEARCH", start + 1)
+        search_entry = search_start(bench, start + 1)
         expect = expected_lock(bench, result, search_entry)
         assert expect["reference"] % lanes == (lane + 1) % lanes
         k = expect["reference"] % lanes
@@ -572,7 +581,7 @@ async def test_divider_off_grid(dut):
         divider = next(e for e in edges if e.nominal >= rise * lanes)
         assert nxt == half_period_cycle(divider, period, lanes) + 1
     divider = next(e for e in edges if e.nominal >= rises[-1] * lanes)
-    grid = search_edges(bench, edges, bench.first_cycle("SEARCH"), rises[0])
+    grid = search_edges(bench, edges, search_start(bench), rises[0])
     assert grid_offset(divider.resolved, grid.resolved, period) == 0
     reference = divider.resolved + period
     assert bench.releases == [release_cycle(reference, bench.cfg.release, lanes)]
@@ -651,7 +660,7 @@ async def test_relock_policy_phase_move(dut):
     assert bench.irq_cycles("LOCK_LOST")
     assert bench.status["tries"] == 1
     result = bench.model_capture()
-    search_entry = bench.first_cycle("SEARCH", first_lock)
+    search_entry = search_start(bench, first_lock)
     bench.req_rises = bench.req_rises[1:]
     bench.divider_edges = bench.divider_edges[1:]
     expect = expected_lock(bench, result, search_entry)
@@ -703,3 +712,94 @@ async def test_short_odd_frame(dut):
     expect = await lock(bench, count=12)
     await bench.cycles(150)
     check_lock(bench, expect)
+
+
+@cocotb.test()
+async def test_gap_with_late_edge_in_word(dut):
+    bench = await setup(dut, edges_n=15)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    first = 60
+    # Edge 4 comes two samples late, in the word that also holds sample P + 1
+    times = periodic(bench, first, 8)
+    times[4] += 2
+    bench.source.add(times)
+    bench.command("align_start")
+    assert await bench.wait_for(lambda: bench.cycle > (first * lanes + 6 * period) // lanes, 2000)
+    result = bench.model_capture()
+    late = next(e for e in result.edges if e.nominal == first * lanes + 3 + 4 * period)
+    assert late.period_error
+    assert result.gaps == [late.word], (result.gaps, late.word)
+    assert bench.irq_cycles("GAP") == [late.word + 5], bench.irq_cycles("GAP")
+    assert late.word + 5 in bench.irq_cycles("PERIOD_ERROR")
+
+
+@cocotb.test()
+async def test_one_shot_request_after_check(dut):
+    bench = await setup(dut, mode=ONE_SHOT)
+    lanes = bench.lanes
+    bench.command("align_start")
+    await bench.cycles(16)
+    command = bench.commands[-1][0]
+    assert bench.states[command + 1] == "DIVRESET"
+    assert bench.req_rises == [command + CHECK_CYCLES + 2], (command, bench.req_rises)
+
+    # Illegal lengths drop the request and raise none
+    bench.set_config(period=48 * lanes, frame_len=32 * lanes)
+    bench.command("align_start")
+    await bench.cycles(40)
+    command = bench.commands[-1][0]
+    assert len(bench.req_rises) == 1 and bench.req_falls == [command + 1], (command, bench.req_falls)
+    assert bench.first_cycle("ERROR", command) == command + CHECK_CYCLES + 1
+    assert bench.irq_cycles("CONFIG_ERROR", command) == [command + CHECK_CYCLES + 1]
+    assert bench.status["cause"] == "CONFIG"
+    assert not bench.divider_edges
+
+
+@cocotb.test()
+async def test_relock_reads_search(dut):
+    bench = await setup(dut, ack_timeout=2, policy=1)
+    bench.ack_enabled = False
+    bench.source.add(periodic(bench, 60, 12))
+    bench.command("align_start")
+    assert await bench.wait_state("ERROR", 2000)
+    error = bench.first_cycle("ERROR")
+    await bench.cycles(40)
+    assert bench.causes[error] == "ACK_TIMEOUT"
+    assert bench.states[error + 1:error + 29] == ["SEARCH"] * 28, bench.states[error:error + 30]
+    assert "IDLE" not in bench.states[bench.commands[0][0] + 1:]
+
+
+@cocotb.test()
+async def test_edges_counted_during_check(dut):
+    bench = await setup(dut)
+    await lock(bench, first_cycle=8, start_at=2)
+    result = bench.model_capture()
+    second = result.edges[1]
+    assert bench.req_rises[0] == half_period_cycle(second, bench.cfg.period, bench.lanes) + 1
+
+
+
+@cocotb.test()
+async def test_check_random_lengths(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    rng = random.Random(11)
+    legal_count = 0
+    for trial in range(48):
+        frame = rng.randrange(2 * lanes, 65537)
+        if trial % 2:
+            frame -= frame % lanes
+            period = frame * rng.randrange(-(-32 * lanes // frame), (1 << 24) // frame + 1)
+        else:
+            period = rng.randrange(32 * lanes, (1 << 24) + 1)
+            period -= period % lanes
+        bench.set_config(frame_len=frame, period=period)
+        bench.command("align_start")
+        await bench.cycles(CHECK_CYCLES + 3)
+        legal = period % frame == 0
+        legal_count += legal
+        assert bench.status["state"] == ("SEARCH" if legal else "ERROR"), (frame, period, bench.status)
+        bench.command("align_stop")
+        await bench.cycles(2)
+    assert legal_count >= 20

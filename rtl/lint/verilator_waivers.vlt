@@ -1,0 +1,13 @@
+`verilator_config
+// Every waiver carries its reason on the line above it.
+
+// The package holds register offsets and field constants for software and the testbench as well, so not every one is read by RTL
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/rsl_pkg.sv"
+
+// Restart and writing status of each write side are synchronized for testbenches to observe; the FSM sequences on wr_late and the release checks instead
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_align_if.sv" -match "*'wr_restarted'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_align_if.sv" -match "*'wr_writing'*"
+
+// The corrected beat keeps the whole beat layout, and the framer has no use for the first-word and ramp flags
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'first'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'ramp'*"
