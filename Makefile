@@ -1,0 +1,49 @@
+# Roselite-TIADC flow targets
+BUILD ?= small large
+TOP := rsl_top
+PYTHON ?= python3
+TEST_ARGS ?=
+
+export TMPDIR ?= /tmp
+
+.PHONY: all lint elab test synth mutants-ci clean
+
+all: lint test elab
+
+# Lint
+lint: $(addprefix lint-,$(BUILD))
+
+lint-%:
+	verilator --lint-only --quiet -Wall --top-module $(TOP) rtl/lint/verilator_waivers.vlt -f rtl/rsl_$*.f -f rtl/rsl_check.f
+	slang -q --top $(TOP) -Werror -f rtl/lint/slang_waivers -f rtl/rsl_$*.f -f rtl/rsl_check.f
+	@echo "lint $*: clean"
+
+# Elaboration
+elab: $(addprefix elab-,$(BUILD))
+
+elab-%:
+	@mkdir -p build/elab/$*
+	BUILD=$* yosys -q -l build/elab/$*/elab.log -c syn/elab.tcl
+	@echo "elab $*: no latch, loop, undriven or multiply driven net, no initial value"
+
+# Simulation
+test:
+	$(PYTHON) dv/run.py $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
+
+# Synthesis and timing at the slow corner
+synth: $(addprefix synth-,$(BUILD))
+
+synth-%:
+	@mkdir -p build/synth/$*
+	BUILD=$* yosys -q -l build/synth/$*/yosys.log -c syn/synth.tcl
+	BUILD=$* sta -no_init -no_splash -exit syn/sta.tcl > build/synth/$*/sta.log
+	@grep -E " cells$$|Chip area" build/synth/$*/cells.txt || { echo "synth $*: no cell or area report"; exit 1; }
+	@grep -E "^(clk|adc_clk[0-9]+):" build/synth/$*/sta.log || { echo "synth $*: no per-clock setup report"; exit 1; }
+	@grep -E "^(wns|tns|worst slack) max" build/synth/$*/sta.log || { echo "synth $*: no WNS or TNS"; exit 1; }
+
+# Mutants marked for CI
+mutants-ci:
+	PYTHON=$(PYTHON) dv/mutants/run.sh --ci
+
+clean:
+	rm -rf build
