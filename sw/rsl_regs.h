@@ -15,8 +15,6 @@
  *   RWS registers are shadows. Write them, then set CMD.COMMIT and wait for
  *   STATUS.COMMIT_PENDING to clear (or for IRQ COMMIT_DONE): the whole shadow
  *   set is copied at the next local frame boundary.
- *
- *   CAL_WINDOWS reads 0 in this release.
  */
 #ifndef RSL_REGS_H
 #define RSL_REGS_H
@@ -249,6 +247,7 @@
 #define RSL_SKEW_STAT_LOCK_REF_MASK       0x00FF0000u
 #define RSL_SKEW_STAT_LAST_SHIFT          24u
 #define RSL_SKEW_STAT_LAST_MASK           0xFF000000u
+#define RSL_SKEW_STAT_RESET               0x00000000u
 
 #define RSL_DROP_COUNT(c)                 (0x0C0u + 4u * (c))
 #define RSL_DROP_COUNT_RESET              0x00000000u
@@ -309,7 +308,9 @@
 #define RSL_CAL_REVERSALS_SHIFT_MASK      0x000000FFu
 #define RSL_CAL_REVERSALS_CONVERGE_SHIFT  8u
 #define RSL_CAL_REVERSALS_CONVERGE_MASK   0x0000FF00u
-#define RSL_CAL_REVERSALS_RESET           0x00000804u
+#define RSL_CAL_REVERSALS_SKEW_AVERAGE_SHIFT 16u
+#define RSL_CAL_REVERSALS_SKEW_AVERAGE_MASK  0x000F0000u
+#define RSL_CAL_REVERSALS_RESET           0x00040804u
 
 #define RSL_CAL_QUAL_OVR(g)               (RSL_CAL_BASE(g) + 0x14u)
 #define RSL_CAL_QUAL_OVR_COUNT_SHIFT      0u

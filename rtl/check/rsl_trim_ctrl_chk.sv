@@ -68,6 +68,26 @@ module rsl_trim_ctrl_chk
     ))
     else $error("trim_code[%0d] changed while trim_load was high", ch);
 
+    a_codes_lead_load :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        trim_load[ch]
+    ) |-> $stable(
+        trim_code[ch]
+    ))
+    else $error("trim_code[%0d] changed in the cycle trim_load rose", ch);
+
+    a_codes_change_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        trim_code[ch]
+    ) |-> !trim_load[ch] && !ack_sync[ch])
+    else $error("trim_code[%0d] changed with the load or the acknowledge high", ch);
+
+    a_fall_on_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) trim_load[ch] && ack_sync[ch] |=> !trim_load[
+        ch
+    ])
+    else $error("trim_load[%0d] stayed high after the acknowledge was seen", ch);
+
     a_fall_after_ack :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(trim_load[ch]) |-> may_fall_q)
     else $error("trim_load[%0d] fell without an acknowledge or a timeout", ch);

@@ -107,7 +107,7 @@ module rsl_apb_config
     32'h0000_FFFF,
     32'hFFFF_FFFF,
     32'h0000_FFFF,
-    32'h0000_FFFF,
+    32'h000F_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
@@ -118,7 +118,7 @@ module rsl_apb_config
     32'h0000_FFDF,
     32'h0000_0100,
     32'h0000_0010,
-    32'h0000_0804,
+    32'h0004_0804,
     32'h0102_0408,
     32'h0104_1040,
     32'h0102_0410,
@@ -340,6 +340,7 @@ module rsl_apb_config
       cal_cfg[group].gear_skew          = cal_committed_q[group][CAL_WORD_GEAR_SKEW];
       cal_cfg[group].reversals_shift    = cal_committed_q[group][CAL_WORD_REVERSALS][7:0];
       cal_cfg[group].reversals_converge = cal_committed_q[group][CAL_WORD_REVERSALS][15:8];
+      cal_cfg[group].skew_average       = cal_committed_q[group][CAL_WORD_REVERSALS][19:16];
       cal_cfg[group].qual_ovr_thresh    = cal_committed_q[group][CAL_WORD_QUAL_OVR][15:0];
       cal_cfg[group].qual_power_thresh  = cal_committed_q[group][CAL_WORD_QUAL_POWER];
       cal_cfg[group].qual_tone_c        = cal_committed_q[group][CAL_WORD_QUAL_TONE][15:0];

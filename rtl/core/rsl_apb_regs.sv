@@ -424,6 +424,24 @@ module rsl_apb_regs
     );
   end
 
+  logic [NUM_GROUPS-1:0] write_cal_windows;
+  logic [NUM_GROUPS-1:0][DATA_W-1:0] cal_windows;
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_cal_windows
+    assign write_cal_windows[group] = write_done && bank_q[BANK_CAL] &&
+        word_q[CAL_SEL_W] == 1'(group) && word_q[CAL_SEL_W-1:0] == CAL_WINDOWS[5:2];
+
+    rsl_reg_counter #(
+        .WIDTH(DATA_W)
+    ) u_cal_windows (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .clear    (write_cal_windows[group]),
+        .increment(csr.evt_cal_window[group]),
+        .count    (cal_windows[group])
+    );
+  end
+
   // Status words
   logic [DATA_W-1:0] status_word;
   logic [DATA_W-1:0] align_status_word;
@@ -522,8 +540,6 @@ module rsl_apb_regs
     end
   end
 
-  // CAL_WINDOWS reads 0 for now because the calibration group has no window
-  // event on the register interface. Writes to it are accepted and do nothing.
   always_comb begin
     bank_rdata[BANK_CAL] = '0;
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
@@ -539,6 +555,9 @@ module rsl_apb_regs
           bank_rdata[BANK_CAL][8]    = csr.cal_status[group].frozen;
           bank_rdata[BANK_CAL][11:9] = csr.cal_status[group].freeze_reason;
           bank_rdata[BANK_CAL][12]   = csr.cal_status[group].converged;
+        end
+        if ({read_cal_word, 2'b00} == CAL_WINDOWS) begin
+          bank_rdata[BANK_CAL] = cal_windows[group];
         end
       end
     end

@@ -259,5 +259,6 @@ module rsl_top
   end
 
   assign csr.cal_status = '0;
+  assign csr.evt_cal_window = '0;
 
 endmodule

@@ -1,9 +1,10 @@
 // Skew trim controller of one calibration group (channels 2*GROUP and 2*GROUP+1).
-// A calibration update adds the sequencer's step to every trim of the affected
-// channels, clamps to MIN..MAX and then moves the reference set one code toward
-// CENTER when its mean is a code or more away. The result goes out on the trim
-// bus of those channels, and the sequencer gets an applied pulse once every
-// acknowledge is back. While calibration is idle, a commit loads the manual trims.
+// A calibration update adds the sequencer's moves, already re-centered and
+// limited to the skew step, to the trims of the updated channels and clamps
+// them to MIN..MAX. Every channel whose codes then differ from the codes it last
+// had acknowledged is loaded over its trim bus, and the sequencer gets an
+// applied pulse once every handshake is over. While calibration is idle, a
+// commit loads the manual trims of both channels.
 module rsl_trim_ctrl
   import rsl_pkg::*;
 #(
@@ -23,10 +24,7 @@ module rsl_trim_ctrl
 
   localparam int unsigned GROUP_CH = 2;
   localparam int unsigned FIRST_CH = GROUP_CH * GROUP;
-  localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
   localparam int unsigned WIDE_W = TRIM_W + 2;
-  localparam int unsigned SUM_W = TRIM_W + LANE_BITS + 1;
-  localparam int unsigned TARGET_W = SUM_W + 2;
   localparam int unsigned ACK_TIMEOUT_W = 8;
   localparam int unsigned TIMER_W = ACK_TIMEOUT_W + 4;
 
@@ -36,9 +34,8 @@ module rsl_trim_ctrl
 
   typedef enum logic [2:0] {
     S_IDLE,
-    S_SUM,
-    S_CENTER,
     S_APPLY,
+    S_SELECT,
     S_ARM,
     S_LOAD
   } state_e;
@@ -49,24 +46,10 @@ module rsl_trim_ctrl
     H_RELEASE
   } handshake_e;
 
-  function automatic trim_t clamp(wide_t value, trim_t low, trim_t high);
-    if (value < $signed({2'b00, low})) begin
-      return low;
-    end else if (value > $signed({2'b00, high})) begin
-      return high;
-    end
-    return TRIM_W'(value);
-  endfunction
-
-  function automatic logic outside(wide_t value, trim_t low, trim_t high);
-    return value < $signed({2'b00, low}) || value > $signed({2'b00, high});
-  endfunction
-
   // Group settings
-  trim_t trim_center, trim_min, trim_max;
+  trim_t trim_min, trim_max;
   logic [ACK_TIMEOUT_W-1:0] ack_timeout;
 
-  assign trim_center = csr.cal_cfg[GROUP].trim_center;
   assign trim_min    = csr.cal_cfg[GROUP].trim_min;
   assign trim_max    = csr.cal_cfg[GROUP].trim_max;
   assign ack_timeout = csr.cal_cfg[GROUP].trim_ack_timeout;
@@ -83,8 +66,12 @@ module rsl_trim_ctrl
   end
 
   // Acknowledge synchronizer. It reads 0 for two cycles after reset even if a
-  // DAC still acknowledges, which is safe because no load can be armed that early.
+  // DAC still acknowledges an earlier load, so the acknowledges count as high
+  // until it has filled. An update accepted in the first cycle after reset must
+  // not change the codes under that acknowledge.
   logic [1:0] ack_sync;
+  logic [1:0] sync_fill_q;
+  logic [1:0] ack_busy;
 
   rsl_sync #(
       .WIDTH(GROUP_CH)
@@ -95,15 +82,27 @@ module rsl_trim_ctrl
       .q    (ack_sync)
   );
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_fill_q <= '0;
+    end else begin
+      sync_fill_q <= {sync_fill_q[0], 1'b1};
+    end
+  end
+
+  assign ack_busy = sync_fill_q[1] ? ack_sync : 2'b11;
+
   // Requests
   state_e state_q;
   logic   manual_q;
   logic accept, take_manual;
 
-  // An update that arrives while busy is dropped, so the sequencer waits for applied
+  // An update that arrives while busy is dropped, so the sequencer waits for
+  // applied. Manual codes are taken only with both acknowledges low, and one
+  // can still be high here only after a release timeout or a reset.
   assign seq.busy    = (state_q != S_IDLE) || manual_q;
   assign accept      = seq.update && !seq.busy;
-  assign take_manual = (state_q == S_IDLE) && manual_q;
+  assign take_manual = (state_q == S_IDLE) && manual_q && (ack_busy == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -113,114 +112,74 @@ module rsl_trim_ctrl
     end
   end
 
-  // Step and clamp
+  // Move and clamp
   logic [1:0] affected_next;
-  channel_trims_t [1:0] trim_q, stepped_next;
-  logic [1:0][NUM_LANES-1:0] step_outside;
+  channel_trims_t [1:0] trim_q, moved_next;
+  logic [1:0][NUM_LANES-1:0] outside_next;
 
   assign affected_next = seq.pair_mode ? 2'b11 : seq.update_ch;
 
   always_comb begin
     for (int ch = 0; ch < GROUP_CH; ch++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        wide_t stepped;
-        stepped = $signed({2'b00, trim_q[ch][lane]}) + WIDE_W'($signed(seq.step[ch][lane]));
-        stepped_next[ch][lane] = trim_q[ch][lane];
-        step_outside[ch][lane] = 1'b0;
-        if (affected_next[ch]) begin
-          stepped_next[ch][lane] = clamp(stepped, trim_min, trim_max);
-          step_outside[ch][lane] = outside(stepped, trim_min, trim_max);
-        end
-      end
-    end
-  end
-
-  // Channel sums
-  channel_trims_t [1:0] stepped_q;
-  logic [1:0][SUM_W-1:0] channel_sum;
-
-  always_comb begin
-    for (int ch = 0; ch < GROUP_CH; ch++) begin
-      channel_sum[ch] = '0;
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        channel_sum[ch] = channel_sum[ch] + SUM_W'(stepped_q[ch][lane]);
-      end
-    end
-  end
-
-  // Re-centering test. The mean is a code or more above CENTER exactly when
-  // the sum reaches CENTER*count + count, so no divide is needed.
-  logic pair_q;
-  logic [1:0][SUM_W-1:0] channel_sum_q;
-  logic [1:0] move_down, move_up;
-
-  always_comb begin
-    logic [TARGET_W-1:0] total, target, count;
-    for (int ch = 0; ch < GROUP_CH; ch++) begin
-      if (pair_q) begin
-        total  = TARGET_W'(channel_sum_q[0]) + TARGET_W'(channel_sum_q[1]);
-        target = TARGET_W'(trim_center) << (LANE_BITS + 1);
-        count  = TARGET_W'(GROUP_CH * NUM_LANES);
-      end else begin
-        total  = TARGET_W'(channel_sum_q[ch]);
-        target = TARGET_W'(trim_center) << LANE_BITS;
-        count  = TARGET_W'(NUM_LANES);
-      end
-      move_down[ch] = total >= target + count;
-      move_up[ch]   = total + count <= target;
-    end
-  end
-
-  // Re-centered codes, clamped again
-  logic [1:0] move_down_q, move_up_q;
-  channel_trims_t [1:0] centered;
-  logic [1:0][NUM_LANES-1:0] center_outside;
-
-  always_comb begin
-    for (int ch = 0; ch < GROUP_CH; ch++) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
         wide_t moved;
-        moved = $signed({2'b00, stepped_q[ch][lane]});
-        if (move_down_q[ch]) begin
-          moved = moved - 1'b1;
-        end else if (move_up_q[ch]) begin
-          moved = moved + 1'b1;
+        moved = $signed({2'b00, trim_q[ch][lane]}) + WIDE_W'($signed(seq.step[ch][lane]));
+        moved_next[ch][lane] = trim_q[ch][lane];
+        outside_next[ch][lane] = 1'b0;
+        if (affected_next[ch]) begin
+          if (moved < $signed({2'b00, trim_min})) begin
+            moved_next[ch][lane]   = trim_min;
+            outside_next[ch][lane] = 1'b1;
+          end else if (moved > $signed({2'b00, trim_max})) begin
+            moved_next[ch][lane]   = trim_max;
+            outside_next[ch][lane] = 1'b1;
+          end else begin
+            moved_next[ch][lane] = TRIM_W'(moved);
+          end
         end
-        centered[ch][lane] = clamp(moved, trim_min, trim_max);
-        center_outside[ch][lane] = outside(moved, trim_min, trim_max);
       end
     end
   end
 
-  // Load start. The codes are registered on trim_code before the boundary and
-  // trim_load is decoded in the boundary cycle itself, because the timebase
-  // gives no earlier warning of a boundary once it has been re-phased.
+  // Channels whose codes differ from the acknowledged ones
+  channel_trims_t [1:0] trim_active_q;
+  logic [1:0] differs;
+
+  always_comb begin
+    for (int ch = 0; ch < GROUP_CH; ch++) begin
+      differs[ch] = trim_q[ch] != trim_active_q[ch];
+    end
+  end
+
+  // Load start. trim_load is decoded in the boundary cycle itself, because the
+  // timebase gives no earlier warning of a boundary once it has been re-phased.
+  // The codes are on trim_code at least one cycle earlier.
   logic [1:0] affected_q;
+  logic [1:0] load_q;
   logic [1:0] load_start;
   logic start;
   logic [1:0] channel_idle;
 
-  assign start = (state_q == S_ARM) && csr.frame_boundary && ((ack_sync & affected_q) == '0);
-  assign load_start = start ? affected_q : 2'b00;
+  assign start = (state_q == S_ARM) && csr.frame_boundary && ((ack_busy & load_q) == '0);
+  assign load_start = start ? load_q : 2'b00;
 
   // Sequencing
-  logic update_q, range_q;
+  channel_trims_t [1:0] moved_q;
+  logic pair_q, update_q, range_q;
   logic applied_q, evt_range_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q       <= S_IDLE;
-      trim_q        <= {(GROUP_CH * NUM_LANES) {TRIM_CENTER}};
-      stepped_q     <= {(GROUP_CH * NUM_LANES) {TRIM_CENTER}};
-      channel_sum_q <= '0;
-      affected_q    <= '0;
-      pair_q        <= 1'b0;
-      move_down_q   <= '0;
-      move_up_q     <= '0;
-      update_q      <= 1'b0;
-      range_q       <= 1'b0;
-      applied_q     <= 1'b0;
-      evt_range_q   <= 1'b0;
+      state_q     <= S_IDLE;
+      trim_q      <= {(GROUP_CH * NUM_LANES) {TRIM_CENTER}};
+      moved_q     <= {(GROUP_CH * NUM_LANES) {TRIM_CENTER}};
+      affected_q  <= '0;
+      load_q      <= '0;
+      pair_q      <= 1'b0;
+      update_q    <= 1'b0;
+      range_q     <= 1'b0;
+      applied_q   <= 1'b0;
+      evt_range_q <= 1'b0;
     end else begin
       applied_q   <= 1'b0;
       evt_range_q <= 1'b0;
@@ -231,39 +190,36 @@ module rsl_trim_ctrl
             for (int ch = 0; ch < GROUP_CH; ch++) begin
               trim_q[ch] <= csr.trim_code[FIRST_CH+ch];
             end
-            affected_q <= 2'b11;
-            update_q   <= 1'b0;
-            state_q    <= S_ARM;
+            load_q   <= 2'b11;
+            update_q <= 1'b0;
+            state_q  <= S_ARM;
           end else if (accept) begin
-            stepped_q  <= stepped_next;
+            moved_q    <= moved_next;
             affected_q <= affected_next;
             pair_q     <= seq.pair_mode;
             update_q   <= 1'b1;
-            range_q    <= |step_outside;
-            state_q    <= S_SUM;
+            range_q    <= |outside_next;
+            state_q    <= S_APPLY;
           end
-        end
-
-        S_SUM: begin
-          channel_sum_q <= channel_sum;
-          state_q       <= S_CENTER;
-        end
-
-        S_CENTER: begin
-          move_down_q <= move_down & affected_q;
-          move_up_q   <= move_up & affected_q;
-          state_q     <= S_APPLY;
         end
 
         S_APPLY: begin
-          for (int ch = 0; ch < GROUP_CH; ch++) begin
-            if (affected_q[ch]) begin
-              trim_q[ch] <= centered[ch];
+          if ((ack_busy & affected_q) == '0) begin
+            for (int ch = 0; ch < GROUP_CH; ch++) begin
+              if (affected_q[ch]) begin
+                trim_q[ch] <= moved_q[ch];
+              end
             end
+            evt_range_q <= range_q;
+            state_q     <= S_SELECT;
           end
-          evt_range_q <= range_q || |(center_outside[0] & {NUM_LANES{affected_q[0]}}) ||
-              |(center_outside[1] & {NUM_LANES{affected_q[1]}});
-          state_q <= S_ARM;
+        end
+
+        // A pair always loads both channels. With nothing to load, the update
+        // is reported applied at once.
+        S_SELECT: begin
+          load_q  <= pair_q ? {GROUP_CH{|differs}} : differs;
+          state_q <= (differs == '0) ? S_LOAD : S_ARM;
         end
 
         S_ARM: begin
@@ -286,15 +242,16 @@ module rsl_trim_ctrl
     end
   end
 
-  // Per-channel four-phase handshake. A late acknowledge ends its phase after
-  // 16*ACK_TIMEOUT cycles, and the codes on the bus stay the active ones.
+  // Per-channel four-phase handshake. A missing acknowledge ends its phase
+  // after 16*ACK_TIMEOUT cycles. TRIM_ACTIVE then keeps the old codes while
+  // trim_q keeps the new ones, so the next update loads the channel again.
   logic [1:0] timeout;
+  logic [1:0] acknowledged;
   logic evt_timeout_q;
 
   for (genvar ch = 0; ch < GROUP_CH; ch++) begin : g_channel
     handshake_e handshake_q;
     logic [TIMER_W-1:0] timer_q;
-    channel_trims_t trim_active_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -333,21 +290,28 @@ module rsl_trim_ctrl
       end
     end
 
-    assign channel_idle[ch] = handshake_q == H_IDLE;
     assign timeout[ch] = timer_q >= timer_limit &&
         ((handshake_q == H_LOAD && !ack_sync[ch]) || (handshake_q == H_RELEASE && ack_sync[ch]));
 
-    always_ff @(posedge clk) begin
+    assign channel_idle[ch] = handshake_q == H_IDLE;
+    assign acknowledged[ch] = handshake_q == H_LOAD && ack_sync[ch];
+
+    // Manual codes go on the bus in the cycle they are taken, a cycle before
+    // trim_q has them, so that a load can still rise two cycles after the commit.
+    assign trim_load[ch] = load_start[ch] || handshake_q == H_LOAD;
+    assign trim_code[ch] = take_manual ? csr.trim_code[FIRST_CH+ch] : trim_q[ch];
+    assign csr.trim_active[FIRST_CH+ch] = trim_active_q[ch];
+  end
+
+  // Codes last acknowledged, as read in TRIM_ACTIVE
+  always_ff @(posedge clk) begin
+    for (int ch = 0; ch < GROUP_CH; ch++) begin
       if (!rst_n) begin
-        trim_active_q <= {NUM_LANES{TRIM_CENTER}};
-      end else if (load_start[ch]) begin
-        trim_active_q <= trim_q[ch];
+        trim_active_q[ch] <= {NUM_LANES{TRIM_CENTER}};
+      end else if (acknowledged[ch]) begin
+        trim_active_q[ch] <= trim_q[ch];
       end
     end
-
-    assign trim_load[ch] = load_start[ch] || handshake_q == H_LOAD;
-    assign trim_code[ch] = trim_q[ch];
-    assign csr.trim_active[FIRST_CH+ch] = trim_active_q;
   end
 
   always_ff @(posedge clk) begin

@@ -45,6 +45,7 @@ interface rsl_csr_if #(
   logic [NUM_CH-1:0]                              evt_drop;
   logic [NUM_CH-1:0]                              evt_drift;
   logic [NUM_GROUPS-1:0][CAL_IRQ_W-1:0]           evt_cal;
+  logic [NUM_GROUPS-1:0]                          evt_cal_window;
 
   modport regs(
     output align_cfg,
@@ -73,7 +74,8 @@ interface rsl_csr_if #(
     input  evt_ingress,
     input  evt_drop,
     input  evt_drift,
-    input  evt_cal
+    input  evt_cal,
+    input  evt_cal_window
   );
 
   modport align(
@@ -102,5 +104,15 @@ interface rsl_csr_if #(
     input  frame_boundary,
     output trim_active,
     output evt_cal
+  );
+
+  modport cal(
+    input  cal_cfg,
+    input  commit_applied,
+    input  coef_offset,
+    input  coef_gain,
+    output cal_status,
+    output evt_cal,
+    output evt_cal_window
   );
 endinterface

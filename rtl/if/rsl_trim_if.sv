@@ -2,7 +2,8 @@
 interface rsl_trim_if #(
     parameter int unsigned NUM_LANES = 8
 );
-  // Signed trim step, wide enough for the largest gear step of 8 codes
+  // Signed trim move, already re-centered and limited to the skew step by the
+  // sequencer. Five bits hold the largest gear step of 8 codes.
   localparam int unsigned STEP_W = 5;
 
   // Update request, one cycle, with a step per sub-ADC of the two channels

@@ -36,6 +36,7 @@ module rsl_apb_regs_tb
     input logic [                        NUM_CH-1:0] evt_drop,
     input logic [                        NUM_CH-1:0] evt_drift,
     input logic [          (NUM_CH/2)*CAL_IRQ_W-1:0] evt_cal,
+    input logic [                    (NUM_CH/2)-1:0] evt_cal_window,
 
     // Configuration and commands
     output logic [         $bits(align_cfg_t)-1:0] align_cfg,
@@ -102,6 +103,7 @@ module rsl_apb_regs_tb
   assign csr.evt_drop           = evt_drop;
   assign csr.evt_drift          = evt_drift;
   assign csr.evt_cal            = evt_cal;
+  assign csr.evt_cal_window     = evt_cal_window;
 
   assign align_cfg              = csr.align_cfg;
   assign cmd_align_start        = csr.cmd_align_start;

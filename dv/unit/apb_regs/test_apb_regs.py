@@ -14,6 +14,8 @@ SOURCES = [
     "rtl/core/rsl_irq_reg.sv",
     "rtl/core/rsl_apb_config.sv",
     "rtl/core/rsl_apb_regs.sv",
+    "rtl/check/rsl_apb_regs_chk.sv",
+    "rtl/check/rsl_apb_regs_bind.sv",
     "dv/unit/apb_regs/rsl_apb_regs_tb.sv",
 ]
 PARAMETERS = [
@@ -42,7 +44,7 @@ SKEW_CFG = [("window_frames", 16), ("drift_max", 8), ("occ_low", 8), ("occ_high"
 CAL_CFG = [
     ("enable", 1), ("hold", 1), ("window_log2_m10", 4), ("track_interval", 8), ("offset_en", 1),
     ("gain_en", 1), ("skew_en", 1), ("gear_offset", 32), ("gear_gain", 32), ("gear_skew", 32),
-    ("reversals_shift", 8), ("reversals_converge", 8), ("qual_ovr_thresh", 16),
+    ("reversals_shift", 8), ("reversals_converge", 8), ("skew_average", 4), ("qual_ovr_thresh", 16),
     ("qual_power_thresh", 32), ("qual_tone_c", 16), ("trim_center", 8), ("trim_min", 8),
     ("trim_max", 8), ("trim_ack_timeout", 8),
 ]
@@ -132,7 +134,7 @@ def register_map(num_ch, num_lanes, pair_en):
             Register(f"CAL_GEAR_OFFSET{g}", base + 0x04, "RWS", 16 | (4 << 8) | (2 << 16) | (1 << 24), MASK32),
             Register(f"CAL_GEAR_GAIN{g}", base + 0x08, "RWS", 64 | (16 << 8) | (4 << 16) | (1 << 24), MASK32),
             Register(f"CAL_GEAR_SKEW{g}", base + 0x0C, "RWS", 8 | (4 << 8) | (2 << 16) | (1 << 24), MASK32),
-            Register(f"CAL_REVERSALS{g}", base + 0x10, "RWS", 4 | (8 << 8), 0xFFFF),
+            Register(f"CAL_REVERSALS{g}", base + 0x10, "RWS", 4 | (8 << 8) | (4 << 16), 0xFFFFF),
             Register(f"CAL_QUAL_OVR{g}", base + 0x14, "RWS", 16, 0xFFFF),
             Register(f"CAL_QUAL_POWER{g}", base + 0x18, "RWS", 256, MASK32),
             Register(f"CAL_QUAL_TONE{g}", base + 0x1C, "RWS", 65503, 0xFFFF),
@@ -180,7 +182,8 @@ class Bench:
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
                      "frame_boundary", "align_status", "sysref_status", "ch_running", "skew_stat",
                      "coef_active_offset", "coef_active_gain", "trim_active", "cal_status",
-                     "evt_global", "evt_lock", "evt_ingress", "evt_drop", "evt_drift", "evt_cal"):
+                     "evt_global", "evt_lock", "evt_ingress", "evt_drop", "evt_drift", "evt_cal",
+                     "evt_cal_window"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         for _ in range(reset_cycles):
@@ -475,7 +478,9 @@ async def commit_copies_on_boundary(dut):
     await tb.write(tb.addr("SKEW_WINDOW"), 0x8010)
     await tb.write(tb.addr(f"CAL_CTRL{tb.groups - 1}"), 0x0001_2001)
     await tb.write(tb.addr(f"CAL_QUAL_POWER{tb.groups - 1}"), 0xDEADBEEF)
+    await tb.write(tb.addr(f"CAL_REVERSALS{tb.groups - 1}"), 0xFFF9_0305)
     assert int(dut.coef_gain.value) & 0xFFFF == 16384
+    assert tb.cal_cfg(tb.groups - 1)["skew_average"] == 4
     assert await tb.reg("STATUS") & 1 == 0
 
     done = await tb.write(tb.addr("CMD"), COMMIT)
@@ -503,6 +508,8 @@ async def commit_copies_on_boundary(dut):
     cal = tb.cal_cfg(tb.groups - 1)
     assert (cal["enable"], cal["track_interval"], cal["offset_en"], cal["gain_en"]) == (1, 0x20, 1, 0)
     assert cal["qual_power_thresh"] == 0xDEADBEEF
+    assert (cal["reversals_shift"], cal["reversals_converge"], cal["skew_average"]) == (5, 3, 9)
+    assert await tb.reg(f"CAL_REVERSALS{tb.groups - 1}") == 0x0009_0305
     await tb.write(tb.addr("IRQ_STATUS"), 1)
     await tb.idle(2)
     assert int(dut.irq.value) == 0
@@ -526,7 +533,7 @@ async def committed_defaults(dut):
         assert (cal["enable"], cal["hold"], cal["window_log2_m10"], cal["track_interval"]) == (0, 0, 0, 16)
         assert (cal["offset_en"], cal["gain_en"], cal["skew_en"]) == (1, 1, 1)
         assert (cal["gear_offset"], cal["gear_gain"], cal["gear_skew"]) == (0x01020410, 0x01041040, 0x01020408)
-        assert (cal["reversals_shift"], cal["reversals_converge"]) == (4, 8)
+        assert (cal["reversals_shift"], cal["reversals_converge"], cal["skew_average"]) == (4, 8, 4)
         assert (cal["qual_ovr_thresh"], cal["qual_power_thresh"], cal["qual_tone_c"]) == (16, 256, 65503)
         assert (cal["trim_center"], cal["trim_min"], cal["trim_max"], cal["trim_ack_timeout"]) == (128, 0, 255, 16)
 
@@ -661,7 +668,25 @@ async def collision_counter_clear_with_increment(dut):
     await tb.write(tb.addr(f"DROP_COUNT{last}"), MASK32)
     assert await tb.reg(f"DROP_COUNT{last}") == 1
     assert await tb.reg("DROP_COUNT0") == 2
-    assert await tb.reg(f"CAL_WINDOWS{tb.groups - 1}") == 0
+
+    for g in range(tb.groups):
+        assert await tb.reg(f"CAL_WINDOWS{g}") == 0
+        for _ in range(g + 3):
+            tb.at(tb.cycle + 1, evt_cal_window=1 << g)
+            await tb.idle(2)
+    tb.at(tb.cycle + 1, evt_cal_window=(1 << tb.groups) - 1)
+    await tb.idle(2)
+    for g in range(tb.groups):
+        assert await tb.reg(f"CAL_WINDOWS{g}") == g + 4
+    last = tb.groups - 1
+    done = tb.next_write_done()
+    tb.at(done, evt_cal_window=1 << last)
+    await tb.write(tb.addr(f"CAL_WINDOWS{last}"), 0, strb=0)
+    assert await tb.reg(f"CAL_WINDOWS{last}") == 1
+    if last:
+        assert await tb.reg("CAL_WINDOWS0") == 4, "a clear of group 1 touched group 0"
+    await tb.write(tb.addr(f"CAL_WINDOWS{last}"), MASK32)
+    assert await tb.reg(f"CAL_WINDOWS{last}") == 0
 
 
 @cocotb.test()

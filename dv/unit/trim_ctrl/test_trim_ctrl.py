@@ -48,7 +48,6 @@ async def manual_load(bench, codes):
     cycle = await commit(bench, codes)
     bench.model.manual(codes)
     await bench.wait_idle()
-    bench.model.loaded((0, 1))
     return cycle, bench.loads[first:]
 
 
@@ -93,7 +92,6 @@ async def manual_load_at_commit(dut):
     await commit(bench, newest)
     bench.model.manual(newest)
     await bench.wait_idle()
-    bench.model.loaded((0, 1))
     assert [codes for _, _, codes in bench.loads[first:]] == uniform(lanes, 60, 61) + newest
     bench.check_active()
 
@@ -105,16 +103,15 @@ async def step_and_clamp(dut):
     lanes = bench.lanes
     bench.config(low=100, high=160)
 
-    # Worked example: two lanes clamp, then the channel mean is one code high
+    # Worked example: two lanes clamp and raise one range event
     start = [[158, 100] + [128] * (lanes - 2), [128] * lanes]
     await manual_load(bench, start)
     steps = [[8, -8] + [0] * (lanes - 2), [0] * lanes]
     first = len(bench.loads)
     await bench.update(steps, channels=(1, 0))
-    expected = [159, 100] + [127] * (lanes - 2) if lanes == 4 else [160, 100] + [128] * (lanes - 2)
-    assert bench.loads[first][2] == expected, bench.loads[first]
+    assert bench.loads[first][2] == [160, 100] + [128] * (lanes - 2), bench.loads[first]
 
-    # Random steps within the gear limit near both ends of the range
+    # Random moves within the gear limit near both ends of the range
     rng = random.Random(2)
     for _ in range(12):
         steps = [[rng.randint(-8, 8) for _ in range(lanes)] for _ in range(2)]
@@ -124,23 +121,23 @@ async def step_and_clamp(dut):
 
 
 @cocotb.test()
-async def recenter_per_channel(dut):
+async def moves_applied_as_given(dut):
     bench = Bench(dut)
     await bench.start()
     lanes = bench.lanes
 
-    # Worked example from the reset codes
+    # The sequencer re-centers, so a mean three codes off CENTER stays there
     first = len(bench.loads)
     await bench.update(uniform(lanes, 3, 0), channels=(1, 0))
-    assert [(ch, codes) for _, ch, codes in bench.loads[first:]] == [(0, [130] * lanes)]
+    assert [(ch, codes) for _, ch, codes in bench.loads[first:]] == [(0, [131] * lanes)]
     first = len(bench.loads)
     await bench.update([[1] + [0] * (lanes - 1), [0] * lanes], channels=(1, 0))
-    assert bench.loads[first][2] == [130] + [129] * (lanes - 1)
+    assert [(ch, codes) for _, ch, codes in bench.loads[first:]] == [(0, [132] + [131] * (lanes - 1))]
 
-    # A one-lane move of one code leaves the mean under a code away
+    # Moves of a channel that is not updated are ignored
     first = len(bench.loads)
-    await bench.update([[0] * lanes, [1] + [0] * (lanes - 1)], channels=(0, 1))
-    assert bench.loads[first][2] == [129] + [128] * (lanes - 1)
+    await bench.update(uniform(lanes, 5, 1), channels=(0, 1))
+    assert [(ch, codes) for _, ch, codes in bench.loads[first:]] == [(1, [129] * lanes)]
 
     rng = random.Random(3)
     bench.config(center=rng.randrange(90, 170))
@@ -151,21 +148,22 @@ async def recenter_per_channel(dut):
 
 
 @cocotb.test()
-async def recenter_pair(dut):
+async def pair_moves(dut):
     bench = Bench(dut)
     await bench.start()
     lanes = bench.lanes
 
-    # Opposite moves keep the pair mean on the center, though each channel is off
     await bench.update(uniform(lanes, 2, -2), pair=True)
     assert [codes for _, _, codes in bench.loads[-2:]] == uniform(lanes, 130, 126)
     await bench.update(uniform(lanes, 3, -1), pair=True)
     loads = bench.loads[-2:]
     assert loads[0][0] == loads[1][0], "pair loads in different cycles"
-    assert [codes for _, _, codes in loads] == uniform(lanes, 132, 124)
+    assert [codes for _, _, codes in loads] == uniform(lanes, 133, 125)
 
-    # The channel mask does not matter in pair mode
-    await bench.update(uniform(lanes, -1, 1), channels=(1, 0), pair=True)
+    # The channel mask does not matter in pair mode, and one changed channel loads both
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 0, 1), channels=(1, 0), pair=True)
+    assert sorted(ch for _, ch, _ in bench.loads[first:]) == [0, 1]
 
     rng = random.Random(4)
     for _ in range(12):
@@ -203,14 +201,89 @@ async def acknowledge_delays(dut):
     bench.config(ack_timeout=1)
     for dac in bench.dacs:
         dac.ack_delay, dac.hold = 2, 60
+    one_lane = [[1] + [0] * (lanes - 1)] * 2
     timeouts = len(bench.events["timeout"])
-    await bench.update(uniform(lanes, 1, 1))
+    first = len(bench.loads)
+    await bench.update(one_lane)
+    assert len(bench.loads) - first == 2
     assert len(bench.events["timeout"]) - timeouts == 1
     for dac in bench.dacs:
         dac.hold = 1
     first = len(bench.loads)
-    await bench.update(uniform(lanes, 1, 1))
+    await bench.update(one_lane)
     assert len(bench.loads) - first == 2
+    assert min(when for when, _, _ in bench.loads[first:]) > bench.loads[first - 1][0] + 60
+
+
+@cocotb.test()
+async def active_codes_follow_the_acknowledge(dut):
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    bench.config(ack_timeout=2)
+
+    # TRIM_ACTIVE keeps the old codes while the load waits for its acknowledge
+    for dac in bench.dacs:
+        dac.ack_delay = 12
+    first = len(bench.loads)
+    await bench.pulse_update(uniform(lanes, 2, -2))
+    bench.model.update(uniform(lanes, 2, -2), (1, 1), False)
+    while len(bench.loads) == first:
+        await RisingEdge(dut.clk)
+    rise = bench.loads[first][0]
+    await bench.to_cycle(rise + 8)
+    await RisingEdge(dut.clk)
+    assert bench.active() == uniform(lanes, CENTER, CENTER), "TRIM_ACTIVE changed before the acknowledge"
+    await bench.wait_idle()
+    assert [when for when, _, _ in bench.acknowledged[-2:]] == [rise + 12 + SYNC_CYCLES] * 2
+    assert bench.active() == bench.model.trims
+
+    # Channel 0 times out: its old codes stay active and the controller keeps the new ones
+    bench.dacs[0].ack_delay = None
+    for dac in bench.dacs:
+        dac.hold = 2
+    timeouts = len(bench.events["timeout"])
+    acknowledged = [list(row) for row in bench.model.active]
+    await bench.update(uniform(lanes, 3, -1))
+    await bench.wait_idle()
+    assert len(bench.events["timeout"]) - timeouts == 1
+    assert bench.active()[0] == acknowledged[0], "a timed-out load reached TRIM_ACTIVE"
+    assert bench.active()[1] == bench.model.trims[1]
+    kept = bench.model.trims[0]
+    codes = [int(dut.trim_code.value) >> (TRIM_W * index) & 0xFF for index in range(lanes)]
+    assert codes == kept and kept != acknowledged[0], "new codes not kept after the timeout"
+
+    # An update of channel 1 alone loads channel 0 again, in the same cycle
+    bench.dacs[0].ack_delay = 3
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 0, 1), channels=(0, 1))
+    assert sorted(ch for _, ch, _ in bench.loads[first:]) == [0, 1]
+    assert bench.loads[first][2] == kept
+    bench.check_active()
+
+    # After another timeout, an update that leaves channel 1 unchanged loads channel 0 only
+    bench.dacs[0].ack_delay = None
+    await bench.update(uniform(lanes, -2, 0), channels=(1, 0))
+    assert bench.active()[0] != bench.model.trims[0]
+    bench.dacs[0].ack_delay = 1
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 0, 0), channels=(0, 1))
+    assert [ch for _, ch, _ in bench.loads[first:]] == [0]
+    bench.check_active()
+
+    # Nothing differs: no load, and the update is still reported applied
+    first = len(bench.loads)
+    done = await bench.update(uniform(lanes, 0, 0))
+    assert len(bench.loads) == first and done
+
+    # In pair mode a timed-out channel takes its partner along
+    bench.dacs[1].ack_delay = None
+    await bench.update(uniform(lanes, 1, -1), pair=True)
+    bench.dacs[1].ack_delay = 2
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 0, 0), pair=True)
+    assert sorted(ch for _, ch, _ in bench.loads[first:]) == [0, 1]
+    bench.check_active()
 
 
 @cocotb.test()
@@ -224,12 +297,11 @@ async def update_refused_while_busy(dut):
     for gap in (1, 2, 5, 12):
         cycle, accepted = await bench.pulse_update(uniform(lanes, 4, -4))
         assert accepted
-        affected, _ = bench.model.update(uniform(lanes, 4, -4), (1, 1), False)
+        bench.model.update(uniform(lanes, 4, -4), (1, 1), False)
         await bench.cycles(gap - 1)
         _, accepted = await bench.pulse_update(uniform(lanes, 8, 8))
         assert not accepted, f"second update {gap} cycles later was taken"
         await bench.wait_for("applied", cycle + 1)
-        bench.model.loaded(affected)
         await bench.wait_idle()
         assert [codes for _, _, codes in bench.loads[-2:]] == bench.model.trims
     assert len(bench.events["applied"]) == 4
@@ -240,7 +312,6 @@ async def update_refused_while_busy(dut):
     assert not accepted
     bench.model.manual(uniform(lanes, 90, 91))
     await bench.wait_idle()
-    bench.model.loaded((0, 1))
     await bench.update(uniform(lanes, 1, 1))
     bench.check_active()
 

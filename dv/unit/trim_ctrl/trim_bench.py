@@ -8,6 +8,7 @@ from trim_model import CENTER, TrimModel, is_boundary
 
 STEP_W = 5
 TRIM_W = 8
+SYNC_CYCLES = 3
 
 
 def pack(values, width):
@@ -33,6 +34,8 @@ class Dac:
         self.codes = None
         self.rise_at = None
         self.fall_at = None
+        self.rose_clock = None
+        self.load_clock = None
 
     def busy(self):
         return self.ack or self.rise_at is not None
@@ -51,6 +54,7 @@ class Bench:
         self.events = {"applied": [], "range": [], "timeout": []}
         self.high_cycles = [0, 0]
         self.load_lengths = []
+        self.acknowledged = []
 
     async def start(self):
         dut = self.dut
@@ -87,7 +91,7 @@ class Bench:
         self.dut.trim_min.value = low
         self.dut.trim_max.value = high
         self.dut.ack_timeout.value = ack_timeout
-        self.model.center, self.model.low, self.model.high = center, low, high
+        self.model.low, self.model.high = low, high
 
     # Per-cycle processes
 
@@ -99,7 +103,7 @@ class Bench:
             value = 0
             for ch, dac in enumerate(self.dacs):
                 if dac.rise_at is not None and now >= dac.rise_at:
-                    dac.ack, dac.rise_at = 1, None
+                    dac.ack, dac.rise_at, dac.rose_clock = 1, None, now
                 elif dac.fall_at is not None and now >= dac.fall_at:
                     dac.ack, dac.fall_at = 0, None
                 value |= dac.ack << ch
@@ -137,6 +141,7 @@ class Bench:
                     self.loads.append((cycle, ch, channel_codes))
                     self.high_cycles[ch] = 0
                     dac.codes = channel_codes
+                    dac.load_clock = self.clock
                     if dac.ack_delay is not None:
                         dac.rise_at = self.clock + dac.ack_delay
                 if high:
@@ -144,9 +149,19 @@ class Bench:
                     assert channel_codes == dac.codes, f"trim_code[{ch}] changed while trim_load was high"
                 elif previous_load[ch]:
                     self.load_lengths.append((ch, self.high_cycles[ch]))
+                    # The acknowledge crosses two synchronizer flops, so a load it
+                    # ends falls three cycles after the cycle in which it rose.
+                    rose = dac.rose_clock
+                    if rose is not None and dac.load_clock <= rose <= self.clock - SYNC_CYCLES:
+                        assert self.clock - rose == SYNC_CYCLES, f"trim_load[{ch}] fell {self.clock - rose} cycles after the acknowledge"
+                        self.model.acknowledged(ch, dac.codes)
+                        self.acknowledged.append((cycle, ch, dac.codes))
                 if not high and dac.busy() and dac.fall_at is None:
                     dac.fall_at = (dac.rise_at or self.clock) + dac.hold
                 previous_load[ch] = high
+
+            active = self.active()
+            assert active == self.model.active, f"TRIM_ACTIVE {active} in cycle {cycle}, acknowledged {self.model.active}"
 
     # Helpers for tests
 
@@ -212,11 +227,10 @@ class Bench:
         affected, hit = self.model.update(steps, channels, pair)
         done = await self.wait_for("applied", cycle + 1)
         loads = self.loads[first_load:]
-        assert sorted(ch for _, ch, _ in loads) == sorted(affected), f"loads {loads} for channels {affected}"
+        assert sorted(ch for _, ch, _ in loads) == sorted(affected), f"loads {loads}, model loads channels {affected}"
         assert len({when for when, _, _ in loads}) <= 1, "channels of one update loaded in different cycles"
         for _, ch, codes in loads:
             assert codes == self.model.trims[ch], f"channel {ch} loaded {codes}, model {self.model.trims[ch]}"
-        self.model.loaded(affected)
         ranges = [when for when in self.events["range"] if cycle < when <= done]
         assert len(ranges) == int(hit), f"range events {ranges}, model clamp {hit}"
         return done

@@ -21,7 +21,6 @@ def is_boundary(cycle, lanes, frame_len):
 class TrimModel:
     def __init__(self, lanes):
         self.lanes = lanes
-        self.center = CENTER
         self.low = 0
         self.high = 255
         self.trims = [[CENTER] * lanes for _ in range(2)]
@@ -36,30 +35,23 @@ class TrimModel:
         self.trims = [list(row) for row in codes]
         return (0, 1)
 
-    def update(self, steps, channels, pair):
-        """One calibration update. Returns the loaded channels and whether a clamp occurred."""
+    def update(self, moves, channels, pair):
+        """One calibration update with the sequencer's final moves. Returns the
+        channels to load, those whose codes differ from the acknowledged ones
+        (both or none in pair mode), and whether a clamp occurred."""
         affected = (0, 1) if pair else tuple(ch for ch in (0, 1) if channels[ch])
         hit = False
-        new = [list(row) for row in self.trims]
         for ch in affected:
             for lane in range(self.lanes):
-                new[ch][lane], clamped = clamp(new[ch][lane] + steps[ch][lane], self.low, self.high)
+                self.trims[ch][lane], clamped = clamp(self.trims[ch][lane] + moves[ch][lane], self.low, self.high)
                 hit |= clamped
+        differs = [self.trims[ch] != self.active[ch] for ch in (0, 1)]
+        if pair:
+            load = (0, 1) if any(differs) else ()
+        else:
+            load = tuple(ch for ch in (0, 1) if differs[ch])
+        return load, hit
 
-        reference_sets = [affected] if pair else [(ch,) for ch in affected]
-        for members in reference_sets:
-            count = self.lanes * len(members)
-            mean_times_count = sum(new[ch][lane] for ch in members for lane in range(self.lanes))
-            offset = mean_times_count - self.center * count
-            move = -1 if offset >= count else (1 if offset <= -count else 0)
-            if move:
-                for ch in members:
-                    for lane in range(self.lanes):
-                        new[ch][lane], clamped = clamp(new[ch][lane] + move, self.low, self.high)
-                        hit |= clamped
-        self.trims = new
-        return affected, hit
-
-    def loaded(self, channels):
-        for ch in channels:
-            self.active[ch] = list(self.trims[ch])
+    def acknowledged(self, ch, codes):
+        """TRIM_ACTIVE takes a channel's codes only when its load is acknowledged."""
+        self.active[ch] = list(codes)
