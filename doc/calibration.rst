@@ -230,7 +230,7 @@ Skew
 
        sh  = max(bitlength(sum SQ_j) - 16, 0)
        p   = (sum SQ_j) >> sh
-       c   = (sum ADJ_j) >>> sh
+       c   = (sum ADJ_j) >>> sh      (held to 18 bits signed, see below)
        X_j = 2p * ADJ_j - c * (SQ_j + SQ_{j+1 mod Lr})
        X   = sum X_j
        E_0 = 0,  E_k = E_{k-1} + Lr * X_{k-1} - X
@@ -249,6 +249,11 @@ Skew
    neighbours of a sub-ADC moves its skew target by about 1.4 codes at
    0.48 fs.
 
+   The term c fits 18 bits signed whenever the tapered power of the window
+   is not far below its plain power, which holds for every signal the
+   qualifier passes. The sequencer holds c to 18 bits, and its checker flags a
+   window where that limit would bite.
+
    At gear 3 the sequencer sums e_k over SKEW_AVERAGE adjacent windows and
    moves the trims on the sign of the sum. The turns in between make no trim
    change. Near 0.48 fs one adjacent window estimates a skew to about one code
@@ -266,6 +271,7 @@ Re-centering
    taken over both channels.
 
 Limits
+   Skew gear steps above 15 codes act as 15.
    No trim moves by more than the present skew step in one update:
    move_k is clamped to +-step after re-centering. A trim that would leave
    MIN..MAX is clamped there and raises CAL_IRQ_TRIM_RANGE. Offsets are
@@ -404,6 +410,9 @@ trim clamp in several sub-ADCs in one update    one CAL_IRQ_TRIM_RANGE
 CAL_WINDOWS cleared as a window completes       reads 1 afterwards
 alignment restart or pair-mode change           window discarded, the group restarts ACQUIRE
                                                 after a pair-mode change
+HOLD set after a window's results are in        that window's updates and offers complete
+ENABLE cleared while a window is processed      the window is dropped with no offer, trim
+                                                move, event or CAL_WINDOWS count
 =============================================== ================================================
 
 Results

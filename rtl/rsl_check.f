@@ -14,3 +14,7 @@ rtl/check/rsl_sysref_chk.sv
 rtl/check/rsl_align_bind.sv
 rtl/check/rsl_trim_ctrl_chk.sv
 rtl/check/rsl_trim_ctrl_bind.sv
+rtl/check/rsl_stats_engine_chk.sv
+rtl/check/rsl_stats_engine_bind.sv
+rtl/check/rsl_cal_chk.sv
+rtl/check/rsl_cal_bind.sv

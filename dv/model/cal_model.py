@@ -8,6 +8,7 @@ import numpy as np
 OFFSET_MIN = -512
 OFFSET_MAX = 511
 GAIN_MAX = 65535
+SKEW_STEP_MAX = 15  # skew gear steps above this act as this
 GAIN_UNITY = 16384
 OUT_MIN = -32768
 OUT_MAX = 32767
@@ -253,7 +254,7 @@ class ReferenceSet:
 
     def update_skew(self, stats, squares, config, shifting):
         """Returns True when a trim was clamped to the programmed range."""
-        step = config.gear_skew[self.gear["skew"]]
+        step = min(config.gear_skew[self.gear["skew"]], SKEW_STEP_MAX)
         corr = stats.product
         power = squares.product
         n = self.lanes

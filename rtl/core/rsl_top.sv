@@ -1,8 +1,8 @@
 // Roselite-TIADC top level.
 // Each channel runs ingress, correction and framer in a row. SYSREF capture
 // and the alignment FSM control every ingress, and the register block holds
-// the configuration that the units read. Calibration outputs are held at their
-// idle values until the calibration sequencer is in place.
+// the configuration that the units read. Each channel pair has its own
+// calibration loops.
 module rsl_top
   import rsl_pkg::*;
 #(
@@ -209,11 +209,6 @@ module rsl_top
       .evt_drop(csr.evt_drop[c])
     );
 
-    // Manual coefficients reach the correction at every commit while the
-    // group's calibration is idle, which it always is until calibration exists.
-    assign coef_bus[c].update = coef_offer_q;
-    assign coef_bus[c].offset = csr.coef_offset[c];
-    assign coef_bus[c].gain = csr.coef_gain[c];
     assign csr.coef_active_offset[c] = coef_bus[c].active_offset;
     assign csr.coef_active_gain[c] = coef_bus[c].active_gain;
 
@@ -227,18 +222,111 @@ module rsl_top
 
   assign csr.ch_running = align_bus.wr_running;
 
-  // Trim control per group. The sequencer does not exist yet, so the trim
-  // controllers only load the manual trims at commits.
+  // Calibration per group: statistics engine, qualifier, sequencer and trim
+  // controller. The sequencer owns the correction offers of its two channels
+  // while CAL_CTRL.ENABLE is set; the register block's manual set is offered
+  // at commits otherwise.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    localparam int unsigned CH_A = 2 * g;
+    localparam int unsigned CH_B = 2 * g + 1;
+
+    rsl_stats_if #(
+      .NUM_LANES(NUM_LANES)
+    ) stats_bus ();
+
     rsl_trim_if #(
       .NUM_LANES(NUM_LANES)
     ) trim_bus ();
 
-    assign trim_bus.update = 1'b0;
-    assign trim_bus.update_ch = '0;
-    assign trim_bus.pair_mode = 1'b0;
-    assign trim_bus.step = '0;
-    assign trim_bus.cal_idle = 1'b1;
+    rsl_coef_if #(
+      .NUM_LANES(NUM_LANES)
+    ) seq_coef[2] ();
+
+    logic                                      qual_start;
+    logic                                      qual_full;
+    logic                                      qual_pair_mode;
+    logic [3:0]                                qual_window_log2_m10;
+    logic [15:0]                               qual_ovr_thresh;
+    logic [31:0]                               qual_power_thresh;
+    logic [15:0]                               qual_tone_c;
+    logic                                      qual_read_en;
+    logic [$clog2(2*NUM_LANES)-1:0]            qual_read_subadc;
+    logic [2:0]                                qual_read_quantity;
+    logic signed [53:0]                        qual_read_data;
+    logic                                      qual_busy;
+    logic                                      qual_done;
+    logic [1:0][2:0]                           qual_reasons;
+    logic [1:0][NUM_LANES-1:0][TRIM_W-1:0]     group_trim_code;
+    logic [CAL_IRQ_W-1:0]                      seq_evt_cal;
+    logic                                      cal_owned;
+
+    assign group_trim_code = trim_code[2*g*NUM_LANES*TRIM_W+:2*NUM_LANES*TRIM_W];
+
+    rsl_stats_engine #(
+      .NUM_LANES(NUM_LANES),
+      .GROUP(g)
+    ) u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_a(out_beat[CH_A].rx),
+      .beat_b(out_beat[CH_B].rx),
+      .coef_a(coef_bus[CH_A].mon),
+      .coef_b(coef_bus[CH_B].mon),
+      .stats(stats_bus.engine)
+    );
+
+    rsl_qualifier #(
+      .NUM_LANES(NUM_LANES)
+    ) u_qualifier (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(qual_start),
+      .full(qual_full),
+      .pair_mode(qual_pair_mode),
+      .window_log2_m10(qual_window_log2_m10),
+      .qual_ovr_thresh(qual_ovr_thresh),
+      .qual_power_thresh(qual_power_thresh),
+      .qual_tone_c(qual_tone_c),
+      .read_en(qual_read_en),
+      .read_subadc(qual_read_subadc),
+      .read_quantity(qual_read_quantity),
+      .read_data(qual_read_data),
+      .busy(qual_busy),
+      .done(qual_done),
+      .reasons(qual_reasons)
+    );
+
+    rsl_cal_sequencer #(
+      .NUM_LANES(NUM_LANES),
+      .GROUP(g)
+    ) u_cal_sequencer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stats(stats_bus.seq),
+      .coef_a(seq_coef[0].src),
+      .coef_b(seq_coef[1].src),
+      .trim(trim_bus.seq),
+      .pair_mode(pair_mode[g]),
+      .cal_cfg(csr.cal_cfg[g]),
+      .trim_code(group_trim_code),
+      .qual_start(qual_start),
+      .qual_full(qual_full),
+      .qual_pair_mode(qual_pair_mode),
+      .qual_window_log2_m10(qual_window_log2_m10),
+      .qual_ovr_thresh(qual_ovr_thresh),
+      .qual_power_thresh(qual_power_thresh),
+      .qual_tone_c(qual_tone_c),
+      .qual_read_en(qual_read_en),
+      .qual_read_subadc(qual_read_subadc),
+      .qual_read_quantity(qual_read_quantity),
+      .qual_read_data(qual_read_data),
+      .qual_busy(qual_busy),
+      .qual_done(qual_done),
+      .qual_reasons(qual_reasons),
+      .cal_status(csr.cal_status[g]),
+      .evt_cal(seq_evt_cal),
+      .evt_window(csr.evt_cal_window[g])
+    );
 
     rsl_trim_ctrl #(
       .NUM_LANES(NUM_LANES),
@@ -253,12 +341,25 @@ module rsl_top
       .trim_ack(trim_ack[2*g+:2])
     );
 
-    assign csr.evt_cal[g][CAL_IRQ_CONVERGED] = 1'b0;
-    assign csr.evt_cal[g][CAL_IRQ_FREEZE_ON] = 1'b0;
-    assign csr.evt_cal[g][CAL_IRQ_FREEZE_OFF] = 1'b0;
-  end
+    // Offer ownership follows the committed ENABLE, so a commit that clears it
+    // already offers the manual set.
+    assign cal_owned = csr.cal_cfg[g].enable;
 
-  assign csr.cal_status = '0;
-  assign csr.evt_cal_window = '0;
+    for (genvar s = 0; s < 2; s++) begin : g_side
+      localparam int unsigned CH = 2 * g + s;
+
+      assign coef_bus[CH].update = cal_owned ? seq_coef[s].update : coef_offer_q;
+      assign coef_bus[CH].offset = cal_owned ? seq_coef[s].offset : csr.coef_offset[CH];
+      assign coef_bus[CH].gain = cal_owned ? seq_coef[s].gain : csr.coef_gain[CH];
+      assign seq_coef[s].active_offset = coef_bus[CH].active_offset;
+      assign seq_coef[s].active_gain = coef_bus[CH].active_gain;
+      assign seq_coef[s].pending = coef_bus[CH].pending;
+      assign seq_coef[s].swapped = coef_bus[CH].swapped;
+    end
+
+    assign csr.evt_cal[g][CAL_IRQ_CONVERGED] = seq_evt_cal[CAL_IRQ_CONVERGED];
+    assign csr.evt_cal[g][CAL_IRQ_FREEZE_ON] = seq_evt_cal[CAL_IRQ_FREEZE_ON];
+    assign csr.evt_cal[g][CAL_IRQ_FREEZE_OFF] = seq_evt_cal[CAL_IRQ_FREEZE_OFF];
+  end
 
 endmodule

@@ -1,0 +1,435 @@
+"""Testbench side of the sequencer and qualifier: analog stimulus, result bank, and checks against the reference model."""
+
+import dataclasses
+import sys
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+import analog  # noqa: E402
+import cal_model  # noqa: E402
+
+OFFSET_W = 10
+GAIN_W = 16
+TRIM_W = 8
+RESULT_W = 54
+UPDATE_BUDGET = 496
+SETTLE_CYCLES = 256
+TRIM_DELAY = 20
+
+QUANTITY = {"sum": 0, "sq": 1, "adj": 2, "dsq": 3, "ssq": 4, "ps": 5, "ovr": 6}
+KINDS = (cal_model.QUAL, cal_model.SQUARES, cal_model.ADJACENT)
+
+# cal_cfg_t fields, most significant first
+CFG_FIELDS = (
+    ("enable", 1),
+    ("hold", 1),
+    ("window_log2_m10", 4),
+    ("track_interval", 8),
+    ("offset_en", 1),
+    ("gain_en", 1),
+    ("skew_en", 1),
+    ("gear_offset", 32),
+    ("gear_gain", 32),
+    ("gear_skew", 32),
+    ("reversals_shift", 8),
+    ("reversals_converge", 8),
+    ("skew_average", 4),
+    ("qual_ovr_thresh", 16),
+    ("qual_power_thresh", 32),
+    ("qual_tone_c", 16),
+    ("trim_center", 8),
+    ("trim_min", 8),
+    ("trim_max", 8),
+    ("trim_ack_timeout", 8),
+)
+
+STATUS_FIELDS = (
+    ("state", 2),
+    ("gear_offset", 2),
+    ("gear_gain", 2),
+    ("gear_skew", 2),
+    ("frozen", 1),
+    ("freeze_reason", 3),
+    ("converged", 1),
+    ("windows", 32),
+)
+
+
+def pack(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (index * width)
+    return word
+
+
+def unpack(word, count, width, signed=False):
+    values = []
+    for index in range(count):
+        value = (word >> (index * width)) & ((1 << width) - 1)
+        if signed and value >> (width - 1):
+            value -= 1 << width
+        values.append(value)
+    return values
+
+
+def gear_word(steps):
+    return pack(steps, 8)
+
+
+def pack_config(config, enable=True, hold=False, log2_field=None):
+    values = {
+        "enable": int(enable),
+        "hold": int(hold),
+        "window_log2_m10": config.log2n - 10 if log2_field is None else log2_field,
+        "track_interval": config.track_interval,
+        "offset_en": int(config.offset_en),
+        "gain_en": int(config.gain_en),
+        "skew_en": int(config.skew_en),
+        "gear_offset": gear_word(config.gear_offset),
+        "gear_gain": gear_word(config.gear_gain),
+        "gear_skew": gear_word(config.gear_skew),
+        "reversals_shift": config.rev_shift,
+        "reversals_converge": config.rev_converge,
+        "skew_average": config.skew_average,
+        "qual_ovr_thresh": config.qual_ovr,
+        "qual_power_thresh": config.qual_power,
+        "qual_tone_c": config.qual_tone_c,
+        "trim_center": config.trim_center,
+        "trim_min": config.trim_min,
+        "trim_max": config.trim_max,
+        "trim_ack_timeout": 16,
+    }
+    word = 0
+    for name, width in CFG_FIELDS:
+        word = (word << width) | (values[name] & ((1 << width) - 1))
+    return word
+
+
+def unpack_status(word):
+    fields = {}
+    for name, width in reversed(STATUS_FIELDS):
+        fields[name] = word & ((1 << width) - 1)
+        word >>= width
+    return fields
+
+
+class Source:
+    """Analog input of one reference set in sample order, one TI-ADC of Lr sub-ADCs."""
+
+    def __init__(self, lanes, frequency, amplitude=1825.0, seed=1, noise=0.5):
+        rng = np.random.default_rng(seed)
+        self.lanes = lanes
+        self.adc = analog.TiAdc(
+            lanes,
+            1.0,
+            [analog.Tone(amplitude, frequency, rng.uniform(0, 2 * np.pi))],
+            offsets=rng.uniform(-32, 32, lanes),
+            gains=1 + rng.uniform(-0.02, 0.02, lanes),
+            skews=rng.uniform(-0.002, 0.002, lanes),
+            noise=noise,
+            seed=seed,
+        )
+        # The sample period is 1 here, so a trim code of 25 fs becomes its share of a 2.3 GS/s period
+        self.trim_scale = analog.TRIM_STEP * 2.3e9
+        self.word = 0
+        self.overrange = 0
+
+    def window(self, ref, log2n, kind, center):
+        count = 1 << log2n
+        self.adc.trims = (np.array(ref.trim, dtype=float) - center) * self.trim_scale / analog.TRIM_STEP
+        self.adc.next_word = self.word
+        codes, over = self.adc.words(count + 1)
+        self.word += count + 1
+        y = cal_model.correct(codes.reshape(-1), np.tile(ref.offset, count + 1), np.tile(ref.gain, count + 1))
+        over = over.reshape(-1).astype(np.int64)
+        if self.overrange:
+            over[: self.overrange] = 1
+        return cal_model.window_stats(y, over, 0, log2n, self.lanes, kind)
+
+
+class Bench:
+    def __init__(self, dut, pair=False, config=None, frequency=0.1234, seed=1):
+        self.dut = dut
+        self.lanes = int(dut.NUM_LANES.value)
+        self.pair = pair
+        self.config = config or cal_model.CalConfig()
+        self.rng = np.random.default_rng(seed)
+        self.set_lanes = 2 * self.lanes if pair else self.lanes
+        self.set_count = 1 if pair else 2
+        self.sources = [
+            Source(self.set_lanes, frequency + 0.003 * s, seed=seed * 10 + s) for s in range(self.set_count)
+        ]
+        self.model = None
+        self.enabled = False
+        self.hold = False
+        self.busy_max = 0
+        self.busy_by_kind = {}
+        self.trim_time = None
+        self.windows = 0
+        self.events = []
+        self.changes = {}
+        self.log2_field = None
+        self.collecting = False
+
+    def change_config(self, **changes):
+        """Register changes that take effect from the next window on."""
+        self.changes.update(changes)
+
+    # Mapping between reference-set members and channel lanes
+
+    def member_place(self, s, k):
+        if self.pair:
+            return k & 1, k >> 1
+        return s, k
+
+    def channel_arrays(self, values_per_set):
+        arrays = [[0] * self.lanes for _ in range(2)]
+        for s, values in enumerate(values_per_set):
+            for k, value in enumerate(values):
+                ch, lane = self.member_place(s, k)
+                arrays[ch][lane] = value
+        return arrays
+
+    def set_arrays(self, arrays):
+        sets = []
+        for s in range(self.set_count):
+            members = []
+            for k in range(self.set_lanes):
+                ch, lane = self.member_place(s, k)
+                members.append(arrays[ch][lane])
+            sets.append(members)
+        return sets
+
+    # Setup
+
+    async def start(self, offsets=None, gains=None, trims=None):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        await self.restart(offsets, gains, trims)
+
+    async def restart(self, offsets=None, gains=None, trims=None):
+        """Reset, then preset the corrections and trims to random or given values."""
+        dut = self.dut
+        lanes = self.lanes
+        if offsets is None:
+            offsets = [[int(v) for v in self.rng.integers(-40, 40, lanes)] for _ in range(2)]
+        if gains is None:
+            gains = [[int(v) for v in self.rng.integers(16000, 16800, lanes)] for _ in range(2)]
+        if trims is None:
+            trims = [[int(v) for v in self.rng.integers(120, 136, lanes)] for _ in range(2)]
+        self.initial = (offsets, gains, trims)
+        dut.rst_n.value = 0
+        dut.cal_cfg.value = pack_config(self.config, enable=False)
+        dut.pair_mode.value = int(self.pair)
+        dut.bank_write.value = 0
+        dut.bank_address.value = 0
+        dut.bank_data.value = 0
+        dut.stats_busy.value = 0
+        dut.stats_started.value = 0
+        dut.stats_done.value = 0
+        dut.stats_discarded.value = 0
+        dut.preset.value = 0
+        dut.preset_offset.value = pack([v for row in offsets for v in row], OFFSET_W)
+        dut.preset_gain.value = pack([v for row in gains for v in row], GAIN_W)
+        dut.preset_trim.value = pack([v for row in trims for v in row], TRIM_W)
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        dut.preset.value = 1
+        await RisingEdge(dut.clk)
+        dut.preset.value = 0
+        await RisingEdge(dut.clk)
+        if not self.collecting:
+            self.collecting = True
+            cocotb.start_soon(self._collect_events())
+
+    async def _collect_events(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            value = int(self.dut.evt_cal.value)
+            if value:
+                self.events.append(value)
+
+    def drive_config(self):
+        self.dut.cal_cfg.value = pack_config(self.config, enable=self.enabled, hold=self.hold, log2_field=self.log2_field)
+
+    async def enable(self):
+        offsets, gains, trims = self.initial
+        if self.model is None:
+            self.model = cal_model.CalSequencer(
+                dataclasses.replace(self.config),
+                self.set_lanes,
+                sets=self.set_count,
+                offsets=self.set_arrays(offsets),
+                gains=self.set_arrays(gains),
+                trims=self.set_arrays(trims),
+            )
+        self.model.enable()
+        self.enabled = True
+        self.drive_config()
+        await RisingEdge(self.dut.clk)
+
+    async def set_hold(self, hold):
+        self.hold = hold
+        self.drive_config()
+        if hold:
+            self.model.hold()
+        else:
+            self.model.release()
+        await RisingEdge(self.dut.clk)
+
+    async def disable(self):
+        self.enabled = False
+        self.drive_config()
+        self.model.disable()
+        await RisingEdge(self.dut.clk)
+
+    # Windows
+
+    async def wait_request(self, limit=2_000_000):
+        dut = self.dut
+        if not int(dut.request.value):
+            for _ in range(limit // 1000):
+                trigger = await cocotb.triggers.First(RisingEdge(dut.request), ClockCycles(dut.clk, 1000))
+                if trigger is not None and int(dut.request.value):
+                    break
+            await Timer(1, unit="ns")
+        assert int(dut.request.value), "no window request"
+        if self.trim_time is not None:
+            cycles = (cocotb.utils.get_sim_time(unit="ns") - self.trim_time) / 10
+            assert cycles >= SETTLE_CYCLES + TRIM_DELAY - 2, f"window requested {cycles} cycles after a trim load"
+            self.trim_time = None
+
+    def make_stats(self, kind):
+        log2n = self.config.log2n
+        return [
+            self.sources[s].window(self.model.sets[s], log2n, kind, self.config.trim_center)
+            for s in range(self.set_count)
+        ]
+
+    async def write_bank(self, stats):
+        dut = self.dut
+        mask = (1 << RESULT_W) - 1
+        for s, window in enumerate(stats):
+            for k in range(self.set_lanes):
+                ch, lane = self.member_place(s, k)
+                index = ch * self.lanes + lane
+                entries = [("ovr", window.ovr[k])]
+                if window.kind == cal_model.QUAL:
+                    entries += [("dsq", window.diff_sq[k]), ("ssq", window.sum_sq[k]), ("ps", window.pair_sum[k])]
+                else:
+                    product = "sq" if window.kind == cal_model.SQUARES else "adj"
+                    entries += [("sum", window.total[k]), (product, window.product[k])]
+                for name, value in entries:
+                    dut.bank_write.value = 1
+                    dut.bank_address.value = index * 8 + QUANTITY[name]
+                    dut.bank_data.value = int(value) & mask
+                    await RisingEdge(dut.clk)
+        dut.bank_write.value = 0
+
+    async def pulse(self, signal, cycles=1):
+        signal.value = 1
+        await ClockCycles(self.dut.clk, cycles)
+        signal.value = 0
+
+    async def window(self, stats=None, discard=False):
+        """Plays one window and checks the sequencer's reaction against the model."""
+        dut = self.dut
+        model = self.model
+        await self.wait_request()
+        kind = KINDS[int(dut.kind.value)]
+        assert kind == model.next_kind(), f"window {self.windows}: kind {kind}, model {model.next_kind()}"
+        assert int(dut.window_log2_m10.value) == self.config.log2n - 10
+        assert int(dut.stats_pair_mode.value) == int(self.pair)
+        if stats is None:
+            stats = self.make_stats(kind)
+        await self.write_bank(stats)
+        await self.pulse(dut.stats_started)
+        changes, self.changes = self.changes, {}
+        for name, value in changes.items():
+            setattr(self.config, name, value)
+        self.drive_config()
+        await ClockCycles(dut.clk, 3)
+        if discard:
+            await self.pulse(dut.stats_discarded)
+            for name, value in changes.items():
+                setattr(self.model.config, name, value)
+            return None
+
+        offers_before = unpack(int(dut.offer_count.value), 2, 16)
+        trims_before = int(dut.trim_update_count.value)
+        coefs_before = (self.channel_arrays([r.offset for r in model.sets]), self.channel_arrays([r.gain for r in model.sets]))
+        self.events = []
+        await self.pulse(dut.stats_done)
+        result = model.step(stats)
+        for name, value in changes.items():
+            setattr(model.config, name, value)
+        await RisingEdge(dut.evt_window)
+        await ClockCycles(dut.clk, 2)
+        self.windows += 1
+
+        busy = int(dut.busy_cycles.value)
+        self.busy_max = max(self.busy_max, busy)
+        self.busy_by_kind[kind] = max(self.busy_by_kind.get(kind, 0), busy)
+        assert busy <= UPDATE_BUDGET, f"update enable high for {busy} cycles"
+
+        # Events and status
+        events = 0
+        for value in self.events:
+            events |= value
+        expected = 0
+        for bit in (cal_model.IRQ_CONVERGED, cal_model.IRQ_FREEZE_ON, cal_model.IRQ_FREEZE_OFF):
+            if bit in result.events:
+                expected |= 1 << bit
+        assert events & 0x7 == expected, f"window {self.windows}: events {events:#x}, model {expected:#x}"
+        self.check_status()
+
+        # Offers
+        offsets = self.channel_arrays([r.offset for r in model.sets])
+        gains = self.channel_arrays([r.gain for r in model.sets])
+        offers = unpack(int(dut.offer_count.value), 2, 16)
+        offered_offset = unpack(int(dut.offered_offset.value), 2 * self.lanes, OFFSET_W, signed=True)
+        offered_gain = unpack(int(dut.offered_gain.value), 2 * self.lanes, GAIN_W)
+        for ch in range(2):
+            changed = offsets[ch] != coefs_before[0][ch] or gains[ch] != coefs_before[1][ch]
+            assert offers[ch] - offers_before[ch] == int(changed), (
+                f"window {self.windows}: channel {ch} offers {offers[ch] - offers_before[ch]}, model change {changed}"
+            )
+            if changed:
+                assert offered_offset[ch * self.lanes : (ch + 1) * self.lanes] == offsets[ch], (
+                    f"window {self.windows}: channel {ch} offsets {offered_offset[ch * self.lanes:(ch + 1) * self.lanes]}, model {offsets[ch]}"
+                )
+                assert offered_gain[ch * self.lanes : (ch + 1) * self.lanes] == gains[ch], (
+                    f"window {self.windows}: channel {ch} gains {offered_gain[ch * self.lanes:(ch + 1) * self.lanes]}, model {gains[ch]}"
+                )
+
+        # Trim moves
+        if any(result.trims_changed):
+            for _ in range(200):
+                if int(dut.trim_update_count.value) != trims_before:
+                    break
+                await RisingEdge(dut.clk)
+            self.trim_time = cocotb.utils.get_sim_time(unit="ns")
+            await ClockCycles(dut.clk, 2)
+        self.check_trims()
+        return result
+
+    def check_status(self):
+        status = unpack_status(int(self.dut.cal_status.value))
+        expected = self.model.status()
+        for name in ("state", "gear_offset", "gear_gain", "gear_skew", "frozen", "freeze_reason", "converged"):
+            assert status[name] == expected[name], f"window {self.windows}: status {name} {status[name]}, model {expected[name]}"
+
+    def check_trims(self):
+        codes = unpack(int(self.dut.trim_code.value), 2 * self.lanes, TRIM_W)
+        expected = self.channel_arrays([r.trim for r in self.model.sets])
+        for ch in range(2):
+            assert codes[ch * self.lanes : (ch + 1) * self.lanes] == expected[ch], (
+                f"window {self.windows}: channel {ch} trims {codes[ch * self.lanes:(ch + 1) * self.lanes]}, model {expected[ch]}"
+            )

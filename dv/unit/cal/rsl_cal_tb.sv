@@ -1,0 +1,242 @@
+// Sequencer and qualifier of one group with a result bank, corrections and a trim controller played by the testbench
+module rsl_cal_tb
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration
+    input cal_cfg_t cal_cfg,
+    input logic     pair_mode,
+
+    // Result bank writes, address sub-ADC * 8 + quantity
+    input logic        bank_write,
+    input logic [ 7:0] bank_address,
+    input logic [53:0] bank_data,
+
+    // Statistics engine played by the test
+    output logic       request,
+    output logic [1:0] kind,
+    output logic [3:0] window_log2_m10,
+    output logic       stats_enable,
+    output logic       stats_pair_mode,
+    input  logic       stats_busy,
+    input  logic       stats_started,
+    input  logic       stats_done,
+    input  logic       stats_discarded,
+
+    // Starting coefficients and trims
+    input logic                                    preset,
+    input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] preset_offset,
+    input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] preset_gain,
+    input logic [1:0][NUM_LANES-1:0][  TRIM_W-1:0] preset_trim,
+
+    // What the sequencer did
+    output logic        [          1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
+    output logic        [          1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
+    output logic        [          1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
+    output logic        [          1:0][NUM_LANES-1:0][OFFSET_W-1:0] offered_offset,
+    output logic        [          1:0][NUM_LANES-1:0][  GAIN_W-1:0] offered_gain,
+    output logic        [          1:0][         15:0]               offer_count,
+    output logic        [         15:0]                              trim_update_count,
+    output logic        [         15:0]                              busy_cycles,
+    output logic        [         15:0]                              busy_cycles_max,
+    output cal_status_t                                              cal_status,
+    output logic        [CAL_IRQ_W-1:0]                              evt_cal,
+    output logic                                                     evt_window
+);
+
+  localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
+  localparam int unsigned SUBADC_W = $clog2(NUM_SUBADC);
+  localparam int unsigned SWAP_DELAY = 6;
+  localparam int unsigned TRIM_DELAY = 20;
+
+  rsl_stats_if #(.NUM_LANES(NUM_LANES)) stats ();
+  rsl_coef_if #(.NUM_LANES(NUM_LANES)) coef_a ();
+  rsl_coef_if #(.NUM_LANES(NUM_LANES)) coef_b ();
+  rsl_trim_if #(.NUM_LANES(NUM_LANES)) trim ();
+
+  // Qualifier wiring
+  logic qual_start, qual_full, qual_pair_mode, qual_read_en, qual_busy, qual_done;
+  logic [3:0] qual_window_log2_m10;
+  logic [15:0] qual_ovr_thresh, qual_tone_c;
+  logic [31:0] qual_power_thresh;
+  logic [SUBADC_W-1:0] qual_read_subadc;
+  logic [2:0] qual_read_quantity;
+  logic signed [53:0] qual_read_data;
+  logic [1:0][2:0] qual_reasons;
+
+  rsl_cal_sequencer #(
+      .NUM_LANES(NUM_LANES),
+      .GROUP    (0)
+  ) u_sequencer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .stats               (stats.seq),
+      .coef_a              (coef_a.src),
+      .coef_b              (coef_b.src),
+      .trim                (trim.seq),
+      .pair_mode           (pair_mode),
+      .cal_cfg             (cal_cfg),
+      .trim_code           (trim_code),
+      .qual_start          (qual_start),
+      .qual_full           (qual_full),
+      .qual_pair_mode      (qual_pair_mode),
+      .qual_window_log2_m10(qual_window_log2_m10),
+      .qual_ovr_thresh     (qual_ovr_thresh),
+      .qual_power_thresh   (qual_power_thresh),
+      .qual_tone_c         (qual_tone_c),
+      .qual_read_en        (qual_read_en),
+      .qual_read_subadc    (qual_read_subadc),
+      .qual_read_quantity  (qual_read_quantity),
+      .qual_read_data      (qual_read_data),
+      .qual_busy           (qual_busy),
+      .qual_done           (qual_done),
+      .qual_reasons        (qual_reasons),
+      .cal_status          (cal_status),
+      .evt_cal             (evt_cal),
+      .evt_window          (evt_window)
+  );
+
+  rsl_qualifier #(
+      .NUM_LANES(NUM_LANES)
+  ) u_qualifier (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (qual_start),
+      .full             (qual_full),
+      .pair_mode        (qual_pair_mode),
+      .window_log2_m10  (qual_window_log2_m10),
+      .qual_ovr_thresh  (qual_ovr_thresh),
+      .qual_power_thresh(qual_power_thresh),
+      .qual_tone_c      (qual_tone_c),
+      .read_en          (qual_read_en),
+      .read_subadc      (qual_read_subadc),
+      .read_quantity    (qual_read_quantity),
+      .read_data        (qual_read_data),
+      .busy             (qual_busy),
+      .done             (qual_done),
+      .reasons          (qual_reasons)
+  );
+
+  // Statistics engine side
+  logic [53:0] bank[NUM_SUBADC*8];
+
+  always_ff @(posedge clk) begin
+    if (bank_write) begin
+      bank[bank_address] <= bank_data;
+    end
+    if (stats.read_en) begin
+      stats.read_data <= bank[{stats.read_subadc, stats.read_quantity}];
+    end
+  end
+
+  assign request = stats.request;
+  assign kind = stats.kind;
+  assign window_log2_m10 = stats.window_log2_m10;
+  assign stats_enable = stats.enable;
+  assign stats_pair_mode = stats.pair_mode;
+  assign stats.busy = stats_busy;
+  assign stats.started = stats_started;
+  assign stats.done = stats_done;
+  assign stats.discarded = stats_discarded;
+
+  // Corrections: an offer becomes active a few cycles later
+  logic [1:0][7:0] swap_timer_q;
+  logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] pending_offset_q;
+  logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] pending_gain_q;
+  logic [1:0] offer;
+
+  assign offer = {coef_b.update, coef_a.update};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swap_timer_q <= '0;
+      offer_count  <= '0;
+    end else begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if (offer[ch]) begin
+          pending_offset_q[ch] <= ch == 0 ? coef_a.offset : coef_b.offset;
+          pending_gain_q[ch] <= ch == 0 ? coef_a.gain : coef_b.gain;
+          swap_timer_q[ch] <= 8'(SWAP_DELAY);
+          offer_count[ch] <= offer_count[ch] + 1'b1;
+        end else if (swap_timer_q[ch] == 8'd1) begin
+          active_offset[ch] <= pending_offset_q[ch];
+          active_gain[ch]   <= pending_gain_q[ch];
+          swap_timer_q[ch]  <= '0;
+        end else if (swap_timer_q[ch] != '0) begin
+          swap_timer_q[ch] <= swap_timer_q[ch] - 1'b1;
+        end
+      end
+      if (preset) begin
+        active_offset <= preset_offset;
+        active_gain   <= preset_gain;
+      end
+    end
+  end
+
+  assign offered_offset = pending_offset_q;
+  assign offered_gain = pending_gain_q;
+
+  assign coef_a.active_offset = active_offset[0];
+  assign coef_a.active_gain = active_gain[0];
+  assign coef_a.pending = swap_timer_q[0] != '0;
+  assign coef_a.swapped = swap_timer_q[0] == 8'd1;
+  assign coef_b.active_offset = active_offset[1];
+  assign coef_b.active_gain = active_gain[1];
+  assign coef_b.pending = swap_timer_q[1] != '0;
+  assign coef_b.swapped = swap_timer_q[1] == 8'd1;
+
+  // Trim controller: add the moves, clamp to the range, acknowledge later
+  logic [7:0] trim_timer_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trim_timer_q <= '0;
+      trim_update_count <= '0;
+      trim_code <= {NUM_SUBADC{TRIM_CENTER}};
+    end else begin
+      if (preset) begin
+        trim_code <= preset_trim;
+      end
+      if (trim.update && trim_timer_q == '0) begin
+        trim_update_count <= trim_update_count + 1'b1;
+        trim_timer_q <= 8'(TRIM_DELAY);
+        for (int ch = 0; ch < 2; ch++) begin
+          if (trim.pair_mode || trim.update_ch[ch]) begin
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              int value;
+              value = int'(trim_code[ch][lane]) + int'($signed(trim.step[ch][lane]));
+              if (value < int'(cal_cfg.trim_min)) value = int'(cal_cfg.trim_min);
+              if (value > int'(cal_cfg.trim_max)) value = int'(cal_cfg.trim_max);
+              trim_code[ch][lane] <= 8'(value);
+            end
+          end
+        end
+      end else if (trim_timer_q != '0) begin
+        trim_timer_q <= trim_timer_q - 1'b1;
+      end
+    end
+  end
+
+  assign trim.busy = trim_timer_q != '0;
+  assign trim.applied = trim_timer_q == 8'd1;
+
+  // Cycles with the qualifier or the update datapath enabled, per window
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_cycles <= '0;
+      busy_cycles_max <= '0;
+    end else if (qual_start) begin
+      busy_cycles <= '0;
+    end else if (qual_busy || u_sequencer.update_active) begin
+      busy_cycles <= busy_cycles + 1'b1;
+      if (busy_cycles + 1'b1 > busy_cycles_max) begin
+        busy_cycles_max <= busy_cycles + 1'b1;
+      end
+    end
+  end
+
+endmodule

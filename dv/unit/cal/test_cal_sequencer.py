@@ -1,0 +1,377 @@
+"""Calibration sequencer and qualifier against the reference model, window by window."""
+
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+from cal_bench import GAIN_W, OFFSET_W, TRIM_W, Bench, cal_model, unpack, unpack_status
+
+TOPLEVEL = "rsl_cal_tb"
+SOURCES = [
+    "rtl/pkg/rsl_pkg.sv",
+    "rtl/if/rsl_stats_if.sv",
+    "rtl/if/rsl_coef_if.sv",
+    "rtl/if/rsl_trim_if.sv",
+    "rtl/core/rsl_cal_wide.sv",
+    "rtl/core/rsl_cal_mult.sv",
+    "rtl/core/rsl_cal_gears.sv",
+    "rtl/core/rsl_cal_apply.sv",
+    "rtl/core/rsl_cal_update.sv",
+    "rtl/core/rsl_qualifier.sv",
+    "rtl/core/rsl_cal_sequencer.sv",
+    "rtl/check/rsl_cal_chk.sv",
+    "rtl/check/rsl_cal_bind.sv",
+    "dv/unit/cal/rsl_cal_tb.sv",
+]
+PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
+
+LONG = os.environ.get("RSL_LONG") == "1"
+
+
+def fast_config(**changes):
+    config = cal_model.CalConfig(rev_shift=2, rev_converge=3, skew_average=2)
+    for name, value in changes.items():
+        setattr(config, name, value)
+    return config
+
+
+async def acquire(dut, pair, windows, seed):
+    bench = Bench(dut, pair=pair, seed=seed)
+    await bench.start()
+    await bench.enable()
+    for _ in range(windows):
+        await bench.window()
+    dut._log.info(f"{windows} windows, enable cycles per window kind {bench.busy_by_kind}")
+    return bench
+
+
+@cocotb.test()
+async def acquire_channels(dut):
+    """Two reference sets, one per channel, from random coefficients and trims."""
+    await acquire(dut, pair=False, windows=45, seed=3)
+
+
+@cocotb.test()
+async def acquire_pair(dut):
+    """One reference set over both channels in merged order."""
+    await acquire(dut, pair=True, windows=45, seed=4)
+
+
+async def converge(dut, pair, seed):
+    bench = Bench(dut, pair=pair, config=fast_config(), seed=seed)
+    await bench.start()
+    await bench.enable()
+    for _ in range(400):
+        await bench.window()
+        if bench.model.state == cal_model.TRACK:
+            break
+    assert bench.model.state == cal_model.TRACK, "model never converged"
+
+    # Tracking rate: (I - 1) * (2^w + 512) cycles from the end of one update to the next request
+    gap = (max(bench.config.track_interval, 16) - 1) * ((1 << bench.config.log2n) + 512)
+    for _ in range(6):
+        start = cocotb.utils.get_sim_time(unit="ns")
+        await bench.window()
+        await bench.wait_request()
+        cycles = (cocotb.utils.get_sim_time(unit="ns") - start) / 10
+        assert cycles >= gap, f"tracking gap {cycles} cycles, at least {gap} expected"
+    dut._log.info(f"TRACK after {bench.windows} windows, update enable at most {bench.busy_max} cycles")
+
+
+@cocotb.test()
+async def converge_and_track(dut):
+    """Gears shift down, the group converges and TRACK runs at the tracking rate."""
+    await converge(dut, pair=False, seed=5)
+
+
+@cocotb.test()
+async def converge_pair(dut):
+    await converge(dut, pair=True, seed=6)
+
+
+@cocotb.test()
+async def random_scenarios(dut):
+    """Random tones, pair mode, gear tables and clipping bursts, each against a fresh model."""
+    rng = np.random.default_rng(20)
+    bench = None
+    for run in range(12 if LONG else 3):
+        config = cal_model.CalConfig(
+            gear_offset=tuple(int(v) for v in sorted(rng.integers(1, 24, 4), reverse=True)),
+            gear_gain=tuple(int(v) for v in sorted(rng.integers(1, 96, 4), reverse=True)),
+            gear_skew=tuple(int(v) for v in sorted(rng.integers(1, 9, 4), reverse=True)),
+            rev_shift=int(rng.integers(1, 5)),
+            rev_converge=int(rng.integers(1, 6)),
+            skew_average=int(rng.integers(0, 5)),
+            trim_min=int(rng.integers(100, 124)),
+            trim_max=int(rng.integers(132, 156)),
+        )
+        pair = bool(rng.integers(0, 2))
+        bench = Bench(dut, pair=pair, config=config, frequency=float(rng.uniform(0.02, 0.48)), seed=30 + run)
+        if run == 0:
+            await bench.start()
+        else:
+            dut.rst_n.value = 0
+            await ClockCycles(dut.clk, 3)
+            await bench.restart()
+        await bench.enable()
+        clip = int(rng.integers(5, 20))
+        for window in range(60 if LONG else 30):
+            bench.sources[0].overrange = 30 if clip <= window < clip + 3 else 0
+            await bench.window()
+        dut._log.info(f"run {run}: pair {pair}, enable cycles per window kind {bench.busy_by_kind}")
+
+
+@cocotb.test()
+async def freeze_reasons(dut):
+    """Tone on an exclusion, low power and overload each freeze their own set only."""
+    bench = Bench(dut, pair=False, seed=7)
+    await bench.start()
+    await bench.enable()
+    lanes = bench.set_lanes
+
+    # A tone at fs/(2M) on channel 0 freezes its set; channel 1 keeps updating
+    bench.sources[0].adc.tones[0].frequency = 1 / (2 * lanes)
+    for _ in range(6):
+        await bench.window()
+    assert bench.model.sets[0].verdict & cal_model.FREEZE_TONE
+    assert not bench.model.sets[1].verdict
+
+    # A tone at 2 fs/(2M) is seen by the even test
+    bench.sources[0].adc.tones[0].frequency = 2 / (2 * lanes)
+    for _ in range(3):
+        await bench.window()
+    assert bench.model.sets[0].verdict & cal_model.FREEZE_TONE
+
+    # Just outside the band the freeze lifts
+    bench.sources[0].adc.tones[0].frequency = 1 / (2 * lanes) + 0.003
+    for _ in range(3):
+        await bench.window()
+    assert not bench.model.sets[0].verdict
+
+    # Low power on channel 1
+    bench.sources[1].adc.tones[0].amplitude = 4.0
+    for _ in range(3):
+        await bench.window()
+    assert bench.model.sets[1].verdict & cal_model.FREEZE_POWER
+    bench.sources[1].adc.tones[0].amplitude = 1825.0
+
+    # Overload in every window of channel 0
+    bench.sources[0].overrange = 40
+    for _ in range(4):
+        await bench.window()
+    bench.sources[0].overrange = 0
+    for _ in range(4):
+        await bench.window()
+
+
+@cocotb.test()
+async def all_frozen_tracking_rate(dut):
+    """With every set frozen, qualifier windows repeat at the tracking rate until one passes."""
+    bench = Bench(dut, pair=False, seed=8)
+    await bench.start()
+    await bench.enable()
+    for source in bench.sources:
+        source.adc.tones[0].frequency = 1 / (2 * bench.set_lanes)
+    await bench.window()
+    assert all(ref.verdict for ref in bench.model.sets)
+    gap = 15 * ((1 << bench.config.log2n) + 512)
+    for _ in range(3):
+        start = cocotb.utils.get_sim_time(unit="ns")
+        await bench.wait_request()
+        cycles = (cocotb.utils.get_sim_time(unit="ns") - start) / 10
+        assert cycles >= gap - 2, f"gap {cycles} cycles, {gap} expected"
+        await bench.window()
+    bench.sources[1].adc.tones[0].frequency = 0.21
+    for _ in range(4):
+        await bench.window()
+
+
+@cocotb.test()
+async def hold_enable_and_discard(dut):
+    """HOLD discards the running window and resumes with a qualifier window; ENABLE restarts the loops."""
+    bench = Bench(dut, pair=False, seed=9)
+    await bench.start()
+    await bench.enable()
+    for _ in range(7):
+        await bench.window()
+
+    # Discarded windows repeat their kind
+    await bench.window(discard=True)
+    await bench.window(discard=True)
+    for _ in range(2):
+        await bench.window()
+
+    # HOLD while a window is requested
+    await bench.wait_request()
+    await bench.set_hold(True)
+    await ClockCycles(dut.clk, 5)
+    assert int(dut.request.value) == 0
+    assert unpack_status(int(dut.cal_status.value))["state"] == cal_model.HOLD
+    assert int(dut.stats_enable.value) == 0
+    await bench.set_hold(False)
+    for _ in range(6):
+        await bench.window()
+
+    # ENABLE falls while an update runs: the window is dropped, with no offer, trim move or event
+    await bench.wait_request()
+    stats = bench.make_stats(bench.model.next_kind())
+    await bench.write_bank(stats)
+    await bench.pulse(dut.stats_started)
+    await bench.pulse(dut.stats_done)
+    offers = int(dut.offer_count.value)
+    trims = int(dut.trim_update_count.value)
+    await ClockCycles(dut.clk, 30)
+    await bench.disable()
+    bench.events = []
+    await ClockCycles(dut.clk, 600)
+    assert int(dut.offer_count.value) == offers
+    assert int(dut.trim_update_count.value) == trims
+    assert not bench.events
+    assert int(dut.request.value) == 0
+
+    # ENABLE rises again: the loops restart from the active coefficients
+    await bench.enable()
+    for _ in range(6):
+        await bench.window()
+
+    # ENABLE falls and rises between windows
+    await bench.disable()
+    await ClockCycles(dut.clk, 20)
+    assert unpack_status(int(dut.cal_status.value))["state"] == cal_model.IDLE
+    await bench.enable()
+    for _ in range(6):
+        await bench.window()
+
+
+@cocotb.test()
+async def register_variants(dut):
+    """Longer windows, other gear tables, disabled quantities and a narrow trim range."""
+    rng = np.random.default_rng(10)
+    config = cal_model.CalConfig(
+        log2n=11,
+        track_interval=20,
+        gear_offset=(12, 6, 3, 1),
+        gear_gain=(40, 10, 5, 2),
+        gear_skew=(6, 3, 2, 1),
+        rev_shift=3,
+        rev_converge=4,
+        skew_average=3,
+        trim_min=120,
+        trim_max=136,
+        qual_ovr=8,
+        qual_power=100,
+        qual_tone_c=65400,
+    )
+    bench = Bench(dut, pair=bool(rng.integers(0, 2)), config=config, seed=11)
+    await bench.start()
+    await bench.enable()
+    for _ in range(40):
+        await bench.window()
+
+    # Gains off, then offsets off, read at the next window start
+    bench.change_config(gain_en=False)
+    for _ in range(9):
+        await bench.window()
+    bench.change_config(gain_en=True, offset_en=False)
+    for _ in range(9):
+        await bench.window()
+    bench.change_config(offset_en=True, skew_en=False, log2n=10)
+    for _ in range(9):
+        await bench.window()
+    await RisingEdge(dut.clk)
+
+
+def extreme_stats(rng, kind, lanes, log2n):
+    """Window results near the widths of the Statistics table, with a loose correlation between neighbours."""
+    count = 1 << log2n
+    squares = [int(v) for v in rng.integers(1 << 46, 1 << 50, lanes)]
+    stats = cal_model.WindowStats(kind=kind, log2n=log2n, ovr=[int(v) for v in rng.integers(0, 3, lanes)])
+    if kind == cal_model.QUAL:
+        stats.diff_sq = [int(v) for v in rng.integers(1 << 49, 1 << 51, lanes)]
+        stats.sum_sq = [int(v) for v in rng.integers(1 << 49, 1 << 51, lanes)]
+        stats.pair_sum = [int(rng.integers(-(1 << 35), 1 << 35)) for _ in range(lanes)]
+        return stats
+    stats.total = [int(rng.integers(-(1 << 34), 1 << 34)) for _ in range(lanes)]
+    if kind == cal_model.SQUARES:
+        stats.product = squares
+    else:
+        stats.product = [int(rng.uniform(-0.9, 0.9) * (squares[k] * squares[(k + 1) % lanes]) ** 0.5) for k in range(lanes)]
+    assert all(abs(v) < count << 16 for v in stats.pair_sum)
+    return stats
+
+
+@cocotb.test()
+async def longest_window_extremes(dut):
+    """A window length code above 10 runs w = 20, here with results near full width."""
+    rng = np.random.default_rng(13)
+    bench = Bench(dut, pair=False, config=cal_model.CalConfig(log2n=20), seed=13)
+    bench.log2_field = 13
+    await bench.start()
+    await bench.enable()
+    for _ in range(12):
+        kind = bench.model.next_kind()
+        stats = [extreme_stats(rng, kind, bench.set_lanes, 20) for _ in range(bench.set_count)]
+        # Squares of the adjacent window come from the squares window before it
+        if kind == cal_model.ADJACENT:
+            for s, window in enumerate(stats):
+                squares = bench.model.sets[s].squares
+                if squares is not None:
+                    lanes = bench.set_lanes
+                    window.product = [
+                        int(rng.uniform(-0.9, 0.9) * (squares.product[k] * squares.product[(k + 1) % lanes]) ** 0.5)
+                        for k in range(lanes)
+                    ]
+        await bench.window(stats=stats)
+    assert all(ref.verdict == 0 for ref in bench.model.sets), "the extreme windows should pass the qualifier"
+    assert sum(unpack(int(dut.offer_count.value), 2, 16)) > 0
+    assert int(dut.trim_update_count.value) > 0
+
+
+@cocotb.test()
+async def reset_mid_update(dut):
+    """A core reset in the middle of an update leaves IDLE with no request, offer or trim move."""
+    bench = Bench(dut, pair=False, seed=12)
+    await bench.start()
+    await bench.enable()
+    for _ in range(4):
+        await bench.window()
+
+    # Reset while the adjacent window's update runs
+    await bench.wait_request()
+    kind = bench.model.next_kind()
+    stats = bench.make_stats(kind)
+    await bench.write_bank(stats)
+    await bench.pulse(dut.stats_started)
+    await bench.pulse(dut.stats_done)
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if int(dut.u_sequencer.update_active.value):
+            break
+    assert int(dut.u_sequencer.update_active.value), "no update to interrupt"
+    await ClockCycles(dut.clk, 7)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    await Timer(1, unit="ns")
+    assert int(dut.request.value) == 0
+    assert int(dut.stats_enable.value) == 0
+    dut.rst_n.value = 1
+    bench.enabled = False
+    bench.drive_config()
+    await ClockCycles(dut.clk, 50)
+    assert int(dut.request.value) == 0
+    assert int(dut.offer_count.value) == 0
+    assert int(dut.trim_update_count.value) == 0
+    assert unpack_status(int(dut.cal_status.value))["state"] == cal_model.IDLE
+
+    # Enabling again starts the loops from the active coefficients and trims
+    lanes = bench.lanes
+    offsets = unpack(int(dut.active_offset.value), 2 * lanes, OFFSET_W, signed=True)
+    gains = unpack(int(dut.active_gain.value), 2 * lanes, GAIN_W)
+    trims = unpack(int(dut.trim_code.value), 2 * lanes, TRIM_W)
+    bench.initial = tuple([values[ch * lanes : (ch + 1) * lanes] for ch in range(2)] for values in (offsets, gains, trims))
+    bench.model = None
+    await bench.enable()
+    for _ in range(8):
+        await bench.window()

@@ -1,0 +1,26 @@
+// Attach the calibration sequencer checker
+bind rsl_cal_sequencer rsl_cal_chk #(
+    .NUM_LANES(NUM_LANES),
+    .STEP_W   (STEP_W)
+) u_cal_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .window_state(window_q),
+    .processing(window_q == W_QUALIFY || window_q == W_UPDATE_START || window_q == W_UPDATE_WAIT),
+    .window_open(window_q == W_REQUEST || window_q == W_RUN),
+    .qual_start(qual_start),
+    .update_en(update_en),
+    .coef_update({coef_b.update, coef_a.update}),
+    .request(stats.request),
+    .started(stats.started),
+    .kind(stats.kind),
+    .trim_update(trim.update),
+    .trim_busy(trim.busy),
+    .trim_update_ch(trim.update_ch),
+    .trim_step(trim.step),
+    .gear_skew(window_cfg_q.gear_skew),
+    .cross_saturated(u_update.cross_saturated),
+    .cal_idle(state_q == CAL_IDLE),
+    .gap_done(gap_done),
+    .settle_done(settle_q == '0)
+);

@@ -1,0 +1,121 @@
+// Assertions for the calibration sequencer
+module rsl_cal_chk
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8,
+    parameter int unsigned STEP_W = 5,
+    parameter int unsigned WINDOW_STATE_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [WINDOW_STATE_W-1:0]                            window_state,
+    input logic                                                 processing,
+    input logic                                                 window_open,
+    input logic                                                 qual_start,
+    input logic                                                 update_en,
+    input logic [               1:0]                            coef_update,
+    input logic                                                 request,
+    input logic                                                 started,
+    input logic [               1:0]                            kind,
+    input logic                                                 trim_update,
+    input logic                                                 trim_busy,
+    input logic [               1:0]                            trim_update_ch,
+    input logic [               1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step,
+    input logic [              31:0]                            gear_skew,
+    input logic                                                 cross_saturated,
+    input logic                                                 cal_idle,
+    input logic                                                 gap_done,
+    input logic                                                 settle_done
+);
+
+  // Budget of the update enable per window
+  localparam int unsigned UPDATE_BUDGET = 496;
+  localparam int unsigned NUM_WINDOW_STATES = 10;
+
+  // Checks start after a reset at a real clock edge, and those that look back
+  // start one edge later. Edges at time zero are skipped, because random
+  // initial values can give single flops a false edge there. A checker is
+  // never synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic past_valid = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+    past_valid <= reset_seen;
+  end
+
+  logic [9:0] busy_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qual_start) begin
+      busy_cycles_q <= '0;
+    end else if (update_en && busy_cycles_q != '1) begin
+      busy_cycles_q <= busy_cycles_q + 1'b1;
+    end
+  end
+
+  // Largest programmed skew step
+  logic [7:0] step_max;
+
+  always_comb begin
+    step_max = '0;
+    for (int g = 0; g < 4; g++) begin
+      if (gear_skew[8*g+:8] > step_max) begin
+        step_max = gear_skew[8*g+:8];
+      end
+    end
+  end
+
+  logic step_in_range;
+
+  always_comb begin
+    step_in_range = 1'b1;
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        logic signed [STEP_W-1:0] value;
+        value = $signed(trim_step[ch][lane]);
+        if ((value < 0 ? -int'(value) : int'(value)) > int'(step_max)) begin
+          step_in_range = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) window_state < WINDOW_STATE_W'(NUM_WINDOW_STATES));
+
+  a_update_only_while_processing :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) update_en |-> processing);
+
+  a_update_budget :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) busy_cycles_q <= 10'(UPDATE_BUDGET));
+
+  a_offer_between_windows :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> !window_open);
+
+  a_no_offer_in_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> !cal_idle);
+
+  a_request_after_gap_and_settle :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+      request
+  ) |-> gap_done && settle_done);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) request && !started |=> !request || $stable(
+      kind
+  ));
+
+  a_trim_update_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> !trim_busy && trim_update_ch != '0);
+
+  a_trim_step_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> step_in_range);
+
+  a_cross_term_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !cross_saturated);
+
+endmodule

@@ -1,0 +1,523 @@
+// Calibration sequencer of one group (channels 2*GROUP and 2*GROUP+1). It runs
+// the IDLE, ACQUIRE, TRACK and HOLD states, requests windows from the
+// statistics engine in the rotation qualifier, squares, adjacent, and after
+// each window hands the bank to the qualifier and then to the update datapath.
+// New offsets and gains are offered to the two corrections and trim moves go
+// to the trim controller before the next window may start.
+module rsl_cal_sequencer
+  import rsl_pkg::*;
+#(
+    parameter  int unsigned NUM_LANES  = 8,
+    // Names the group at the top level only, the logic is the same for every group
+    // verilator lint_off UNUSEDPARAM
+    parameter  int unsigned GROUP      = 0,
+    // verilator lint_on UNUSEDPARAM
+    localparam int unsigned SUBADC_W   = $clog2(2 * NUM_LANES),
+    localparam int unsigned QUANTITY_W = 3,
+    localparam int unsigned RESULT_W   = 54
+) (
+    input logic clk,
+    input logic rst_n,
+
+    rsl_stats_if.seq stats,
+    rsl_coef_if.src  coef_a,
+    rsl_coef_if.src  coef_b,
+    rsl_trim_if.seq  trim,
+
+    // Group configuration and the codes the trim controller holds
+    input logic                                      pair_mode,
+    input cal_cfg_t                                  cal_cfg,
+    input logic     [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
+
+    // Qualifier
+    output logic                              qual_start,
+    output logic                              qual_full,
+    output logic                              qual_pair_mode,
+    output logic        [           3:0]      qual_window_log2_m10,
+    output logic        [          15:0]      qual_ovr_thresh,
+    output logic        [          31:0]      qual_power_thresh,
+    output logic        [          15:0]      qual_tone_c,
+    input  logic                              qual_read_en,
+    input  logic        [  SUBADC_W-1:0]      qual_read_subadc,
+    input  logic        [QUANTITY_W-1:0]      qual_read_quantity,
+    output logic signed [  RESULT_W-1:0]      qual_read_data,
+    input  logic                              qual_busy,
+    input  logic                              qual_done,
+    input  logic        [           1:0][2:0] qual_reasons,
+
+    // Status and events
+    output cal_status_t                 cal_status,
+    output logic        [CAL_IRQ_W-1:0] evt_cal,
+    output logic                        evt_window
+);
+
+  // Signed trim step width of the trim interface
+  localparam int unsigned STEP_W = 5;
+
+  localparam int unsigned SETTLE_CYCLES = 256;
+  localparam int unsigned SETTLE_W = 9;
+  localparam int unsigned GAP_W = 21;
+  localparam int unsigned MIN_INTERVAL = 16;
+  localparam int unsigned GAP_EXTRA = 512;
+
+  // Window length codes above 10 run the longest window, 2^20 samples
+  localparam logic [3:0] MAX_LOG2_M10 = 4'd10;
+
+  localparam logic [1:0] KIND_QUAL = 2'd0;
+  localparam logic [1:0] KIND_SQUARES = 2'd1;
+  localparam logic [1:0] KIND_ADJACENT = 2'd2;
+
+  localparam logic [2:0] REASON_OVERLOAD = 3'b001;
+
+  typedef enum logic [3:0] {
+    W_OFF,
+    W_WAIT,
+    W_REQUEST,
+    W_RUN,
+    W_QUALIFY,
+    W_UPDATE_START,
+    W_UPDATE_WAIT,
+    W_FINISH,
+    W_TRIM,
+    W_TRIM_WAIT
+  } window_e;
+
+  // Group state
+  cal_state_e state_q, resume_q;
+  logic enable_q, pair_q;
+  logic converged_q;
+  logic running;
+
+  assign running = state_q == CAL_ACQUIRE || state_q == CAL_TRACK;
+
+  // Window state
+  window_e window_q;
+  logic [1:0] kind_q;
+  cal_cfg_t window_cfg_q;
+  logic window_pair_q;
+  logic set_q;
+
+  // Loop state per reference set
+  logic [1:0] verdict_valid_q;
+  logic [1:0][2:0] verdict_q;
+  logic [1:0] overloaded_q;
+  logic [1:0] squares_valid_q;
+  logic frozen_q;
+
+  // Timers
+  logic [SETTLE_W-1:0] settle_q;
+  logic [7:0] gap_rounds_q;
+  logic [GAP_W-1:0] gap_cycles_q;
+  logic gap_done;
+
+  assign gap_done = gap_rounds_q == '0;
+
+  // Update datapath
+  logic update_init, update_restart, update_drop_average;
+  logic update_start, update_active, update_done, clear_changes;
+  logic run_offset, run_gain, run_skew;
+  logic update_read_en;
+  logic [SUBADC_W-1:0] update_read_subadc;
+  logic [QUANTITY_W-1:0] update_read_quantity;
+  logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset;
+  logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] gain;
+  logic [1:0] coef_changed, trim_changed, skew_updated;
+  logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
+  logic [1:0][2:0][1:0] gear;
+  logic [1:0] set_converged;
+
+  // Sets of the window and their verdicts
+  logic last_set;
+  logic [1:0] set_used;
+  logic [1:0] set_pass;
+  logic all_verdicts_frozen;
+  logic any_frozen;
+
+  assign last_set = window_pair_q || set_q;
+  assign set_used = window_pair_q ? 2'b01 : 2'b11;
+
+  always_comb begin
+    all_verdicts_frozen = 1'b1;
+    any_frozen = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      set_pass[s] = verdict_valid_q[s] && verdict_q[s] == '0 && !overloaded_q[s];
+      if (set_used[s]) begin
+        if (!verdict_valid_q[s] || verdict_q[s] == '0) begin
+          all_verdicts_frozen = 1'b0;
+        end
+        if ((verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s]) begin
+          any_frozen = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign run_offset = kind_q != KIND_QUAL && set_pass[set_q] && window_cfg_q.offset_en;
+  assign run_gain = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
+      window_cfg_q.gain_en;
+  assign run_skew = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
+      window_cfg_q.skew_en;
+
+  rsl_cal_update #(
+      .NUM_LANES(NUM_LANES)
+  ) u_update (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init         (update_init),
+      .restart      (update_restart),
+      .drop_average (update_drop_average),
+      .active_offset({coef_b.active_offset, coef_a.active_offset}),
+      .active_gain  ({coef_b.active_gain, coef_a.active_gain}),
+      .start        (update_start),
+      .set          (set_q),
+      .pair_mode    (window_pair_q),
+      .shifting     (state_q == CAL_ACQUIRE),
+      .run_offset   (run_offset),
+      .run_gain     (run_gain),
+      .run_skew     (run_skew),
+      .cfg          (window_cfg_q),
+      .clear_changes(clear_changes),
+      .trim_code    (trim_code),
+      .read_en      (update_read_en),
+      .read_subadc  (update_read_subadc),
+      .read_quantity(update_read_quantity),
+      .read_data    (stats.read_data),
+      .active       (update_active),
+      .done         (update_done),
+      .offset       (offset),
+      .gain         (gain),
+      .coef_changed (coef_changed),
+      .trim_step    (trim_step),
+      .trim_changed (trim_changed),
+      .skew_updated (skew_updated),
+      .gear         (gear),
+      .converged    (set_converged)
+  );
+
+  // Enable of the update logic, qualifier included, for the duty-cycle count
+  logic update_en;
+
+  assign update_en = update_active || qual_busy;
+
+  // Result bank, shared with the qualifier
+  assign stats.read_en = qual_busy ? qual_read_en : update_read_en;
+  assign stats.read_subadc = qual_busy ? qual_read_subadc : update_read_subadc;
+  assign stats.read_quantity = qual_busy ? qual_read_quantity : update_read_quantity;
+  assign qual_read_data = stats.read_data;
+
+  // Window requests
+  assign stats.enable = running;
+  assign stats.request = window_q == W_REQUEST;
+  assign stats.kind = kind_q;
+  assign stats.window_log2_m10 = window_cfg_q.window_log2_m10;
+  assign stats.pair_mode = window_pair_q;
+
+  // Qualifier request
+  assign qual_start = window_q == W_RUN && running && stats.done && !stats.discarded;
+  assign qual_full = kind_q == KIND_QUAL;
+  assign qual_pair_mode = window_pair_q;
+  assign qual_window_log2_m10 = window_cfg_q.window_log2_m10;
+  assign qual_ovr_thresh = window_cfg_q.qual_ovr_thresh;
+  assign qual_power_thresh = window_cfg_q.qual_power_thresh;
+  assign qual_tone_c = window_cfg_q.qual_tone_c;
+
+  // Update requests
+  assign update_start = window_q == W_UPDATE_START;
+  assign clear_changes = qual_start;
+
+  // Start conditions of the next window
+  logic may_start;
+
+  assign may_start = running && !stats.busy && settle_q == '0 && gap_done;
+
+  // Group control from the live registers
+  logic enable_rise, pair_change, hold_enter, hold_leave;
+
+  assign enable_rise = cal_cfg.enable && !enable_q;
+  assign pair_change = cal_cfg.enable && enable_q && pair_mode != pair_q && state_q != CAL_IDLE;
+  assign hold_enter = cal_cfg.enable && enable_q && !pair_change && cal_cfg.hold && running;
+  assign hold_leave = cal_cfg.enable && enable_q && !pair_change && !cal_cfg.hold &&
+      state_q == CAL_HOLD;
+
+  assign update_init = enable_rise;
+  assign update_restart = pair_change;
+  assign update_drop_average = hold_leave;
+
+  // Tracking interval and gap length of the window just finished
+  logic [7:0] interval;
+  logic [GAP_W-1:0] gap_period;
+
+  assign interval = window_cfg_q.track_interval < 8'(MIN_INTERVAL) ? 8'(MIN_INTERVAL) :
+      window_cfg_q.track_interval;
+  assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) + GAP_W'(GAP_EXTRA);
+
+  // Finish of a window
+  logic converge_now;
+  logic tracking_rate;
+
+  assign converge_now = state_q == CAL_ACQUIRE && (set_converged[0] && (window_pair_q || set_converged[1]));
+  assign tracking_rate = state_q == CAL_TRACK || converge_now || all_verdicts_frozen;
+
+  // Sequencing
+  logic [1:0] coef_offer_q;
+  logic trim_update_q;
+  logic [CAL_IRQ_W-1:0] evt_q;
+  logic evt_window_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q         <= CAL_IDLE;
+      resume_q        <= CAL_ACQUIRE;
+      enable_q        <= 1'b0;
+      pair_q          <= 1'b0;
+      converged_q     <= 1'b0;
+      window_q        <= W_OFF;
+      kind_q          <= KIND_QUAL;
+      window_cfg_q    <= '0;
+      window_pair_q   <= 1'b0;
+      set_q           <= 1'b0;
+      verdict_valid_q <= '0;
+      verdict_q       <= '0;
+      overloaded_q    <= '0;
+      squares_valid_q <= '0;
+      frozen_q        <= 1'b0;
+      settle_q        <= '0;
+      gap_rounds_q    <= '0;
+      gap_cycles_q    <= '0;
+      coef_offer_q    <= '0;
+      trim_update_q   <= 1'b0;
+      evt_q           <= '0;
+      evt_window_q    <= 1'b0;
+    end else begin
+      enable_q      <= cal_cfg.enable;
+      pair_q        <= pair_mode;
+      coef_offer_q  <= '0;
+      trim_update_q <= 1'b0;
+      evt_q         <= '0;
+      evt_window_q  <= 1'b0;
+
+      // Timers
+      if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      if (!gap_done) begin
+        if (gap_cycles_q == GAP_W'(1)) begin
+          gap_rounds_q <= gap_rounds_q - 1'b1;
+          gap_cycles_q <= gap_period;
+        end else begin
+          gap_cycles_q <= gap_cycles_q - 1'b1;
+        end
+      end
+
+      case (window_q)
+        W_OFF: begin
+          if (running) begin
+            window_q <= W_WAIT;
+          end
+        end
+
+        W_WAIT: begin
+          if (!running) begin
+            window_q <= W_OFF;
+          end else if (may_start) begin
+            window_cfg_q <= cal_cfg;
+            if (cal_cfg.window_log2_m10 > MAX_LOG2_M10) begin
+              window_cfg_q.window_log2_m10 <= MAX_LOG2_M10;
+            end
+            window_pair_q <= pair_mode;
+            window_q      <= W_REQUEST;
+          end
+        end
+
+        W_REQUEST: begin
+          if (!running) begin
+            window_q <= W_OFF;
+          end else if (stats.discarded) begin
+            window_q <= W_WAIT;
+          end else if (stats.started) begin
+            window_q <= W_RUN;
+          end
+        end
+
+        W_RUN: begin
+          if (!running) begin
+            window_q <= W_OFF;
+          end else if (stats.discarded) begin
+            window_q <= W_WAIT;
+          end else if (stats.done) begin
+            window_q <= W_QUALIFY;
+          end
+        end
+
+        W_QUALIFY: begin
+          if (qual_done) begin
+            for (int s = 0; s < 2; s++) begin
+              if (kind_q == KIND_QUAL) begin
+                verdict_valid_q[s] <= 1'b1;
+                verdict_q[s]       <= qual_reasons[s];
+                overloaded_q[s]    <= 1'b0;
+                squares_valid_q[s] <= 1'b0;
+              end else begin
+                overloaded_q[s] <= qual_reasons[s][0];
+                if (kind_q == KIND_SQUARES) begin
+                  squares_valid_q[s] <= verdict_valid_q[s] && verdict_q[s] == '0 &&
+                      !qual_reasons[s][0];
+                end
+              end
+            end
+            set_q    <= 1'b0;
+            window_q <= W_UPDATE_START;
+          end
+        end
+
+        W_UPDATE_START: begin
+          window_q <= W_UPDATE_WAIT;
+        end
+
+        W_UPDATE_WAIT: begin
+          if (update_done) begin
+            if (last_set) begin
+              window_q <= W_FINISH;
+            end else begin
+              set_q    <= 1'b1;
+              window_q <= W_UPDATE_START;
+            end
+          end
+        end
+
+        // A window whose processing ends after ENABLE fell is dropped whole
+        W_FINISH: begin
+          if (state_q == CAL_IDLE) begin
+            window_q <= W_OFF;
+          end else begin
+            evt_window_q <= 1'b1;
+            frozen_q <= any_frozen;
+            evt_q[CAL_IRQ_FREEZE_ON] <= any_frozen && !frozen_q;
+            evt_q[CAL_IRQ_FREEZE_OFF] <= !any_frozen && frozen_q;
+            if (converge_now) begin
+              state_q <= CAL_TRACK;
+              converged_q <= 1'b1;
+              evt_q[CAL_IRQ_CONVERGED] <= 1'b1;
+            end
+
+            if (kind_q == KIND_ADJACENT || (kind_q == KIND_QUAL && all_verdicts_frozen)) begin
+              kind_q <= KIND_QUAL;
+            end else begin
+              kind_q <= kind_q + 1'b1;
+            end
+
+            if (tracking_rate) begin
+              gap_rounds_q <= interval - 1'b1;
+              gap_cycles_q <= gap_period;
+            end
+
+            coef_offer_q <= coef_changed;
+            if (skew_updated != '0) begin
+              window_q <= W_TRIM;
+            end else begin
+              window_q <= running ? W_WAIT : W_OFF;
+            end
+          end
+        end
+
+        W_TRIM: begin
+          if (state_q == CAL_IDLE) begin
+            window_q <= W_OFF;
+          end else if (!trim.busy) begin
+            trim_update_q <= 1'b1;
+            window_q <= W_TRIM_WAIT;
+          end
+        end
+
+        W_TRIM_WAIT: begin
+          if (trim.applied) begin
+            if (trim_changed != '0) begin
+              settle_q <= SETTLE_W'(SETTLE_CYCLES);
+            end
+            window_q <= running ? W_WAIT : W_OFF;
+          end
+        end
+
+        default: begin
+          window_q <= W_OFF;
+        end
+      endcase
+
+      // Register control acts at once and takes precedence over the window
+      if (!cal_cfg.enable) begin
+        state_q <= CAL_IDLE;
+      end else if (enable_rise) begin
+        state_q         <= cal_cfg.hold ? CAL_HOLD : CAL_ACQUIRE;
+        resume_q        <= CAL_ACQUIRE;
+        converged_q     <= 1'b0;
+        kind_q          <= KIND_QUAL;
+        verdict_valid_q <= '0;
+        overloaded_q    <= '0;
+        squares_valid_q <= '0;
+        gap_rounds_q    <= '0;
+      end else if (pair_change) begin
+        if (state_q == CAL_HOLD) begin
+          resume_q <= CAL_ACQUIRE;
+        end else begin
+          state_q <= CAL_ACQUIRE;
+        end
+        kind_q          <= KIND_QUAL;
+        verdict_valid_q <= '0;
+        overloaded_q    <= '0;
+        squares_valid_q <= '0;
+        gap_rounds_q    <= '0;
+        if (window_q == W_REQUEST || window_q == W_RUN) begin
+          window_q <= W_WAIT;
+        end
+      end else if (hold_enter) begin
+        resume_q <= state_q;
+        state_q  <= CAL_HOLD;
+      end else if (hold_leave) begin
+        state_q         <= resume_q;
+        kind_q          <= KIND_QUAL;
+        verdict_valid_q <= '0;
+        overloaded_q    <= '0;
+        squares_valid_q <= '0;
+        gap_rounds_q    <= '0;
+      end
+    end
+  end
+
+  // Offers and trim moves
+  assign coef_a.update = coef_offer_q[0] && state_q != CAL_IDLE;
+  assign coef_a.offset = offset[0];
+  assign coef_a.gain = gain[0];
+  assign coef_b.update = coef_offer_q[1] && state_q != CAL_IDLE;
+  assign coef_b.offset = offset[1];
+  assign coef_b.gain = gain[1];
+
+  assign trim.update = trim_update_q;
+  assign trim.update_ch = skew_updated;
+  assign trim.pair_mode = window_pair_q;
+  assign trim.step = trim_step;
+  assign trim.cal_idle = state_q == CAL_IDLE;
+
+  // Status: lowest gear of each quantity over the sets in use
+  always_comb begin
+    cal_status = '0;
+    cal_status.state = state_q;
+    cal_status.frozen = frozen_q;
+    cal_status.converged = converged_q;
+    cal_status.gear_offset = 2'd3;
+    cal_status.gear_gain = 2'd3;
+    cal_status.gear_skew = 2'd3;
+    for (int s = 0; s < 2; s++) begin
+      if (set_used[s]) begin
+        if (gear[s][0] < cal_status.gear_offset) cal_status.gear_offset = gear[s][0];
+        if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
+        if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
+        cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
+            (overloaded_q[s] ? REASON_OVERLOAD : 3'b000);
+      end
+    end
+  end
+
+  assign evt_cal = evt_q;
+  assign evt_window = evt_window_q;
+
+endmodule

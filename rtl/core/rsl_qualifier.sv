@@ -1,0 +1,462 @@
+// Signal qualifier of one calibration group. After every window it sums the
+// overrange counts of each reference set, and after a qualifier window it also
+// forms D, S and V from the result bank and runs the power and tone tests with
+// exact integer arithmetic. The work is serial over the set's sub-ADCs on one
+// wide adder and one narrow multiplier, because it runs once per window.
+module rsl_qualifier
+  import rsl_pkg::*;
+#(
+    parameter  int unsigned NUM_LANES  = 8,
+    localparam int unsigned SUBADC_W   = $clog2(2 * NUM_LANES),
+    localparam int unsigned QUANTITY_W = 3,
+    localparam int unsigned RESULT_W   = 54
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Request from the sequencer, with the window's register copy
+    input logic        start,
+    input logic        full,
+    input logic        pair_mode,
+    input logic [ 3:0] window_log2_m10,
+    input logic [15:0] qual_ovr_thresh,
+    input logic [31:0] qual_power_thresh,
+    input logic [15:0] qual_tone_c,
+
+    // Result bank, read through the sequencer
+    output logic                         read_en,
+    output logic        [  SUBADC_W-1:0] read_subadc,
+    output logic        [QUANTITY_W-1:0] read_quantity,
+    input  logic signed [  RESULT_W-1:0] read_data,
+
+    // Verdict per reference set: bit 0 overload, bit 1 power, bit 2 tone
+    output logic            busy,
+    output logic            done,
+    output logic [1:0][2:0] reasons
+);
+
+  localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
+  localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
+  localparam logic [QUANTITY_W-1:0] QUANTITY_DSQ = 3'd3;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_SSQ = 3'd4;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_PS = 3'd5;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_OVR = 3'd6;
+
+  localparam int unsigned WIDE_W = 96;
+  localparam int unsigned OVR_SUM_W = 26;
+  localparam int unsigned COUNT_W = 7;
+  localparam int unsigned MULT_W = 20;
+  localparam int unsigned PRODUCT_W = 2 * MULT_W;
+  localparam int unsigned CHUNK_W = 19;
+  localparam int unsigned PS_W = 38;
+  localparam int unsigned TONE_SHIFT = 17;
+  localparam int unsigned WIDE_LATENCY = 5;
+  localparam int unsigned MULT_LATENCY = 4;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  typedef enum logic [2:0] {
+    PH_IDLE,
+    PH_OVR,
+    PH_DSQ,
+    PH_SSQ,
+    PH_PS,
+    PH_TEST,
+    PH_NEXT
+  } phase_e;
+
+  // Request copy
+  logic full_q, pair_q;
+  logic [4:0] log2n_q;
+  logic [15:0] ovr_thresh_q;
+  logic [31:0] power_thresh_q;
+  logic [16:0] margin_q;
+
+  // Sequencing
+  phase_e phase_q;
+  logic [COUNT_W-1:0] count_q;
+  logic set_q;
+  logic [SUBADC_W:0] members;
+  logic [SUBADC_W-1:0] first_member;
+  logic [LANE_BITS+1:0] set_bits;
+
+  assign members = pair_q ? (SUBADC_W + 1)'(NUM_SUBADC) : (SUBADC_W + 1)'(NUM_LANES);
+  assign first_member = (!pair_q && set_q) ? SUBADC_W'(NUM_LANES) : '0;
+  assign set_bits = pair_q ? (LANE_BITS + 2)'(LANE_BITS + 1) : (LANE_BITS + 2)'(LANE_BITS);
+
+  // Wide adder and multiplier
+  logic wide_operate, wide_load, wide_negate_x, wide_negate_y;
+  wide_t wide_base, wide_x, wide_y, wide_result;
+  logic signed [MULT_W-1:0] mult_a, mult_b;
+  logic signed [PRODUCT_W-1:0] product;
+  logic arith_enable;
+
+  assign arith_enable = phase_q != PH_IDLE;
+
+  rsl_cal_wide #(
+      .WIDTH(WIDE_W)
+  ) u_wide (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (arith_enable),
+      .operate (wide_operate),
+      .load    (wide_load),
+      .base    (wide_base),
+      .x       (wide_x),
+      .negate_x(wide_negate_x),
+      .y       (wide_y),
+      .negate_y(wide_negate_y),
+      .result  (wide_result)
+  );
+
+  rsl_cal_mult #(
+      .A_W(MULT_W),
+      .B_W(MULT_W)
+  ) u_mult (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .enable (arith_enable),
+      .a      (mult_a),
+      .b      (mult_b),
+      .product(product)
+  );
+
+  // Set totals
+  logic [OVR_SUM_W-1:0] ovr_sum_q;
+  wide_t dsq_q, ssq_q, dc_q, power_q, rest_q;
+  logic signed [PS_W-1:0] ps_q;
+
+  function automatic wide_t extend(logic signed [RESULT_W-1:0] value);
+    return WIDE_W'(value);
+  endfunction
+
+  function automatic logic signed [MULT_W-1:0] chunk(wide_t value, int unsigned index);
+    return MULT_W'(value[index*CHUNK_W+:CHUNK_W]);
+  endfunction
+
+  // Pass timing, counted from the first cycle of the phase
+  logic [COUNT_W-1:0] item;
+  logic [1:0] term;
+  logic issue, data_valid, data_first, data_last;
+  logic ps_issue, ps_product_valid, ps_product_first;
+  logic [COUNT_W-1:0] ps_product_count;
+  logic [COUNT_W-1:0] ps_span;
+
+  assign ps_span = pair_q ? COUNT_W'(3 * NUM_SUBADC) : COUNT_W'(3 * NUM_LANES);
+  logic pass_end, ps_end;
+
+  assign issue = count_q < COUNT_W'(members);
+  assign data_valid = count_q != '0 && count_q <= COUNT_W'(members);
+  assign data_first = count_q == COUNT_W'(1);
+  assign data_last = count_q == COUNT_W'(members);
+  assign pass_end = count_q == COUNT_W'(members) + COUNT_W'(WIDE_LATENCY);
+
+  // The PS pass reads one sub-ADC every three cycles and feeds the multiplier
+  // with hi*hi, hi*lo and lo*lo on terms 1, 2 and 0. The term travels with the
+  // product through the multiplier's latency.
+  logic [COUNT_W-1:0] item_q;
+  logic [1:0] term_q;
+
+  assign item = item_q;
+  assign term = term_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      item_q <= '0;
+      term_q <= '0;
+    end else if (phase_q != PH_PS) begin
+      item_q <= '0;
+      term_q <= '0;
+    end else if (term_q == 2'd2) begin
+      item_q <= item_q + 1'b1;
+      term_q <= '0;
+    end else begin
+      term_q <= term_q + 1'b1;
+    end
+  end
+
+  logic [MULT_LATENCY-1:0][1:0] product_term_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_term_q <= '0;
+    end else if (phase_q == PH_PS) begin
+      product_term_q <= {product_term_q[MULT_LATENCY-2:0], term_q};
+    end
+  end
+
+  assign ps_issue = term == 2'd0 && item < COUNT_W'(members) && count_q < ps_span;
+  assign ps_product_count = count_q - COUNT_W'(MULT_LATENCY + 1);
+  assign ps_product_valid = count_q > COUNT_W'(MULT_LATENCY) && ps_product_count < ps_span;
+  assign ps_product_first = count_q == COUNT_W'(MULT_LATENCY + 1);
+  assign ps_end = ps_product_count == ps_span - COUNT_W'(1) + COUNT_W'(WIDE_LATENCY);
+
+  // Test schedule
+  localparam logic [COUNT_W-1:0] T_SUM = 7'd0;
+  localparam logic [COUNT_W-1:0] T_REST = 7'd1;
+  localparam logic [COUNT_W-1:0] T_POWER = 7'd2;
+  localparam logic [COUNT_W-1:0] T_EVEN_MULT = T_SUM + 7'(WIDE_LATENCY) + 7'd1;
+  localparam logic [COUNT_W-1:0] T_ODD_MULT = T_EVEN_MULT + 7'd3;
+  localparam logic [COUNT_W-1:0] T_EVEN_OP = T_EVEN_MULT + 7'(MULT_LATENCY);
+  localparam logic [COUNT_W-1:0] T_ODD_OP = T_ODD_MULT + 7'(MULT_LATENCY);
+  localparam logic [COUNT_W-1:0] T_EVEN_RESULT = T_EVEN_OP + 7'd2 + 7'(WIDE_LATENCY);
+  localparam logic [COUNT_W-1:0] T_ODD_RESULT = T_ODD_OP + 7'd2 + 7'(WIDE_LATENCY);
+
+  logic [5:0] power_shift;
+  logic [4:0] dc_shift_up, dc_shift_down;
+  logic signed [CHUNK_W:0] ps_high;
+  logic [CHUNK_W-1:0] ps_low;
+
+  assign power_shift   = 6'(log2n_q) + 6'd10 + 6'(set_bits);
+  assign dc_shift_up   = 5'd20 - log2n_q;
+  assign dc_shift_down = log2n_q;
+
+  // Operands
+  always_comb begin
+    logic signed [PS_W-1:0] ps;
+    logic [1:0] index;
+    index = '0;
+    read_en = 1'b0;
+    read_subadc = '0;
+    read_quantity = QUANTITY_OVR;
+    wide_operate = 1'b0;
+    wide_load = 1'b0;
+    wide_base = '0;
+    wide_x = '0;
+    wide_y = '0;
+    wide_negate_x = 1'b0;
+    wide_negate_y = 1'b0;
+    mult_a = '0;
+    mult_b = '0;
+    ps = '0;
+    ps_high = '0;
+    ps_low = '0;
+
+    case (phase_q)
+      PH_OVR, PH_DSQ, PH_SSQ: begin
+        read_en = issue;
+        read_subadc = first_member + SUBADC_W'(count_q);
+        read_quantity = phase_q == PH_OVR ? QUANTITY_OVR : (phase_q == PH_DSQ ? QUANTITY_DSQ : QUANTITY_SSQ);
+        wide_operate = phase_q != PH_OVR && data_valid;
+        wide_load = data_first;
+        wide_x = extend(read_data);
+      end
+
+      PH_PS: begin
+        read_en = ps_issue;
+        read_subadc = first_member + SUBADC_W'(item);
+        read_quantity = QUANTITY_PS;
+
+        // Signed high part and unsigned low part of PS
+        ps = term == 2'd1 ? PS_W'(read_data) : ps_q;
+        ps_high = (CHUNK_W + 1)'(ps >>> CHUNK_W);
+        ps_low = ps[CHUNK_W-1:0];
+        case (term)
+          2'd1: begin
+            mult_a = MULT_W'(ps_high);
+            mult_b = MULT_W'(ps_high);
+          end
+          2'd2: begin
+            mult_a = MULT_W'(ps_high);
+            mult_b = MULT_W'({1'b0, ps_low});
+          end
+          default: begin
+            mult_a = MULT_W'({1'b0, ps_low});
+            mult_b = MULT_W'({1'b0, ps_low});
+          end
+        endcase
+
+        // floor(PS^2 / 2^w) = hh << (38 - w) + hl << (20 - w) + (ll >> w), as w <= 20
+        wide_operate = ps_product_valid;
+        wide_load = ps_product_first;
+        case (product_term_q[MULT_LATENCY-1])
+          2'd1: wide_x = WIDE_W'(product) << (dc_shift_up + 5'd18);
+          2'd2: wide_x = WIDE_W'(product) << dc_shift_up;
+          default: wide_x = WIDE_W'(product) >> dc_shift_down;
+        endcase
+      end
+
+      PH_TEST: begin
+        // D + S, D + S - V and D + S - (POWER << shift)
+        wide_base = dsq_q;
+        wide_x = ssq_q;
+        wide_y = '0;
+        if (count_q == T_REST) begin
+          wide_y = dc_q;
+        end else if (count_q == T_POWER) begin
+          wide_y = WIDE_W'(power_thresh_q) << power_shift;
+        end
+        wide_operate = count_q <= T_POWER;
+        wide_load = 1'b1;
+        wide_negate_y = count_q != T_SUM;
+
+        // margin * (D + S) and margin * (D + S - V), 19 bits at a time. Three
+        // chunks are enough because D + S stays below 2^57 even for w = 20.
+        mult_a = MULT_W'(margin_q);
+        if (count_q >= T_EVEN_MULT && count_q < T_ODD_MULT) begin
+          mult_b = chunk(power_q, 32'(count_q - T_EVEN_MULT));
+        end else if (count_q >= T_ODD_MULT && count_q < T_ODD_MULT + 7'd3) begin
+          mult_b = chunk(rest_q, 32'(count_q - T_ODD_MULT));
+        end
+
+        // margin * (D + S) - D << 17, and margin * (D + S - V) - (S - V) << 17
+        if (count_q >= T_EVEN_OP && count_q < T_ODD_OP + 7'd3) begin
+          index = 2'(count_q >= T_ODD_OP ? count_q - T_ODD_OP : count_q - T_EVEN_OP);
+          wide_operate = 1'b1;
+          wide_load = index == 2'd0;
+          wide_base = count_q == T_ODD_OP ? dc_q << TONE_SHIFT : '0;
+          wide_x = WIDE_W'(product) << (CHUNK_W * index);
+          wide_y = count_q == T_ODD_OP ? ssq_q << TONE_SHIFT : dsq_q << TONE_SHIFT;
+          wide_negate_y = index == 2'd0;
+          if (index != 2'd0) begin
+            wide_y = '0;
+          end
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // Phase sequencing
+  logic [1:0][2:0] reasons_q;
+  logic done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q        <= PH_IDLE;
+      count_q        <= '0;
+      set_q          <= 1'b0;
+      full_q         <= 1'b0;
+      pair_q         <= 1'b0;
+      log2n_q        <= 5'd10;
+      ovr_thresh_q   <= '0;
+      power_thresh_q <= '0;
+      margin_q       <= '0;
+      reasons_q      <= '0;
+      done_q         <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+
+      case (phase_q)
+        PH_IDLE: begin
+          if (start) begin
+            full_q         <= full;
+            pair_q         <= pair_mode;
+            log2n_q        <= 5'd10 + 5'(window_log2_m10);
+            ovr_thresh_q   <= qual_ovr_thresh;
+            power_thresh_q <= qual_power_thresh;
+            margin_q       <= 17'h10000 - 17'(qual_tone_c);
+            set_q          <= 1'b0;
+            reasons_q      <= '0;
+            count_q        <= '0;
+            phase_q        <= PH_OVR;
+          end
+        end
+
+        PH_OVR: begin
+          count_q <= count_q + 1'b1;
+          if (data_last) begin
+            count_q <= '0;
+            phase_q <= full_q ? PH_DSQ : PH_NEXT;
+          end
+        end
+
+        PH_DSQ, PH_SSQ: begin
+          count_q <= count_q + 1'b1;
+          if (pass_end) begin
+            count_q <= '0;
+            phase_q <= phase_q == PH_DSQ ? PH_SSQ : PH_PS;
+          end
+        end
+
+        PH_PS: begin
+          count_q <= count_q + 1'b1;
+          if (ps_end) begin
+            count_q <= '0;
+            phase_q <= PH_TEST;
+          end
+        end
+
+        PH_TEST: begin
+          count_q <= count_q + 1'b1;
+          if (count_q == T_ODD_RESULT) begin
+            count_q <= '0;
+            phase_q <= PH_NEXT;
+          end
+        end
+
+        PH_NEXT: begin
+          if (!pair_q && !set_q) begin
+            set_q   <= 1'b1;
+            phase_q <= PH_OVR;
+          end else begin
+            done_q  <= 1'b1;
+            phase_q <= PH_IDLE;
+          end
+        end
+
+        default: begin
+          phase_q <= PH_IDLE;
+        end
+      endcase
+
+      // Overrange count, judged in every window
+      if (phase_q == PH_OVR && data_valid) begin
+        if (data_last && (ovr_sum_q + OVR_SUM_W'(read_data) > OVR_SUM_W'(ovr_thresh_q))) begin
+          reasons_q[set_q][0] <= 1'b1;
+        end
+      end
+
+      if (phase_q == PH_TEST) begin
+        if (count_q == T_POWER + 7'(WIDE_LATENCY) && wide_result[WIDE_W-1]) begin
+          reasons_q[set_q][1] <= 1'b1;
+        end
+        if ((count_q == T_EVEN_RESULT || count_q == T_ODD_RESULT) && !wide_result[WIDE_W-1]) begin
+          reasons_q[set_q][2] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Totals
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ovr_sum_q <= '0;
+      dsq_q     <= '0;
+      ssq_q     <= '0;
+      dc_q      <= '0;
+      power_q   <= '0;
+      rest_q    <= '0;
+      ps_q      <= '0;
+    end else if (arith_enable) begin
+      if (phase_q == PH_OVR && data_valid) begin
+        ovr_sum_q <= (data_first ? '0 : ovr_sum_q) + OVR_SUM_W'(read_data);
+      end
+      if (phase_q == PH_DSQ && pass_end) begin
+        dsq_q <= wide_result;
+      end
+      if (phase_q == PH_SSQ && pass_end) begin
+        ssq_q <= wide_result;
+      end
+      if (phase_q == PH_PS && ps_end) begin
+        dc_q <= wide_result;
+      end
+      if (phase_q == PH_PS && term == 2'd1) begin
+        ps_q <= PS_W'(read_data);
+      end
+      if (phase_q == PH_TEST && count_q == T_SUM + 7'(WIDE_LATENCY)) begin
+        power_q <= wide_result;
+      end
+      if (phase_q == PH_TEST && count_q == T_REST + 7'(WIDE_LATENCY)) begin
+        rest_q <= wide_result;
+      end
+    end
+  end
+
+  assign busy = phase_q != PH_IDLE;
+  assign done = done_q;
+  assign reasons = reasons_q;
+
+endmodule
