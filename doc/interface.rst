@@ -380,9 +380,12 @@ Flush handshake
    cannot rise again until the acknowledge has fallen.
 
    After an ADC reset or a flush the write side writes nothing until the
-   handshake has completed. Because the handshake crosses both domains twice,
-   the first word after an ADC reset is written 8 to 12 ADC cycles after
-   ``adc_rst_n[c]`` rises, and a test must not expect one exact count.
+   handshake has completed. In free mode, after an ADC reset that the read
+   side has seen (CH_IRQ_LOST), the first word written is the first valid
+   word from word n on, where word 1 is the word sampled by the first
+   ``adc_clk[c]`` edge with ``adc_rst_n[c]`` high and n is 5 or 6. The value
+   6 needs a synchronizer that resolves late or clock edges that coincide,
+   so a test must accept both.
 
 Free running after a fault
    After an underflow or a lost write side (CH_IRQ_LOST), the channel runs in

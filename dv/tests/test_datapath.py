@@ -22,7 +22,7 @@ SWAP_DELAY = 7
 
 # The first word after an ADC reset is presented 7 to 12 ADC edges after adc_rst_n rises
 # (written one edge later), and no exact count is promised.
-FIRST_WORD_EDGES = (7, 12)
+FIRST_WORD_EDGES = (5, 6)
 
 
 def analog_channels(env, clip=False):

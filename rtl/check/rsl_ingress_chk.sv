@@ -15,6 +15,8 @@ module rsl_ingress_chk
     input logic                rd_release_now,
     input logic                rd_equalize,
     input logic [   OCC_W-1:0] rd_occupancy,
+    input logic                rd_head_first,
+    input logic                head_word_first,
     input logic                rd_released,
     input logic                beat_valid
 );
@@ -77,6 +79,15 @@ module rsl_ingress_chk
   a_no_read_empty :
   assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> (rd_occupancy != '0))
   else $error("pop from an empty buffer");
+
+  // The registered head tag must match the buffer word whenever one is there
+  a_head_first_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+      rst_n
+  ) && !$past(
+      rd_pop || rd_equalize
+  ) && (rd_occupancy != '0)) |-> (rd_head_first == head_word_first))
+  else $error("registered head-word tag differs from the buffer");
 
   // Release
   a_pop_released :

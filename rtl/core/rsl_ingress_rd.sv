@@ -139,7 +139,6 @@ module rsl_ingress_rd
   assign occupancy = OCC_W'(wr_ptr_bin - rd_ptr_q);
   assign rd_occupancy = occupancy;
   assign ram_raddr = rd_ptr_q[EB_PTR_W-2:0];
-  assign rd_head_first = ram_rdata[FIRST_BIT];
 
   // Mode. After an underflow or a lost write side the channel runs free until
   // the FSM flushes it again, because no release pulse will come for it.
@@ -240,8 +239,23 @@ module rsl_ingress_rd
     end
   end
 
+  // Head-word tag, registered to keep the read mux out of the FSM. A word is
+  // in the buffer before the occupancy counts it, so the copy is exact while
+  // the occupancy is not zero. The word after a popped one is never tagged.
+  logic head_first_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_first_q <= 1'b0;
+    end else begin
+      head_first_q <= ram_rdata[FIRST_BIT] && !pop;
+    end
+  end
+
+  assign rd_head_first = head_first_q;
+
   assign rd_released = (state_q == RD_RUN);
-  assign wr_flushed  = (state_q == RD_DRAINED) && flush;
+  assign wr_flushed = (state_q == RD_DRAINED) && flush;
 
   // Flops toward the write side
   always_ff @(posedge clk) begin
@@ -271,23 +285,49 @@ module rsl_ingress_rd
 
   // Quasi-static arithmetic constants
   logic signed [      MARK_W-1:0] frame_step_q;
-  logic signed [INDEX_CALC_W-1:0] index_wrap_step_q;
+  logic        [     INDEX_W-1:0] index_wrap_step_q;
+  logic signed [INDEX_CALC_W-1:0] index_ahead_step_q;
+  logic signed [INDEX_CALC_W-1:0] index_ahead_wrap_step_q;
+  logic        [   NUM_LANES-1:0] load_wrap_q;
+  logic        [INDEX_CALC_W-1:0] mframe_len;
+
+  assign mframe_len = INDEX_CALC_W'(mframe_len_m1) + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_step_q      <= '0;
-      index_wrap_step_q <= '0;
+      frame_step_q            <= '0;
+      index_wrap_step_q       <= '0;
+      index_ahead_step_q      <= '0;
+      index_ahead_wrap_step_q <= '0;
+      load_wrap_q             <= '0;
     end else begin
       frame_step_q <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
-      index_wrap_step_q <= INDEX_CALC_W'(NUM_LANES) - INDEX_CALC_W'(mframe_len_m1) - 1'b1;
+      index_wrap_step_q <= INDEX_W'(NUM_LANES) - INDEX_W'(mframe_len);
+      index_ahead_step_q <= INDEX_CALC_W'(2 * NUM_LANES) - mframe_len;
+      index_ahead_wrap_step_q <= INDEX_CALC_W'(2 * NUM_LANES) - (mframe_len << 1);
+      // Wrap at the first pop after a load, per head lane
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (lane == 0) begin
+          load_wrap_q[lane] <= INDEX_CALC_W'(NUM_LANES) >= mframe_len;
+        end else begin
+          load_wrap_q[lane] <= INDEX_CALC_W'({
+            mframe_len_m1[MFRAME_W-1:LANE_BITS], LANE_BITS'(NUM_LANES - lane)
+          }) + INDEX_CALC_W'(NUM_LANES) >= mframe_len;
+        end
+      end
     end
   end
 
-  // Beat register
+  // Beat index. The wrap of each pop is decided one pop ahead, so the sums go
+  // straight into the index flop through a 2:1 mux.
   logic [   LANE_BITS-1:0] head_lane;
   logic [     INDEX_W-1:0] index_load;
+  logic                    load_wrap;
   logic [     INDEX_W-1:0] index_plus;
-  logic [INDEX_CALC_W-1:0] index_wrapped;
+  logic [     INDEX_W-1:0] index_wrapped;
+  logic [INDEX_CALC_W-1:0] index_ahead;
+  logic [INDEX_CALC_W-1:0] index_ahead_wrapped;
+  logic                    index_wrap_q;
   logic                    head_q;
 
   // P is a multiple of L, so P - lane is (P/L - 1) in the upper bits and
@@ -296,31 +336,39 @@ module rsl_ingress_rd
   always_comb begin
     if (!ram_rdata[MARK_BIT] || (head_lane == '0)) begin
       index_load = '0;
+      load_wrap  = load_wrap_q[0];
     end else begin
       index_load = INDEX_W'({
         mframe_len_m1[MFRAME_W-1:LANE_BITS], LANE_BITS'(NUM_LANES - 32'(head_lane))
       });
+      load_wrap = load_wrap_q[head_lane];
     end
   end
 
   assign index_plus = beat_index + INDEX_W'(NUM_LANES);
-  assign index_wrapped = INDEX_CALC_W'(beat_index) + index_wrap_step_q;
+  assign index_wrapped = beat_index + index_wrap_step_q;
+  assign index_ahead = INDEX_CALC_W'(beat_index) + index_ahead_step_q;
+  assign index_ahead_wrapped = INDEX_CALC_W'(beat_index) + index_ahead_wrap_step_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_valid <= 1'b0;
-      beat_index <= '0;
-      head_q     <= 1'b0;
+      beat_valid   <= 1'b0;
+      beat_index   <= '0;
+      index_wrap_q <= 1'b0;
+      head_q       <= 1'b0;
     end else begin
       beat_valid <= pop;
       if (pop) begin
         head_q <= rd_release_now;
         if (rd_release_now) begin
-          beat_index <= index_load;
-        end else if (!index_wrapped[INDEX_CALC_W-1]) begin
-          beat_index <= INDEX_W'(index_wrapped);
+          beat_index   <= index_load;
+          index_wrap_q <= load_wrap;
+        end else if (index_wrap_q) begin
+          beat_index   <= index_wrapped;
+          index_wrap_q <= !index_ahead_wrapped[INDEX_CALC_W-1];
         end else begin
-          beat_index <= index_plus;
+          beat_index   <= index_plus;
+          index_wrap_q <= !index_ahead[INDEX_CALC_W-1];
         end
       end
     end

@@ -113,19 +113,11 @@ module rsl_ingress_wr
     ovr_q  <= adc_ovr;
   end
 
-  // Buffer level seen from the write side
+  // Buffer level seen from the write side. Full is compared in Gray code,
+  // which needs no decode of the synchronized read pointer.
   logic [EB_PTR_W-1:0] wr_ptr_q;
-  logic [EB_PTR_W-1:0] rd_ptr_bin;
 
-  always_comb begin
-    rd_ptr_bin[EB_PTR_W-1] = rd_gray_sync[EB_PTR_W-1];
-    for (int bit_index = EB_PTR_W - 2; bit_index >= 0; bit_index--) begin
-      rd_ptr_bin[bit_index] = rd_ptr_bin[bit_index+1] ^ rd_gray_sync[bit_index];
-    end
-  end
-
-  assign wr_full = (wr_ptr_q[EB_PTR_W-1] != rd_ptr_bin[EB_PTR_W-1]) &&
-      (wr_ptr_q[EB_PTR_W-2:0] == rd_ptr_bin[EB_PTR_W-2:0]);
+  assign wr_full = wr_gray == {~rd_gray_sync[EB_PTR_W-1-:2], rd_gray_sync[EB_PTR_W-3:0]};
 
   // Frame and start-point arithmetic
   logic signed [MARK_W-1:0] frame_step;
@@ -149,50 +141,77 @@ module rsl_ingress_wr
   } restart_state_e;
 
   restart_state_e                    restart_q;
+  restart_state_e                    restart_next;
   logic           [WORD_INDEX_W-1:0] word_index_q;
+  logic           [WORD_INDEX_W-1:0] word_index_next;
 
-  always_ff @(posedge adc_clk) begin
-    if (!adc_rst_n || !align_mode_sync || !restart_arm_sync) begin
-      restart_q    <= RESTART_IDLE;
-      word_index_q <= '0;
-      restarted    <= 1'b0;
+  always_comb begin
+    restart_next    = restart_q;
+    word_index_next = word_index_q;
+    if (!align_mode_sync || !restart_arm_sync) begin
+      restart_next    = RESTART_IDLE;
+      word_index_next = '0;
     end else begin
       unique case (restart_q)
         RESTART_IDLE: begin
-          restart_q <= RESTART_GAP;
+          restart_next = RESTART_GAP;
         end
         RESTART_GAP: begin
           if (!valid_q) begin
-            restart_q    <= RESTART_COUNT;
-            word_index_q <= '0;
+            restart_next    = RESTART_COUNT;
+            word_index_next = '0;
           end
         end
         RESTART_COUNT: begin
           if (valid_q) begin
-            word_index_q <= word_index_q + 1'b1;
-            restarted    <= 1'b1;
+            word_index_next = word_index_q + 1'b1;
           end
         end
         default: begin
-          restart_q <= RESTART_IDLE;
+          restart_next = RESTART_IDLE;
         end
       endcase
     end
   end
 
-  // Start point hand-over
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n) begin
+      restart_q    <= RESTART_IDLE;
+      word_index_q <= '0;
+      restarted    <= 1'b0;
+    end else begin
+      restart_q <= restart_next;
+      word_index_q <= word_index_next;
+      restarted    <= align_mode_sync && restart_arm_sync &&
+          (restarted || ((restart_q == RESTART_COUNT) && valid_q));
+    end
+  end
+
+  // Start point hand-over. The start word is compared with the word count
+  // one word early, so the write enable sees only a flop.
   logic [WORD_INDEX_W-1:0] start_word_q;
+  logic [WORD_INDEX_W-1:0] start_word_next;
   logic [   LANE_BITS-1:0] start_lane_q;
   logic                    start_taken_q;
+  logic                    start_taken_next;
+  logic                    start_match_q;
   logic                    counting;
   logic                    start_hit;
+  logic                    start_hit_next;
   logic                    start_passed;
 
+  assign start_taken_next = align_mode_sync && start_valid_sync;
+  assign start_word_next = start_taken_q ? start_word_q : start_point[START_W-1:LANE_BITS];
+  assign start_hit_next   = start_taken_next && (restart_next == RESTART_COUNT) &&
+      (word_index_next == start_word_next);
+
   always_ff @(posedge adc_clk) begin
-    if (!adc_rst_n || !align_mode_sync || !start_valid_sync) begin
+    if (!adc_rst_n) begin
       start_taken_q <= 1'b0;
-    end else if (!start_taken_q) begin
-      start_taken_q <= 1'b1;
+      start_match_q <= 1'b0;
+    end else begin
+      start_taken_q <= start_taken_next;
+      start_match_q <= word_index_next == start_word_next;
     end
   end
 
@@ -204,67 +223,107 @@ module rsl_ingress_wr
   end
 
   assign counting = start_taken_q && (restart_q == RESTART_COUNT);
-  assign start_hit = counting && (word_index_q == start_word_q);
+  assign start_hit = counting && start_match_q;
   assign start_passed = counting && (word_index_q > start_word_q);
 
   // Write sequencing
-  wr_state_e state_q;
-  logic      first_q;
-  logic      accept;
-  logic      start_now;
-  logic      free_now;
-  logic      free_start;
+  wr_state_e                state_q;
+  wr_state_e                state_next;
+  logic                     first_q;
+  logic                     first_next;
+  logic signed [MARK_W-1:0] next_mark_next;
+  logic                     late_next;
+  logic                     start_now;
+  logic                     free_now;
+  logic                     free_start;
 
-  assign free_now = !align_mode_sync && (state_q inside {WR_WAIT_START, WR_LATE});
+  assign free_now   = !align_mode_sync && (state_q inside {WR_WAIT_START, WR_LATE});
   assign free_start = (state_q == WR_FLUSHED) && !align_mode_sync;
-  assign start_now = (state_q == WR_WAIT_START) && align_mode_sync && valid_q && start_hit;
-  assign accept = valid_q && !flush_sync && ((state_q == WR_WRITE) || start_now || free_start);
+  assign start_now  = (state_q == WR_WAIT_START) && align_mode_sync && valid_q && start_hit;
 
-  always_ff @(posedge adc_clk) begin
-    if (!adc_rst_n || flush_sync) begin
-      state_q     <= WR_FLUSHED;
-      first_q     <= 1'b0;
-      next_mark_q <= '0;
-      late        <= 1'b0;
+  always_comb begin
+    state_next     = state_q;
+    first_next     = first_q;
+    next_mark_next = next_mark_q;
+    late_next      = late;
+    if (flush_sync) begin
+      state_next     = WR_FLUSHED;
+      first_next     = 1'b0;
+      next_mark_next = '0;
+      late_next      = 1'b0;
     end else if (free_now) begin
-      state_q     <= WR_WRITE;
-      first_q     <= 1'b1;
-      next_mark_q <= '0;
-      late        <= 1'b0;
+      state_next     = WR_WRITE;
+      first_next     = 1'b1;
+      next_mark_next = '0;
+      late_next      = 1'b0;
     end else begin
       unique case (state_q)
         WR_FLUSHED: begin
           if (align_mode_sync) begin
-            state_q <= WR_WAIT_START;
+            state_next = WR_WAIT_START;
           end else begin
-            state_q     <= WR_WRITE;
-            first_q     <= !valid_q;
-            next_mark_q <= valid_q ? next_mark_wrap : '0;
+            state_next     = WR_WRITE;
+            first_next     = !valid_q;
+            next_mark_next = valid_q ? next_mark_wrap : '0;
           end
         end
         WR_WAIT_START: begin
           if (start_now) begin
-            state_q     <= WR_WRITE;
-            next_mark_q <= MARK_W'(start_lane_q) + frame_step;
+            state_next     = WR_WRITE;
+            next_mark_next = MARK_W'(start_lane_q) + frame_step;
           end else if (start_passed) begin
-            state_q <= WR_LATE;
-            late    <= 1'b1;
+            state_next = WR_LATE;
+            late_next  = 1'b1;
           end
         end
         WR_LATE: begin
         end
         WR_WRITE: begin
           if (valid_q) begin
-            first_q     <= 1'b0;
-            next_mark_q <= mark_due ? next_mark_wrap : next_mark_minus;
+            first_next     = 1'b0;
+            next_mark_next = mark_due ? next_mark_wrap : next_mark_minus;
           end
         end
         default: begin
-          state_q <= WR_FLUSHED;
+          state_next = WR_FLUSHED;
         end
       endcase
     end
   end
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n) begin
+      state_q     <= WR_FLUSHED;
+      first_q     <= 1'b0;
+      next_mark_q <= '0;
+      late        <= 1'b0;
+    end else begin
+      state_q     <= state_next;
+      first_q     <= first_next;
+      next_mark_q <= next_mark_next;
+      late        <= late_next;
+    end
+  end
+
+  // Write enables for the next word, one per mode. Only the synchronized
+  // flush, mode and read pointer are left for the write cycle, because their
+  // next values are not safe to look at.
+  logic write_free_q;
+  logic write_aligned_q;
+  logic accept;
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n) begin
+      write_free_q    <= 1'b0;
+      write_aligned_q <= 1'b0;
+    end else begin
+      write_free_q <= adc_valid && (state_next inside {WR_FLUSHED, WR_WRITE});
+      write_aligned_q <= adc_valid && ((state_next == WR_WRITE) ||
+          ((state_next == WR_WAIT_START) && start_hit_next));
+    end
+  end
+
+  assign accept = !flush_sync && (align_mode_sync ? write_aligned_q : write_free_q);
 
   // Ramp pattern, counted over every valid word since the last reset or flush
   logic [SAMPLE_W-1:0] ramp_base_q;

@@ -58,28 +58,52 @@ module rsl_timebase #(
     end
   end
 
+  // The boundary flag is computed a cycle ahead, because it gates the commit
+  // of every active register and must leave a flop.
+  logic boundary_q;
+  logic boundary_next;
+  logic grid_boundary_next;
+  logic [FRAME_LEN_W-1:0] frame_wrap_next;
+
+  assign frame_wrap_next = frame_left_q + frame_step_q;
+  assign grid_boundary_next = FRAME_LEN_W'(grid_frame_next) < FRAME_LEN_W'(NUM_LANES);
+
+  always_comb begin
+    if (restart) begin
+      boundary_next = 1'b1;
+    end else if (rephase) begin
+      boundary_next = grid_boundary_next;
+    end else if (boundary_q) begin
+      boundary_next = frame_wrap_next < FRAME_LEN_W'(NUM_LANES);
+    end else begin
+      boundary_next = frame_left_q < FRAME_LEN_W'(2 * NUM_LANES);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_left_q <= '0;
       frame_step_q <= FRAME_LEN_RESET - FRAME_LEN_W'(NUM_LANES);
       grid_frame_left_q <= '0;
+      boundary_q <= 1'b1;
     end else begin
       grid_frame_left_q <= grid_frame_next;
+      boundary_q <= boundary_next;
       if (restart) begin
         frame_left_q <= '0;
         frame_step_q <= restart_frame_len - FRAME_LEN_W'(NUM_LANES);
       end else if (rephase) begin
         frame_left_q <= FRAME_LEN_W'(grid_frame_next);
         frame_step_q <= grid_frame_step_q;
-      end else if (frame_boundary) begin
-        frame_left_q <= frame_left_q + frame_step_q;
+      end else if (boundary_q) begin
+        frame_left_q <= frame_wrap_next;
       end else begin
         frame_left_q <= frame_left_q - FRAME_LEN_W'(NUM_LANES);
       end
     end
   end
 
-  assign frame_boundary = frame_left_q < FRAME_LEN_W'(NUM_LANES);
+  assign frame_boundary = boundary_q;
 
   // Multiframe grid phase of lane 0
   logic [PERIOD_W-1:0] grid_phase_q;

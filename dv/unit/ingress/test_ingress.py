@@ -27,6 +27,12 @@ SOURCES = [
 PATH_MIN_CYCLES = 2.0
 PATH_MAX_CYCLES = 3.0
 
+# After an ADC reset of at least ADC_RESET_CYCLES, the first word written is
+# word 5 or 6, counting the word sampled by the first edge out of reset as 1.
+ADC_RESET_CYCLES = 12
+FIRST_WORD_MIN = 5
+FIRST_WORD_MAX = 6
+
 
 def drift(step_ps, half_cycles):
     """Slow triangular phase drift with the mean period equal to the core period."""
@@ -268,6 +274,32 @@ async def test_adc_reset_mid_traffic(dut):
     h.check_run(runs[0])
     assert runs[0][0].index == 0
     assert not h.events["slip"]
+
+
+@cocotb.test()
+async def test_first_word_after_adc_reset(dut):
+    """First word written after an ADC reset, counted from the first word sampled out of reset, over the clock phase."""
+    h = Harness(dut, seed=23)
+    await h.start(phase_ps=0)
+    await h.core_cycles(40)
+    counts = []
+    for _ in range(24):
+        h.phase_shift = CORE_PERIOD // 24
+        await h.adc_cycles(2)
+        await FallingEdge(dut.adc_clk)
+        dut.adc_rst_n.value = 0
+        await h.adc_cycles(ADC_RESET_CYCLES)
+        await FallingEdge(dut.adc_clk)
+        dut.adc_rst_n.value = 1
+        reset_end = h.core_cycle
+        first_out = len(h.valid_words)  # sampled by the first edge with adc_rst_n high
+        await h.core_cycles(60)
+        runs = h.runs(since_cycle=reset_end)
+        assert len(runs) == 1
+        h.check_run(runs[0])
+        counts.append(h.word_number[runs[0][0].samples] - first_out + 1)
+    dut._log.info("first word written after the ADC reset: %s", ", ".join(map(str, counts)))
+    assert min(counts) >= FIRST_WORD_MIN and max(counts) <= FIRST_WORD_MAX
 
 
 @cocotb.test()
