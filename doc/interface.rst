@@ -452,8 +452,9 @@ TUSER bits name  meaning
 The stream cannot stall. When TREADY is low the beat on the port is held
 unchanged until it is taken. A beat that arrives while the port holds an
 untaken beat is dropped and counted in DROP_COUNT[c], with CH_IRQ_DROP. The
-count and the status bit change in the second cycle after the cycle in which
-the dropped beat arrived at the framer.
+drop belongs to a cycle in which TVALID is high, TREADY is low and the next
+beat arrives. The count increments at the end of the following cycle, so
+DROP_COUNT and CH_IRQ_DROP show it two cycles after the drop cycle.
 A beat that arrives in the cycle a held beat is taken replaces it.
 
 Pair mode

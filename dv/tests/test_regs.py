@@ -468,7 +468,7 @@ async def test_channel_irqs_and_counters(dut):
     if not (await env.read(rm.REG_CH_IRQ_STATUS) >> (8 * channel + rm.CH_IRQ_DROP)) & 1:
         errors.append("CH_IRQ_DROP cleared by a W1C while beats are being dropped")
 
-    # A drop counts at the end of the cycle in which TREADY is low and the next beat arrives
+    # A drop belongs to a cycle in which TREADY is low and the next beat arrives, and counts at the end of the next cycle
     def drops(first, last):
         return [c for c in range(first, last + 1) if c in env.monitor.beats[channel] and not env.monitor.tready(channel, c)]
 
@@ -478,12 +478,12 @@ async def test_channel_irqs_and_counters(dut):
     clear = await env.write_in(start + 25, rm.REG_DROP_COUNT + 4 * channel, 0xFFFFFFFF)
     await env.until(stop + 10)
     count = await env.read(rm.REG_DROP_COUNT + 4 * channel)
-    expected = len([c for c in drops(start, stop) if c >= clear.cycle])
+    expected = len([c for c in drops(start, stop) if c + 1 >= clear.cycle])
     if count != expected:
         errors.append(f"DROP_COUNT after a clear in cycle {env.local(clear.cycle)} of a drop burst: {count}, expected {expected}")
 
     # Clear in the cycle of the last increment reads 1, one cycle later 0
-    for delay, result in ((0, 1), (1, 0)):
+    for delay, result in ((1, 1), (2, 0)):
         await env.cycles(5)
         stop = env.cycle() + 30
         env.monitor.set_ready(channel, lambda cycle, stop=stop: cycle > stop)
@@ -494,14 +494,14 @@ async def test_channel_irqs_and_counters(dut):
             errors.append(f"test setup: no drop in cycle {env.local(stop)}")
         elif count != result:
             errors.append(f"DROP_COUNT cleared {delay} cycle(s) after the cycle of its last drop reads {count}, expected {result}")
-    # A W1C one cycle after the last drop clears CH_IRQ_DROP
+    # A W1C one cycle after the last increment clears CH_IRQ_DROP
     await env.cycles(5)
     stop = env.cycle() + 30
     env.monitor.set_ready(channel, lambda cycle, stop=stop: cycle > stop)
-    await env.write_in(stop + 1, rm.REG_CH_IRQ_STATUS, 1 << (8 * channel + rm.CH_IRQ_DROP))
+    await env.write_in(stop + 2, rm.REG_CH_IRQ_STATUS, 1 << (8 * channel + rm.CH_IRQ_DROP))
     await env.cycles(10)
     if drops(stop, stop) == [stop] and (await env.read(rm.REG_CH_IRQ_STATUS) >> (8 * channel + rm.CH_IRQ_DROP)) & 1:
-        errors.append("CH_IRQ_DROP still set after a W1C one cycle after the cycle of the last drop")
+        errors.append("CH_IRQ_DROP still set after a W1C one cycle after the last increment")
 
     env.monitor.set_ready(channel, 1.0)
     for other in range(env.num_ch - 1):
