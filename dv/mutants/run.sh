@@ -24,6 +24,17 @@ else
 fi
 [ ${#ids[@]} -gt 0 ] || { echo "usage: $0 id... | --ci" >&2; exit 2; }
 
+# Several mutants run side by side, each in its own copy; every child runs one row
+jobs=${MUTANT_JOBS:-$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))}
+if [ ${#ids[@]} -gt 1 ] && [ "$jobs" -gt 1 ]; then
+  results=$(printf '%s\n' "${ids[@]}" | MUTANT_JOBS=1 xargs -P "$jobs" -n 1 "$0")
+  printf '%s\n' "$results"
+  killed=$(printf '%s\n' "$results" | grep -c '^KILLED ')
+  echo "mutants: ${#ids[@]} run, $killed killed"
+  [ "$killed" -eq ${#ids[@]} ]
+  exit
+fi
+
 survivors=0
 for id in "${ids[@]}"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -66,5 +77,5 @@ for id in "${ids[@]}"; do
   [ "$verdict" = "KILLED" ] || survivors=$((survivors + 1))
 done
 
-echo "mutants: ${#ids[@]} run, $((${#ids[@]} - survivors)) killed"
+[ ${#ids[@]} -gt 1 ] || [ "${MUTANT_JOBS:-}" != 1 ] && echo "mutants: ${#ids[@]} run, $((${#ids[@]} - survivors)) killed"
 [ $survivors -eq 0 ]
