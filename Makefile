@@ -6,7 +6,7 @@ TEST_ARGS ?=
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test synth mutants-ci clean
+.PHONY: all lint elab test synth mutants-ci coverage formal clean
 
 all: lint test elab
 
@@ -30,6 +30,13 @@ elab-%:
 test:
 	$(PYTHON) dv/run.py $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
 
+# Coverage, outside CI
+# Test failures are left to the test target, so the report is still written when a test fails.
+coverage:
+	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+	-$(PYTHON) dv/run.py --coverage $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
+	$(PYTHON) dv/coverage/report.py $(BUILD)
+
 # Synthesis and timing at the slow corner
 synth: $(addprefix synth-,$(BUILD))
 
@@ -44,6 +51,22 @@ synth-%:
 # Mutants marked for CI
 mutants-ci:
 	PYTHON=$(PYTHON) dv/mutants/run.sh --ci
+
+# Formal proofs, outside CI. Every task runs, and any failed or undecided one fails the target.
+FORMAL_TASKS ?= framer:single framer:pair_lower framer:pair_upper framer:cover \
+	ingress:bmc ingress:bmc_no_midrun_reset ingress:cover \
+	align:bmc align:cover
+
+formal:
+	@mkdir -p build/formal
+	@failed=""; \
+	for job in $(FORMAL_TASKS); do \
+	  unit=$${job%%:*}; task=$${job#*:}; \
+	  sby -f -d build/formal/$${unit}_$${task} dv/formal/$${unit}.sby $${task} > build/formal/$${unit}_$${task}.log 2>&1; \
+	  echo "formal $$job: $$(grep -o 'DONE ([A-Z]*' build/formal/$${unit}_$${task}.log | tail -1 | cut -c7-)"; \
+	  grep -q 'DONE (PASS' build/formal/$${unit}_$${task}.log || failed="$$failed $$job"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
 
 clean:
 	rm -rf build

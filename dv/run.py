@@ -21,6 +21,8 @@ BUILDS = ("small", "large")
 CHECK_LIST = REPO / "rtl" / "rsl_check.f"
 KNOWN_ISSUES = REPO / "dv" / "known_issues.txt"
 SIM_ROOT = REPO / "build" / "sim"
+COVERAGE_ROOT = REPO / "build" / "coverage"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 MODULE_KEYS = ("TOPLEVEL", "SOURCES", "PARAMETERS", "BUILDS", "EXTRA_SOURCES", "TIMEOUT")
 
 
@@ -240,7 +242,7 @@ def status(result, entries):
 # Build and run
 
 
-def build_model(run, jobs):
+def build_model(run, jobs, coverage=False):
     try:
         from cocotb_tools import runner as cocotb_runner
     except ImportError as error:
@@ -260,7 +262,8 @@ def build_model(run, jobs):
             sources=design + checkers,
             hdl_toplevel=run.toplevel,
             parameters=dict(run.parameters),
-            build_args=["--assert", "-Wno-fatal", "-j", str(jobs), "--x-assign", "unique", "--x-initial", "unique"],
+            build_args=["--assert", "-Wno-fatal", "-j", str(jobs), "--x-assign", "unique", "--x-initial", "unique"]
+            + (COVERAGE_ARGS if coverage else []),
             build_dir=build_dir,
             log_file=build_dir / "build.log",
         )
@@ -278,6 +281,9 @@ def child(spec):
         if path not in sys.path:
             sys.path.insert(0, path)
     simulator = cocotb_runner.get_runner("verilator")
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{spec['seed']}"]
+    if spec.get("coverage"):
+        plusargs.append(f"+verilator+coverage+file+{spec['coverage']}")
 
     # Flops and memories start from seeded random values, so no test can lean on power-up zeros
     simulator.test(
@@ -289,7 +295,7 @@ def child(spec):
         results_xml=spec["results"],
         seed=spec["seed"],
         test_filter=spec["test_filter"],
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{spec['seed']}"],
+        plusargs=plusargs,
         extra_env={"RSL_BUILD": spec["build"]},
     )
 
@@ -317,7 +323,7 @@ def parse_results(path, run):
     return results
 
 
-def run_module(run, seed, test_filter):
+def run_module(run, seed, test_filter, coverage=False):
     test_dir = SIM_ROOT / run.key / run.module.stem
     test_dir.mkdir(parents=True, exist_ok=True)
     results_path = test_dir / "results.xml"
@@ -341,6 +347,9 @@ def run_module(run, seed, test_filter):
             "test_filter": test_filter or None,
             "build": run.builds[0],
         }
+        if coverage:
+            spec["coverage"] = str(test_dir / "coverage.dat")
+            (test_dir / "coverage.dat").unlink(missing_ok=True)
         command = [sys.executable, str(Path(__file__).resolve()), "--child", json.dumps(spec)]
 
     start = time.monotonic()
@@ -392,6 +401,7 @@ def main():
     parser.add_argument("--seed", default="1", help="seed for cocotb and for the initial state of the model")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per module in seconds")
     parser.add_argument("--long", action="store_true", help="set RSL_LONG=1 for the long variants that CI leaves out")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage into build/coverage")
     parser.add_argument("--child", help=argparse.SUPPRESS)
     args = parser.parse_args()
 
@@ -401,8 +411,16 @@ def main():
     if args.long:
         os.environ["RSL_LONG"] = "1"
 
+    # Coverage models live apart, because the model key does not see the build options
+    global SIM_ROOT
+    if args.coverage:
+        SIM_ROOT = COVERAGE_ROOT / "sim"
+        (SIM_ROOT / "coverage_files.txt").unlink(missing_ok=True)
+
     module_filter, _, test_filter = args.filter.partition("::")
     runs = [run for run in discover(args.build or BUILDS, args.timeout) if re.search(module_filter, str(run.module.relative_to(REPO)))]
+    if args.coverage:
+        runs = [run for run in runs if run.kind == "cocotb"]
     variants = {}
     for run in runs:
         variants.setdefault(run.module, []).append(run)
@@ -429,14 +447,14 @@ def main():
         error = ""
         if first.kind == "cocotb":
             print(f"build  {first.key}  {first.toplevel} {dict(first.parameters)}", flush=True)
-            error = build_model(first, args.jobs)
+            error = build_model(first, args.jobs, args.coverage)
         outcome = []
         for run in group:
             if error:
                 outcome.append(Result(run, "build", False, 0.0, error))
             else:
                 print(f"run    {run.label:11} {run.module.relative_to(REPO)}", flush=True)
-                outcome += run_module(run, args.seed, test_filter)
+                outcome += run_module(run, args.seed, test_filter, args.coverage)
         return outcome
 
     with ThreadPoolExecutor(max_workers=args.parallel) as pool:
@@ -444,6 +462,9 @@ def main():
     results = [result for outcome in outcomes for result in outcome]
 
     write_junit(results, SIM_ROOT / "results.xml")
+    if args.coverage:
+        expected = [SIM_ROOT / run.key / run.module.stem / "coverage.dat" for run in runs if run.kind == "cocotb"]
+        (SIM_ROOT / "coverage_files.txt").write_text("".join(f"{path.relative_to(REPO)}\n" for path in expected))
 
     entries = read_known_issues()
     counts = {name: 0 for name in ("PASS", "FAIL", "KNOWN", "XPASS", "SKIP")}

@@ -1,0 +1,222 @@
+Coverage
+========
+
+We measure code coverage with Verilator on the same cocotb suites that
+``make test`` runs. Every cocotb module of the selected builds is built with
+``--coverage-line --coverage-user``, each run writes its own ``coverage.dat``,
+and ``verilator_coverage`` merges them. The goal is 90% of the lines and 90% of
+the branches of ``rtl/core`` and ``rtl/lib``, every exclusion with a written
+reason, and every cover point of the checkers hit. Coverage is not part of CI
+yet, and the figures do not gate anything.
+
+Running it
+----------
+
+``make coverage BUILD=small`` runs ``dv/run.py --coverage`` and then
+``dv/coverage/report.py``. The coverage models are built under
+``build/coverage/sim``, apart from the models of ``make test``, because the
+model key of the runner does not include the build options. ``TEST_ARGS`` is
+passed on to the runner as for ``make test`` (on a shared machine we use
+``TEST_ARGS="--jobs 1 --parallel 2"``).
+
+==================================  ==============================================
+output                              contents
+==================================  ==============================================
+``build/coverage/summary.txt``      line and branch figures per file, exclusions,
+                                    largest uncovered areas, cover points
+``build/coverage/annotated/``       every source with the count of each point
+``build/coverage/merged.dat``       the merged data, for ``verilator_coverage``
+``build/coverage/merged.info``      the same data in lcov format
+==================================  ==============================================
+
+A failing test does not stop the target, because ``make test`` judges the
+tests, and the run still leaves its data. The target fails when any of these
+holds:
+
+- ``verilator_coverage`` is not on the path, or rejects one of its commands.
+- A cocotb run left no data file, for example after a timeout or a failed build.
+- The summary of ``verilator_coverage`` cannot be read, or its line and branch
+  totals differ from the records of the merged file.
+- A source was edited after its model was built. The annotation and the
+  exclusions read today's sources, so they would point at the wrong lines.
+- An exclusion matches no point, or an excluded point was hit.
+- A file of the build's list that holds procedural code has no points.
+
+What is counted
+---------------
+
+Verilator puts a line point on every procedural block and on each arm of an
+``if``, ``else if`` and ``case``. Branch points sit on both sides of a final
+``if``/``else`` and of every conditional operator, also in continuous
+assignments. The report counts each point once per source location, and a
+point is hit when any instance in any run reached it. A file made only of
+instances and plain assignments has no points (``rsl_ingress.sv``).
+
+Verilator 5.052 never counts an ``if`` or ``case`` arm that ends in
+``return`` inside a function, although the function's own block shows the
+calls. Such arms show as uncovered until the function assigns its result
+instead of returning it.
+
+Cover points are the ``cover property`` statements of the checkers. The report
+reads them, like covergroup bins, from the data file, because a covergroup's
+``get_coverage()`` returns 0 under Verilator. Each is listed with its count
+summed over instances and the number of instances that hit it.
+
+Toggle coverage is left out. On the small ``rsl_top`` it doubled the generated
+C++ (3.6 to 7.5 MB), made each data file about 40 times larger (0.13 to 5 MB)
+and slowed the runs by 10 to 45%, and no goal depends on it.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` holds one exclusion a line: a file pattern, the
+source text of the point and the reason, separated by ``" | "``. The text is
+matched against the lines that the point stands for, joined with single
+spaces, so an exclusion follows its code when lines move and fails loudly when
+the code is rewritten. For example, the line below removes the default arm of
+the read-side state register::
+
+   rtl/core/rsl_ingress_rd.sv | default: begin state_q <= RD_FLUSH; | Read-side state register, five states in three bits, all named in the case.
+
+A point may be excluded only when it cannot be reached or is not design logic.
+Code that is merely hard to reach gets a test instead. The exclusions today
+are the default arms of state registers whose case names every declared state,
+the default arm of the taper table, which names all 512 addresses, and the
+constant function ``slot_mask`` of the register block, which runs only during
+elaboration.
+
+Results
+-------
+
+The figures below come from ``make coverage BUILD=small TEST_ARGS="--jobs 1
+--parallel 2"`` at seed 1. It ran the 16 cocotb modules of the small build,
+eight top-level modules on ``rsl_top`` or the four-chip harness and eight unit
+testbenches, and merged their 16 data files. Of 161 tests, 160 passed.
+``test_cal_track.test_track_power`` failed because it did not find the update
+enable below ``rsl_top``, so the tracking duty cycle was not exercised. The
+large build was not run. Paths are relative to ``rtl/``.
+
+======================================  =========  ======  =========  ======  ========
+file                                    lines      %       branches   %       excluded
+======================================  =========  ======  =========  ======  ========
+``core/rsl_align_fsm.sv``               53/53      100.0   106/112    94.6    0
+``core/rsl_align_setup.sv``             11/11      100.0   30/30      100.0   0
+``core/rsl_apb_config.sv``              21/21      100.0   34/34      100.0   0
+``core/rsl_apb_regs.sv``                49/49      100.0   36/36      100.0   2
+``core/rsl_cal_apply.sv``               19/22      86.4    54/60      90.0    0
+``core/rsl_cal_gears.sv``               8/8        100.0   17/18      94.4    0
+``core/rsl_cal_mult.sv``                3/3        100.0   2/2        100.0   0
+``core/rsl_cal_sequencer.sv``           21/26      80.8    72/80      90.0    1
+``core/rsl_cal_update.sv``              68/69      98.6    121/122    99.2    1
+``core/rsl_cal_wide.sv``                12/12      100.0   18/18      100.0   0
+``core/rsl_corr_lane.sv``               10/10      100.0   10/10      100.0   0
+``core/rsl_correction.sv``              8/8        100.0   14/14      100.0   0
+``core/rsl_framer.sv``                  4/4        100.0   8/8        100.0   0
+``core/rsl_ingress.sv``                 0/0        -       0/0        -       0
+``core/rsl_ingress_rd.sv``              32/33      97.0    44/44      100.0   1
+``core/rsl_ingress_wr.sv``              27/27      100.0   45/46      97.8    2
+``core/rsl_irq_reg.sv``                 3/3        100.0   6/6        100.0   0
+``core/rsl_qualifier.sv``               31/31      100.0   74/74      100.0   1
+``core/rsl_reg_counter.sv``             3/3        100.0   2/2        100.0   0
+``core/rsl_skew_monitor.sv``            8/8        100.0   23/24      95.8    0
+``core/rsl_stats_acc.sv``               4/4        100.0   10/10      100.0   0
+``core/rsl_stats_engine.sv``            16/17      94.1    39/40      97.5    1
+``core/rsl_stats_lane.sv``              6/6        100.0   26/26      100.0   0
+``core/rsl_stats_window.sv``            12/13      92.3    18/18      100.0   1
+``core/rsl_sysref_capture.sv``          19/19      100.0   22/22      100.0   0
+``core/rsl_taper_rom.sv``               514/514    100.0   2/2        100.0   1
+``core/rsl_timebase.sv``                20/20      100.0   4/4        100.0   0
+``core/rsl_top.sv``                     1/1        100.0   8/8        100.0   0
+``core/rsl_trim_ctrl.sv``               28/28      100.0   43/44      97.7    2
+``lib/rsl_dc_ram.sv``                   1/1        100.0   2/2        100.0   0
+``lib/rsl_mult.sv``                     2/2        100.0   4/4        100.0   0
+``lib/rsl_sync.sv``                     1/1        100.0   2/2        100.0   0
+total                                   1015/1027  98.8    896/922    97.2    13
+======================================  =========  ======  =========  ======  ========
+
+Both goals are met on the small build, with 98.8% of lines and 97.2% of
+branches. Note that the generated taper table holds half of the line points.
+Without it the lines stand at 501 of 513 (97.7%).
+
+Open gaps
+---------
+
+The largest uncovered areas and the test that would reach each are listed
+below. Line numbers are those of the run above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - where
+     - what is not reached
+     - test that would reach it
+   * - ``rsl_cal_sequencer.sv`` 458 to 470
+     - A pair-mode change while calibration is enabled, in HOLD and while a
+       window is requested or running.
+     - Calibration unit test that toggles ``pair_mode`` in ACQUIRE mid-window
+       and in HOLD. At the top this needs the large build.
+   * - ``rsl_cal_apply.sv`` 245 to 260
+     - The clamps at the offset and gain limits and at the largest step.
+     - Calibration unit test started with coefficients at the range edges and
+       a sub-ADC error that pushes past them.
+   * - ``rsl_cal_sequencer.sv`` 320, 343, 418, 424 to 434
+     - Calibration disabled or held while a window waits, runs or waits for
+       the trim controller, a busy trim controller at W_TRIM, and a trim
+       update that changes nothing.
+     - Clear CAL enable and enter HOLD at random points of a window, with
+       long trim acknowledge delays.
+   * - ``rsl_cal_sequencer.sv`` 335
+     - A requested window discarded by the statistics engine before it starts.
+     - ADC reset or channel stop right after a window request.
+   * - ``rsl_cal_sequencer.sv`` 450
+     - Enable written together with HOLD, which starts in HOLD.
+     - One CAL control write that sets both bits.
+   * - ``rsl_cal_update.sv`` 549
+     - An update round for the skew quantity alone.
+     - Adjacent-correlation window with the offset update disabled.
+   * - ``rsl_align_fsm.sv`` 333
+     - SEARCH leaving on the first edge when N is 1.
+     - Lock in one-shot mode, and in periodic mode with N = 1.
+   * - ``rsl_align_fsm.sv`` 636 to 640
+     - ALIGN_STOP while the frame or multiframe length is illegal, which keeps
+       the previous ingress settings.
+     - Program F below 2L, issue ALIGN_STOP and check the ingress settings.
+   * - ``rsl_ingress_rd.sv`` 213, ``rsl_ingress_wr.sv`` 267
+     - The write side stopping while the read side resumes after a flush, and
+       a flush that ends without a valid word.
+     - Ingress unit test with an ADC reset and ``adc_valid`` gaps at the end
+       of a flush.
+   * - ``rsl_stats_window.sv`` 113, ``rsl_stats_engine.sv`` 183
+     - A beat missing while a window runs, and a window length code above 10,
+       which runs the 2^20 window.
+     - Statistics unit test that drops one beat mid-window and programs
+       code 11.
+   * - ``rsl_skew_monitor.sv`` 46, ``rsl_trim_ctrl.sv`` 61
+     - A skew window of zero frames and a trim acknowledge timeout of zero.
+     - One directed case each in the ingress and trim unit tests.
+
+The three ``return`` arms of ``present`` in ``rsl_cal_apply.sv`` (87 to 89)
+and the pair arm of ``storage`` in ``rsl_cal_update.sv`` (131) are reached
+but not counted by Verilator. Two more points are left to their owners. The
+default arm of the read-quantity mux in ``rsl_stats_engine.sv`` (331) decodes
+code 7, which neither the update logic nor the qualifier drives, so it should
+either be excluded with that reason or be removed. The alignment timer in
+``rsl_align_fsm.sv`` (565) saturates only after 2^20 cycles, which a long idle
+run would reach.
+
+Cover points
+------------
+
+==============================  ======================  ===========  =========
+cover point                     checker                 count        instances
+==============================  ======================  ===========  =========
+``c_swap_same_cycle_update``    ``rsl_correction_chk``  7            1 of 3
+``c_pair_index_wrap``           ``rsl_framer_chk``      0            0 of 6
+``c_drop``                      ``rsl_framer_chk``      7,574        4 of 6
+``c_replace_on_take``           ``rsl_framer_chk``      3,113,249    6 of 6
+==============================  ======================  ===========  =========
+
+``c_pair_index_wrap`` needs pair mode, so only the large build can hit it.
+``c_swap_same_cycle_update`` is hit only by the correction unit test. No
+top-level test offers a coefficient set in the beat of a frame marker.
