@@ -1,5 +1,6 @@
 """Chips of the four-chip testbench: clocks, resets, instant-number ADC words and index checks."""
 
+import math
 import random
 from dataclasses import dataclass
 
@@ -147,6 +148,7 @@ class Chip:
         ports.src_valid_from.value = ALWAYS & ((1 << 64) - 1)
         ports.chk_enable.value = 0
         ports.chk_key.value = 0
+        ports.chk_modulus.value = 1
         ports.chk_period.value = 1
         ports.chk_frame.value = 1
         ports.chk_pair.value = 0
@@ -158,6 +160,10 @@ class Chip:
 
     def edge_fs(self, edge):
         return self.clock.edge_fs(edge)
+
+    def cycle_of(self, time_fs):
+        """Core clock edge nearest to time_fs, which names the cycle that a flop output changes in."""
+        return (time_fs - self.clock.start_fs + self.grid.core_fs // 2) // self.grid.core_fs
 
     async def at_edge(self, edge):
         """Return just after the given rising edge of the core clock."""
@@ -217,6 +223,11 @@ class Chip:
     def hold(self, on):
         self.ports.src_hold.value = int(on)
 
+    def pair_channels(self, pair_mode):
+        if not self.pair_en:
+            return 0
+        return sum(3 << (2 * group) for group in range(self.channels // 2) if pair_mode >> group & 1)
+
     def restart(self, nominal):
         self.divider_phase = [nominal % self.lanes] * self.channels
         self.ports.src_phase.value = self._pack(self.divider_phase, 4)
@@ -253,15 +264,17 @@ class Chip:
     # Registers
 
     async def write(self, name, value):
+        """Returns the cycle in which the write completed (PREADY high)."""
         await self.at_edge(self.cycle() + 1)
         response = await self.apb.write(REG[name] if isinstance(name, str) else name, value)
         assert not response.error, f"chip {self.number}: PSLVERR on write to {name}"
+        return response.cycle
 
-    async def read(self, name):
+    async def read(self, name, with_cycle=False):
         await self.at_edge(self.cycle() + 1)
         response = await self.apb.read(REG[name] if isinstance(name, str) else name)
         assert not response.error, f"chip {self.number}: PSLVERR on read of {name}"
-        return response.data
+        return (response.data, response.cycle) if with_cycle else response.data
 
     async def configure(self, config):
         for name, value in config.registers(self.channels, self.pair_en).items():
@@ -289,13 +302,24 @@ class Chip:
 
     # Beat checks
 
-    def arm_checks(self, key, period, frame, pair=False):
-        assert VALUE_MOD % period == 0, "the instant-number check needs P to divide 4096"
+    def arm_checks(self, key, period, frame, pair_mode=0):
+        """key is the channel instant minus the channel index, modulo P.
+
+        Values wrap at 4096, so the checker compares value minus index modulo gcd(4096, P),
+        or gcd(4096, 2P) on merged pair ports, whose values and indexes count half samples.
+        """
+        self.pair_mask = self.pair_channels(pair_mode)
+        self.expected_keys, moduli = [], []
+        for channel in range(self.channels):
+            scale = 2 if self.pair_mask >> channel & 1 else 1
+            moduli.append(math.gcd(VALUE_MOD, scale * period))
+            self.expected_keys.append((scale * key) % moduli[-1])
         self.ports.chk_enable.value = 0
-        self.ports.chk_key.value = key
+        self.ports.chk_key.value = self._pack(self.expected_keys, 32)
+        self.ports.chk_modulus.value = self._pack(moduli, 32)
         self.ports.chk_period.value = period
         self.ports.chk_frame.value = frame
-        self.ports.chk_pair.value = int(pair)
+        self.ports.chk_pair.value = self.pair_mask
 
     def enable_checks(self, on=True):
         self.ports.chk_enable.value = int(on)
@@ -393,7 +417,7 @@ class Alignment:
         self.responder.restarted = self._restarted
         self.predictions = []
         self.start_fs = None
-        self.pair = False
+        self.pair_mode = 0
 
     def start(self):
         self.driver.start()
@@ -413,7 +437,7 @@ class Alignment:
         divider = capture_edge(record.rise_fs, self.chip.grid, self.plan.window, self.config.margin_side)
         prediction = predict_lock(divider, self.config, self.chip.clock)
         self.predictions.append(prediction)
-        self.chip.arm_checks(index_key(prediction.reference, self.config.period), self.config.period, self.config.frame, self.pair)
+        self.chip.arm_checks(index_key(prediction.reference, self.config.period), self.config.period, self.config.frame, self.pair_mode)
         cocotb.start_soon(self._enable_later())
 
     async def _enable_later(self):
@@ -421,13 +445,14 @@ class Alignment:
         self.chip.enable_checks(True)
 
     async def begin(self, irq_enable=(1 << IRQ_LOCKED) | (1 << IRQ_ALIGN_ERROR), command=CMD_ALIGN_START):
+        """Configure and send the command. command_cycle is the command cycle t."""
         chip = self.chip
-        self.pair = bool(self.config.pair_mode) and bool(chip.pair_en)
+        self.pair_mode = self.config.pair_mode if chip.pair_en else 0
         chip.enable_checks(False)
         await chip.configure(self.config)
         await chip.write("IRQ_ENABLE", irq_enable)
         await chip.write("IRQ_STATUS", (1 << 9) - 1)
-        await chip.write("CMD", command)
+        self.command_cycle = await chip.write("CMD", command) + 1
         self.start_fs = int(get_sim_time("fs"))
 
     async def wait_lock(self, periods):
@@ -446,10 +471,14 @@ class Alignment:
         """First beat of every enabled channel against the prediction."""
         chip, prediction, config = self.chip, self.prediction, self.config
         for channel, entry in enumerate(chip.checks()):
-            second = self.pair and channel % 2 == 1
-            lane0 = prediction.head_lane0 + (chip.lanes // 2 if second else 0)
-            index = index_of(prediction.head_lane0, prediction.reference, config.period, self.pair, second, chip.lanes)
-            lane = prediction.start_lane * (2 if self.pair else 1)
+            pair = bool(self.pair_mode >> (channel // 2) & 1)
+            second = pair and channel % 2 == 1
+            if pair:
+                lane0 = 2 * prediction.head_lane0 + (chip.lanes if second else 0)
+            else:
+                lane0 = prediction.head_lane0
+            index = index_of(prediction.head_lane0, prediction.reference, config.period, pair, second, chip.lanes)
+            lane = prediction.start_lane * (2 if pair else 1)
             user = entry["first_tuser"]
             where = f"chip {chip.number} ch {channel}"
             self.cases.equal(chip.edge_fs(prediction.tvalid_edge), entry["first_fs"], prediction.tvalid_edge, "Latency", f"{where} head beat time (fs)")
@@ -468,13 +497,10 @@ class Alignment:
             self.cases.check(entry["beats"] >= beats_min, cycle, f">= {beats_min}", entry["beats"], "Output stream", f"{where} beats")
             if entry["key_errors"]:
                 bad_cycle = (entry["bad_fs"] - chip.clock.start_fs) // chip.grid.core_fs
-                self.cases.equal(
-                    index_key(self.prediction.reference, self.config.period), entry["bad_key"], bad_cycle, "Deterministic index", f"{where} instant minus index ({entry['key_errors']} beats)"
-                )
+                self.cases.equal(chip.expected_keys[channel], entry["bad_key"], bad_cycle, "Deterministic index", f"{where} instant minus index ({entry['key_errors']} beats)")
             self.cases.equal(0, entry["data_errors"], cycle, "Number formats", f"{where} beats with wrong lane values")
             self.cases.equal(0, entry["order_errors"], cycle, "Between lock events", f"{where} beats out of order")
-            if not self.pair:
-                self.cases.equal(0, entry["sof_errors"], cycle, "Data frame markers", f"{where} wrong SOF or LANE")
+            self.cases.equal(0, entry["sof_errors"], cycle, "Data frame markers", f"{where} wrong SOF or LANE")
             if aligned:
                 self.cases.equal(0, entry["unaligned"], cycle, "Output stream", f"{where} beats without ALIGN")
             if idle:

@@ -34,10 +34,11 @@
   input  logic                  c``X``_src_hold, \
   input  logic [63:0]           c``X``_src_valid_from, \
   input  logic                  c``X``_chk_enable, \
-  input  logic [31:0]           c``X``_chk_key, \
+  input  logic [NUM_CH*32-1:0]  c``X``_chk_key, \
+  input  logic [NUM_CH*32-1:0]  c``X``_chk_modulus, \
   input  logic [31:0]           c``X``_chk_period, \
   input  logic [31:0]           c``X``_chk_frame, \
-  input  logic                  c``X``_chk_pair, \
+  input  logic [NUM_CH-1:0]     c``X``_chk_pair, \
   output logic [NUM_CH*32-1:0]  c``X``_chk_beats, \
   output logic [NUM_CH*32-1:0]  c``X``_chk_key_errors, \
   output logic [NUM_CH*32-1:0]  c``X``_chk_data_errors, \
@@ -84,6 +85,7 @@
   assign src_valid_from[X] = c``X``_src_valid_from; \
   assign chk_enable[X] = c``X``_chk_enable; \
   assign chk_key[X] = c``X``_chk_key; \
+  assign chk_modulus[X] = c``X``_chk_modulus; \
   assign chk_period[X] = c``X``_chk_period; \
   assign chk_frame[X] = c``X``_chk_frame; \
   assign chk_pair[X] = c``X``_chk_pair; \
@@ -153,10 +155,11 @@ module rsl_chip4_tb #(
   logic [CHIPS-1:0] src_hold;
   logic [CHIPS-1:0][63:0] src_valid_from;
   logic [CHIPS-1:0] chk_enable;
-  logic [CHIPS-1:0][31:0] chk_key;
+  logic [CHIPS-1:0][NUM_CH-1:0][31:0] chk_key;
+  logic [CHIPS-1:0][NUM_CH-1:0][31:0] chk_modulus;
   logic [CHIPS-1:0][31:0] chk_period;
   logic [CHIPS-1:0][31:0] chk_frame;
-  logic [CHIPS-1:0] chk_pair;
+  logic [CHIPS-1:0][NUM_CH-1:0] chk_pair;
   logic [CHIPS-1:0][NUM_CH-1:0][31:0] chk_beats;
   logic [CHIPS-1:0][NUM_CH-1:0][31:0] chk_key_errors;
   logic [CHIPS-1:0][NUM_CH-1:0][31:0] chk_data_errors;
@@ -238,15 +241,19 @@ module rsl_chip4_tb #(
     for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
       // Instant-number source. The word computed at an edge is seen by the chip at the next
       // edge, and lane 0 is the newest instant of the divider phase that the ADC has finished.
+      // While afe_pair_mode is high the values count half samples and the odd channel of the
+      // pair samples half a sample after the even one, so a correct merge gives consecutive values.
       always_ff @(posedge adc_clk[chip][ch]) begin
         longint lane0;
         longint ready;
+        longint value;
         ready = longint'($time) - longint'(src_latency[chip][ch])
             - longint'(NUM_LANES - 1 + src_phase[chip][ch]) * SAMPLE_FS;
         lane0 = longint'(src_phase[chip][ch]) + floor_div(ready, CORE_FS) * NUM_LANES;
         adc_valid[ch] <= !src_hold[chip] && (lane0 >= $signed(src_valid_from[chip]));
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          adc_data[12*(NUM_LANES*ch+lane)+:12] <= 12'(wrap(lane0 + lane, VALUE_MOD));
+          value = afe_pair_mode[chip][ch/2] ? 2 * (lane0 + lane) + longint'(ch % 2) : lane0 + lane;
+          adc_data[12*(NUM_LANES*ch+lane)+:12] <= 12'(wrap(value, VALUE_MOD));
         end
       end
 
@@ -267,12 +274,13 @@ module rsl_chip4_tb #(
         longint expected;
         longint lane_index;
         longint period;
-        longint channel_index;
         longint value0;
         longint key;
         logic lanes_good;
         logic sof;
         longint sof_lane;
+        longint step;
+        longint group_base;
         if (!chk_enable[chip]) begin
           chk_beats[chip][ch] <= '0;
           chk_key_errors[chip][ch] <= '0;
@@ -291,8 +299,8 @@ module rsl_chip4_tb #(
         end else if (tvalid[chip][ch] && tready[chip][ch]) begin
           period = longint'(chk_period[chip]);
           value0 = wrap(longint'(data[15:4]), VALUE_MOD);
-          channel_index = chk_pair[chip] ? longint'(index >> 1) : longint'(index);
-          key = wrap(value0 - channel_index, period);
+          step = chk_pair[chip][ch] ? 2 * NUM_LANES : NUM_LANES;
+          key = wrap(value0 - longint'(index), longint'(chk_modulus[chip][ch]));
           chk_beats[chip][ch] <= chk_beats[chip][ch] + 1;
           if (!seen_first) begin
             seen_first <= 1'b1;
@@ -302,7 +310,7 @@ module rsl_chip4_tb #(
           end
           if (!user[30]) chk_unaligned[chip][ch] <= chk_unaligned[chip][ch] + 1;
 
-          if (key != longint'(chk_key[chip])) begin
+          if (key != longint'(chk_key[chip][ch])) begin
             if (chk_key_errors[chip][ch] == 0) begin
               chk_bad_fs[chip][ch] <= $time;
               chk_bad_key[chip][ch] <= 32'(key);
@@ -312,25 +320,33 @@ module rsl_chip4_tb #(
 
           lanes_good = 1'b1;
           for (int lane = 0; lane < NUM_LANES; lane++) begin
-            expected = wrap(value0 + (chk_pair[chip] ? lane / 2 : lane), VALUE_MOD);
+            expected = wrap(value0 + lane, VALUE_MOD);
             if (data[16*lane+:16] != {12'(expected), 4'b0000}) lanes_good = 1'b0;
           end
           if (!lanes_good) chk_data_errors[chip][ch] <= chk_data_errors[chip][ch] + 1;
 
           if (have_previous) begin
-            if (wrap(value0 - previous_value, VALUE_MOD) != NUM_LANES
-                || wrap(longint'(index) - previous_index, chk_pair[chip] ? 2 * period : period)
-                   != (chk_pair[chip] ? 2 * NUM_LANES : NUM_LANES))
+            if (wrap(value0 - previous_value, VALUE_MOD) != wrap(step, VALUE_MOD)
+                || wrap(longint'(index) - previous_index, chk_pair[chip][ch] ? 2 * period : period) != step)
               chk_order_errors[chip][ch] <= chk_order_errors[chip][ch] + 1;
           end
           have_previous <= 1'b1;
           previous_value <= value0;
           previous_index <= longint'(index);
 
-          // Frame starts, channel mode only
-          if (!chk_pair[chip]) begin
-            sof = 1'b0;
-            sof_lane = 0;
+          // Frame starts. A pair's two ports both describe the frame start of their 2L-sample group.
+          sof = 1'b0;
+          sof_lane = 0;
+          if (chk_pair[chip][ch]) begin
+            group_base = longint'(index) - ((ch % 2 == 1) ? NUM_LANES : 0);
+            for (int lane = 2 * NUM_LANES - 1; lane >= 0; lane--) begin
+              lane_index = group_base + lane;
+              if (wrap(lane_index, 2 * longint'(chk_frame[chip])) == 0) begin
+                sof = 1'b1;
+                sof_lane = lane;
+              end
+            end
+          end else begin
             for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
               lane_index = longint'(index) + lane;
               if (wrap(lane_index, longint'(chk_frame[chip])) == 0) begin
@@ -338,9 +354,9 @@ module rsl_chip4_tb #(
                 sof_lane = lane;
               end
             end
-            if (user[29] != sof || (sof && longint'(user[28:25]) != sof_lane))
-              chk_sof_errors[chip][ch] <= chk_sof_errors[chip][ch] + 1;
           end
+          if (user[29] != sof || (sof && longint'(user[28:25]) != sof_lane))
+            chk_sof_errors[chip][ch] <= chk_sof_errors[chip][ch] + 1;
         end else if (seen_first) begin
           chk_idle[chip][ch] <= chk_idle[chip][ch] + 1;
         end

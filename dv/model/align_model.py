@@ -388,7 +388,7 @@ class LockMonitor:
     def _offset(self, position):
         period = self.config.period
         offset = (position - self.reference) % period
-        return offset - period if offset > period // 2 else offset
+        return offset - period if offset >= period // 2 else offset
 
     def edge(self, captured):
         offset = self._offset(captured.resolved)
@@ -396,21 +396,22 @@ class LockMonitor:
         if self.config.mode == PERIODIC:
             distance = captured.resolved - self.last
             if distance > self.config.period + 1:
-                event.gaps = ceil_div(distance - self.config.period - 1, self.config.period)
+                event.gaps = (distance - 2) // self.config.period
         self.last = captured.resolved
         if offset == 0:
             self.streak = 0
             return event
-        # A margin explains one sample at most, so a flagged edge further off is a move at once
-        if not captured.margin or abs(offset) > 1:
+
+        if not captured.margin:
             event.phase_move = True
         else:
-            event.margin_irq = True
-            if offset == self.streak_offset:
+            # Only a one-sample offset can be the margin, but any flagged offset waits for confirmation
+            event.margin_irq = abs(offset) == 1
+            if self.streak and offset == self.streak_offset:
                 self.streak += 1
             else:
                 self.streak_offset, self.streak = offset, 1
-            event.phase_move = self.streak >= self.config.move_confirm
+            event.phase_move = self.streak >= max(1, self.config.move_confirm)
         if event.phase_move:
             self.lost = True
             self.streak = 0
@@ -424,7 +425,6 @@ def state_after_lock_loss(policy):
 
 def lock_periods(lock_fs, first_edge_fs, grid, period):
     return (lock_fs - first_edge_fs) / (period * grid.sample_fs)
-
 
 
 def monitor_irqs(edges, config, reference, grid):

@@ -10,8 +10,10 @@ from cocotb.triggers import Edge, First, RisingEdge, Timer
 
 from harness.instants import (
     CH_IRQ_LOST,
+    CMD_ALIGN_START,
     CMD_ALIGN_STOP,
     CMD_RELOCK,
+    CMD_SYSREF_ARM,
     IRQ_ALIGN_ERROR,
     IRQ_CONFIG_ERROR,
     IRQ_GAP,
@@ -23,6 +25,7 @@ from harness.instants import (
     Alignment,
     Bench,
     Cases,
+    bits,
     read_int,
 )
 from harness.sysref import SysrefPlan, phase_in_window
@@ -37,10 +40,22 @@ WATCHDOG_US = 300
 ALL_IRQS = (1 << 9) - 1
 EVENT_IRQS = (1 << IRQ_PHASE_MOVE) | (1 << IRQ_MARGIN) | (1 << IRQ_PERIOD_ERROR) | (1 << IRQ_GAP) | (1 << IRQ_LOCK_LOST)
 
-# Request must rise within this many cycles of the cycle holding sample last edge + P/2
-REQUEST_SLACK = 4
-# In one-shot mode the request rises once the flush is done, within this many cycles of the command
-ONE_SHOT_REQUEST_CYCLES = 16
+CMD_COMMIT = 1 << 0
+IRQ_COMMIT_DONE = 0
+
+# Alignment timing, in cycles after the command cycle t
+CHECK_CYCLES = 11
+CHECK_FAILED_ERROR = 12
+ONE_SHOT_REQUEST = 13
+SEARCH_COUNT_START = 4
+
+# irq is high two cycles after the first cycle of the event: one to set IRQ_STATUS, one for irq
+IRQ_AFTER_STATE = 2
+
+# A read returns the register as it was in one of the last three cycles of its access
+READ_SPREAD = 2
+RUNNING_LIMIT = 64
+RESET_FRAME = 1024
 
 
 def seed_of(name):
@@ -82,6 +97,53 @@ class Session:
     async def power_up(self, settings=None):
         self.stop()
         await self.bench.power_up({0: settings} if settings else None)
+        await self.wait_running()
+
+    async def wait_running(self):
+        """Every write side runs once its ADC reset has ended, well within RUNNING_LIMIT cycles."""
+        chip = self.chip
+        everything = (1 << self.channels) - 1
+        start = chip.cycle()
+        running = 0
+        while chip.cycle() - start < RUNNING_LIMIT:
+            running = bits(await chip.read("STATUS"), 16, 4)
+            if running == everything:
+                return
+        self.cases.equal(f"0x{everything:X}", f"0x{running:X}", chip.cycle(), "Ingress", "STATUS.CH_RUNNING after the ADC resets")
+
+    def watch_irq(self):
+        """Cycles in which irq rises, from now on."""
+        rises = []
+
+        async def watch():
+            while True:
+                await RisingEdge(self.chip.ports.irq)
+                rises.append(self.chip.cycle())
+
+        self.tracers.append(cocotb.start_soon(watch()))
+        return rises
+
+    async def states_through_check(self, alignment, during, after=None):
+        """Reads STATE through the configuration check (t+1 .. t+11) and just after it."""
+        chip, t = self.chip, alignment.command_cycle
+        judged = 0
+        while chip.cycle() < t + CHECK_FAILED_ERROR + 2 * READ_SPREAD:
+            word, done = await chip.read("ALIGN_STATUS", with_cycle=True)
+            state, first = bits(word, 0, 4), done - READ_SPREAD
+            if first > t and done <= t + CHECK_CYCLES:
+                self.cases.equal(during, state, done, "Alignment timing, Configuration check", f"STATE in cycles t+{first - t}..t+{done - t}")
+                judged += 1
+            elif after is not None and first >= t + CHECK_FAILED_ERROR:
+                self.cases.equal(after, state, done, "Alignment timing, Configuration check", f"STATE in cycles t+{first - t}..t+{done - t}")
+        self.cases.check(judged >= 2, chip.cycle(), "two reads inside the check", judged, "testbench")
+
+    async def command_at(self, target, command):
+        """Sends a CMD write whose command cycle is target."""
+        chip = self.chip
+        await chip.at_edge(target - 3)
+        t = await chip.write("CMD", command) + 1
+        self.cases.equal(target, t, t, "testbench", "command cycle")
+        return t
 
     def lane_phase(self, instant, lane):
         """Core clock phase that puts the given instant on the given lane."""
@@ -124,13 +186,18 @@ class Session:
         """Wait for IRQ_LOCKED and check the lock against the model. Returns the irq time."""
         config, chip, cases = alignment.config, self.chip, self.cases
         limit = limit_periods or config.edges_n + config.ref_periods + 4
+        already = read_int(chip.ports.irq)
         status, when = await alignment.wait_lock(limit)
+        prediction = alignment.prediction
+        if when is not None and not already and prediction is not None and status >> IRQ_LOCKED & 1:
+            # LOCKED is set in c_rel + 2, and c_rel is one cycle before the edge that the model names
+            expected = prediction.release_edge - 1 + IRQ_AFTER_STATE + 1
+            cases.equal(expected, chip.cycle_of(when), chip.cycle_of(when), "Alignment timing, Interrupt latency", "irq rise for LOCKED")
         cycle = chip.cycle()
         if not cases.check(status >> IRQ_LOCKED & 1, cycle, "IRQ_LOCKED", f"IRQ_STATUS 0x{status:03X}", "Alignment", "lock"):
             align = await chip.align_status()
             self.log.error("ALIGN_STATUS %s", align)
             return None
-        prediction = alignment.prediction
         cases.check(prediction is not None, cycle, "a divider reset", "none", "Divider reset handshake")
         if prediction is None:
             return None
@@ -153,16 +220,8 @@ class Session:
         later = [edge for edge in edges if edge.rise_fs > result.last.rise_fs]
         first = alignment.responder.resets[0]
         done = alignment.responder.done()
-        expected_edge, _ = chip.clock.edge_of(result.last.resolved + config.period // 2)
-        request_edge = (first.request_fs - chip.clock.start_fs + chip.grid.core_fs // 2) // chip.grid.core_fs
-        cases.check(
-            0 <= request_edge - expected_edge <= REQUEST_SLACK,
-            request_edge,
-            f"edge {expected_edge}..{expected_edge + REQUEST_SLACK}",
-            f"edge {request_edge}",
-            "Alignment, DIVRESET",
-            "div_reset_req rise",
-        )
+        request_edge = chip.cycle_of(first.request_fs)
+        cases.equal(request_due(chip, result, config), request_edge, request_edge, "Alignment timing, Divider reset request", "div_reset_req rise cycle")
         if later and done:
             cases.equal(later[0].rise_fs, done[0].rise_fs, request_edge, "Alignment, DIVRESET", "divider edge rise (fs)")
             cases.check(
@@ -188,11 +247,23 @@ class Session:
         self.cases.finish()
 
 
-async def start_and_lock(session, config, plan_kwargs=None, responder=None, train=24, skip=(), shift=None, check=True, settings=None):
+def request_due(chip, result, config):
+    """Cycle after the one whose capture word holds sample e + P/2.
+
+    The word that holds an instant is sampled at the edge that edge_of names, so it is on the
+    port in the cycle before, and the request is due in the cycle of that edge.
+    """
+    edge, _ = chip.clock.edge_of(result.last.resolved + config.period // 2)
+    return edge
+
+
+async def start_and_lock(session, config, plan_kwargs=None, responder=None, train=24, skip=(), shift=None, check=True, settings=None, command=CMD_ALIGN_START, check_states=False):
     await session.power_up(settings)
     plan = session.plan(config, **(plan_kwargs or {}))
     alignment = session.alignment(plan, config, responder)
-    await alignment.begin()
+    await alignment.begin(command=command)
+    if check_states:
+        await session.states_through_check(alignment, am.SEARCH, am.SEARCH)
     first = session.first_number(plan)
     plan.train(first, train, skip={first + number for number in skip}, shift={first + key: value for key, value in (shift or {}).items()})
     when = await session.lock(alignment, check_search=check)
@@ -206,7 +277,7 @@ async def start_and_lock(session, config, plan_kwargs=None, responder=None, trai
 async def test_periodic_lock(dut):
     session = Session(dut, "test_periodic_lock")
     config = session.config()
-    alignment, plan, first, when = await start_and_lock(session, config)
+    alignment, plan, first, when = await start_and_lock(session, config, check_states=True)
     if when is not None:
         await session.stream(alignment)
         alignment.check_head()
@@ -242,7 +313,7 @@ async def test_one_shot_lock(dut):
     alignment = session.alignment(plan, config)
     await alignment.begin()
     chip = session.chip
-    command_fs = alignment.start_fs
+    await session.states_through_check(alignment, am.DIVRESET)
 
     # The single pulse comes after the request, as software would fire it
     if not read_int(chip.ports.div_reset_req):
@@ -251,10 +322,9 @@ async def test_one_shot_lock(dut):
     plan.one_shot(plan.grid_fs(first))
     when = await session.lock(alignment)
     resets = alignment.responder.resets
-    if resets:
-        delay = (resets[0].request_fs - command_fs) // session.grid.core_fs
-        session.log.info("one-shot request rose %d cycles after the command", delay)
-        session.cases.check(delay <= ONE_SHOT_REQUEST_CYCLES, chip.cycle(), f"<= {ONE_SHOT_REQUEST_CYCLES} cycles", delay, "Alignment, one-shot mode", "request after ALIGN_START")
+    expected = alignment.command_cycle + ONE_SHOT_REQUEST
+    got = chip.cycle_of(resets[0].request_fs) if resets else None
+    session.cases.equal(expected, got, chip.cycle(), "Alignment timing, Divider reset request", "one-shot div_reset_req rise cycle")
     if when is not None:
         # Later pulses, on and off the grid, are ignored until the next arm
         offset = session.random.randrange(3, config.period // 2)
@@ -495,34 +565,39 @@ async def test_search_timeout(dut):
     plan = session.plan(config)
     alignment = session.alignment(plan, config)
     await alignment.begin()
-    start = alignment.start_fs
+    rises = session.watch_irq()
     _, when = await expect_error(session, alignment, am.CAUSE_SEARCH_TIMEOUT, 6)
-    if when is not None:
-        samples = (when - start) // session.grid.sample_fs
-        low, high = config.search_timeout * config.period, (config.search_timeout + 1) * config.period + 8 * session.lanes
-        session.cases.check(low <= samples <= high, session.chip.cycle(), f"{low}..{high} samples", samples, "Alignment, SEARCH", "timeout")
+    expected = alignment.command_cycle + SEARCH_COUNT_START + config.search_timeout * config.period // session.lanes
+    check_error_cycle(session, rises, expected, "Alignment timing, SEARCH", "search timeout")
     session.finish()
+
+
+def check_error_cycle(session, rises, error_cycle, section, what):
+    """ERROR entered in error_cycle shows as irq rising IRQ_AFTER_STATE cycles later."""
+    got = rises[0] - IRQ_AFTER_STATE if rises else None
+    session.cases.equal(error_cycle, got, session.chip.cycle(), section, f"{what}, first ERROR cycle")
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_ack_timeout(dut):
-    """No acknowledge, then one that comes after the timeout."""
+    """No acknowledge, one that comes after the timeout, and ACK_TIMEOUT = 0."""
     session = Session(dut, "test_ack_timeout")
-    for ack_cycles in (None, 4 * 16 + 24):
-        config = session.config(ack_timeout_units=4)
+    for units, ack_cycles in ((4, None), (4, 4 * 16 + 24), (0, 8)):
+        config = session.config(ack_timeout_units=units)
         await session.power_up()
         plan = session.plan(config)
         alignment = session.alignment(plan, config, responder=dict(ack_cycles=ack_cycles))
         await alignment.begin()
+        rises = session.watch_irq()
         plan.train(session.first_number(plan), 12)
         _, when = await expect_error(session, alignment, am.CAUSE_ACK_TIMEOUT, 8)
         chip = session.chip
         session.cases.equal(0, read_int(chip.ports.div_reset_req), chip.cycle(), "Divider reset handshake", "request after timeout")
-        done = alignment.responder.done()
-        if when is not None and done:
-            waited = (when - done[0].request_fs) // session.grid.core_fs
-            limit = config.ack_timeout_units * 16
-            session.cases.check(limit <= waited <= limit + 8, chip.cycle(), f"{limit}..{limit + 8} cycles", waited, "Alignment, DIVRESET", "ack timeout")
+        result = am.search(alignment.search_edges(), config)
+        if session.cases.check(result is not None, chip.cycle(), "a completed SEARCH", "too few edges planned", "testbench"):
+            due = request_due(chip, result, config)
+            error = due + max(units * 16, 1)
+            check_error_cycle(session, rises, error, "Alignment timing, Acknowledge timeout", f"ACK_TIMEOUT {units}")
     session.finish()
 
 
@@ -557,9 +632,12 @@ async def test_config_error(dut):
     plan = session.plan(config)
     alignment = session.alignment(plan, config)
     await alignment.begin(irq_enable=(1 << IRQ_ALIGN_ERROR) | (1 << IRQ_CONFIG_ERROR))
+    rises = session.watch_irq()
+    await session.states_through_check(alignment, am.SEARCH, am.ERROR)
     plan.train(session.first_number(plan), 8)
     status, _ = await expect_error(session, alignment, am.CAUSE_CONFIG, 4)
     session.cases.equal(1, status >> IRQ_CONFIG_ERROR & 1, session.chip.cycle(), "Alignment", "IRQ_CONFIG_ERROR")
+    check_error_cycle(session, rises, alignment.command_cycle + CHECK_FAILED_ERROR, "Alignment timing, Configuration check", "failed check")
     await Timer(4 * plan.period_fs, "fs")
     align = await session.chip.align_status()
     session.cases.equal((am.ERROR, am.CAUSE_CONFIG), (align.state, align.cause), session.chip.cycle(), "Alignment, ERROR", "state after four periods")
@@ -609,8 +687,13 @@ async def test_start_late(dut):
     plan = session.plan(config)
     alignment = session.alignment(plan, config)
     await alignment.begin()
+    rises = session.watch_irq()
     plan.train(session.first_number(plan), 12)
     await expect_error(session, alignment, am.CAUSE_START_LATE, 8)
+    if session.cases.check(alignment.prediction is not None, session.chip.cycle(), "a divider reset", "none", "Divider reset handshake"):
+        # SETTLE is still running in c_rel - 1, so ERROR follows in c_rel
+        c_rel = alignment.prediction.release_edge - 1
+        check_error_cycle(session, rises, c_rel, "Alignment timing, SETTLE, START and RELEASE", "START_LATE")
     session.finish()
 
 
@@ -754,4 +837,224 @@ async def test_align_registers_while_locked(dut):
             session.cases.equal(3, read_int(chip.ports.afe_pair_mode), chip.cycle(), "Pair-mode select", "afe_pair_mode after alignment")
             session.cases.check(all(request for _, request, _ in pair_changes), chip.cycle(), "changes only with the request high", pair_changes, "Pair-mode select")
     watcher.cancel()
+    session.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_flagged_edges_far_off_grid(dut):
+    """Flagged edges two or more samples off the grid count towards MOVE_CONFIRM and raise no IRQ_MARGIN."""
+    session = Session(dut, "test_flagged_edges_far_off_grid")
+    config = session.config(move_confirm=3)
+    await session.power_up()
+    plan = session.plan(config)
+    alignment = session.alignment(plan, config)
+    await alignment.begin()
+    first = session.first_number(plan)
+    window = plan.window
+    locked_at = first + config.edges_n + config.ref_periods + 1
+
+    def in_window(number, offset):
+        instant = am.capture_edge(plan.grid_fs(number), session.grid, window).resolved + offset
+        return phase_in_window(session.grid, window, instant, session.random.uniform(0.1, 0.9)) - plan.grid_fs(number)
+
+    # Two at +3, a clean edge that clears the count, then three at -2
+    far = session.random.choice((3, 4, 5))
+    offsets = {locked_at + 1: far, locked_at + 2: far, locked_at + 4: -2, locked_at + 5: -2, locked_at + 6: -2}
+    plan.train(first, 30, shift={number: in_window(number, offset) for number, offset in offsets.items()})
+    when = await session.lock(alignment)
+    if when is None:
+        session.finish()
+        return
+    chip = session.chip
+    monitor = am.LockMonitor(config, alignment.prediction.reference)
+    checker = am.PeriodChecker(config.mode, config.period)
+    checker.last = monitor.last = alignment.prediction.reference
+    expected = {}
+    value = 0
+    for number in range(locked_at - 1, locked_at + 8):
+        edge = am.capture_edge(plan.pulses[number - first][0], session.grid, window, config.margin_side)
+        if number >= locked_at:
+            session.cases.check(edge.margin == (number in offsets), chip.cycle(), "flag as planned", edge, "testbench")
+            lock_event = monitor.edge(edge)
+            period_event = checker.edge(edge.resolved)
+            value |= (1 << IRQ_MARGIN) if lock_event.margin_irq else 0
+            value |= (1 << IRQ_PHASE_MOVE) | (1 << IRQ_LOCK_LOST) if lock_event.phase_move else 0
+            value |= (1 << IRQ_PERIOD_ERROR) if period_event.period_error else 0
+            value |= (1 << IRQ_GAP) if lock_event.gaps else 0
+        else:
+            checker.last = monitor.last = edge.resolved
+        expected[number] = value
+    session.cases.equal(0, expected[locked_at + 5] & ((1 << IRQ_PHASE_MOVE) | (1 << IRQ_MARGIN)), 0, "Lock monitoring", "model: no move before the third edge")
+    session.cases.equal(1 << IRQ_PHASE_MOVE, expected[locked_at + 6] & ((1 << IRQ_PHASE_MOVE) | (1 << IRQ_MARGIN)), 0, "Lock monitoring", "model: move on the third edge")
+
+    await chip.take_irqs()
+    seen = 0
+    for number in (locked_at + 2, locked_at + 5, locked_at + 6):
+        await Timer(plan.grid_fs(number) + plan.period_fs // 2 - int(get_sim_time("fs")), "fs")
+        seen |= await chip.take_irqs()
+        session.cases.equal(f"0x{expected[number]:03X}", f"0x{seen & EVENT_IRQS:03X}", chip.cycle(), "Lock monitoring", f"interrupts up to pulse {number - first}")
+        align = await chip.align_status()
+        aligned = 0 if expected[number] >> IRQ_PHASE_MOVE & 1 else 1
+        session.cases.equal((am.LOCKED, aligned), (align.state, align.aligned), chip.cycle(), "Lock monitoring", f"STATE and ALIGNED after pulse {number - first}")
+    session.finish()
+
+
+# Commands in each state
+
+
+async def lock_with_targets(session, config, responder=None):
+    """Starts an alignment and returns it once the model knows c_rel."""
+    await session.power_up()
+    plan = session.plan(config)
+    alignment = session.alignment(plan, config, responder)
+    await alignment.begin()
+    plan.train(session.first_number(plan), 30)
+    chip = session.chip
+    await First(RisingEdge(chip.ports.div_reset_ack), Timer(6 * plan.period_fs, "fs"))
+    ready = session.cases.check(alignment.prediction is not None and read_int(chip.ports.div_reset_ack), chip.cycle(), "a divider reset and acknowledge", "none", "Divider reset handshake")
+    return alignment, plan, ready
+
+
+def state_cycle(session, alignment, state):
+    """A command cycle that lies in SETTLE, START or RELEASE."""
+    c_rel = alignment.prediction.release_edge - 1
+    if state == am.SETTLE:
+        # SETTLE starts within a few cycles of the synchronized acknowledge and lasts 16 * SETTLE_TIME
+        return session.chip.cycle() + 12
+    return c_rel - 1 if state == am.START else c_rel
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_relock_ignored_in_settle_start_release(dut):
+    session = Session(dut, "test_relock_ignored_in_settle_start_release")
+    for state in (am.SETTLE, am.START, am.RELEASE):
+        config = session.config(settle_units=2)
+        alignment, plan, ready = await lock_with_targets(session, config)
+        if not ready:
+            break
+        chip = session.chip
+        await session.command_at(state_cycle(session, alignment, state), CMD_RELOCK)
+        if state == am.SETTLE:
+            align = await chip.align_status()
+            session.cases.equal(am.SETTLE, align.state, chip.cycle(), "testbench", "state just after the command")
+        when = await session.lock(alignment, check_search=False)
+        if when is not None:
+            await session.stream(alignment, periods=2)
+            alignment.check_head()
+            align = await chip.align_status()
+            where = f"RELOCK in state {state}"
+            session.cases.equal((am.LOCKED, 1, 1), (align.state, align.aligned, align.tries), chip.cycle(), "Collisions", f"{where}: STATE, ALIGNED, DIVRESET_TRIES")
+            session.cases.equal(1, alignment.responder.requests, chip.cycle(), "Collisions", f"{where}: divider reset requests")
+            session.cases.equal(1, await chip.read("LOCK_COUNT"), chip.cycle(), "Collisions", f"{where}: LOCK_COUNT")
+    session.finish()
+
+
+async def check_free_running(session, alignment, plan, label):
+    """After ALIGN_STOP the channels run unaligned and in order."""
+    chip, config = session.chip, alignment.config
+    await Timer(plan.period_fs, "fs")
+    chip.arm_checks(0, config.period, config.frame)
+    await chip.cycles(2)
+    chip.enable_checks(True)
+    await Timer(2 * plan.period_fs, "fs")
+    for channel, entry in enumerate(chip.checks()):
+        where = f"{label} ch {channel}"
+        session.cases.check(entry["beats"] > 0, chip.cycle(), "beats in free mode", entry["beats"], "Alignment", where)
+        session.cases.equal(0, entry["data_errors"], chip.cycle(), "Number formats", f"{where} lane values")
+        session.cases.equal(0, entry["order_errors"], chip.cycle(), "Between lock events", f"{where} order")
+        session.cases.equal(0, entry["idle"], chip.cycle(), "Output stream", f"{where} cycles without TVALID")
+        session.cases.equal(entry["beats"], entry["unaligned"], chip.cycle(), "Output stream", f"{where} ALIGN clear in free mode")
+
+
+@cocotb.test(timeout_time=2 * WATCHDOG_US, timeout_unit="us")
+async def test_stop_in_each_state(dut):
+    """CMD.ALIGN_STOP returns to IDLE with CAUSE cleared from every state, and the streams run free."""
+    session = Session(dut, "test_stop_in_each_state")
+    names = {state: name for state, name in zip(range(8), ("IDLE", "SEARCH", "DIVRESET", "SETTLE", "START", "RELEASE", "LOCKED", "ERROR"))}
+    for state in (am.IDLE, am.SEARCH, am.SETTLE, am.START, am.RELEASE, am.LOCKED, am.ERROR):
+        label = f"ALIGN_STOP in {names[state]}"
+        chip = session.chip
+        config = session.config(settle_units=2)
+        if state in (am.SETTLE, am.START, am.RELEASE):
+            alignment, plan, ready = await lock_with_targets(session, config)
+            if not ready:
+                break
+            await session.command_at(state_cycle(session, alignment, state), CMD_ALIGN_STOP)
+        elif state == am.LOCKED:
+            alignment, plan, first, when = await start_and_lock(session, config)
+            if when is None:
+                break
+            await chip.write("CMD", CMD_ALIGN_STOP)
+        else:
+            if state == am.ERROR:
+                config.frame = 3 * session.lanes
+            await session.power_up()
+            plan = session.plan(config)
+            alignment = session.alignment(plan, config)
+            if state == am.IDLE:
+                await chip.configure(config)
+            else:
+                await alignment.begin()
+                plan.train(session.first_number(plan), 4)
+                await chip.cycles(CHECK_FAILED_ERROR + 8)
+                align = await chip.align_status()
+                session.cases.equal(state, align.state, chip.cycle(), "testbench", f"{label}: state before the command")
+            await chip.write("CMD", CMD_ALIGN_STOP)
+        requests = alignment.responder.requests
+        await chip.cycles(2)
+        session.cases.equal(0, read_int(chip.ports.div_reset_req), chip.cycle(), "Alignment", f"{label}: div_reset_req")
+        align = await chip.align_status()
+        session.cases.equal((am.IDLE, am.CAUSE_NONE, 0), (align.state, align.cause, align.aligned), chip.cycle(), "Alignment", f"{label}: STATE, CAUSE, ALIGNED")
+        status = await chip.take_irqs()
+        if state != am.LOCKED:
+            session.cases.equal(0, status >> IRQ_LOCKED & 1, chip.cycle(), "Alignment", f"{label}: IRQ_LOCKED")
+        await check_free_running(session, alignment, plan, label)
+        session.cases.equal(requests, alignment.responder.requests, chip.cycle(), "Alignment", f"{label}: divider reset requests after the stop")
+        session.cases.equal(am.IDLE, (await chip.align_status()).state, chip.cycle(), "Alignment", f"{label}: STATE later")
+    session.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_two_commands_in_one_write(dut):
+    """COMMIT and SYSREF_ARM act beside other bits, ALIGN_STOP wins over ALIGN_START, which wins over RELOCK."""
+    session = Session(dut, "test_two_commands_in_one_write")
+    chip = session.chip
+
+    # COMMIT with ALIGN_START and RELOCK from IDLE: a normal alignment and one commit
+    config = session.config()
+    command = CMD_COMMIT | CMD_ALIGN_START | CMD_RELOCK
+    await session.power_up()
+    plan = session.plan(config)
+    alignment = session.alignment(plan, config)
+    await alignment.begin(command=command)
+    plan.train(session.first_number(plan), 24)
+    await chip.cycles(CHECK_FAILED_ERROR + 2)
+    align = await chip.align_status()
+    session.cases.equal(am.SEARCH, align.state, chip.cycle(), "Collisions", "STATE after COMMIT|ALIGN_START|RELOCK in IDLE")
+
+    # The local frames still have the reset F until the START re-phase
+    await chip.at_edge(alignment.command_cycle + RESET_FRAME // session.lanes + 4)
+    status = await chip.read("IRQ_STATUS")
+    session.cases.equal(1, status >> IRQ_COMMIT_DONE & 1, chip.cycle(), "Collisions", "COMMIT_DONE after COMMIT|ALIGN_START|RELOCK")
+    when = await session.lock(alignment)
+    if when is not None:
+        await session.stream(alignment, periods=2)
+        alignment.check_head()
+
+        # All three alignment commands while locked: ALIGN_STOP wins
+        requests = alignment.responder.requests
+        await chip.write("CMD", CMD_ALIGN_STOP | CMD_ALIGN_START | CMD_RELOCK)
+        await Timer(2 * plan.period_fs, "fs")
+        align = await chip.align_status()
+        session.cases.equal((am.IDLE, am.CAUSE_NONE), (align.state, align.cause), chip.cycle(), "Collisions", "STATE, CAUSE after ALIGN_STOP|ALIGN_START|RELOCK")
+        session.cases.equal(requests, alignment.responder.requests, chip.cycle(), "Collisions", "divider reset requests after ALIGN_STOP|ALIGN_START|RELOCK")
+
+    # SYSREF_ARM beside ALIGN_STOP in one-shot mode
+    config = session.config(mode=am.ONE_SHOT, edges_n=1)
+    await chip.configure(config)
+    await chip.write("CMD", CMD_ALIGN_STOP | CMD_SYSREF_ARM)
+    await chip.cycles(2)
+    status = await chip.sysref_status()
+    align = await chip.align_status()
+    session.cases.equal((am.IDLE, 1), (align.state, status.armed), chip.cycle(), "Collisions", "STATE, SYSREF_STATUS.ARMED after ALIGN_STOP|SYSREF_ARM")
     session.finish()
