@@ -22,8 +22,9 @@ reading of the plan against the requirements gave the rows marked R2.
      - high
      - offset_k += step * sign(sum_k - mean), because the correction
        subtracts the offset.
-     - model: ``test_cal_model.test_offset_moves_with_a_high_sub_adc``,
-       ``test_cal_model.test_acquire_spurs``; RTL not built yet
+     - ``test_cal_spurs.test_loop_bit_exact`` (every offset checked
+       against the model window by window), ``test_cal_spurs.test_spur_target``,
+       model test ``test_cal_model.test_offset_moves_with_a_high_sub_adc``
    * - 2
      - Snapshots every D cycles see a tone at j*fs/(D*L) at one phase. On the
        small build with D = 6, tones at fs/24 and 5fs/24 drove the offsets to
@@ -31,8 +32,9 @@ reading of the plan against the requirements gave the rows marked R2.
      - high
      - Every window takes every beat. The MAC bank is time-multiplexed
        across product types, one type per window.
-     - model: ``test_cal_model.test_acquire_spurs`` (tones at fs/24 and
-       5fs/24); RTL not built yet
+     - ``test_cal_spurs.test_spur_target`` (5fs/24),
+       ``test_cal_spurs.test_loop_bit_exact`` (fs/24), model test
+       ``test_cal_model.test_acquire_spurs``
    * - 3
      - The raw tone test abs(sum lag) >= c * sum sq gets +o^2 on both sides. A
        tone at fs/8 with +24 LSB offsets gave 0.99931 < c and was not frozen.
@@ -90,15 +92,17 @@ reading of the plan against the requirements gave the rows marked R2.
      - medium
      - The mean offset and mean gain are re-centered after each update, as
        the trims are.
-     - model: ``test_cal_model.test_recentering_keeps_the_mean``; RTL not
-       built yet
+     - unit test ``test_cal_sequencer`` (re-centering checked against the
+       model after every window), ``test_cal_track.test_track_power``, model
+       test ``test_cal_model.test_recentering_keeps_the_mean``
    * - 10
      - Switching pair mode while locked changed the frame length at a
        core-timed boundary that the ADC domain cannot follow, causing a slip.
      - medium
      - F and P count channel samples in every mode. Pair mode is an alignment
        register that changes only at the next alignment start.
-     - ``test_align.test_align_registers_while_locked`` (large build)
+     - ``test_align.test_align_registers_while_locked``,
+       ``test_pair_mode.test_pair_mode_off_again`` (large build)
    * - R2-1
      - The copy on the far side of the disagreement always equals the nominal
        copy. An edge just before sample 100 resolves to 100 and one just after
@@ -119,8 +123,9 @@ reading of the plan against the requirements gave the rows marked R2.
      - Every window is weighted by a four-term Blackman-Harris taper from
        a constant table, at one more multiplier per sub-ADC. With it the
        same tone reaches -75.7 dBc or better in the model.
-     - model: ``test_cal_model.test_frame_locked_tone_needs_the_taper``,
-       ``test_cal_model.test_acquire_spurs``; RTL not built yet
+     - model tests ``test_cal_model.test_frame_locked_tone_needs_the_taper``,
+       ``test_cal_model.test_acquire_spurs``; RTL bit-exact to the model in
+       ``test_cal_spurs.test_loop_bit_exact``
    * - R2-3
      - The tone test compares a lag window with the squares window before
        it to 0.05 %, so a 0.1 % power change lets a tone at fs/4 through and
@@ -148,4 +153,6 @@ reading of the plan against the requirements gave the rows marked R2.
        bits when P = 2^24, so instants half a period apart shared an index.
      - medium
      - The TUSER index field is 25 bits in every build.
-     - not built yet (pair mode)
+     - ``test_pair_mode.test_pair_merge`` (merged index and its wrap at 2P);
+       the run to P = 2^24 (``test_pair_mode.test_pair_index_25_bits``,
+       ``RSL_LONG=1``) takes about an hour and has not completed
