@@ -26,10 +26,24 @@ module rsl_align_chk #(
     input logic                      frame_rephase
 );
 
+  // Checks start after a reset at a real clock edge, and those that look back
+  // start one edge later. Edges at time zero are skipped, because random
+  // initial values can give single flops a false edge there. A checker is
+  // never synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic past_valid = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+    past_valid <= reset_seen;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !past_valid);
 
   // Four-phase divider reset handshake
   a_req_rise_ack_low :

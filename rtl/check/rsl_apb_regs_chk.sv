@@ -36,6 +36,22 @@ module rsl_apb_regs_chk
     input logic      [(NUM_CH/2)-1:0][          8:0][31:0] cal_committed
 );
 
+  // Checks start after a reset at a real clock edge, and those that look back
+  // start one edge later. Edges at time zero are skipped, because random
+  // initial values can give single flops a false edge there. A checker is
+  // never synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic past_valid = 1'b0;
+  logic reset_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+    past_valid <= reset_seen;
+    reset_q <= !rst_n && $time > 0;
+  end
+
   logic irq_any;
 
   assign irq_any = |(irq_status & irq_enable) || |(ch_irq_status & ch_irq_enable) ||
@@ -43,13 +59,13 @@ module rsl_apb_regs_chk
 
   // Master side of APB4
   apb_setup_then_access :
-  assume property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+  assume property (@(posedge clk) disable iff (!rst_n || !past_valid) psel && !penable |=> psel && penable);
 
   apb_enable_with_select :
-  assume property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+  assume property (@(posedge clk) disable iff (!rst_n || !past_valid) penable |-> psel);
 
   apb_stable_while_waiting :
-  assume property (@(posedge clk) disable iff (!rst_n)
+  assume property (@(posedge clk) disable iff (!rst_n || !past_valid)
       psel && penable && !pready |=> psel && penable && $stable(
       paddr
   ) && $stable(
@@ -61,39 +77,43 @@ module rsl_apb_regs_chk
   ));
 
   // Slave response
+  // The reset cycle is registered here instead of using |=>, because the
+  // simulator's $past terms start from random values at the first edge.
   pready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !pready);
+  assert property (@(posedge clk) reset_q |-> !pready);
 
   pready_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) pready |-> psel && penable);
 
   pready_single_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) pready |=> !pready);
 
   pslverr_with_pready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) pslverr |-> pready);
 
   write_without_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable && pwrite |=> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) psel && !penable && pwrite |=> pready);
 
   read_one_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       psel && !penable && !pwrite |=> !pready ##1 pready);
 
   prdata_changes_on_read_only :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(prdata) |-> pready && !pwrite);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $changed(
+      prdata
+  ) |-> pready && !pwrite);
 
   // Commit and committed set
   commit_on_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       commit_apply |-> frame_boundary && commit_pending);
 
   commit_when_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       commit_pending && frame_boundary |-> commit_apply);
 
   committed_set_only_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
       rst_n
   ) && !$past(
       commit_apply
@@ -111,10 +131,14 @@ module rsl_apb_regs_chk
 
   // Interrupt and commands
   irq_follows_status :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> irq == $past(irq_any));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
+      rst_n
+  ) |-> irq == $past(
+      irq_any
+  ));
 
   one_alignment_command :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $onehot0(
       {cmd_align_start, cmd_align_stop, cmd_relock}
   ));
 

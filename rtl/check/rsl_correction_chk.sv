@@ -22,6 +22,20 @@ module rsl_correction_chk
   logic              out_of_reset_q;
   logic              marker_beat;
 
+  // Checks start after a reset at a real clock edge, and those that look back
+  // start one edge later. Edges at time zero are skipped, because random
+  // initial values can give single flops a false edge there. A checker is
+  // never synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
+  logic              reset_seen = 1'b0;
+  logic              past_valid = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+    past_valid <= reset_seen;
+  end
+
   assign marker_beat = din_valid & din_mark;
 
   // Reference delay line
@@ -37,34 +51,34 @@ module rsl_correction_chk
 
   // Latency, and nothing in flight survives a reset
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) dout_valid == valid_history_q[STAGES-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) dout_valid == valid_history_q[STAGES-1]);
 
   // Active set changes only behind a marker beat with a pending set
   a_active_at_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) out_of_reset_q && !$stable(
       {active_offset, active_gain}
   ) |-> $past(
       marker_beat && pending
   ));
 
   a_swapped_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> swapped == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) out_of_reset_q |-> swapped == $past(
       marker_beat && pending
   ));
 
   // Pending flag
   a_pending_set :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_update |=> pending);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update |=> pending);
 
   a_pending_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     pending && !coef_update && !marker_beat |=> pending);
 
   a_pending_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) marker_beat && !coef_update |=> !pending);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) marker_beat && !coef_update |=> !pending);
 
   // Swaps seen
   c_swap_same_cycle_update :
-  cover property (@(posedge clk) disable iff (!rst_n) marker_beat && pending && coef_update);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) marker_beat && pending && coef_update);
 
 endmodule

@@ -21,12 +21,27 @@ module rsl_framer_chk
     input logic                       evt_drop
 );
 
+  // Checks start after a reset at a real clock edge, and those that look back
+  // start one edge later. Edges at time zero are skipped, because random
+  // initial values can give single flops a false edge there. A checker is
+  // never synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic past_valid = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+    past_valid <= reset_seen;
+  end
+
   // AXI4-Stream master rules
+  // TVALID is gated by rst_n itself, so this one holds from time zero.
   a_tvalid_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
 
   a_hold_until_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     m_axis_tvalid && !m_axis_tready
       |=> m_axis_tvalid && $stable(
       m_axis_tdata
@@ -36,12 +51,12 @@ module rsl_framer_chk
 
   // Drops
   a_drop_only_while_held :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_drop |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) evt_drop |-> $past(
       m_axis_tvalid && !m_axis_tready
   ));
 
   a_beat_shows :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |=> m_axis_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) beat_valid |=> m_axis_tvalid);
 
   // Merged index of a pair, for a channel index below P and a settled P
   logic [INDEX_W-1:0] channel_index;
@@ -58,19 +73,19 @@ module rsl_framer_chk
       && channel_index < INDEX_W'(mframe_len_m1) + INDEX_W'(1);
 
   a_pair_index_wraps :
-  assert property (@(posedge clk) disable iff (!rst_n) index_checked && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) index_checked && $stable(
       mframe_len_m1
   ) |-> (merged_index == unwrapped_index || merged_index == unwrapped_index - double_period) &&
       (double_period == '0 || merged_index < double_period));
 
   c_pair_index_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid)
     index_checked && merged_index < unwrapped_index);
 
   c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) evt_drop);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) evt_drop);
 
   c_replace_on_take :
-  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && m_axis_tvalid && m_axis_tready);
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) beat_valid && m_axis_tvalid && m_axis_tready);
 
 endmodule

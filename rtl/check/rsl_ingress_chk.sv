@@ -27,29 +27,37 @@ module rsl_ingress_chk
   logic [EB_PTR_W-1:0] wr_gray_change;
   logic [EB_PTR_W-1:0] rd_gray_change;
 
-  // Pointer steps are only judged once each domain has been through a reset,
-  // because the flops hold random values before that. The checker is never
-  // synthesized, so it may start from a declared value.
+  // Checks start after each domain has been through a reset at a real clock
+  // edge, and those that look back start one edge later. Edges at time zero
+  // are skipped, because random initial values can give single flops a false
+  // edge there. A checker is never synthesized, so it may start from a
+  // declared value.
   /* verilator lint_off PROCASSINIT */
   logic wr_reset_seen = 1'b0;
   logic rd_reset_seen = 1'b0;
+  logic wr_past_valid = 1'b0;
+  logic rd_past_valid = 1'b0;
+  logic rd_reset_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge adc_clk) begin
     wr_gray_q <= wr_gray;
-    if (!adc_rst_n) wr_reset_seen <= 1'b1;
+    if (!adc_rst_n && $time > 0) wr_reset_seen <= 1'b1;
+    wr_past_valid <= wr_reset_seen;
   end
 
   always_ff @(posedge clk) begin
     rd_gray_q <= rd_gray;
-    if (!rst_n) rd_reset_seen <= 1'b1;
+    if (!rst_n && $time > 0) rd_reset_seen <= 1'b1;
+    rd_past_valid <= rd_reset_seen;
+    rd_reset_q <= !rst_n && $time > 0;
   end
 
   assign wr_gray_change = wr_gray ^ wr_gray_q;
   assign rd_gray_change = rd_gray ^ rd_gray_q;
 
   a_wr_gray_step :
-  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) (wr_reset_seen && $past(
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n || !wr_past_valid) (wr_reset_seen && $past(
       adc_rst_n
   )) |-> $countones(
       wr_gray_change
@@ -58,7 +66,7 @@ module rsl_ingress_chk
 
   // The read pointer jumps once per flush when it is set to the write pointer
   a_rd_gray_step :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_reset_seen && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
       rst_n
   ) && !$past(
       rd_equalize
@@ -69,20 +77,20 @@ module rsl_ingress_chk
 
   // Buffer edges
   a_no_write_full :
-  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) ram_we |-> !wr_full)
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n || !wr_past_valid) ram_we |-> !wr_full)
   else $error("write into a full buffer");
 
   a_no_write_flushed :
-  assert property (@(posedge adc_clk) disable iff (!adc_rst_n) ram_we |-> !wr_flushed_adc)
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n || !wr_past_valid) ram_we |-> !wr_flushed_adc)
   else $error("write while the write side is flushed");
 
   a_no_read_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> (rd_occupancy != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) rd_pop |-> (rd_occupancy != '0))
   else $error("pop from an empty buffer");
 
   // The registered head tag must match the buffer word whenever one is there
   a_head_first_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) ($past(
       rst_n
   ) && !$past(
       rd_pop || rd_equalize
@@ -91,17 +99,19 @@ module rsl_ingress_chk
 
   // Release
   a_pop_released :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> (rd_released || rd_release_now))
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) rd_pop |-> (rd_released || rd_release_now))
   else $error("pop before release");
 
   a_beat_released :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) beat_valid |-> $past(
       rd_pop && (rd_released || rd_release_now)
   ))
   else $error("beat valid without a released pop");
 
+  // The reset cycle is registered here instead of using |=>, because the
+  // simulator's $past terms start from random values at the first edge.
   a_no_beat_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !beat_valid)
+  assert property (@(posedge clk) rd_reset_q |-> !beat_valid)
   else $error("beat valid after a core reset cycle");
 
 endmodule

@@ -11,18 +11,32 @@ module rsl_skew_monitor_chk
     input logic       [NUM_CH-1:0] rd_mark_pop
 );
 
+  // Checks start after a reset at a real clock edge, and those that look back
+  // start as many edges later. Edges at time zero are skipped, because random
+  // initial values can give single flops a false edge there. A checker is
+  // never synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
+  logic       reset_seen = 1'b0;
+  logic [2:0] past_valid = '0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+    past_valid <= {past_valid[1:0], reset_seen};
+  end
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
     a_min_le_max :
-    assert property (@(posedge clk) disable iff (!rst_n) skew_stat[ch].min <= skew_stat[ch].max)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skew_stat[ch].min <= skew_stat[ch].max)
     else $error("published minimum above maximum");
 
     // Markers are at least two beats apart, so one window ends per two cycles at most
     a_drift_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) evt_drift[ch] |=> !evt_drift[ch])
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0]) evt_drift[ch] |=> !evt_drift[ch])
     else $error("drift alarm longer than one cycle");
 
     a_drift_after_marker :
-    assert property (@(posedge clk) disable iff (!rst_n) evt_drift[ch] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid[2]) evt_drift[ch] |-> $past(
         rd_mark_pop[ch], 3
     ))
     else $error("drift alarm without a marker three cycles earlier");

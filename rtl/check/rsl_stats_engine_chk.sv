@@ -33,6 +33,20 @@ module rsl_stats_engine_chk #(
   logic [NUM_SUBADC-1:0][COUNT_W-1:0] take_count_q;
   logic [   COUNT_W-1:0]              window_length;
 
+  // Checks start after a reset at a real clock edge, and those that look back
+  // start one edge later. Edges at time zero are skipped, because random
+  // initial values can give single flops a false edge there. A checker is
+  // never synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
+  logic                               reset_seen = 1'b0;
+  logic                               past_valid = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+    past_valid <= reset_seen;
+  end
+
   // Samples taken per sub-ADC since its window started
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_SUBADC; i++) begin
@@ -49,7 +63,7 @@ module rsl_stats_engine_chk #(
   // Window length exact
   for (genvar i = 0; i < NUM_SUBADC; i++) begin : g_subadc
     a_window_length :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
         done
     ) |-> take_count_q[i] == window_length)
     else $error("group %0d sub-ADC %0d took %0d samples", GROUP, i, take_count_q[i]);
@@ -57,31 +71,39 @@ module rsl_stats_engine_chk #(
 
   // No accumulator update and no enable outside a window
   a_update_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_update != '0 |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lane_update != '0 |-> busy);
 
   a_idle_between_windows :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |->
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !busy |->
       lane_active == '0 && window_consume == '0 && window_capture == '0);
 
   // Nothing in flight when the window ends, since the end flushes the lanes
   a_drained_at_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> $past(lane_active) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+      done
+  ) |-> $past(
+      lane_active
+  ) == '0);
 
   // Results stable while done
   a_results_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) done && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) done && $past(
       done
   ) |-> $stable(
       {lane_sq, lane_adj, lane_sum, lane_ovr}
   ));
 
   a_done_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) started |-> !done);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) started |-> !done);
 
   a_discard_without_done :
-  assert property (@(posedge clk) disable iff (!rst_n) discarded |-> !done && !started);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) discarded |-> !done && !started);
 
   a_done_needs_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(done) |-> $past(enable));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+      done
+  ) |-> $past(
+      enable
+  ));
 
 endmodule

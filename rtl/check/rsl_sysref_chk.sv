@@ -17,10 +17,22 @@ module rsl_sysref_chk #(
 
   localparam int unsigned LANE_W = $clog2(NUM_LANES);
 
+  // Checks start after a reset at a real clock edge. Edges at time zero are
+  // skipped, because random initial values can give single flops a false edge
+  // there. A checker is never synthesized, so it may start from a declared
+  // value.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_error_with_edge :
+  default disable iff (!rst_n || !reset_seen); a_error_with_edge :
   assert property (period_error |-> edge_valid && !period_ok);
 
   a_ok_with_edge :

@@ -25,6 +25,20 @@ module rsl_trim_ctrl_chk
 
   assign load_window = (ack_timeout == '0) ? COUNT_W'(16) : {1'b0, ack_timeout, 4'h0};
 
+  // Checks start after a reset at a real clock edge, and those that look back
+  // start one edge later. Edges at time zero are skipped, because random
+  // initial values can give single flops a false edge there. A checker is
+  // never synthesized, so it may start from a declared value.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  logic past_valid = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+    past_valid <= reset_seen;
+  end
+
   for (genvar ch = 0; ch < 2; ch++) begin : g_ch
 
     // Cycles with the load high, including this one
@@ -53,15 +67,19 @@ module rsl_trim_ctrl_chk
     end
 
     a_rise_on_boundary :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(trim_load[ch]) |-> frame_boundary)
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+        trim_load[ch]
+    ) |-> frame_boundary)
     else $error("trim_load[%0d] rose outside a frame boundary cycle", ch);
 
     a_no_load_while_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(trim_load[ch]) |-> !ack_sync[ch])
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+        trim_load[ch]
+    ) |-> !ack_sync[ch])
     else $error("trim_load[%0d] rose while the acknowledge was still high", ch);
 
     a_codes_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) trim_load[ch] && $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_load[ch] && $past(
         trim_load[ch]
     ) |-> $stable(
         trim_code[ch]
@@ -69,7 +87,7 @@ module rsl_trim_ctrl_chk
     else $error("trim_code[%0d] changed while trim_load was high", ch);
 
     a_codes_lead_load :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
         trim_load[ch]
     ) |-> $stable(
         trim_code[ch]
@@ -77,23 +95,25 @@ module rsl_trim_ctrl_chk
     else $error("trim_code[%0d] changed in the cycle trim_load rose", ch);
 
     a_codes_change_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $changed(
         trim_code[ch]
     ) |-> !trim_load[ch] && !ack_sync[ch])
     else $error("trim_code[%0d] changed with the load or the acknowledge high", ch);
 
     a_fall_on_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) trim_load[ch] && ack_sync[ch] |=> !trim_load[
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_load[ch] && ack_sync[ch] |=> !trim_load[
         ch
     ])
     else $error("trim_load[%0d] stayed high after the acknowledge was seen", ch);
 
     a_fall_after_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(trim_load[ch]) |-> may_fall_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $fell(
+        trim_load[ch]
+    ) |-> may_fall_q)
     else $error("trim_load[%0d] fell without an acknowledge or a timeout", ch);
 
     a_load_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) load_cycles <= LOAD_CYCLES_MAX)
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) load_cycles <= LOAD_CYCLES_MAX)
     else $error("trim_load[%0d] held beyond the longest timeout", ch);
   end
 
@@ -114,11 +134,11 @@ module rsl_trim_ctrl_chk
   end
 
   a_step_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) update && !busy |-> !step_too_large)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) update && !busy |-> !step_too_large)
   else $error("update step beyond 8 codes");
 
   a_pair_together :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_mode |-> $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) pair_mode |-> $rose(
       trim_load[0]
   ) == $rose(
       trim_load[1]
