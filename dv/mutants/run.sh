@@ -6,7 +6,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
 table=dv/mutants/mutants.tsv
-limit=${MUTANT_TIMEOUT:-900}
+limit=${MUTANT_TIMEOUT:-600}
 python=${PYTHON:-python3}
 
 if [ "${1:-}" = "--ci" ]; then

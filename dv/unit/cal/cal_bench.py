@@ -292,8 +292,14 @@ class Bench:
 
     # Windows
 
-    async def wait_request(self, limit=2_000_000):
+    def request_limit(self):
+        # Longest wait the spec allows before a request: the tracking gap plus trim settling
+        interval = max(self.config.track_interval, 16)
+        return (interval - 1) * ((1 << self.config.log2n) + 512) + 4096
+
+    async def wait_request(self, limit=None):
         dut = self.dut
+        limit = self.request_limit() if limit is None else limit
         if not int(dut.request.value):
             for _ in range(limit // 1000):
                 trigger = await cocotb.triggers.First(RisingEdge(dut.request), ClockCycles(dut.clk, 1000))
@@ -370,7 +376,8 @@ class Bench:
         result = model.step(stats)
         for name, value in changes.items():
             setattr(model.config, name, value)
-        await RisingEdge(dut.evt_window)
+        await cocotb.triggers.First(RisingEdge(dut.evt_window), ClockCycles(dut.clk, 4096))
+        assert int(dut.evt_window.value), "no window event within 4096 cycles of the results"
         await ClockCycles(dut.clk, 2)
         self.windows += 1
 
