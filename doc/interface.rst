@@ -89,6 +89,11 @@ No port accepts a transfer while the logic behind it is in reset. The ADC
 ports ignore ``adc_valid`` while ``adc_rst_n[c]`` is low and while the core
 domain holds the channel flushed.
 
+A reset must stay low for at least four cycles of its own clock and four
+cycles of ``clk``, so that the other domain sees it through its
+synchronizers. At power-up the core reset must be low while every ADC reset is
+low, so that each write side starts flushed.
+
 Top-level ports
 ---------------
 

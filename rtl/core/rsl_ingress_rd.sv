@@ -82,6 +82,12 @@ module rsl_ingress_rd
   localparam logic [OCC_W-1:0] FREE_RELEASE_WORDS = OCC_W'(EB_DEPTH / 2);
   localparam logic [OCC_W-1:0] FULL_WORDS = OCC_W'(EB_DEPTH);
   localparam int unsigned SETTLE_CYCLES = 2;
+  // A flush raised again before the previous acknowledge has fallen cannot
+  // trust that acknowledge, so it waits until the write side has seen the new
+  // request (three ADC cycles at most) and its pointer has crossed (three core
+  // cycles) before it takes the write pointer.
+  localparam int unsigned STALE_SETTLE_CYCLES = 8;
+  localparam int unsigned SETTLE_W = $clog2(STALE_SETTLE_CYCLES + 1);
 
   typedef enum logic [2:0] {
     RD_FLUSH   = 3'd0,
@@ -149,7 +155,9 @@ module rsl_ingress_rd
 
   // Handshake and release
   rd_state_e       state_q;
-  logic      [1:0] settle_q;
+  logic      [SETTLE_W-1:0] settle_q;
+  logic      [SETTLE_W-1:0] settle_target;
+  logic                     stale_ack_q;
   logic            running_q;
   logic            lost;
   logic            want_flush;
@@ -168,13 +176,15 @@ module rsl_ingress_rd
   assign pop = ((state_q == RD_RUN) || rd_release_now) && !want_flush &&
       (occupancy != '0) && (occupancy <= FULL_WORDS);
   assign rd_pop = pop;
+  assign settle_target = stale_ack_q ? SETTLE_W'(STALE_SETTLE_CYCLES) : SETTLE_W'(SETTLE_CYCLES);
   assign rd_equalize = (state_q == RD_DRAINED) ||
-      ((state_q == RD_FLUSH) && flush_ack_sync && (settle_q == 2'(SETTLE_CYCLES)));
+      ((state_q == RD_FLUSH) && flush_ack_sync && (settle_q == settle_target));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q      <= RD_FLUSH;
       settle_q     <= '0;
+      stale_ack_q  <= 1'b0;
       rd_ptr_q     <= '0;
       running_q    <= 1'b0;
       free_latch_q <= 1'b0;
@@ -196,11 +206,11 @@ module rsl_ingress_rd
       unique case (state_q)
         RD_FLUSH: begin
           // Wait for the stop acknowledge, then let the pointer crossing settle
-          if (!flush_ack_sync) begin
+          if (!flush_ack_sync && !stale_ack_q) begin
             settle_q <= '0;
-          end else if (settle_q != 2'(SETTLE_CYCLES)) begin
+          end else if (settle_q != settle_target) begin
             settle_q <= settle_q + 1'b1;
-          end else begin
+          end else if (flush_ack_sync) begin
             state_q <= RD_DRAINED;
           end
         end
@@ -212,6 +222,7 @@ module rsl_ingress_rd
         RD_RESUME: begin
           if (!running_sync) begin
             state_q <= RD_FLUSH;
+            stale_ack_q <= flush_ack_sync;
           end else if (!flush_ack_sync) begin
             state_q <= RD_WAIT;
           end
@@ -235,6 +246,10 @@ module rsl_ingress_rd
 
       if (state_q != RD_FLUSH) begin
         settle_q <= '0;
+      end
+
+      if (state_q == RD_DRAINED) begin
+        stale_ack_q <= 1'b0;
       end
     end
   end
