@@ -32,6 +32,28 @@ module rsl_ingress_formal
   logic                               adc_rst_n = 1'b0;
   logic                               core_reset_done = 1'b0;
   logic                               adc_reset_done = 1'b0;
+
+  // A reset, once low, stays low for four cycles of each clock, as the
+  // interface specification requires of every reset
+  logic [2:0] adc_low_adc = '0;
+  logic [2:0] adc_low_core = '0;
+  logic [2:0] core_low_core = '0;
+  logic [2:0] core_low_adc = '0;
+  logic       adc_hold;
+  logic       core_hold;
+
+  assign adc_hold  = !adc_rst_n && (adc_low_adc < 3'd4 || adc_low_core < 3'd4);
+  assign core_hold = !rst_n && (core_low_core < 3'd4 || core_low_adc < 3'd4);
+
+  always_ff @(posedge adc_clk) begin
+    adc_low_adc  <= adc_rst_n ? '0 : (adc_low_adc == 3'd7 ? adc_low_adc : adc_low_adc + 1'b1);
+    core_low_adc <= rst_n ? '0 : (core_low_adc == 3'd7 ? core_low_adc : core_low_adc + 1'b1);
+  end
+
+  always_ff @(posedge clk) begin
+    core_low_core <= rst_n ? '0 : (core_low_core == 3'd7 ? core_low_core : core_low_core + 1'b1);
+    adc_low_core  <= adc_rst_n ? '0 : (adc_low_core == 3'd7 ? adc_low_core : adc_low_core + 1'b1);
+  end
   logic                               adc_valid;
   logic [NUM_LANES-1:0][SAMPLE_W-1:0] adc_data;
   logic [NUM_LANES-1:0]               adc_ovr;
@@ -41,6 +63,8 @@ module rsl_ingress_formal
     if (!adc_rst_n) adc_reset_done <= 1'b1;
     if (!MIDRUN_RESETS && adc_reset_done && adc_rst_n) begin
       adc_rst_n <= 1'b1;
+    end else if (adc_hold) begin
+      adc_rst_n <= 1'b0;
     end else begin
       adc_rst_n <= adc_rst_n_in && core_reset_done;
     end
@@ -57,6 +81,8 @@ module rsl_ingress_formal
     if (!rst_n) core_reset_done <= 1'b1;
     if (!MIDRUN_RESETS && core_reset_done && rst_n) begin
       rst_n <= 1'b1;
+    end else if (core_hold) begin
+      rst_n <= 1'b0;
     end else begin
       rst_n <= rst_n_in && adc_reset_done;
     end
