@@ -118,10 +118,11 @@ Open items, each with its reason. Tests that fail and may land are listed in
   against the model, but no top-level run has measured its spurs yet.
 - The long pair-mode run that shows the 25-bit index at P = 2^24
   (`RSL_LONG=1`) takes about an hour and has not completed.
-- `make synth` misses 1739 ps on the small build by 38.6 ps before placement:
-  the window kind register of the statistics engine drives about a thousand
-  loads through a chain of buffers that abc builds. A registered copy of the
-  window kind per lane is the intended fix. See `doc/synthesis.rst`.
+- `make synth` misses 1739 ps before placement by 38.6 ps on the small build
+  and 100.4 ps on the large build. The window settings of the statistics
+  engine drive every lane through a chain of buffers. One attempt (a
+  registered copy per lane) was merged back by synthesis and not kept. See
+  `doc/synthesis.rst`.
 - The constraints declare each ADC clock asynchronous to `clk`, so the paths
   from the elastic buffer storage into the core domain (two cycles by design,
   one for the registered head tag) are not timed. Layout needs explicit
