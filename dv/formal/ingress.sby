@@ -11,7 +11,7 @@ bmc: depth 32
 bmc_no_midrun_reset: mode bmc
 bmc_no_midrun_reset: depth 52
 cover: mode cover
-cover: depth 36
+cover: depth 48
 
 [engines]
 bmc: abc bmc3

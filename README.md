@@ -105,6 +105,9 @@ samples per sub-ADC in ACQUIRE.
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
 | line / branch coverage of rtl/core and rtl/lib, small build | 90% | 98.8% / 97.2% | `make coverage BUILD=small` (before the last ingress change) |
 | mutants killed | 30 of 30 (at most two waived) | 30 of 30 | `make mutants-ci` |
+| framer hold-and-drop proofs | proven | unbounded (k-induction), pass | `make formal` |
+| elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
+| divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
 
 Synthesis before placement (`make synth`, ASAP7 slow corner, 1739 ps on
 every clock, ideal clocks) is in `doc/synthesis.rst`.
