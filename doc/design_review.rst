@@ -41,16 +41,17 @@ reading of the plan against the requirements gave the rows marked R2.
      - high
      - Mean-removed moments for odd multiples, raw moments for even ones
        (refined by R2-3).
-     - model: ``test_cal_model.test_qualifier_freezes_at_multiples``
-       (+-32 LSB offsets); RTL not built yet
+     - ``test_cal_qualifier.test_band_centre_inside_outside`` (k = 1 and 2
+       with +-32 LSB offsets), model test
+       ``test_cal_model.test_qualifier_freezes_at_multiples``
    * - 4
      - A group-wide freeze coupled channels. Channel 0 at fs/16 and channel 1
        at 0.2 fs gave a group ratio of 0.905, so channel 0 was not frozen.
      - medium
      - Each channel is qualified alone without pair mode, the pair as one
        with it.
-     - model: ``test_cal_model.test_channels_qualified_apart``; RTL not
-       built yet
+     - ``test_cal_qualifier.test_one_channel_in_band``, model test
+       ``test_cal_model.test_channels_qualified_apart``
    * - 5
      - Writing began at the first word after the divider restart, so any
        settle time above about 10 cycles overflowed the 16-word buffer and
@@ -134,9 +135,9 @@ reading of the plan against the requirements gave the rows marked R2.
      - The qualifier window measures the small quantity directly, squares
        of x[n+1]-x[n] for even multiples and of mean-removed x[n+1]+x[n] for
        odd ones, against the power of the same window.
-     - model: ``test_cal_model.test_qualifier_ignores_power_change``,
-       ``test_cal_model.test_qualifier_freezes_at_multiples``; RTL not built
-       yet
+     - ``test_cal_qualifier.test_band_centre_inside_outside``, model tests
+       ``test_cal_model.test_qualifier_ignores_power_change``,
+       ``test_cal_model.test_qualifier_freezes_at_multiples``
    * - R2-4
      - A chip locked at a marginal phase flags every edge. After a real slip
        of one sample every edge is still flagged and was classed as a margin
