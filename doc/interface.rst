@@ -313,8 +313,7 @@ divider edge and the grid.
 
 A command takes effect in the FSM two cycles after the APB write that carries
 it completes (one cycle in the register block, one in the FSM). The exact
-cycle counts of the alignment sequence are given in Alignment timing
-(doc/alignment.rst).
+cycle counts of the alignment sequence are given in Alignment timing.
 
 CMD.ALIGN_STOP returns to IDLE from any state. A request in flight is dropped.
 It also flushes every ingress, applies FRAME_LEN, MFRAME_LEN and CH_ENABLE to
@@ -574,8 +573,8 @@ offset name               type  fields
 ====== ================== ===== =================================================
 
 Calibration registers (group g, offset from 0x400 + 0x40g). How the
-calibration uses them is given in the calibration specification
-(doc/calibration.rst).
+calibration uses them is given in Roselite-TIADC calibration, section
+Registers.
 
 ====== ================ ===== ===================================================
 offset name             type  fields
