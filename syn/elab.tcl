@@ -5,14 +5,20 @@ set out build/elab/$build
 file mkdir $out
 
 # read_slang only says "Bad command" when a listed file is missing
-set handle [open rtl/rsl_${build}.f]
-foreach entry [split [read $handle] "\n"] {
-  set entry [string trim [regsub {//.*} $entry ""]]
-  if {$entry ne "" && ![string match -* $entry] && ![file exists $entry]} {
-    error "missing file in rtl/rsl_${build}.f: $entry"
+proc check_list {path} {
+  set handle [open $path]
+  set entries [split [read $handle] "\n"]
+  close $handle
+  foreach entry $entries {
+    set entry [string trim [regsub {//.*} $entry ""]]
+    if {[string match "-f *" $entry]} {
+      check_list [string trim [string range $entry 3 end]]
+    } elseif {$entry ne "" && ![string match -* $entry] && ![file exists $entry]} {
+      error "missing file in $path: $entry"
+    }
   }
 }
-close $handle
+check_list rtl/rsl_${build}.f
 
 yosys read_slang -f rtl/rsl_${build}.f --top $top
 yosys hierarchy -check -top $top

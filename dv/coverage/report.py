@@ -32,10 +32,13 @@ def tool(*arguments):
 
 def design_sources(builds):
     sources = set()
-    for build in builds:
-        for line in (REPO / "rtl" / f"rsl_{build}.f").read_text().splitlines():
+    lists = [REPO / "rtl" / f"rsl_{build}.f" for build in builds]
+    while lists:
+        for line in lists.pop().read_text().splitlines():
             line = re.sub(r"//.*", "", line).strip()
-            if line.startswith(DESIGN_DIRS):
+            if line.startswith("-f "):
+                lists.append(REPO / line[3:].strip())
+            elif line.startswith(DESIGN_DIRS):
                 sources.add(line)
     return sources
 
