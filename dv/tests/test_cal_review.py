@@ -272,9 +272,12 @@ async def test_stopped_partner(dut, partner):
             dut.adc_rst_n.value = 0b01
         await env.cycles(200)
         lost = (await env.read(rm.REG_CH_IRQ_STATUS) >> 8) & 0xFF
+        enables = (await env.read(rm.REG_ALIGN_CTRL) >> 16) & 0xF
+        running = (await env.read(rm.REG_STATUS) >> 16) & 0xF
         valid = int(dut.m_axis_tvalid.value)
-        notes.append(f"TVALID 0b{valid:02b}, channel 1 CH_IRQ 0x{lost:02X}")
+        notes.append(f"CH_ENABLE 0b{enables:02b}, CH_RUNNING 0b{running:02b}, TVALID 0b{valid:02b}, channel 1 CH_IRQ 0x{lost:02X}")
         assert valid & 1, f"channel 0 stream stopped with channel 1 {partner}"
+        assert partner != "disabled" or enables == 0b01, f"ALIGN_CTRL.CH_ENABLE reads 0b{enables:02b}"
 
         # Drift from here on
         now = drive.next_word * LANES / RATE
@@ -345,7 +348,7 @@ async def test_noise_dither(dut, case):
         f"RESULT cal_review noise dither {frequency} fs seed {seed}: ACQUIRE worst {acquire:.1f} dBc over {len(figures['ACQUIRE'])} "
         f"windows from {WINDOWS}, TRACK worst {'-' if track is None else f'{track:.1f}'} dBc over {len(figures['TRACK'])} windows, "
         f"converged {converged} after {windows} windows, CAL_STATUS {state} ({time.monotonic() - started:.0f} s); "
-        f"per window ACQUIRE {[round(v, 1) for v in figures['ACQUIRE']]} TRACK {[round(v, 1) for v in figures['TRACK']]}"
+        f"per window ACQUIRE {[round(float(v), 1) for v in figures['ACQUIRE']]} TRACK {[round(float(v), 1) for v in figures['TRACK']]}"
     )
     assert acquire <= ACQUIRE_TARGET, f"{frequency} fs: worst spur {acquire:.1f} dBc over windows {WINDOWS} to {WINDOWS + 15}, target {ACQUIRE_TARGET} dBc"
     assert converged, f"{frequency} fs: no convergence after {windows} windows"
