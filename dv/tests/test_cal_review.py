@@ -8,6 +8,7 @@ import numpy as np
 
 from harness import cal_expect as ce
 from harness.analog_drive import STATE_TRACK, EnableCounter, cal_addr, cal_ctrl, tone_channels
+from harness.cal_align import align
 from model import analog
 from model import cal_model as cm
 from model import cal_study as cs
@@ -256,7 +257,7 @@ async def test_idle_partner(dut):
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms", skip=BUILD != "small")
-@cocotb.parametrize(partner=("disabled", "reset"))
+@cocotb.parametrize(partner=("disabled", "disabled and aligned", "reset"))
 async def test_stopped_partner(dut, partner):
     """Channel 1 disabled or held in reset: channel 0 calibrates and its trims follow a skew drift."""
     started = time.monotonic()
@@ -264,10 +265,13 @@ async def test_stopped_partner(dut, partner):
     frequency = 0.3131
     channels = tone_channels(CHANNELS, LANES, frequency * RATE, seed)
     env, drive, (bench,) = await ce.start_bench(dut, channels, seed)
-    notes = []
+    notes, analog_side = [], None
     try:
         if partner == "disabled":
             await env.align_stop(rm.DEFAULT_FRAME, rm.DEFAULT_MFRAME, ch_enable=0b01)
+        elif partner == "disabled and aligned":
+            analog_side = await align(env, 0b01)
+            notes.append(f"locked with channel 0 alone, divider restarts {analog_side.restarts}")
         else:
             dut.adc_rst_n.value = 0b01
         await env.cycles(200)
@@ -277,7 +281,8 @@ async def test_stopped_partner(dut, partner):
         valid = int(dut.m_axis_tvalid.value)
         notes.append(f"CH_ENABLE 0b{enables:02b}, CH_RUNNING 0b{running:02b}, TVALID 0b{valid:02b}, channel 1 CH_IRQ 0x{lost:02X}")
         assert valid & 1, f"channel 0 stream stopped with channel 1 {partner}"
-        assert partner != "disabled" or enables == 0b01, f"ALIGN_CTRL.CH_ENABLE reads 0b{enables:02b}"
+        assert partner == "reset" or enables == 0b01, f"ALIGN_CTRL.CH_ENABLE reads 0b{enables:02b}"
+        dut._log.info(f"{partner} partner: {notes[-1]}")
 
         # Drift from here on
         now = drive.next_word * LANES / RATE
@@ -295,6 +300,8 @@ async def test_stopped_partner(dut, partner):
         state = await bench.status()
     finally:
         drive.stop()
+        if analog_side is not None:
+            analog_side.stop()
     worst = ce.worst(levels[0])[0]
     drift_codes = DRIFT * (drive.next_word * LANES / RATE - now) / TRIM_STEP
     trims = ce.channel_state(end, 0, LANES)[2]
