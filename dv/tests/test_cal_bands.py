@@ -30,8 +30,8 @@ WINDOWS = 128
 STATE_ACQUIRE = 1
 
 # Tone positions as fractions of the band half width, 1% of fs/(2M)
-INSIDE = 0.8
-OUTSIDE = 1.3
+INSIDE = 0.95
+OUTSIDE = 1.12
 
 # A window turn takes about 1650 cycles at F = 1024. While every reference set is frozen the
 # next window waits (16 - 1) * (2^10 + 512) cycles more.

@@ -1,5 +1,6 @@
 """Top-level cases from the review of the calibration as built."""
 
+import copy
 import os
 import time
 
@@ -11,7 +12,6 @@ from harness.analog_drive import STATE_TRACK, EnableCounter, cal_addr, cal_ctrl,
 from harness.cal_align import align
 from model import analog
 from model import cal_model as cm
-from model import cal_study as cs
 from model import rsl_model as rm
 from test_cal_track import enable_handles
 
@@ -23,7 +23,6 @@ LANES = 8 if BUILD == "large" else 4
 CHANNELS = 4 if BUILD == "large" else 2
 RATE = ce.sample_rate(LANES)
 
-TONE = cs.TONE_AMPLITUDE
 ACQUIRE_TARGET = -75.0
 TRACK_TARGET = -72.0
 DUTY_LIMIT = 1 / 16
@@ -125,16 +124,14 @@ async def test_idle_offsets(dut):
     seed = 101
     channels = [idle_channel(IDLE_OFFSETS, seed * 10 + c) for c in range(CHANNELS)]
 
-    # Mean-removed and raw power of one window, in LSB squared, for the report
-    probe = ce.model_verdicts(channels)
-    window = cm.window_stats(
-        cm.correct(channels[0].words(1026)[0].reshape(-1), 0, cm.GAIN_UNITY), np.zeros(4104, dtype=np.int64), 0, 10, LANES, cm.QUAL
-    )
-    channels[0].next_word = 0
+    # Raw and mean-removed power of one qualifier window in LSB squared, and the model's verdicts
+    adc = copy.deepcopy(channels[0])
+    codes, over = adc.words((1 << 10) + 2)
+    window = cm.window_stats(cm.correct(codes.reshape(-1), 0, cm.GAIN_UNITY), over.reshape(-1), 0, 10, LANES, cm.QUAL)
     raw = sum(window.diff_sq) + sum(window.sum_sq)
     dc = sum((t * t) >> 10 for t in window.pair_sum)
     scale = 4 * 1024 * LANES * 256
-    power = f"raw {raw / scale:.1f} LSB^2, mean-removed {(raw - dc) / scale:.2f} LSB^2, model verdicts {probe}"
+    power = f"raw {raw / scale:.1f} LSB^2, mean-removed {(raw - dc) / scale:.2f} LSB^2, model verdicts {ce.model_verdicts(channels)}"
 
     env, drive, (bench,) = await ce.start_bench(dut, channels, seed)
     reasons = []
@@ -187,9 +184,6 @@ async def test_two_tones(dut):
             state = await bench.status()
             if state["frozen"] and state["freeze_reason"] & cm.FREEZE_TONE:
                 frozen_at = target
-                break
-            target = max(target, await ce.windows_count(bench))
-            if target >= WINDOWS:
                 break
 
         if frozen_at is not None:
