@@ -20,9 +20,10 @@ class Tone:
 class TiAdc:
     """L sub-ADCs sampling one input in turn.
 
-    Channel sample s = n*L + k is taken by sub-ADC k at s*Ts + skew[k] + trim[k]*25 fs. In instant
-    mode the code is (s + instant_base) mod 4096 as a 12-bit word, which lets a test identify
-    every sample after any loss or restart.
+    Channel sample s = first_sample + n*L + k is taken by sub-ADC k at
+    s*Ts + delay + skew[k] + trim[k]*25 fs. In instant mode the code is (s + instant_base) mod 4096
+    as a 12-bit word, which lets a test identify every sample after any loss or restart. In pair
+    mode the front end moves the second channel of a pair by half a sample, which is delay = Ts/2.
     """
 
     lanes: int
@@ -36,6 +37,8 @@ class TiAdc:
     seed: int = 0
     instant_mode: bool = False
     instant_base: int = 0
+    delay: float = 0.0  # seconds added to every instant
+    first_sample: int = 0  # channel sample of lane 0 of word 0
 
     def __post_init__(self):
         self.offsets = np.zeros(self.lanes) if self.offsets is None else np.asarray(self.offsets, dtype=float)
@@ -46,8 +49,8 @@ class TiAdc:
         self.next_word = 0
 
     def instants(self, first_word, count):
-        sample = (np.arange(first_word, first_word + count, dtype=np.int64)[:, None] * self.lanes) + np.arange(self.lanes)
-        return sample, sample / self.sample_rate + self.skews + self.trims * TRIM_STEP
+        sample = (np.arange(first_word, first_word + count, dtype=np.int64)[:, None] * self.lanes) + np.arange(self.lanes) + self.first_sample
+        return sample, sample / self.sample_rate + self.delay + self.skews + self.trims * TRIM_STEP
 
     def words(self, count):
         """The next count words as (codes, overrange), each of shape (count, L)."""
