@@ -126,6 +126,16 @@ def self_check():
     adc = TiAdc(8, 4.6e9, instant_mode=True, instant_base=4090)
     codes, _ = adc.words(3)
     assert list(codes[0][:8]) == [-6, -5, -4, -3, -2, -1, 0, 1]
+
+    # A pair merged as A0 B0 A1 B1 is clean only with the second channel half a sample late
+    merged_bin = 4093
+    merged_rate, merged_count = 9.2e9, 1 << 14
+    tone = Tone(1800.0, merged_bin * merged_rate / merged_count)
+    for delay, clean in ((0.5 / 4.6e9, True), (0.0, False)):
+        first, _ = TiAdc(8, 4.6e9, [tone], noise=0.5, seed=1).words(merged_count // 16)
+        second, _ = TiAdc(8, 4.6e9, [tone], noise=0.5, seed=2, delay=delay).words(merged_count // 16)
+        merged = np.stack([first, second], axis=2).reshape(-1)
+        assert (max(spur_levels(merged, 16, merged_bin).values()) < -85) == clean
     print("analog self-check passed")
 
 

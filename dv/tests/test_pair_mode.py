@@ -71,15 +71,15 @@ async def sample_ports(chip, channels, first, count, tready=None):
     return trace
 
 
-async def check_tready_drop(session, alignment):
-    """TREADY low on the upper port of the pair holds its beat and drops arrivals. The lower port runs on."""
+async def check_tready_drop(session, alignment, group=GROUP, held_port=1):
+    """TREADY low on one port of a pair holds its beat and drops arrivals. The other port runs on."""
     chip, cases, config = session.chip, session.cases, alignment.config
     lanes, period = chip.lanes, alignment.config.period
-    low, high = 2 * GROUP, 2 * GROUP + 1
+    other, holding = 2 * group + 1 - held_port, 2 * group + held_port
     everything = (1 << chip.channels) - 1
     await chip.take_irqs()
     await chip.write("CH_IRQ_STATUS", 0xFFFFFFFF)
-    for channel in (low, high):
+    for channel in (other, holding):
         await chip.write(REG_DROP_COUNT + 4 * channel, 0)
     chip.enable_checks(False)
 
@@ -89,36 +89,37 @@ async def check_tready_drop(session, alignment):
     ready_cycles = set(range(hold_from, hold_from + held))
 
     def tready(cycle):
-        return everything & ~(1 << high) if cycle in ready_cycles else everything
+        return everything & ~(1 << holding) if cycle in ready_cycles else everything
 
     length = held + 12
-    trace = await sample_ports(chip, (low, high), start, length, tready)
+    trace = await sample_ports(chip, (other, holding), start, length, tready)
     chip.ports.m_axis_tready.value = everything
 
     # Model of the port: one beat arrives every cycle after release
     model = framer_trace(range(start, start + length), lambda cycle: cycle not in ready_cycles, start, start + length - 1)
     visible = {cycle: row for cycle, row in trace}
-    where = f"port {high}"
-    index0 = bits(visible[start][high][2], 0, 25)
+    where = f"port {holding}"
+    index0 = bits(visible[start][holding][2], 0, 25)
     first_seen = {}
     for cycle, beat in sorted(model.visible.items()):
-        valid, _, user, data = visible[cycle][high]
+        valid, _, user, data = visible[cycle][holding]
         cases.equal(1, valid, cycle, "Output stream", f"{where} TVALID")
         cases.equal((index0 + 2 * lanes * beat) % (2 * period), bits(user, 0, 25), cycle, "Output stream", f"{where} INDEX of the model's beat {beat}")
         if beat in first_seen:
             cases.equal(first_seen[beat], (user, data), cycle, "Output stream", f"{where} beat {beat} held unchanged")
         else:
             first_seen[beat] = (user, data)
-    lower = [row[low] for _, row in trace]
-    cases.check(all(valid and ready for valid, ready, _, _ in lower), start, "a beat taken every cycle", lower, f"Output stream, port {low}")
-    lower_steps = {(bits(after[2], 0, 25) - bits(before[2], 0, 25)) % (2 * period) for before, after in zip(lower, lower[1:])}
-    cases.equal({2 * lanes}, lower_steps, start, "Pair mode", f"port {low} INDEX steps while port {high} holds")
+    running = [row[other] for _, row in trace]
+    cases.check(all(valid and ready for valid, ready, _, _ in running), start, "a beat taken every cycle", running, f"Output stream, port {other}")
+    other_steps = {(bits(after[2], 0, 25) - bits(before[2], 0, 25)) % (2 * period) for before, after in zip(running, running[1:])}
+    cases.equal({2 * lanes}, other_steps, start, "Pair mode", f"port {other} INDEX steps while port {holding} holds")
 
     await chip.cycles(4)
-    drops = [await chip.read(REG_DROP_COUNT + 4 * channel) for channel in (low, high)]
-    cases.equal([0, len(model.dropped)], drops, chip.cycle(), "Output stream", f"DROP_COUNT of ports {low} and {high} after {held} cycles without TREADY")
+    drops = [await chip.read(REG_DROP_COUNT + 4 * channel) for channel in (other, holding)]
+    cases.equal([0, len(model.dropped)], drops, chip.cycle(), "Output stream", f"DROP_COUNT of ports {other} and {holding} after {held} cycles without TREADY")
+    session.log.info(f"port {holding} without TREADY for {held} cycles: DROP_COUNT {drops}, model drops {len(model.dropped)}")
     status = await chip.read("CH_IRQ_STATUS")
-    cases.equal((0, 1), (status >> (8 * low + CH_IRQ_DROP) & 1, status >> (8 * high + CH_IRQ_DROP) & 1), chip.cycle(), "Output stream", "CH_IRQ_DROP")
+    cases.equal((0, 1), (status >> (8 * other + CH_IRQ_DROP) & 1, status >> (8 * holding + CH_IRQ_DROP) & 1), chip.cycle(), "Output stream", "CH_IRQ_DROP")
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -172,6 +173,35 @@ async def test_pair_mode_off_again(dut):
         await session.stream(alignment, periods=2)
         alignment.check_head()
         check_pair_select(session, alignment, changes, 0)
+    session.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_pair_both_groups_drop_lower(dut):
+    """Both groups in pair mode, and TREADY dropped on port 2, the lower port of group 1."""
+    session = Session(dut, "test_pair_both_groups_drop_lower")
+    both = 3
+    config = session.config(pair_mode=both)
+    changes = watch_pair_select(session)
+    alignment, plan, first, when = await start_and_lock(session, config)
+    if when is not None:
+        chip, cases = session.chip, session.cases
+        await session.stream(alignment, periods=3)
+        alignment.check_head()
+        check_pair_select(session, alignment, changes, both)
+        entries = chip.checks()
+        for group in (0, 1):
+            cases.equal(entries[2 * group]["first_fs"], entries[2 * group + 1]["first_fs"], chip.cycle(), "Pair mode", f"head beats of group {group} in one cycle")
+
+        await check_tready_drop(session, alignment, group=1, held_port=0)
+        drops = [await chip.read(REG_DROP_COUNT + 4 * channel) for channel in (0, 1)]
+        cases.equal([0, 0], drops, chip.cycle(), "Output stream", "DROP_COUNT of group 0 while port 2 holds")
+
+        # The merged streams run on in order once TREADY is back
+        await chip.cycles(2)
+        chip.enable_checks(True)
+        await session.stream(alignment, periods=2)
+        session.log.info(f"beats checked per port after the drop: {[entry['beats'] for entry in chip.checks()]}")
     session.finish()
 
 
