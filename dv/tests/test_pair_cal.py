@@ -38,6 +38,7 @@ BAND = 0.01 / (2 * MERGED_LANES)
 
 # Tones as fractions of the merged rate, each with its own seed
 CI_TONES = ((0.02, 51), (5 / 24, 52), (0.48, 53))
+# RSL_LONG=1 adds six tones and seeds, about five more minutes, which CI leaves out
 LONG_TONES = CI_TONES + ((0.02, 61), (1 / 24, 62), (0.3131, 63), (0.4413, 64), (0.46, 65), (0.48, 66))
 
 # A window turn takes about 1300 cycles at F = 1024 and L = 8
@@ -374,81 +375,104 @@ async def test_pair_spur_target(dut, case):
     assert worst <= SPUR_TARGET, f"tone {tone:.5f}: worst spur {worst:.1f} dBc, target {SPUR_TARGET} dBc, spurs above it {missed}"
 
 
+async def stream_mode(env, drive, beats=48):
+    """'pair' or 'channel', from the INDEX of the pair's two ports over some beats."""
+    drive.start_capture()
+    await env.cycles(beats + 8)
+    drive.stop_capture()
+    cycles, _, low, high = drive.merged(GROUP)
+    assert len(cycles) >= beats and not np.any(np.diff(cycles[:beats]) != 1), f"{len(cycles)} beats or a gap on the pair's ports"
+    low, high = low[:beats], high[:beats]
+    if np.array_equal((low + LANES) % (2 * rm.DEFAULT_MFRAME), high) and set((np.diff(low) % (2 * rm.DEFAULT_MFRAME)).tolist()) == {MERGED_LANES}:
+        return "pair"
+    if np.array_equal(low, high) and set((np.diff(low) % rm.DEFAULT_MFRAME).tolist()) == {LANES}:
+        return "channel"
+    return f"neither (INDEX {low[:3].tolist()} and {high[:3].tolist()})"
+
+
+async def gear_up(bench, limit_windows=90):
+    """Run windows until the offset gear has shifted, so that a restart of ACQUIRE can be seen."""
+    state = await bench.status()
+    while state["gear_offset"] == 0 and bench.windows < limit_windows:
+        await bench.run_windows(bench.windows + 3, cycle_limit=8 * WINDOW_CYCLES)
+        state = await bench.status()
+    assert state["gear_offset"] > 0, f"offset gear still 0 after {bench.windows} windows: {state}"
+    return state
+
+
+async def change_pair_mode(dut, env, drive, bench, config, pair_mode):
+    """Write PAIR_MODE while locked, check that nothing changes, then align and check the change."""
+    old = "pair" if config.pair_mode else "channel"
+    new_mode = "pair" if pair_mode else "channel"
+    geared = await gear_up(bench)
+
+    # Written while locked
+    changes = len(drive.pair_changes)
+    update = dataclasses.replace(config, pair_mode=pair_mode)
+    await env.write(rm.REG_ALIGN_CTRL, align_registers(update, CHANNELS, 1)[rm.REG_ALIGN_CTRL])
+    written = bench.windows
+    await bench.run_windows(written + 3, cycle_limit=8 * WINDOW_CYCLES)
+    state = await bench.status()
+    align_state = await env.read(rm.REG_ALIGN_STATUS)
+    assert align_state & 0xF == am.LOCKED, f"ALIGN_STATUS 0x{align_state:08X} after the PAIR_MODE write"
+    assert int(dut.afe_pair_mode.value) == config.pair_mode and len(drive.pair_changes) == changes, (
+        f"afe_pair_mode changed while locked: {drive.pair_changes[changes:]}"
+    )
+    seen = await stream_mode(env, drive)
+    assert seen == old, f"{seen} stream after the PAIR_MODE write, {old} expected until the next alignment"
+    assert state["state"] in (STATE_ACQUIRE, STATE_TRACK) and state["gear_offset"] >= geared["gear_offset"], (
+        f"calibration restarted before the next alignment: {geared} then {state}"
+    )
+
+    # Next alignment
+    await lock(env, drive, update)
+    state = await bench.status()
+    new = drive.pair_changes[changes:]
+    reset = drive.resets[-1]
+    seen = await stream_mode(env, drive)
+    dut._log.info(
+        f"RESULT pair_mode_change {old} to {new_mode}: gears {geared['gear_offset']}/{geared['gear_gain']}/{geared['gear_skew']} "
+        f"at {written} windows, afe_pair_mode changes {new} (cycle, request, value), request rose in cycle {reset['request']}, "
+        f"{seen} stream after the alignment, CAL_STATUS after the lock {state}"
+    )
+    assert [value for _, _, value in new] == [pair_mode], f"afe_pair_mode changes {new}, expected one change to {pair_mode}"
+    assert new[0][1] == 1, f"afe_pair_mode changed with div_reset_req low: {new}"
+    assert new[0][0] == reset["request"] + 1, f"afe_pair_mode changed in cycle {new[0][0]}, the request rose in cycle {reset['request']}"
+    assert reset["pair"] == pair_mode, "the analog front end did not see the new pair mode at the divider restart"
+    assert seen == new_mode, f"{seen} stream after the alignment, {new_mode} expected"
+    assert state["state"] == STATE_ACQUIRE, f"CAL_STATUS.STATE {state['state']} after the pair-mode change, expected ACQUIRE"
+    assert (state["gear_offset"], state["gear_gain"], state["gear_skew"], state["converged"]) == (0, 0, 0, 0), (
+        f"gears or CONVERGED kept across the pair-mode change: {state}"
+    )
+
+    # Calibration runs on in the new mode
+    bench.windows = await env.read(bench.addr(CAL_WINDOWS))
+    await bench.run_windows(bench.windows + 6, cycle_limit=10 * WINDOW_CYCLES)
+    loaded = {record["channel"] for record in drive.trim_loads if record["load"] > reset["request"] and record["channel"] in bench.channels}
+    if pair_mode:
+        assert loaded in (set(), set(bench.channels)), f"trim loads after the change on channels {loaded} only"
+    return update
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_pair_mode_change_locked(dut):
-    """PAIR_MODE set while locked waits for the next alignment, and the group then restarts ACQUIRE."""
-    tone, seed = 5 / 24, 71
-    env, drive, bench, config = await pair_bench(dut, tone, seed, 0)
+    """PAIR_MODE written while locked waits for the next alignment, and the group then restarts ACQUIRE, in both directions."""
+    env, drive, bench, config = await pair_bench(dut, 5 / 24, 71, 0)
     try:
         assert int(dut.afe_pair_mode.value) == 0, "afe_pair_mode high after a channel-mode alignment"
         await env.write(rm.REG_CAL_IRQ_STATUS, 0xFF << (8 * GROUP))
         await bench.commit(cal_ctrl())
 
-        # Channel mode until the offset gear has shifted
-        limit = 90 * (WINDOW_CYCLES + 2 * config.frame // LANES)
-        state = await bench.status()
-        while state["gear_offset"] == 0 and bench.windows < 90:
-            await bench.run_windows(bench.windows + 3, cycle_limit=limit)
-            state = await bench.status()
-        assert state["gear_offset"] > 0, f"offset gear still 0 after {bench.windows} windows in channel mode: {state}"
-
         # A new alignment without a pair-mode change keeps the loops where they are
+        state = await gear_up(bench)
         await lock(env, drive, config)
         again = await bench.status()
         assert len(drive.resets) == 2 and drive.resets[-1]["pair"] == 0, f"divider resets {drive.resets}"
         assert again["state"] in (STATE_ACQUIRE, STATE_TRACK) and again["gear_offset"] >= state["gear_offset"], (
             f"calibration restarted by an alignment that kept the pair mode: {state} then {again}"
         )
-        await bench.run_windows(bench.windows + 2, cycle_limit=6 * WINDOW_CYCLES)
-        geared = await bench.status()
 
-        # PAIR_MODE written while locked
-        changes = len(drive.pair_changes)
-        pair = dataclasses.replace(config, pair_mode=1 << GROUP)
-        await env.write(rm.REG_ALIGN_CTRL, align_registers(pair, CHANNELS, 1)[rm.REG_ALIGN_CTRL])
-        written = bench.windows
-        await bench.run_windows(written + 3, cycle_limit=8 * WINDOW_CYCLES)
-        state = await bench.status()
-        align_state = await env.read(rm.REG_ALIGN_STATUS)
-        assert align_state & 0xF == am.LOCKED, f"ALIGN_STATUS 0x{align_state:08X} after the PAIR_MODE write"
-        assert int(dut.afe_pair_mode.value) == 0 and len(drive.pair_changes) == changes, f"afe_pair_mode changed while locked: {drive.pair_changes[changes:]}"
-        drive.start_capture()
-        await env.cycles(64)
-        drive.stop_capture()
-        cycles, _, low, high = drive.merged(GROUP)
-        assert len(cycles) >= 48, f"{len(cycles)} beats on the pair's ports while locked"
-        assert np.array_equal(low, high), f"ports {2 * GROUP} and {2 * GROUP + 1} INDEX differ before the next alignment (merged stream too early)"
-        assert set((np.diff(low) % config.period).tolist()) == {LANES}, "INDEX steps of channel mode expected before the next alignment"
-        assert state["state"] in (STATE_ACQUIRE, STATE_TRACK) and state["gear_offset"] >= geared["gear_offset"], (
-            f"calibration restarted before the next alignment: {geared} then {state}"
-        )
-
-        # Next alignment
-        await env.write(rm.REG_CAL_IRQ_STATUS, 0xFF << (8 * GROUP))
-        await lock(env, drive, pair)
-        state = await bench.status()
-        new = drive.pair_changes[changes:]
-        reset = drive.resets[-1]
-        dut._log.info(
-            f"RESULT pair_mode_change: gears {geared['gear_offset']}/{geared['gear_gain']}/{geared['gear_skew']} after {written} windows, "
-            f"afe_pair_mode changes {new}, request in cycle {reset['request']}, CAL_STATUS after the lock {state}"
-        )
-        assert [value for _, _, value in new] == [1 << GROUP], f"afe_pair_mode changes {new}, expected one rise to {1 << GROUP}"
-        assert new[0][1] == 1, f"afe_pair_mode changed with div_reset_req low: {new}"
-        assert new[0][0] == reset["request"] + 1, f"afe_pair_mode changed in cycle {new[0][0]}, the request rose in cycle {reset['request']}"
-        assert reset["pair"] == 1 << GROUP, "the analog front end did not see pair mode at the divider restart"
-        merged = await capture_merged(env, drive, 64)
-        assert len(merged) == 64 * MERGED_LANES
-        assert state["state"] == STATE_ACQUIRE, f"CAL_STATUS.STATE {state['state']} after the pair-mode change, expected ACQUIRE"
-        assert (state["gear_offset"], state["gear_gain"], state["gear_skew"], state["converged"]) == (0, 0, 0, 0), (
-            f"gears or CONVERGED kept across the pair-mode change: {state}"
-        )
-
-        # The pair calibrates as one reference set
-        restarted = await env.read(bench.addr(CAL_WINDOWS))
-        bench.windows = restarted
-        await bench.run_windows(restarted + 6, cycle_limit=10 * WINDOW_CYCLES)
-        loaded = {record["channel"] for record in drive.trim_loads if record["load"] > reset["request"] and record["channel"] in bench.channels}
-        assert loaded in (set(), set(bench.channels)), f"trim loads after the change on channels {loaded} only"
+        config = await change_pair_mode(dut, env, drive, bench, config, 1 << GROUP)
+        await change_pair_mode(dut, env, drive, bench, config, 0)
     finally:
         drive.stop()
