@@ -39,7 +39,7 @@ BAND = 0.01 / (2 * MERGED_LANES)
 # Tones as fractions of the merged rate, each with its own seed
 CI_TONES = ((0.02, 51), (5 / 24, 52), (0.48, 53))
 # RSL_LONG=1 adds six tones and seeds, about five more minutes, which CI leaves out
-LONG_TONES = CI_TONES + ((0.02, 61), (1 / 24, 62), (0.3131, 63), (0.4413, 64), (0.46, 65), (0.48, 66))
+LONG_TONES = CI_TONES + ((0.02, 61), (1 / 24, 62), (0.3331, 63), (0.4413, 64), (0.46, 65), (0.48, 66))
 
 # A window turn takes about 1300 cycles at F = 1024 and L = 8
 WINDOW_CYCLES = 2600
@@ -51,6 +51,8 @@ MODEL_PLACEMENTS = ((0, 1200), (517, 1390), (3001, 1111), (9000, 1500))
 # A decision within four times the spread over the placements, plus this share of its deadband (or of
 # the largest skew error), of its threshold is not judged
 CLOSE_FLOOR = 0.05
+
+# COEF_ACTIVE and TRIM_ACTIVE are read this long after a window is counted, once its update is in place
 UPDATE_SETTLE = 700
 
 
@@ -65,6 +67,7 @@ def merged_position(channel, lane):
 
 
 # Model side
+
 
 def near_recentre(common, threshold, spread):
     """True when moving the common sum by up to spread could change the re-centering move."""
