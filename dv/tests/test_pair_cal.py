@@ -69,20 +69,12 @@ def merged_position(channel, lane):
 # Model side
 
 
-def near_recentre(common, threshold, spread):
-    """True when moving the common sum by up to spread could change the re-centering move."""
-
-    def move(value):
-        return (value > 0) - (value < 0) if abs(value) >= threshold else 0
-
-    return move(common - spread) != move(common) or move(common + spread) != move(common)
-
-
 def decision_terms(ref, window, config):
-    """Error terms of the decisions that a window makes, per quantity, as the calibration specification,
-    section Updates, gives them. Each entry holds the errors, the deadband, the re-centering sum with
-    its threshold and the change of that sum when one decision flips. None means the update cannot be
-    judged from one window (gear-3 skew averaging).
+    """Error terms of the decisions that a window makes, per quantity.
+
+    The terms are those of Roselite-TIADC calibration, section Updates. Each entry holds the errors,
+    the deadband, the re-centering sum with its threshold and the change of that sum when one
+    decision flips. None means the update cannot be judged from one window (gear-3 skew averaging).
     """
     lanes = ref.lanes
     result = {}
@@ -134,8 +126,11 @@ def near_recentre(common, threshold, spread):
 
 
 def close_decisions(terms):
-    """Sub-ADCs whose decision lies within the placement spread, or a floor, of its threshold, and whether
-    the re-centering is then in doubt. terms holds one decision_terms entry per placement."""
+    """Sub-ADCs whose decision lies near its threshold, and whether the re-centering is then in doubt.
+
+    terms holds one decision_terms entry per placement. Near means within four times the spread over
+    the placements, plus a floor.
+    """
     errors = np.array([entry[0] for entry in terms], dtype=float)
     band = terms[0][1]
     scale = band if band else np.abs(errors).max() or 1.0
