@@ -41,19 +41,31 @@ error of about A/sqrt(2N) in every window mean.
 A window starts at a data frame marker, on the marked sample. For sub-ADC k,
 sample n = 0 of the window is its first sample at or after the marker. The
 products also read the one sample of every sub-ADC that follows the window,
-so the engine finishes one beat after the last window sample. Without pair
-mode the two channels start at their own markers, and the group's updates
-wait until both windows have finished.
+so the engine finishes one beat after the last window sample.
+
+Only running reference sets take part in a window. A channel runs while it
+is enabled in the CH_ENABLE that the ingress has applied and its write side
+runs (STATUS.CH_RUNNING). Without pair mode a reference set runs while its
+channel runs. In pair mode the one set runs while both channels run. The
+sequencer takes the running sets when it requests a window, and they are
+the window's taking sets. Without pair mode each taking channel starts at its
+own marker, and the group's updates wait until every taking channel has
+finished. A set that does not take part makes no update, and its
+coefficients, trims, gears and counters stay as they are. When no set runs,
+no window is requested until one does.
 
 The next window starts at the first marker at which all of these hold:
 
 1. The previous window, including its following beat, has passed the tap.
-2. Any coefficient set offered after the previous window has been taken by
-   the correction. The window starts at the very marker where the set is
-   taken, so every sample of a window is corrected with one set.
+2. Any coefficient set offered after the previous window to a taking channel
+   has been taken by its correction. The window starts at the very marker
+   where the set is taken, so every sample of a window is corrected with one
+   set.
 3. After a trim load, ``trim_ack`` has fallen (or the load timed out) and 256
    further cycles have passed. The 256 cycles cover the longest path from the
-   sampling instant to the tap allowed by the release latency R.
+   sampling instant to the tap allowed by the release latency R. This holds
+   for every load on the group's trim buses, including the load of the
+   manual trims made by the commit that sets CAL_CTRL.ENABLE.
 4. At the tracking rate, the gap has passed (see Tracking rate).
 
 The results of a window stay in the engine's accumulators until the next
@@ -61,16 +73,21 @@ window starts, so the sequencer reads them before it requests the next
 window. A window therefore starts at the first eligible marker after the
 sequencer's read, which can be one marker later than rule 1 alone allows.
 
-Both channels of a group take part in every window. Without pair mode the
-engine waits for a marker on each channel, so a channel that is disabled in
-ALIGN_CTRL.CH_ENABLE, held in reset or stopped keeps its group from starting
-windows until it runs again.
+A window in which a taking channel misses a beat (a flush, an underflow, a
+lost channel or an alignment restart) or stops running is discarded for
+every set. It makes no update, is not counted in CAL_WINDOWS, and the next
+window is of the same kind. The sequencer reads the active calibration
+registers when a window starts and uses that copy for the window and its
+update.
 
-A window in which a beat is missing (a flush, an underflow, a lost channel or
-an alignment restart) is discarded. It makes no update, is not counted in
-CAL_WINDOWS, and the next window is of the same kind. The sequencer reads the
-active calibration registers when a window starts and uses that copy for the
-window and its update.
+When a set stops running its verdict, its overload flag and its squares
+window are dropped, so after it runs again it makes no update before its
+next qualifier window. It keeps its state, gears, settle counters and partial
+skew average. For example, with channel 2g+1 held in ADC reset, the windows
+of group g take channel 2g alone at the rate that channel's own state asks
+for. When the reset ends, channel 2g+1 joins the next window that is
+requested after CH_RUNNING rises and updates again after the next qualifier
+window.
 
 Statistics
 ----------
@@ -138,14 +155,15 @@ multiplier, because the sum needs the weighted sample anyway.
 Window rotation
 ---------------
 
-Windows run in the rotation qualifier, squares, adjacent. ACQUIRE and every
-return from HOLD start with a qualifier window, so no update is made before
+Windows run in the rotation qualifier, squares, adjacent. ENABLE rising and
+every return from HOLD start with a qualifier window, so no update is made before
 the first verdict of a run. A qualifier window makes no update. Its verdict
 gates the squares and adjacent windows that follow it.
 
-After a qualifier window in which every reference set of the group is frozen,
-the next window is again a qualifier window, at the tracking rate. This way a
-freeze is lifted by the first clean qualifier window.
+After a qualifier window in which every taking set is frozen, the next window
+is again a qualifier window, at the tracking rate. This way a freeze is
+lifted by the first clean qualifier window. The rotation is one for the
+group, so a set that starts to run again joins it wherever it stands.
 
 Qualifier
 ---------
@@ -289,12 +307,13 @@ has at least CAL_REVERSALS.SHIFT settle events, that quantity shifts one gear
 down (to a smaller step) and its counters clear. The new step applies from the
 next update.
 
-A reference set has converged when every enabled quantity is at gear 3 and
-every one of its coefficients has at least CAL_REVERSALS.CONVERGE settle
-events there. When every reference set of the group has converged, the group
-raises CAL_IRQ_CONVERGED and enters TRACK after that window's updates. A
-channel that stays frozen for its whole acquisition therefore keeps the group
-in ACQUIRE.
+Gears shift only while the set is in ACQUIRE. A reference set has converged
+when every enabled quantity is at gear 3 and every one of its coefficients
+has at least CAL_REVERSALS.CONVERGE settle events there. The set then enters
+TRACK after that window's updates and CAL_IRQ_CONVERGED is raised. Each set
+converges on its own, so a channel that stays frozen or stopped never keeps
+its partner in ACQUIRE. When both sets converge in one window the interrupt
+is raised once.
 
 Example. With the default gain table (64, 16, 4, 1) and SHIFT = 4, a sub-ADC
 that is 2% hot needs a gain of 16063, 321 codes below unity. It gets there in
@@ -305,40 +324,64 @@ set, the gain gear moves to steps of 16.
 States
 ------
 
+The group has one control state, and each reference set has its own loop
+state within it.
+
 ======== ==================================================================
 state    operation
 ======== ==================================================================
 IDLE     No window, no update. The correction keeps its coefficients until
          a commit offers the manual set.
-ACQUIRE  Windows back to back under the start rules, gears shifting.
-TRACK    Gear 3 for every quantity, one window per tracking interval.
+RUN      Windows for the running sets under the start rules. Each set is
+         in ACQUIRE or TRACK.
 HOLD     No window and no update. The statistics engine is stopped.
 ======== ==================================================================
 
-CAL_CTRL.ENABLE rising moves the group from IDLE to ACQUIRE. The loops start
-from the correction's active coefficients and the last trims loaded, with
-every gear at 0, every counter clear and no verdict. ENABLE falling returns
-the group to IDLE from any state at once. A window in progress is discarded
-and a trim load in flight completes. CAL_CTRL.HOLD moves ACQUIRE or TRACK to
-HOLD at once, discarding the window in progress. When HOLD clears, the group
-returns to the state it left and starts with a qualifier window. Gears and
-settle counters are kept, and a partial skew average is dropped. HOLD wins
-when both bits are set. CAL_STATUS.CONVERGED is set on entry to TRACK and
-cleared when ENABLE rises again.
+A reference set in ACQUIRE shifts its gears as it settles. A set in TRACK
+stays at gear 3 for every quantity and shifts no gear. A set leaves TRACK only
+when ENABLE rises again or the group restarts after a pair-mode change.
+
+CAL_CTRL.ENABLE rising moves the group from IDLE to RUN with every set in
+ACQUIRE. The loops start from the correction's active coefficients and the
+last trims loaded, with every gear at 0, every counter clear and no verdict.
+ENABLE falling returns the group to IDLE from any state at once. A window in
+progress is discarded and a trim load in flight completes. CAL_CTRL.HOLD
+moves RUN to HOLD at once, discarding the window in progress. When HOLD
+clears, the group returns to RUN with every set in the state it left and
+starts with a qualifier window. Gears and settle counters are kept, and a
+partial skew average is dropped. HOLD wins when both bits are set.
+
+CAL_STATUS shows the states as follows. SET_TRACK bit s is set while
+reference set s is in TRACK (set 0 is channel 2g, or the pair in pair mode,
+and set 1 is channel 2g+1). SET_RUNNING bit s is set while set s runs, and
+bit 1 reads 0 in pair mode. STATE reads IDLE or HOLD for those group states.
+In RUN it reads TRACK when every running set is in TRACK, and ACQUIRE
+otherwise. When no set runs it reads TRACK when every set is in TRACK.
+CONVERGED reads the same condition in every group state, and the set states
+are kept in IDLE until ENABLE rises again. The gear fields are the lowest gear
+over the running sets, or over every set when none runs.
 
 Tracking rate
-   In TRACK, and in ACQUIRE while every reference set is frozen by its
-   verdict, the next window waits until (I - 1) * (2^w + 512) cycles have
-   passed since the update enable fell, where I = max(TRACK_INTERVAL, 16).
-   The statistics enables are high for at most 2^w + 16 cycles per window and
-   the update enable for at most 496 cycles, so the enables are high at most
-   one cycle in I. The flop enables of the multipliers, operand registers and
-   accumulators, and the update logic's enable, are low in the gap.
+   The next window waits until (I - 1) * (2^w + 512) cycles have passed since
+   the update enable fell, where I = max(TRACK_INTERVAL, 16), when every set
+   that took part in the window just finished is in TRACK or frozen by its
+   verdict. A set counts as frozen here when its latest verdict has a reason
+   set. Sets that did not take part are left out, so a stopped or idle
+   channel never keeps its partner at the back-to-back rate. For example,
+   with channel 2g in TRACK and channel 2g+1 frozen for low power in
+   ACQUIRE, every window waits the gap. The statistics enables are high for
+   at most 2^w + 16 cycles per window and the update enable for at most 496
+   cycles, so the enables are high at most one cycle in I. The flop enables
+   of the multipliers, operand registers and accumulators, and the update
+   logic's enable, are low in the gap. A set that runs again after a stop,
+   with no verdict yet, is not frozen, so the windows run back to back until
+   its qualifier window.
 
 Freeze
    A reference set is frozen while its latest verdict has a reason set, and
    for a squares or adjacent window that was overloaded. A frozen set makes
-   no update. The group's FROZEN status is set while any set is frozen.
+   no update. The group's FROZEN status is set while any running set is
+   frozen.
    CAL_IRQ_FREEZE_ON is raised when FROZEN rises and CAL_IRQ_FREEZE_OFF when
    it falls, both judged after each window.
 
@@ -380,9 +423,9 @@ CAL_QUAL_OVR        overrange count per window and reference set (16)
 CAL_QUAL_POWER      mean square in LSB^2 (256)
 CAL_QUAL_TONE       c in Q0.16 (65503)
 CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller
-CAL_STATUS          state, lowest gear of each quantity over the group's reference
-                    sets, FROZEN, FREEZE_REASON (OR over the sets, bit 0 overload,
-                    bit 1 power, bit 2 tone), CONVERGED
+CAL_STATUS          state, lowest gear of each quantity, FROZEN, FREEZE_REASON (OR
+                    over the running sets, bit 0 overload, bit 1 power, bit 2 tone),
+                    CONVERGED, SET_TRACK and SET_RUNNING (see States)
 CAL_WINDOWS         windows completed, including qualifier and frozen windows
 =================== ===================================================================
 
@@ -403,13 +446,17 @@ commit clears ENABLE while an offered set is    the set is still taken at the ne
 pending
 update due while a trim load is in flight       cannot happen, the next window waits for the
                                                 load to finish
-freeze and convergence in one window            both interrupts are raised, and the group
+freeze and convergence in one window            both interrupts are raised, and the set
                                                 enters TRACK
 CAL_IRQ_FREEZE_OFF and FREEZE_ON in one window  cannot happen, FROZEN changes once per window
 trim clamp in several sub-ADCs in one update    one CAL_IRQ_TRIM_RANGE
 CAL_WINDOWS cleared as a window completes       reads 1 afterwards
-alignment restart or pair-mode change           window discarded, the group restarts ACQUIRE
-                                                after a pair-mode change
+alignment restart or pair-mode change           window discarded, every set restarts in
+                                                ACQUIRE after a pair-mode change
+taking channel stops running during a window    window discarded for every set, the next
+                                                request leaves the channel out
+channel starts running during a window          it takes part from the next request
+both sets converge in one window                one CAL_IRQ_CONVERGED
 HOLD set after a window's results are in        that window's updates and offers complete
 ENABLE cleared while a window is processed      the window is dropped with no offer, trim
                                                 move, event or CAL_WINDOWS count

@@ -598,14 +598,32 @@ offset name             type  fields
 0x1C   CAL_QUAL_TONE    RWS   [15:0] c in Q0.16 (65503, cos(0.01 pi))
 0x20   CAL_TRIM_CTRL    RWS   [7:0] CENTER (128), [15:8] MIN (0), [23:16] MAX
                               (255), [31:24] ACK_TIMEOUT in 16-cycle units (16)
-0x24   CAL_STATUS       RO    [1:0] STATE, [3:2] GEAR_OFFSET, [5:4] GEAR_GAIN,
+0x24   CAL_STATUS       RO    [1:0] STATE (0 IDLE, 1 ACQUIRE, 2 TRACK,
+                              3 HOLD), [3:2] GEAR_OFFSET, [5:4] GEAR_GAIN,
                               [7:6] GEAR_SKEW (each the coarsest gear over
-                              the group's reference sets), [8] FROZEN, [11:9]
-                              FREEZE_REASON (bit 9 overload, 10 power,
-                              11 tone), [12] CONVERGED
+                              the running reference sets), [8] FROZEN,
+                              [11:9] FREEZE_REASON (bit 9 overload, 10 power,
+                              11 tone), [12] CONVERGED, [14:13] SET_TRACK,
+                              [17:16] SET_RUNNING
 0x28   CAL_WINDOWS      RC    windows completed, qualifier and frozen
                               windows included, discarded ones not
 ====== ================ ===== ===================================================
+
+Calibration status
+   Each reference set of a group (set 0 is channel 2g, or the pair in pair
+   mode, set 1 is channel 2g+1) has its own loop state, ACQUIRE or TRACK.
+   SET_TRACK bit s is set while set s is in TRACK, and SET_RUNNING bit s
+   while set s takes part in windows (its channels are enabled and their
+   write sides run). Both bits of set 1 read 0 in pair mode. In IDLE and HOLD,
+   STATE reads that state. Otherwise it reads TRACK when every running set is
+   in TRACK (every set when none runs) and ACQUIRE when not. CONVERGED is set
+   under the same condition in every group state. The set states are kept in
+   IDLE and HOLD, and ENABLE rising puts every set in ACQUIRE. The gear
+   fields, FROZEN and FREEZE_REASON are taken over the running sets.
+   CAL_IRQ_CONVERGED is raised each time a set enters TRACK, once when both
+   sets enter in one window. For example, with channel 2g converged and
+   channel 2g+1 frozen on low power, CAL_STATUS reads STATE 1, CONVERGED 0,
+   SET_TRACK 01 and SET_RUNNING 11, and the interrupt has been raised once.
 
 Interrupts
    IRQ_STATUS bits: 0 COMMIT_DONE, 1 LOCKED, 2 ALIGN_ERROR, 3 PHASE_MOVE,
