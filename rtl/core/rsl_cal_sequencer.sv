@@ -228,7 +228,7 @@ module rsl_cal_sequencer
   // Start conditions of the next window
   logic may_start;
 
-  assign may_start = running && !stats.busy && settle_q == '0 && gap_done;
+  assign may_start = running && !stats.busy && !trim.busy && settle_q == '0 && gap_done;
 
   // Group control from the live registers
   logic enable_rise, pair_change, hold_enter, hold_leave;
@@ -296,8 +296,12 @@ module rsl_cal_sequencer
       evt_q         <= '0;
       evt_window_q  <= 1'b0;
 
-      // Timers
-      if (settle_q != '0) begin
+      // Timers. The commit that sets ENABLE also loads the manual trims, so the
+      // settle wait starts with ENABLE and restarts while any load we did not
+      // ask for is in flight.
+      if (enable_rise || (trim.busy && window_q != W_TRIM_WAIT)) begin
+        settle_q <= SETTLE_W'(SETTLE_CYCLES);
+      end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
       if (!gap_done) begin
