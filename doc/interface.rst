@@ -625,6 +625,18 @@ Calibration status
    channel 2g+1 frozen on low power, CAL_STATUS reads STATE 1, CONVERGED 0,
    SET_TRACK 01 and SET_RUNNING 11, and the interrupt has been raised once.
 
+Window count
+   A window is counted once its updates are done, in the same cycle in which
+   its CAL_IRQ_CONVERGED, CAL_IRQ_FREEZE_ON and CAL_IRQ_FREEZE_OFF events
+   fire. Let n be the first cycle in which CAL_WINDOWS reads the new count.
+   CAL_IRQ_STATUS shows the window's events from cycle n as well, and ``irq``
+   rises in cycle n+1 when one of them is enabled. A read returns the values
+   of its first access cycle (the one with PREADY low). A read whose first
+   access cycle is n therefore returns the new count and the new status bits,
+   and one whose first access cycle is n-1 returns the old ones. A
+   CAL_IRQ_TRIM_RANGE caused by the window's skew update is set in a later
+   cycle, when the trim controller applies the moves.
+
 Interrupts
    IRQ_STATUS bits: 0 COMMIT_DONE, 1 LOCKED, 2 ALIGN_ERROR, 3 PHASE_MOVE,
    4 MARGIN, 5 PERIOD_ERROR, 6 GAP, 7 CONFIG_ERROR, 8 LOCK_LOST.
@@ -666,6 +678,9 @@ pending commit                            cycle and the new one stays pending
                                           two COMMIT_DONE)
 W1C write in the cycle its event fires    the bit stays set
 counter write in the cycle it increments  the counter reads 1 afterwards
+CAL_WINDOWS or CAL_IRQ_STATUS read as a   new count and new status bits
+window is counted                         together, or neither (see Window
+                                          count)
 manual COEF write and commit while the    the manual active set is updated but
 group's calibration runs                  not offered to the correction; the
                                           calibration owns it until IDLE
