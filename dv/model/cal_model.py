@@ -31,6 +31,9 @@ ACQUIRE = 1
 TRACK = 2
 HOLD = 3
 
+# Group control state while windows run
+RUN = 4
+
 # Freeze reasons, as in CAL_STATUS.FREEZE_REASON
 FREEZE_OVERLOAD = 1
 FREEZE_POWER = 2
@@ -195,6 +198,7 @@ class ReferenceSet:
         self.restart()
 
     def restart(self):
+        self.tracking = False
         self.gear = {q: 0 for q in QUANTITIES}
         self.last_sign = {q: [0] * self.lanes for q in QUANTITIES}
         self.reversals = {q: [0] * self.lanes for q in QUANTITIES}
@@ -207,6 +211,12 @@ class ReferenceSet:
     @property
     def frozen(self):
         return bool(self.verdict) or self.overloaded
+
+    def stop(self):
+        """The set stops running: its verdict, overload flag and squares window go, the rest stays."""
+        self.verdict = None
+        self.overloaded = False
+        self.squares = None
 
     def converged(self, config):
         for quantity in QUANTITIES:
@@ -305,7 +315,9 @@ class CalSequencer:
     """One group's sequencer, qualifier and trim arithmetic, advanced one window at a time.
 
     sets lists the reference sets of the group: two channels of L sub-ADCs without pair mode, one
-    pair of 2L sub-ADCs with it. Coefficients and trims start from the given active values.
+    pair of 2L sub-ADCs with it. Coefficients and trims start from the given active values. Each set
+    is in ACQUIRE or TRACK on its own. A set that is not running takes part in no window, and step()
+    gets None in its place.
     """
 
     def __init__(self, config, lanes, sets=2, offsets=None, gains=None, trims=None):
@@ -321,33 +333,31 @@ class CalSequencer:
                     trims[r] if trims is not None else [config.trim_center] * lanes,
                 )
             )
-        self.state = IDLE
-        self.resume = ACQUIRE
+        self.running = [True] * sets
+        self.control = IDLE
         self.slot = 0
         self.windows = 0
         self.frozen = False
-        self.converged = False
+        self.taking = [True] * sets
 
     def enable(self):
-        """ENABLE rises: ACQUIRE from the present coefficients, gears at 0."""
-        self.state = ACQUIRE
+        """ENABLE rises: every set in ACQUIRE from the present coefficients, gears at 0."""
+        self.control = RUN
         self.slot = 0
-        self.converged = False
         for ref in self.sets:
             ref.restart()
 
     def disable(self):
-        self.state = IDLE
+        self.control = IDLE
 
     def hold(self):
-        if self.state in (ACQUIRE, TRACK):
-            self.resume = self.state
-            self.state = HOLD
+        if self.control == RUN:
+            self.control = HOLD
 
     def release(self):
-        """HOLD clears: back to the state before it, with a fresh qualifier verdict."""
-        if self.state == HOLD:
-            self.state = self.resume
+        """HOLD clears: back to RUN with a fresh qualifier verdict, every set keeping its state."""
+        if self.control == HOLD:
+            self.control = RUN
             self.slot = 0
             for ref in self.sets:
                 ref.verdict = None
@@ -356,26 +366,67 @@ class CalSequencer:
                 ref.skew_sum = [0] * ref.lanes
                 ref.skew_count = 0
 
+    def set_running(self, index, running):
+        """A set starts or stops running, as its channels' CH_ENABLE and CH_RUNNING say."""
+        if self.running[index] and not running:
+            self.sets[index].stop()
+        self.running[index] = running
+
     def next_kind(self):
         return ROTATION[self.slot]
 
+    def may_request(self):
+        return self.control == RUN and any(self.running)
+
     def tracking_rate(self):
-        """True when the next window waits the tracking interval."""
-        return self.state == TRACK or all(ref.verdict for ref in self.sets)
+        """True when the next window waits the tracking interval.
+
+        Decided over the sets that took part in the window just finished: each must be in TRACK or
+        frozen by its verdict.
+        """
+        taking = [ref for ref, took in zip(self.sets, self.taking) if took]
+        return bool(taking) and all(ref.tracking or ref.verdict for ref in taking)
+
+    @property
+    def converged(self):
+        """CAL_STATUS.CONVERGED: every running set in TRACK, or every set when none runs."""
+        chosen = [ref for ref, run in zip(self.sets, self.running) if run] or self.sets
+        return all(ref.tracking for ref in chosen)
+
+    @property
+    def state(self):
+        """CAL_STATUS.STATE."""
+        if self.control != RUN:
+            return self.control
+        return TRACK if self.converged else ACQUIRE
 
     def step(self, stats):
-        """Take one window's statistics (one WindowStats per reference set) and make its updates."""
-        if self.state not in (ACQUIRE, TRACK):
-            raise RuntimeError("no window runs outside ACQUIRE and TRACK")
+        """Take one window's statistics (one WindowStats per reference set, None for a set that did
+        not take part) and make its updates."""
+        if self.control != RUN:
+            raise RuntimeError("no window runs outside RUN")
         kind = ROTATION[self.slot]
         config = self.config
-        shifting = self.state == ACQUIRE
         events = set()
         updated, reasons, trims_changed, coefs_changed = [], [], [], []
+        self.taking = [window is not None for window in stats]
+        if not any(self.taking):
+            raise ValueError("a window needs at least one taking set")
 
-        for ref, window in zip(self.sets, stats):
+        for index, (ref, window) in enumerate(zip(self.sets, stats)):
+            if window is None:
+                if self.running[index]:
+                    raise ValueError(f"set {index} runs but took no part in the window")
+                updated.append(False)
+                reasons.append(0)
+                coefs_changed.append(False)
+                trims_changed.append(False)
+                continue
+            if not self.running[index]:
+                raise ValueError(f"set {index} is stopped but took part in the window")
             if window.kind != kind:
                 raise ValueError(f"expected a {kind} window")
+            shifting = not ref.tracking
             before = (list(ref.offset), list(ref.gain), list(ref.trim))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
             done = False
@@ -399,22 +450,22 @@ class CalSequencer:
             coefs_changed.append((ref.offset, ref.gain) != before[:2])
             trims_changed.append(ref.trim != before[2])
 
-        # Freeze status
-        frozen = any(ref.frozen for ref in self.sets)
+            # Convergence of this set
+            if not ref.tracking and ref.converged(config):
+                ref.tracking = True
+                events.add(IRQ_CONVERGED)
+
+        # Freeze status over the running sets
+        frozen = any(ref.frozen for ref, run in zip(self.sets, self.running) if run)
         if frozen and not self.frozen:
             events.add(IRQ_FREEZE_ON)
         if self.frozen and not frozen:
             events.add(IRQ_FREEZE_OFF)
         self.frozen = frozen
 
-        # Convergence
-        if self.state == ACQUIRE and all(ref.converged(config) for ref in self.sets):
-            self.state = TRACK
-            self.converged = True
-            events.add(IRQ_CONVERGED)
-
-        # Rotation, held on the qualifier while every set is frozen by its verdict
-        if kind == QUAL and all(ref.verdict for ref in self.sets):
+        # Rotation, held on the qualifier while every taking set is frozen by its verdict
+        taking = [ref for ref, took in zip(self.sets, self.taking) if took]
+        if kind == QUAL and all(ref.verdict for ref in taking):
             self.slot = 0
         else:
             self.slot = (self.slot + 1) % len(ROTATION)
@@ -423,16 +474,20 @@ class CalSequencer:
 
     def status(self):
         """CAL_STATUS fields of the group."""
+        chosen = [ref for ref, run in zip(self.sets, self.running) if run] or self.sets
         reasons = 0
-        for ref in self.sets:
-            reasons |= ref.verdict or 0
-            reasons |= FREEZE_OVERLOAD if ref.overloaded else 0
+        for ref, run in zip(self.sets, self.running):
+            if run:
+                reasons |= ref.verdict or 0
+                reasons |= FREEZE_OVERLOAD if ref.overloaded else 0
         return {
             "state": self.state,
-            "gear_offset": min(ref.gear["offset"] for ref in self.sets),
-            "gear_gain": min(ref.gear["gain"] for ref in self.sets),
-            "gear_skew": min(ref.gear["skew"] for ref in self.sets),
+            "gear_offset": min(ref.gear["offset"] for ref in chosen),
+            "gear_gain": min(ref.gear["gain"] for ref in chosen),
+            "gear_skew": min(ref.gear["skew"] for ref in chosen),
             "frozen": int(self.frozen),
             "freeze_reason": reasons,
             "converged": int(self.converged),
+            "set_track": sum(int(ref.tracking) << r for r, ref in enumerate(self.sets)),
+            "set_running": sum(int(run) << r for r, run in enumerate(self.running)),
         }

@@ -71,6 +71,9 @@ class Scenario:
     clip_windows: tuple = ()  # (first, last) window numbers with the input at clip_amplitude
     clip_amplitude: float = 2600.0
     drift: float = 0.0  # skew drift of sub-ADC 1 in seconds per second
+    idle_channels: tuple = ()  # channels with no tone, only noise and their offsets
+    stopped_channels: tuple = ()  # channels that do not run from window stop_window on
+    stop_window: int = 0
     track_windows: int = 0
     config: cal_model.CalConfig = field(default_factory=cal_model.CalConfig)
     offset_range: float = 32.0
@@ -102,6 +105,8 @@ class LoopRun:
         self.base_skews = [adc.skews.copy() for adc in self.adcs]
         self.seq = cal_model.CalSequencer(scenario.config, self.lanes)
         self.seq.enable()
+        for channel in scenario.idle_channels:
+            self.adcs[channel].tones[0].amplitude = 0.0
         self.cycle = 0
         self.busy = 0
         self.track_start = None
@@ -111,7 +116,7 @@ class LoopRun:
         adc = self.adcs[channel]
         ref = self.seq.sets[channel]
         adc.trims = np.array(ref.trim, dtype=float) - self.scenario.config.trim_center
-        adc.tones[0].amplitude = amplitude
+        adc.tones[0].amplitude = 0.0 if channel in self.scenario.idle_channels else amplitude
         adc.skews = self.base_skews[channel] + self._drift_at(start)
         first_word = start // self.lanes
         words = -(-(start + count) // self.lanes) - first_word
@@ -142,8 +147,15 @@ class LoopRun:
         clipping = scenario.clip_windows and scenario.clip_windows[0] <= number <= scenario.clip_windows[1]
         amplitude = scenario.clip_amplitude if clipping else scenario.amplitude
 
+        for channel in range(2):
+            stopped = channel in scenario.stopped_channels and number >= scenario.stop_window
+            self.seq.set_running(channel, not stopped)
+
         stats = []
         for channel in range(2):
+            if not self.seq.running[channel]:
+                stats.append(None)
+                continue
             y, over = self._samples(channel, start, count * self.lanes + self.lanes, amplitude)
             if not scenario.taper and kind != cal_model.QUAL:
                 stats.append(untapered_stats(y, over, config.log2n, self.lanes, kind))
@@ -166,17 +178,17 @@ class LoopRun:
         self.history.append((number, kind, start, result))
         return result
 
-    def measure(self, count=1 << 16):
-        """Spur levels of both channels with the present coefficients and trims."""
+    def measure(self, count=1 << 16, channels=(0, 1)):
+        """Spur levels of the given channels with the present coefficients and trims."""
         start = self._next_marker(self.cycle * self.lanes)
         levels = []
-        for channel in range(2):
+        for channel in channels:
             y, _ = self._samples(channel, start, count, self.scenario.amplitude)
             levels.append(spur_levels(y, self.scenario.frequency, self.lanes, SMALL_RATE))
         return levels
 
-    def worst(self, count=1 << 16):
-        return max(max(level.values()) for level in self.measure(count))
+    def worst(self, count=1 << 16, channels=(0, 1)):
+        return max(max(level.values()) for level in self.measure(count, channels))
 
     def duty(self):
         """Fraction of cycles with an enable high since TRACK began."""

@@ -356,3 +356,120 @@ def test_tracking_with_skew_drift(tone):
     assert run.seq.state == cm.TRACK
     assert max(worst) <= TRACK_TARGET, worst
     assert run.duty() <= 1 / 16
+
+
+# Reference sets on their own
+
+def frozen_qual():
+    # No power at all, so the qualifier freezes the set
+    return cm.WindowStats(kind=cm.QUAL, log2n=10, ovr=[0] * LANES, diff_sq=[0] * LANES, sum_sq=[0] * LANES, pair_sum=[0] * LANES)
+
+
+def test_stopped_set_takes_no_part():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES)
+    seq.enable()
+    seq.step([passing_qual(), passing_qual()])
+    high = 256 * cm.taper_sum(10) >> 16
+    squares = stats_of(cm.SQUARES, total=[0, 0, high, 0], product=[1 << 40] * LANES)
+
+    # Set 1 stops: its verdict goes, set 0 keeps updating alone
+    seq.set_running(1, False)
+    assert seq.sets[1].verdict is None
+    with pytest.raises(ValueError):
+        seq.step([squares, squares])
+    result = seq.step([squares, None])
+    assert result.updated == [True, False]
+    assert seq.sets[1].offset == [0] * LANES
+    assert seq.status()["set_running"] == 1
+
+    # Back again, it updates only after its next qualifier window
+    seq.set_running(1, True)
+    result = seq.step([stats_of(cm.ADJACENT, product=[1 << 40] * LANES), stats_of(cm.ADJACENT, product=[1 << 40] * LANES)])
+    assert result.updated == [True, False]
+    assert seq.next_kind() == cm.QUAL
+    seq.step([passing_qual(), passing_qual()])
+    result = seq.step([squares, squares])
+    assert result.updated == [True, True]
+
+
+def test_tracking_rate_over_taking_sets():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES)
+    seq.enable()
+    seq.sets[0].tracking = True
+    seq.step([passing_qual(), frozen_qual()])
+    assert seq.tracking_rate() and seq.next_kind() == cm.SQUARES
+    assert seq.status()["state"] == cm.ACQUIRE and seq.status()["set_track"] == 1
+
+    # A stopped partner is left out of the decision
+    seq.set_running(1, False)
+    seq.step([stats_of(cm.SQUARES, product=[1 << 40] * LANES), None])
+    assert seq.tracking_rate()
+    assert seq.status()["state"] == cm.TRACK and seq.status()["converged"] == 1
+    seq.sets[0].tracking = False
+    seq.step([stats_of(cm.ADJACENT, product=[1 << 40] * LANES), None])
+    assert not seq.tracking_rate()
+
+
+def test_sets_converge_apart():
+    config = cm.CalConfig(gain_en=False, skew_en=False, rev_shift=2, rev_converge=3)
+    seq = cm.CalSequencer(config, LANES)
+    seq.enable()
+    band = cm.taper_sum(10) >> 15
+    converged = []
+    for n in range(80):
+        kind = seq.next_kind()
+        if kind == cm.QUAL:
+            result = seq.step([passing_qual(), frozen_qual()])
+        else:
+            sign = 1 if n % 2 else -1
+            total = [sign * 40 * band * (1 if k % 2 else -1) for k in range(LANES)]
+            result = seq.step([stats_of(kind, total=total, product=[1 << 40] * LANES), stats_of(kind, total=total, product=[1 << 40] * LANES)])
+        if cm.IRQ_CONVERGED in result.events:
+            converged.append(n)
+    assert len(converged) == 1
+    assert seq.sets[0].tracking and not seq.sets[1].tracking
+    assert seq.sets[1].gear["offset"] == 0
+    status = seq.status()
+    assert (status["state"], status["converged"], status["set_track"], status["set_running"]) == (cm.ACQUIRE, 0, 1, 3)
+
+
+def test_idle_partner_does_not_hold_back_track():
+    """Channel 1 idle and frozen on low power: channel 0 reaches TRACK and the windows slow to the tracking rate."""
+    run = cs.LoopRun(cs.Scenario(frequency=0.3131 * FS, seed=1, idle_channels=(1,)))
+    events = []
+    entered = None
+    for number in range(400):
+        result = run.run_window()
+        events += [number for event in result.events if event == cm.IRQ_CONVERGED]
+        if entered is None and run.seq.sets[0].tracking:
+            entered = (run.busy, run.cycle)
+    assert entered is not None, "channel 0 never reached TRACK"
+    assert len(events) == 1
+    status = run.seq.status()
+    assert (status["state"], status["converged"], status["set_track"]) == (cm.ACQUIRE, 0, 1)
+    assert status["frozen"] and status["freeze_reason"] & cm.FREEZE_POWER
+    duty = (run.busy - entered[0]) / (run.cycle - entered[1])
+    assert duty <= 1 / 16, duty
+    assert run.worst(channels=(0,)) <= SPUR_TARGET
+
+
+@pytest.mark.parametrize("stop_window", [0, 260])
+def test_stopped_partner_keeps_tracking(stop_window):
+    """Channel 1 stopped from the start or after TRACK: channel 0 follows a 0.05 ps/ms drift for 10 ms."""
+    scenario = cs.Scenario(frequency=0.3131 * FS, seed=4, stopped_channels=(1,), stop_window=stop_window, drift=5e-11)
+    run = cs.LoopRun(scenario)
+    while run.seq.windows < 300 and not (run.seq.sets[0].tracking and run.seq.windows > stop_window):
+        run.run_window()
+    assert run.seq.sets[0].tracking and run.seq.state == cm.TRACK
+    frozen_trims = list(run.seq.sets[1].trim)
+    start_busy, start_cycle = run.busy, run.cycle
+    worst = []
+    while run.cycle - start_cycle < 10e-3 * 575e6:
+        run.run_window()
+        if run.seq.windows % 50 == 0:
+            worst.append(run.worst(channels=(0,)))
+    worst.append(run.worst(channels=(0,)))
+    assert max(worst) <= TRACK_TARGET, worst
+    assert (run.busy - start_busy) / (run.cycle - start_cycle) <= 1 / 16
+    assert run.seq.sets[1].trim == frozen_trims
+    assert run.seq.status()["set_running"] == 1
