@@ -43,14 +43,15 @@ sample n = 0 of the window is its first sample at or after the marker. The
 products also read the one sample of every sub-ADC that follows the window,
 so the engine finishes one beat after the last window sample.
 
-Only running reference sets take part in a window. A channel runs while it
-is enabled in the CH_ENABLE that the ingress has applied and its write side
-runs (STATUS.CH_RUNNING). Without pair mode a reference set runs while its
-channel runs. In pair mode the one set runs while both channels run. The
+Only running reference sets take part in a window. A channel is enabled
+while its bit is set in the CH_ENABLE that the ingress has applied, and it
+runs while it is enabled and its write side runs (STATUS.CH_RUNNING). Without
+pair mode a reference set is enabled or runs with its channel. In pair mode
+the one set is enabled or runs when both channels are or do. The
 sequencer takes the running sets when it requests a window, and they are
 the window's taking sets. Without pair mode each taking channel starts at its
 own marker, and the group's updates wait until every taking channel has
-finished. A set that does not take part makes no update, and its
+finished its window or dropped it (see below). A set that does not take part makes no update, and its
 coefficients, trims, gears and counters stay as they are. When no set runs,
 no window is requested until one does.
 
@@ -73,17 +74,22 @@ window starts, so the sequencer reads them before it requests the next
 window. A window therefore starts at the first eligible marker after the
 sequencer's read, which can be one marker later than rule 1 alone allows.
 
-A window in which a taking channel misses a beat (a flush, an underflow, a
-lost channel or an alignment restart) or stops running is discarded for
-every set. It makes no update, is not counted in CAL_WINDOWS, and the next
-window is of the same kind. The sequencer reads the active calibration
-registers when a window starts and uses that copy for the window and its
-update.
+A taking channel that misses a beat (a flush, an underflow, a lost channel
+or an alignment restart) or stops running at any time between the request
+and the end of its window drops its set from the window. This includes a stop
+before the channel's own start marker. The dropped set makes no update and
+loses its verdict, its overload flag and its squares window, as on a stop.
+The other set finishes its window and updates as usual. When every taking set
+is dropped, the window is discarded. It makes no update, is not counted in
+CAL_WINDOWS, and the next window is of the same kind. In pair mode a missing
+beat on either channel therefore discards the window. The sequencer reads
+the active calibration registers when a window starts and uses that copy for
+the window and its update.
 
-When a set stops running its verdict, its overload flag and its squares
-window are dropped, so after it runs again it makes no update before its
-next qualifier window. It keeps its state, gears, settle counters and partial
-skew average. For example, with channel 2g+1 held in ADC reset, the windows
+When a set stops running, its verdict, its overload flag and its squares
+window are dropped before the next window is requested, so after it runs
+again it makes no update before its next qualifier window. It keeps its
+state, gears, settle counters, late count and partial skew average. For example, with channel 2g+1 held in ADC reset, the windows
 of group g take channel 2g alone at the rate that channel's own state asks
 for. When the reset ends, channel 2g+1 joins the next window that is
 requested after CH_RUNNING rises and updates again after the next qualifier
@@ -160,7 +166,7 @@ every return from HOLD start with a qualifier window, so no update is made befor
 the first verdict of a run. A qualifier window makes no update. Its verdict
 gates the squares and adjacent windows that follow it.
 
-After a qualifier window in which every taking set is frozen, the next window
+After a qualifier window in which every set that finished it is frozen, the next window
 is again a qualifier window, at the tracking rate. This way a freeze is
 lifted by the first clean qualifier window. The rotation is one for the
 group, so a set that starts to run again joins it wherever it stands.
@@ -351,23 +357,36 @@ clears, the group returns to RUN with every set in the state it left and
 starts with a qualifier window. Gears and settle counters are kept, and a
 partial skew average is dropped. HOLD wins when both bits are set.
 
+A set in ACQUIRE counts the windows that it finishes. Once it has finished
+512 windows in ACQUIRE since ENABLE rose (or since a pair-mode restart)
+without converging, it is late. A late set stays in ACQUIRE and keeps
+shifting gears, but no longer holds its partner at the back-to-back rate (see
+Tracking rate). A set can fail to converge when a trim sits at its limit and
+its sign never reverses, or when its squares windows keep freezing. Normal
+acquisition takes about 210 windows, so 512 leaves a wide margin.
+
 CAL_STATUS shows the states as follows. SET_TRACK bit s is set while
 reference set s is in TRACK (set 0 is channel 2g, or the pair in pair mode,
 and set 1 is channel 2g+1). SET_RUNNING bit s is set while set s runs, and
-bit 1 reads 0 in pair mode. STATE reads IDLE or HOLD for those group states.
-In RUN it reads TRACK when every running set is in TRACK, and ACQUIRE
-otherwise. When no set runs it reads TRACK when every set is in TRACK.
-CONVERGED reads the same condition in every group state, and the set states
-are kept in IDLE until ENABLE rises again. The gear fields are the lowest gear
-over the running sets, or over every set when none runs.
+SET_LATE bit s while set s is late. Bit 1 of all three reads 0 in pair mode,
+where set 1 does not exist. STATE reads IDLE or HOLD for those group states.
+In RUN it reads TRACK when every enabled set is in TRACK, and ACQUIRE
+otherwise. A set held in ADC reset but enabled therefore keeps STATE at
+ACQUIRE until it has converged. When no set is enabled, STATE reads TRACK
+when every set is in TRACK. CONVERGED reads the same condition in every group
+state, and the set states are kept in IDLE until ENABLE rises again. The gear
+fields are the lowest gear over the running sets, or over every set when none
+runs. A change of CH_ENABLE can clear CONVERGED without an interrupt, because
+software makes it.
 
 Tracking rate
    The next window waits until (I - 1) * (2^w + 512) cycles have passed since
    the update enable fell, where I = max(TRACK_INTERVAL, 16), when every set
-   that took part in the window just finished is in TRACK or frozen by its
+   that finished the window just done is in TRACK, late or frozen by its
    verdict. A set counts as frozen here when its latest verdict has a reason
-   set. Sets that did not take part are left out, so a stopped or idle
-   channel never keeps its partner at the back-to-back rate. For example,
+   set. Sets that did not take part or were dropped are left out, so a
+   stopped, idle or stuck channel never keeps its partner at the back-to-back
+   rate for long. For example,
    with channel 2g in TRACK and channel 2g+1 frozen for low power in
    ACQUIRE, every window waits the gap. The statistics enables are high for
    at most 2^w + 16 cycles per window and the update enable for at most 496
@@ -425,7 +444,7 @@ CAL_QUAL_TONE       c in Q0.16 (65503)
 CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller
 CAL_STATUS          state, lowest gear of each quantity, FROZEN, FREEZE_REASON (OR
                     over the running sets, bit 0 overload, bit 1 power, bit 2 tone),
-                    CONVERGED, SET_TRACK and SET_RUNNING (see States)
+                    CONVERGED, SET_TRACK, SET_RUNNING and SET_LATE (see States)
 CAL_WINDOWS         windows completed, including qualifier and frozen windows
 =================== ===================================================================
 
@@ -453,8 +472,9 @@ trim clamp in several sub-ADCs in one update    one CAL_IRQ_TRIM_RANGE
 CAL_WINDOWS cleared as a window completes       reads 1 afterwards
 alignment restart or pair-mode change           window discarded, every set restarts in
                                                 ACQUIRE after a pair-mode change
-taking channel stops running during a window    window discarded for every set, the next
-                                                request leaves the channel out
+taking channel stops or misses a beat between   its set is dropped from the window, the
+the request and the end of its window           other set finishes and updates; with no set
+                                                left the window is discarded
 channel starts running during a window          it takes part from the next request
 both sets converge in one window                one CAL_IRQ_CONVERGED
 HOLD set after a window's results are in        that window's updates and offers complete

@@ -604,7 +604,7 @@ offset name             type  fields
                               the running reference sets), [8] FROZEN,
                               [11:9] FREEZE_REASON (bit 9 overload, 10 power,
                               11 tone), [12] CONVERGED, [14:13] SET_TRACK,
-                              [17:16] SET_RUNNING
+                              [17:16] SET_RUNNING, [21:20] SET_LATE
 0x28   CAL_WINDOWS      RC    windows completed, qualifier and frozen
                               windows included, discarded ones not
 ====== ================ ===== ===================================================
@@ -612,18 +612,23 @@ offset name             type  fields
 Calibration status
    Each reference set of a group (set 0 is channel 2g, or the pair in pair
    mode, set 1 is channel 2g+1) has its own loop state, ACQUIRE or TRACK.
-   SET_TRACK bit s is set while set s is in TRACK, and SET_RUNNING bit s
-   while set s takes part in windows (its channels are enabled and their
-   write sides run). Both bits of set 1 read 0 in pair mode. In IDLE and HOLD,
-   STATE reads that state. Otherwise it reads TRACK when every running set is
-   in TRACK (every set when none runs) and ACQUIRE when not. CONVERGED is set
-   under the same condition in every group state. The set states are kept in
-   IDLE and HOLD, and ENABLE rising puts every set in ACQUIRE. The gear
-   fields, FROZEN and FREEZE_REASON are taken over the running sets.
-   CAL_IRQ_CONVERGED is raised each time a set enters TRACK, once when both
-   sets enter in one window. For example, with channel 2g converged and
-   channel 2g+1 frozen on low power, CAL_STATUS reads STATE 1, CONVERGED 0,
-   SET_TRACK 01 and SET_RUNNING 11, and the interrupt has been raised once.
+   SET_TRACK bit s is set while set s is in TRACK, SET_RUNNING bit s while
+   set s takes part in windows (its channels are enabled in the applied
+   CH_ENABLE and their write sides run), and SET_LATE bit s while set s has
+   finished 512 windows in ACQUIRE without converging. Bit 1 of these fields
+   reads 0 in pair mode. In IDLE and HOLD, STATE reads that state. Otherwise
+   it reads TRACK when every enabled set is in TRACK (every set when none is
+   enabled) and ACQUIRE when not. CONVERGED is set under the same condition in
+   every group state. The set states are kept in IDLE and HOLD, and ENABLE
+   rising puts every set in ACQUIRE. The gear fields, FROZEN and
+   FREEZE_REASON are taken over the running sets. CAL_IRQ_CONVERGED is raised
+   each time a set enters TRACK, once when both sets enter in one window. For
+   example, with channel 2g converged and channel 2g+1 frozen on low power,
+   CAL_STATUS reads STATE 1, CONVERGED 0, SET_TRACK 01 and SET_RUNNING 11,
+   and the interrupt has been raised once. With channel 2g+1 held in ADC
+   reset instead, it reads STATE 1, CONVERGED 0, SET_TRACK 01 and
+   SET_RUNNING 01, and with channel 2g+1 disabled in CH_ENABLE, STATE 2,
+   CONVERGED 1, SET_TRACK 01 and SET_RUNNING 01.
 
 Window count
    A window is counted once its updates are done, in the same cycle in which
