@@ -48,6 +48,7 @@ IRQ_TRIM_TIMEOUT = 4
 
 QUANTITIES = ("offset", "gain", "skew")
 LAST_GEAR = 3
+LATE_WINDOWS = 512  # windows finished in ACQUIRE after which a set is late
 
 
 def taper_table():
@@ -199,6 +200,7 @@ class ReferenceSet:
 
     def restart(self):
         self.tracking = False
+        self.acquire_windows = 0
         self.gear = {q: 0 for q in QUANTITIES}
         self.last_sign = {q: [0] * self.lanes for q in QUANTITIES}
         self.reversals = {q: [0] * self.lanes for q in QUANTITIES}
@@ -211,6 +213,10 @@ class ReferenceSet:
     @property
     def frozen(self):
         return bool(self.verdict) or self.overloaded
+
+    @property
+    def late(self):
+        return not self.tracking and self.acquire_windows >= LATE_WINDOWS
 
     def stop(self):
         """The set stops running: its verdict, overload flag and squares window go, the rest stays."""
@@ -317,7 +323,8 @@ class CalSequencer:
     sets lists the reference sets of the group: two channels of L sub-ADCs without pair mode, one
     pair of 2L sub-ADCs with it. Coefficients and trims start from the given active values. Each set
     is in ACQUIRE or TRACK on its own. A set that is not running takes part in no window, and step()
-    gets None in its place.
+    gets None in its place. A set dropped from a window (a missing beat or a stop on its channel) also
+    gets None and is named in dropped.
     """
 
     def __init__(self, config, lanes, sets=2, offsets=None, gains=None, trims=None):
@@ -334,6 +341,7 @@ class CalSequencer:
                 )
             )
         self.running = [True] * sets
+        self.enabled = [True] * sets
         self.control = IDLE
         self.slot = 0
         self.windows = 0
@@ -366,11 +374,17 @@ class CalSequencer:
                 ref.skew_sum = [0] * ref.lanes
                 ref.skew_count = 0
 
-    def set_running(self, index, running):
+    def set_running(self, index, running, enabled=True):
         """A set starts or stops running, as its channels' CH_ENABLE and CH_RUNNING say."""
         if self.running[index] and not running:
             self.sets[index].stop()
         self.running[index] = running
+        self.enabled[index] = enabled or running
+
+    def drop(self, index):
+        """A running set loses the window in progress, as on a stop. Call before step(), or alone when
+        every taking set is dropped and the window is discarded."""
+        self.sets[index].stop()
 
     def next_kind(self):
         return ROTATION[self.slot]
@@ -381,16 +395,16 @@ class CalSequencer:
     def tracking_rate(self):
         """True when the next window waits the tracking interval.
 
-        Decided over the sets that took part in the window just finished: each must be in TRACK or
+        Decided over the sets that finished the window just done: each must be in TRACK, late or
         frozen by its verdict.
         """
         taking = [ref for ref, took in zip(self.sets, self.taking) if took]
-        return bool(taking) and all(ref.tracking or ref.verdict for ref in taking)
+        return bool(taking) and all(ref.tracking or ref.late or ref.verdict for ref in taking)
 
     @property
     def converged(self):
-        """CAL_STATUS.CONVERGED: every running set in TRACK, or every set when none runs."""
-        chosen = [ref for ref, run in zip(self.sets, self.running) if run] or self.sets
+        """CAL_STATUS.CONVERGED: every enabled set in TRACK, or every set when none is enabled."""
+        chosen = [ref for ref, enabled in zip(self.sets, self.enabled) if enabled] or self.sets
         return all(ref.tracking for ref in chosen)
 
     @property
@@ -400,9 +414,9 @@ class CalSequencer:
             return self.control
         return TRACK if self.converged else ACQUIRE
 
-    def step(self, stats):
+    def step(self, stats, dropped=()):
         """Take one window's statistics (one WindowStats per reference set, None for a set that did
-        not take part) and make its updates."""
+        not take part or was dropped) and make its updates."""
         if self.control != RUN:
             raise RuntimeError("no window runs outside RUN")
         kind = ROTATION[self.slot]
@@ -413,9 +427,14 @@ class CalSequencer:
         if not any(self.taking):
             raise ValueError("a window needs at least one taking set")
 
+        for index in dropped:
+            if stats[index] is not None or not self.running[index]:
+                raise ValueError(f"set {index} is dropped but has statistics or does not run")
+            self.drop(index)
+
         for index, (ref, window) in enumerate(zip(self.sets, stats)):
             if window is None:
-                if self.running[index]:
+                if self.running[index] and index not in dropped:
                     raise ValueError(f"set {index} runs but took no part in the window")
                 updated.append(False)
                 reasons.append(0)
@@ -451,9 +470,11 @@ class CalSequencer:
             trims_changed.append(ref.trim != before[2])
 
             # Convergence of this set
-            if not ref.tracking and ref.converged(config):
-                ref.tracking = True
-                events.add(IRQ_CONVERGED)
+            if not ref.tracking:
+                ref.acquire_windows += 1
+                if ref.converged(config):
+                    ref.tracking = True
+                    events.add(IRQ_CONVERGED)
 
         # Freeze status over the running sets
         frozen = any(ref.frozen for ref, run in zip(self.sets, self.running) if run)
@@ -463,7 +484,7 @@ class CalSequencer:
             events.add(IRQ_FREEZE_OFF)
         self.frozen = frozen
 
-        # Rotation, held on the qualifier while every taking set is frozen by its verdict
+        # Rotation, held on the qualifier while every set that finished is frozen by its verdict
         taking = [ref for ref, took in zip(self.sets, self.taking) if took]
         if kind == QUAL and all(ref.verdict for ref in taking):
             self.slot = 0
@@ -490,4 +511,5 @@ class CalSequencer:
             "converged": int(self.converged),
             "set_track": sum(int(ref.tracking) << r for r, ref in enumerate(self.sets)),
             "set_running": sum(int(run) << r for r, run in enumerate(self.running)),
+            "set_late": sum(int(ref.late) << r for r, ref in enumerate(self.sets)),
         }

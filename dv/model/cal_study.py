@@ -74,6 +74,7 @@ class Scenario:
     idle_channels: tuple = ()  # channels with no tone, only noise and their offsets
     stopped_channels: tuple = ()  # channels that do not run from window stop_window on
     stop_window: int = 0
+    stopped_enabled: bool = True  # stopped channels stay enabled (ADC reset) or are disabled
     track_windows: int = 0
     config: cal_model.CalConfig = field(default_factory=cal_model.CalConfig)
     offset_range: float = 32.0
@@ -149,7 +150,7 @@ class LoopRun:
 
         for channel in range(2):
             stopped = channel in scenario.stopped_channels and number >= scenario.stop_window
-            self.seq.set_running(channel, not stopped)
+            self.seq.set_running(channel, not stopped, enabled=scenario.stopped_enabled or not stopped)
 
         stats = []
         for channel in range(2):

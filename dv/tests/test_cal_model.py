@@ -400,10 +400,12 @@ def test_tracking_rate_over_taking_sets():
     assert seq.tracking_rate() and seq.next_kind() == cm.SQUARES
     assert seq.status()["state"] == cm.ACQUIRE and seq.status()["set_track"] == 1
 
-    # A stopped partner is left out of the decision
+    # A stopped partner is left out of the decision, and of the state only once it is disabled
     seq.set_running(1, False)
     seq.step([stats_of(cm.SQUARES, product=[1 << 40] * LANES), None])
     assert seq.tracking_rate()
+    assert seq.status()["state"] == cm.ACQUIRE and seq.status()["converged"] == 0
+    seq.set_running(1, False, enabled=False)
     assert seq.status()["state"] == cm.TRACK and seq.status()["converged"] == 1
     seq.sets[0].tracking = False
     seq.step([stats_of(cm.ADJACENT, product=[1 << 40] * LANES), None])
@@ -453,14 +455,18 @@ def test_idle_partner_does_not_hold_back_track():
     assert run.worst(channels=(0,)) <= SPUR_TARGET
 
 
-@pytest.mark.parametrize("stop_window", [0, 260])
-def test_stopped_partner_keeps_tracking(stop_window):
-    """Channel 1 stopped from the start or after TRACK: channel 0 follows a 0.05 ps/ms drift for 10 ms."""
-    scenario = cs.Scenario(frequency=0.3131 * FS, seed=4, stopped_channels=(1,), stop_window=stop_window, drift=5e-11)
+@pytest.mark.parametrize("stop_window,enabled", [(0, True), (0, False), (260, True)])
+def test_stopped_partner_keeps_tracking(stop_window, enabled):
+    """Channel 1 in reset or disabled, from the start or after TRACK: channel 0 follows a 0.05 ps/ms drift for 10 ms."""
+    scenario = cs.Scenario(
+        frequency=0.3131 * FS, seed=4, stopped_channels=(1,), stop_window=stop_window, stopped_enabled=enabled, drift=5e-11
+    )
     run = cs.LoopRun(scenario)
     while run.seq.windows < 300 and not (run.seq.sets[0].tracking and run.seq.windows > stop_window):
         run.run_window()
-    assert run.seq.sets[0].tracking and run.seq.state == cm.TRACK
+    assert run.seq.sets[0].tracking
+    partner_done = stop_window > 0
+    assert run.seq.state == (cm.TRACK if partner_done or not enabled else cm.ACQUIRE)
     frozen_trims = list(run.seq.sets[1].trim)
     start_busy, start_cycle = run.busy, run.cycle
     worst = []
@@ -473,3 +479,39 @@ def test_stopped_partner_keeps_tracking(stop_window):
     assert (run.busy - start_busy) / (run.cycle - start_cycle) <= 1 / 16
     assert run.seq.sets[1].trim == frozen_trims
     assert run.seq.status()["set_running"] == 1
+
+
+def test_dropped_set_keeps_partner_updating():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES)
+    seq.enable()
+    seq.step([passing_qual(), passing_qual()])
+    high = 256 * cm.taper_sum(10) >> 16
+    squares = stats_of(cm.SQUARES, total=[0, 0, high, 0], product=[1 << 40] * LANES)
+    result = seq.step([squares, None], dropped=(1,))
+    assert result.updated == [True, False] and seq.sets[1].verdict is None
+    assert seq.windows == 2 and seq.next_kind() == cm.ADJACENT
+
+    # Every taking set dropped: the window is discarded and the kind stays
+    seq.drop(0)
+    seq.drop(1)
+    assert seq.windows == 2 and seq.next_kind() == cm.ADJACENT and seq.sets[0].verdict is None
+
+
+def test_late_set_releases_its_partner():
+    """A set that never settles is late after 512 windows and no longer holds the back-to-back rate."""
+    seq = cm.CalSequencer(cm.CalConfig(gain_en=False, skew_en=False, rev_shift=1, rev_converge=1), LANES)
+    seq.enable()
+    band = cm.taper_sum(10) >> 15
+    rates = []
+    for n in range(700):
+        kind = seq.next_kind()
+        if kind == cm.QUAL:
+            seq.step([passing_qual(), passing_qual()])
+        else:
+            # Set 0 sits inside its deadband, set 1 reads high on sub-ADC 0 every time
+            stuck = [3 * 40 * band, -40 * band, -40 * band, -40 * band]
+            seq.step([stats_of(kind, product=[1 << 40] * LANES), stats_of(kind, total=stuck, product=[1 << 40] * LANES)])
+        rates.append(seq.tracking_rate())
+    assert seq.sets[0].tracking and not seq.sets[1].tracking
+    assert seq.sets[1].late and seq.status()["set_late"] == 2
+    assert not any(rates[: cm.LATE_WINDOWS - 1]) and all(rates[cm.LATE_WINDOWS :])
