@@ -170,7 +170,7 @@ def register_map(num_ch, num_lanes, pair_en):
     ]
     for g in range(groups):
         for name, offset, access, reset, writable in cal:
-            defined = writable if access == "RWS" else (0x1FFF if name == "CAL_STATUS" else 0xFFFFFFFF)
+            defined = writable if access == "RWS" else (0x337FFF if name == "CAL_STATUS" else 0xFFFFFFFF)
             regs.append(Register(f"{name}[{g}]", REG_CAL + CAL_STRIDE * g + offset, access, reset, writable, defined))
     return regs
 

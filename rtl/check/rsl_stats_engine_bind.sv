@@ -10,6 +10,8 @@ bind rsl_stats_engine rsl_stats_engine_chk #(
     .started        (stats.started),
     .done           (stats.done),
     .discarded      (stats.discarded),
+    .finished       (stats.finished),
+    .pair_mode      (pair_q),
     .window_log2_m10(window_log2_m10_q),
     .window_consume (window_consume),
     .window_capture (window_capture),

@@ -14,6 +14,8 @@ module rsl_stats_engine_chk #(
     input logic                              started,
     input logic                              done,
     input logic                              discarded,
+    input logic [            1:0]            finished,
+    input logic                              pair_mode,
     input logic [            3:0]            window_log2_m10,
     input logic [            1:0]            window_consume,
     input logic [            1:0]            window_capture,
@@ -60,12 +62,16 @@ module rsl_stats_engine_chk #(
 
   assign window_length = COUNT_W'(1) << (10 + 32'(window_log2_m10));
 
-  // Window length exact
+  // Window length exact on every channel that finished
   for (genvar i = 0; i < NUM_SUBADC; i++) begin : g_subadc
+    logic channel_finished;
+
+    assign channel_finished = pair_mode ? finished[0] : finished[i/NUM_LANES];
+
     a_window_length :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
         done
-    ) |-> take_count_q[i] == window_length)
+    ) && channel_finished |-> take_count_q[i] == window_length)
     else $error("group %0d sub-ADC %0d took %0d samples", GROUP, i, take_count_q[i]);
   end
 

@@ -555,6 +555,9 @@ module rsl_apb_regs
           bank_rdata[BANK_CAL][8]    = csr.cal_status[group].frozen;
           bank_rdata[BANK_CAL][11:9] = csr.cal_status[group].freeze_reason;
           bank_rdata[BANK_CAL][12]   = csr.cal_status[group].converged;
+          bank_rdata[BANK_CAL][14:13] = csr.cal_status[group].set_track;
+          bank_rdata[BANK_CAL][17:16] = csr.cal_status[group].set_running;
+          bank_rdata[BANK_CAL][21:20] = csr.cal_status[group].set_late;
         end
         if ({read_cal_word, 2'b00} == CAL_WINDOWS) begin
           bank_rdata[BANK_CAL] = cal_windows[group];

@@ -1,9 +1,10 @@
-// Calibration sequencer of one group (channels 2*GROUP and 2*GROUP+1). It runs
-// the IDLE, ACQUIRE, TRACK and HOLD states, requests windows from the
-// statistics engine in the rotation qualifier, squares, adjacent, and after
-// each window hands the bank to the qualifier and then to the update datapath.
-// New offsets and gains are offered to the two corrections and trim moves go
-// to the trim controller before the next window may start.
+// Calibration sequencer of one group (channels 2*GROUP and 2*GROUP+1). The group
+// runs IDLE, RUN and HOLD, and within RUN each reference set is in ACQUIRE or
+// TRACK on its own. Windows are requested for the running sets in the rotation
+// qualifier, squares, adjacent, and after each window the bank goes to the
+// qualifier and then to the update datapath for the sets that finished it. New
+// offsets and gains are offered to the two corrections and trim moves go to the
+// trim controller before the next window may start.
 module rsl_cal_sequencer
   import rsl_pkg::*;
 #(
@@ -28,6 +29,10 @@ module rsl_cal_sequencer
     input logic                                      pair_mode,
     input cal_cfg_t                                  cal_cfg,
     input logic     [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
+
+    // Channels enabled in the applied CH_ENABLE and write sides running
+    input logic [1:0] ch_enabled,
+    input logic [1:0] ch_running,
 
     // Qualifier
     output logic                              qual_start,
@@ -69,6 +74,10 @@ module rsl_cal_sequencer
 
   localparam logic [2:0] REASON_OVERLOAD = 3'b001;
 
+  // Windows finished in ACQUIRE after which a set is late
+  localparam int unsigned LATE_WINDOWS = 512;
+  localparam int unsigned LATE_W = $clog2(LATE_WINDOWS + 1);
+
   typedef enum logic [3:0] {
     W_OFF,
     W_WAIT,
@@ -82,13 +91,18 @@ module rsl_cal_sequencer
     W_TRIM_WAIT
   } window_e;
 
-  // Group state
-  cal_state_e state_q, resume_q;
+  // Group state. CAL_ACQUIRE stands for RUN here, and TRACK is kept per set.
+  cal_state_e state_q;
   logic enable_q, pair_q;
-  logic converged_q;
   logic running;
 
-  assign running = state_q == CAL_ACQUIRE || state_q == CAL_TRACK;
+  assign running = state_q == CAL_ACQUIRE;
+
+  // Sets that are enabled and running, set 1 is absent in pair mode
+  logic [1:0] set_enabled, set_running;
+
+  assign set_enabled = pair_q ? {1'b0, &ch_enabled} : ch_enabled;
+  assign set_running = pair_q ? {1'b0, &(ch_enabled & ch_running)} : ch_enabled & ch_running;
 
   // Window state
   window_e window_q;
@@ -96,13 +110,23 @@ module rsl_cal_sequencer
   cal_cfg_t window_cfg_q;
   logic window_pair_q;
   logic set_q;
+  logic [1:0] taking_q;
+  logic [1:0] finished_q;
 
   // Loop state per reference set
   logic [1:0] verdict_valid_q;
   logic [1:0][2:0] verdict_q;
   logic [1:0] overloaded_q;
   logic [1:0] squares_valid_q;
+  logic [1:0] stopped_q;
+  logic [1:0] set_track_q;
+  logic [1:0][LATE_W-1:0] acquire_count_q;
+  logic [1:0] set_late;
   logic frozen_q;
+
+  for (genvar s = 0; s < 2; s++) begin : g_late
+    assign set_late[s] = !set_track_q[s] && acquire_count_q[s] == LATE_W'(LATE_WINDOWS);
+  end
 
   // Timers
   logic [SETTLE_W-1:0] settle_q;
@@ -133,21 +157,20 @@ module rsl_cal_sequencer
   logic all_verdicts_frozen;
   logic any_frozen;
 
-  assign last_set = window_pair_q || set_q;
+  assign last_set = window_pair_q || set_q || !finished_q[1];
   assign set_used = window_pair_q ? 2'b01 : 2'b11;
 
   always_comb begin
     all_verdicts_frozen = 1'b1;
     any_frozen = 1'b0;
     for (int s = 0; s < 2; s++) begin
-      set_pass[s] = verdict_valid_q[s] && verdict_q[s] == '0 && !overloaded_q[s];
-      if (set_used[s]) begin
-        if (!verdict_valid_q[s] || verdict_q[s] == '0) begin
-          all_verdicts_frozen = 1'b0;
-        end
-        if ((verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s]) begin
-          any_frozen = 1'b1;
-        end
+      set_pass[s] = finished_q[s] && verdict_valid_q[s] && verdict_q[s] == '0 && !overloaded_q[s];
+      if (finished_q[s] && (!verdict_valid_q[s] || verdict_q[s] == '0)) begin
+        all_verdicts_frozen = 1'b0;
+      end
+      if (set_used[s] && set_running[s] &&
+          ((verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s])) begin
+        any_frozen = 1'b1;
       end
     end
   end
@@ -171,7 +194,7 @@ module rsl_cal_sequencer
       .start        (update_start),
       .set          (set_q),
       .pair_mode    (window_pair_q),
-      .shifting     (state_q == CAL_ACQUIRE),
+      .shifting     (!set_track_q[set_q]),
       .run_offset   (run_offset),
       .run_gain     (run_gain),
       .run_skew     (run_skew),
@@ -205,12 +228,13 @@ module rsl_cal_sequencer
   assign stats.read_quantity = qual_busy ? qual_read_quantity : update_read_quantity;
   assign qual_read_data = stats.read_data;
 
-  // Window requests
+  // Window requests. A set that stops while its window runs drops out of it.
   assign stats.enable = running;
   assign stats.request = window_q == W_REQUEST;
   assign stats.kind = kind_q;
   assign stats.window_log2_m10 = window_cfg_q.window_log2_m10;
   assign stats.pair_mode = window_pair_q;
+  assign stats.take = taking_q & set_running;
 
   // Qualifier request
   assign qual_start = window_q == W_RUN && running && stats.done && !stats.discarded;
@@ -228,7 +252,8 @@ module rsl_cal_sequencer
   // Start conditions of the next window
   logic may_start;
 
-  assign may_start = running && !stats.busy && !trim.busy && settle_q == '0 && gap_done;
+  assign may_start = running && !stats.busy && !trim.busy && settle_q == '0 && gap_done &&
+      set_running != '0;
 
   // Group control from the live registers
   logic enable_rise, pair_change, hold_enter, hold_leave;
@@ -251,12 +276,24 @@ module rsl_cal_sequencer
       window_cfg_q.track_interval;
   assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) + GAP_W'(GAP_EXTRA);
 
-  // Finish of a window
-  logic converge_now;
+  // Finish of a window. The gap follows when every set that finished the window
+  // is in TRACK, late or frozen by its verdict.
+  logic [1:0] converge_now;
+  logic [1:0] late_now;
   logic tracking_rate;
 
-  assign converge_now = state_q == CAL_ACQUIRE && (set_converged[0] && (window_pair_q || set_converged[1]));
-  assign tracking_rate = state_q == CAL_TRACK || converge_now || all_verdicts_frozen;
+  always_comb begin
+    tracking_rate = finished_q != '0;
+    for (int s = 0; s < 2; s++) begin
+      converge_now[s] = finished_q[s] && !set_track_q[s] && set_converged[s];
+      late_now[s] = finished_q[s] && !set_track_q[s] &&
+          acquire_count_q[s] >= LATE_W'(LATE_WINDOWS - 1);
+      if (finished_q[s] && !(set_track_q[s] || converge_now[s] || late_now[s] ||
+                             (verdict_valid_q[s] && verdict_q[s] != '0))) begin
+        tracking_rate = 1'b0;
+      end
+    end
+  end
 
   // Sequencing
   logic [1:0] coef_offer_q;
@@ -267,19 +304,22 @@ module rsl_cal_sequencer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q         <= CAL_IDLE;
-      resume_q        <= CAL_ACQUIRE;
       enable_q        <= 1'b0;
       pair_q          <= 1'b0;
-      converged_q     <= 1'b0;
       window_q        <= W_OFF;
       kind_q          <= KIND_QUAL;
       window_cfg_q    <= '0;
       window_pair_q   <= 1'b0;
       set_q           <= 1'b0;
+      taking_q        <= '0;
+      finished_q      <= '0;
       verdict_valid_q <= '0;
       verdict_q       <= '0;
       overloaded_q    <= '0;
       squares_valid_q <= '0;
+      stopped_q       <= '0;
+      set_track_q     <= '0;
+      acquire_count_q <= '0;
       frozen_q        <= 1'b0;
       settle_q        <= '0;
       gap_rounds_q    <= '0;
@@ -313,6 +353,20 @@ module rsl_cal_sequencer
         end
       end
 
+      // A set that stops loses its verdict and squares window before the next
+      // request, even when it ran again in the meantime
+      stopped_q <= stopped_q | (set_used & ~set_running);
+      if (window_q == W_OFF || window_q == W_WAIT) begin
+        for (int s = 0; s < 2; s++) begin
+          if (stopped_q[s] || !set_running[s]) begin
+            verdict_valid_q[s] <= 1'b0;
+            overloaded_q[s]    <= 1'b0;
+            squares_valid_q[s] <= 1'b0;
+          end
+        end
+        stopped_q <= '0;
+      end
+
       case (window_q)
         W_OFF: begin
           if (running) begin
@@ -329,26 +383,35 @@ module rsl_cal_sequencer
               window_cfg_q.window_log2_m10 <= MAX_LOG2_M10;
             end
             window_pair_q <= pair_mode;
+            taking_q      <= set_running;
             window_q      <= W_REQUEST;
           end
         end
 
-        W_REQUEST: begin
+        // Sets dropped from a window lose their verdict and squares window
+        W_REQUEST, W_RUN: begin
           if (!running) begin
             window_q <= W_OFF;
           end else if (stats.discarded) begin
+            for (int s = 0; s < 2; s++) begin
+              if (taking_q[s]) begin
+                verdict_valid_q[s] <= 1'b0;
+                overloaded_q[s]    <= 1'b0;
+                squares_valid_q[s] <= 1'b0;
+              end
+            end
             window_q <= W_WAIT;
-          end else if (stats.started) begin
+          end else if (window_q == W_REQUEST && stats.started) begin
             window_q <= W_RUN;
-          end
-        end
-
-        W_RUN: begin
-          if (!running) begin
-            window_q <= W_OFF;
-          end else if (stats.discarded) begin
-            window_q <= W_WAIT;
-          end else if (stats.done) begin
+          end else if (window_q == W_RUN && stats.done) begin
+            finished_q <= stats.finished & set_used;
+            for (int s = 0; s < 2; s++) begin
+              if (taking_q[s] && !stats.finished[s]) begin
+                verdict_valid_q[s] <= 1'b0;
+                overloaded_q[s]    <= 1'b0;
+                squares_valid_q[s] <= 1'b0;
+              end
+            end
             window_q <= W_QUALIFY;
           end
         end
@@ -356,12 +419,12 @@ module rsl_cal_sequencer
         W_QUALIFY: begin
           if (qual_done) begin
             for (int s = 0; s < 2; s++) begin
-              if (kind_q == KIND_QUAL) begin
+              if (finished_q[s] && kind_q == KIND_QUAL) begin
                 verdict_valid_q[s] <= 1'b1;
                 verdict_q[s]       <= qual_reasons[s];
                 overloaded_q[s]    <= 1'b0;
                 squares_valid_q[s] <= 1'b0;
-              end else begin
+              end else if (finished_q[s]) begin
                 overloaded_q[s] <= qual_reasons[s][0];
                 if (kind_q == KIND_SQUARES) begin
                   squares_valid_q[s] <= verdict_valid_q[s] && verdict_q[s] == '0 &&
@@ -369,7 +432,7 @@ module rsl_cal_sequencer
                 end
               end
             end
-            set_q    <= 1'b0;
+            set_q    <= !finished_q[0];
             window_q <= W_UPDATE_START;
           end
         end
@@ -398,10 +461,15 @@ module rsl_cal_sequencer
             frozen_q <= any_frozen;
             evt_q[CAL_IRQ_FREEZE_ON] <= any_frozen && !frozen_q;
             evt_q[CAL_IRQ_FREEZE_OFF] <= !any_frozen && frozen_q;
-            if (converge_now) begin
-              state_q <= CAL_TRACK;
-              converged_q <= 1'b1;
-              evt_q[CAL_IRQ_CONVERGED] <= 1'b1;
+            evt_q[CAL_IRQ_CONVERGED] <= converge_now != '0;
+            for (int s = 0; s < 2; s++) begin
+              if (converge_now[s]) begin
+                set_track_q[s] <= 1'b1;
+              end
+              if (finished_q[s] && !set_track_q[s] &&
+                  acquire_count_q[s] != LATE_W'(LATE_WINDOWS)) begin
+                acquire_count_q[s] <= acquire_count_q[s] + 1'b1;
+              end
             end
 
             if (kind_q == KIND_ADJACENT || (kind_q == KIND_QUAL && all_verdicts_frozen)) begin
@@ -452,19 +520,16 @@ module rsl_cal_sequencer
         state_q <= CAL_IDLE;
       end else if (enable_rise) begin
         state_q         <= cal_cfg.hold ? CAL_HOLD : CAL_ACQUIRE;
-        resume_q        <= CAL_ACQUIRE;
-        converged_q     <= 1'b0;
+        set_track_q     <= '0;
+        acquire_count_q <= '0;
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
       end else if (pair_change) begin
-        if (state_q == CAL_HOLD) begin
-          resume_q <= CAL_ACQUIRE;
-        end else begin
-          state_q <= CAL_ACQUIRE;
-        end
+        set_track_q     <= '0;
+        acquire_count_q <= '0;
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
@@ -474,10 +539,9 @@ module rsl_cal_sequencer
           window_q <= W_WAIT;
         end
       end else if (hold_enter) begin
-        resume_q <= state_q;
-        state_q  <= CAL_HOLD;
+        state_q <= CAL_HOLD;
       end else if (hold_leave) begin
-        state_q         <= resume_q;
+        state_q         <= CAL_ACQUIRE;
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
@@ -501,17 +565,30 @@ module rsl_cal_sequencer
   assign trim.step = trim_step;
   assign trim.cal_idle = state_q == CAL_IDLE;
 
-  // Status: lowest gear of each quantity over the sets in use
+  // Status: TRACK and CONVERGED over the enabled sets, gears and freeze over the
+  // running ones, each falling back to every set when none qualifies
+  logic [1:0] present;
+  logic [1:0] status_sets, gear_sets;
+  logic converged;
+
+  assign present = pair_q ? 2'b01 : 2'b11;
+  assign status_sets = set_enabled != '0 ? set_enabled : present;
+  assign gear_sets = set_running != '0 ? set_running : present;
+  assign converged = (set_track_q & status_sets) == status_sets;
+
   always_comb begin
     cal_status = '0;
-    cal_status.state = state_q;
+    cal_status.state = state_q == CAL_ACQUIRE && converged ? CAL_TRACK : state_q;
     cal_status.frozen = frozen_q;
-    cal_status.converged = converged_q;
+    cal_status.converged = converged;
+    cal_status.set_track = set_track_q & present;
+    cal_status.set_running = set_running;
+    cal_status.set_late = set_late & present;
     cal_status.gear_offset = 2'd3;
     cal_status.gear_gain = 2'd3;
     cal_status.gear_skew = 2'd3;
     for (int s = 0; s < 2; s++) begin
-      if (set_used[s]) begin
+      if (gear_sets[s]) begin
         if (gear[s][0] < cal_status.gear_offset) cal_status.gear_offset = gear[s][0];
         if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];

@@ -1,8 +1,10 @@
 // Statistics engine of calibration group GROUP, channels 2g and 2g+1. A request
-// arms one window of the requested kind and length, which starts at a marker on
-// each channel (on channel 2g for both in pair mode) and runs every beat through
-// one lane per sub-ADC. The results stay in the lane accumulators, which the
-// sequencer reads one value at a time until the next window starts.
+// arms one window of the requested kind and length on each taking channel, which
+// starts at a marker on that channel (on channel 2g for both in pair mode) and
+// runs every beat through one lane per sub-ADC. A taking channel that misses a
+// beat or loses its take bit drops out alone. The results stay in the lane
+// accumulators, which the sequencer reads one value at a time until the next
+// window starts.
 module rsl_stats_engine
   import rsl_pkg::*;
 #(
@@ -53,6 +55,12 @@ module rsl_stats_engine
   logic                                                   started_q;
   logic                                                   done_q;
   logic                                                   discarded_q;
+  logic        [           1:0]                           take_q;
+  logic        [           1:0]                           dropped_q;
+  logic        [           1:0]                           drop_now;
+  logic        [           1:0]                           channel_done;
+  logic        [           1:0]                           window_abandon;
+  logic                                                   all_dropped;
   logic        [           3:0]                           window_log2_m10;
   logic                                                   accept;
   logic                                                   cancel;
@@ -112,12 +120,22 @@ module rsl_stats_engine
   assign qual_mode = kind_q == stats.KIND_QUAL;
   assign adjacent_mode = kind_q == stats.KIND_ADJACENT;
 
+  // Taking channels. In pair mode channel 2g's control runs the pair.
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      drop_now[c] = state_q == ACTIVE && take_q[c] && !dropped_q[c] && !window_finished[c] &&
+          (window_missing[c] || !stats.take[c]);
+      channel_done[c] = !take_q[c] || dropped_q[c] || window_finished[c];
+    end
+    all_dropped = (!take_q[0] || dropped_q[0] || drop_now[0]) &&
+        (!take_q[1] || dropped_q[1] || drop_now[1]);
+  end
+
   // Request and window state
   assign accept = state_q == IDLE && stats.enable && stats.request && !request_hold_q;
   assign cancel = state_q == ACTIVE && !opened_q && !stats.request;
-  assign discard = state_q == ACTIVE && stats.enable && (window_missing[0] ||
-      (!pair_q && window_missing[1]));
-  assign all_finished = window_finished[0] && (pair_q || window_finished[1]);
+  assign discard = state_q == ACTIVE && stats.enable && all_dropped;
+  assign all_finished = channel_done[0] && channel_done[1] && !all_dropped;
   assign drain_end = state_q == DRAIN && drain_count_q == DRAIN_W'(DRAIN_CYCLES - 1);
   assign abandon = !stats.enable || cancel || discard || drain_end;
 
@@ -191,15 +209,28 @@ module rsl_stats_engine
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_q    <= '0;
+      dropped_q <= '0;
+    end else if (accept) begin
+      take_q    <= {stats.take[1] && !stats.pair_mode, stats.take[0]};
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= dropped_q | drop_now;
+    end
+  end
+
   assign stats.busy = state_q != IDLE;
   assign stats.started = started_q;
   assign stats.done = done_q;
   assign stats.discarded = discarded_q;
+  assign stats.finished = take_q & ~dropped_q;
 
   // Window control. In pair mode channel 2g's control runs both channels, and a
   // beat counts only when both channels deliver it.
-  assign window_arm[0] = accept;
-  assign window_arm[1] = accept && !stats.pair_mode;
+  assign window_arm[0] = accept && stats.take[0];
+  assign window_arm[1] = accept && !stats.pair_mode && stats.take[1];
   assign window_valid[0] = beat_a.valid && (!pair_q || beat_b.valid);
   assign window_valid[1] = beat_b.valid;
   assign window_mark[0] = beat_a.mark;
@@ -209,6 +240,8 @@ module rsl_stats_engine
   assign window_pending[0] = coef_a.pending || (pair_q && coef_b.pending);
   assign window_pending[1] = coef_b.pending;
 
+  assign window_abandon = {2{abandon}} | drop_now;
+
   for (genvar c = 0; c < 2; c++) begin : g_window
     rsl_stats_window #(
         .NUM_LANES(NUM_LANES)
@@ -216,7 +249,7 @@ module rsl_stats_engine
         .clk            (clk),
         .rst_n          (rst_n),
         .arm            (window_arm[c]),
-        .abandon        (abandon),
+        .abandon        (window_abandon[c]),
         .window_log2_m10(window_log2_m10),
         .beat_valid     (window_valid[c]),
         .beat_mark      (window_mark[c]),

@@ -309,6 +309,8 @@ module rsl_top
       .pair_mode(pair_mode[g]),
       .cal_cfg(csr.cal_cfg[g]),
       .trim_code(group_trim_code),
+      .ch_enabled(align_bus.ch_enable[CH_B:CH_A]),
+      .ch_running(align_bus.wr_running[CH_B:CH_A]),
       .qual_start(qual_start),
       .qual_full(qual_full),
       .qual_pair_mode(qual_pair_mode),

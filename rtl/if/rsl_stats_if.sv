@@ -37,13 +37,23 @@ interface rsl_stats_if #(
   logic        [           3:0] window_log2_m10;
   logic                         pair_mode;
 
+  // Channels that take part, index 0 is channel 2g (the pair in pair mode). The
+  // engine captures take with the request. A bit that falls while the window runs
+  // drops that channel from it.
+  logic        [           1:0] take;
+
   // Window status. Started pulses at the marker that opens the window (the first of the
   // two channels without pair mode) and clears done. Done stays high with the results
-  // of the whole group until the next started. Discarded pulses when a beat is missing.
+  // of the whole group until the next started.
   logic                         busy;
   logic                         started;
   logic                         done;
   logic                         discarded;
+
+  // Channels whose window finished, valid with done. A taking channel that missed
+  // a beat or lost its take bit is not among them. Discarded pulses only when
+  // every taking channel has dropped out.
+  logic        [           1:0] finished;
 
   // Result bank, registered read with one cycle of latency
   logic                         read_en;
@@ -57,10 +67,12 @@ interface rsl_stats_if #(
       input kind,
       input window_log2_m10,
       input pair_mode,
+      input take,
       output busy,
       output started,
       output done,
       output discarded,
+      output finished,
       input read_en,
       input read_subadc,
       input read_quantity,
@@ -73,10 +85,12 @@ interface rsl_stats_if #(
       output kind,
       output window_log2_m10,
       output pair_mode,
+      output take,
       input busy,
       input started,
       input done,
       input discarded,
+      input finished,
       output read_en,
       output read_subadc,
       output read_quantity,

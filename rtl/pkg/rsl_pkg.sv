@@ -260,6 +260,9 @@ package rsl_pkg;
     logic        frozen;
     logic [2:0]  freeze_reason;
     logic        converged;
+    logic [1:0]  set_track;
+    logic [1:0]  set_running;
+    logic [1:0]  set_late;
     logic [31:0] windows;
   } cal_status_t;
 

@@ -55,7 +55,8 @@ ALIGN_STATUS = [
 SYSREF_STATUS = [("nominal", 3), ("resolved", 3), ("delta", 2), ("margin", 1), ("armed", 1)]
 CAL_STATUS = [
     ("state", 2), ("gear_offset", 2), ("gear_gain", 2), ("gear_skew", 2), ("frozen", 1),
-    ("freeze_reason", 3), ("converged", 1), ("windows", 32),
+    ("freeze_reason", 3), ("converged", 1), ("set_track", 2), ("set_running", 2), ("set_late", 2),
+    ("windows", 32),
 ]
 
 
@@ -813,7 +814,8 @@ async def status_views(dut):
         for g, s in enumerate(cal):
             assert await tb.reg(f"CAL_STATUS{g}") == (
                 s["state"] | s["gear_offset"] << 2 | s["gear_gain"] << 4 | s["gear_skew"] << 6
-                | s["frozen"] << 8 | s["freeze_reason"] << 9 | s["converged"] << 12)
+                | s["frozen"] << 8 | s["freeze_reason"] << 9 | s["converged"] << 12
+                | s["set_track"] << 13 | s["set_running"] << 16 | s["set_late"] << 20)
 
 
 @cocotb.test()

@@ -58,6 +58,9 @@ STATUS_FIELDS = (
     ("frozen", 1),
     ("freeze_reason", 3),
     ("converged", 1),
+    ("set_track", 2),
+    ("set_running", 2),
+    ("set_late", 2),
     ("windows", 32),
 )
 
@@ -363,7 +366,10 @@ class Bench:
         self.drive_config()
         await ClockCycles(dut.clk, 3)
         if discard:
+            # Every taking set drops out, so each loses its verdict and squares window
             await self.pulse(dut.stats_discarded)
+            for index in range(len(model.sets)):
+                model.drop(index)
             for name, value in changes.items():
                 setattr(self.model.config, name, value)
             return None
@@ -430,7 +436,7 @@ class Bench:
     def check_status(self):
         status = unpack_status(int(self.dut.cal_status.value))
         expected = self.model.status()
-        for name in ("state", "gear_offset", "gear_gain", "gear_skew", "frozen", "freeze_reason", "converged"):
+        for name in ("state", "gear_offset", "gear_gain", "gear_skew", "frozen", "freeze_reason", "converged", "set_track", "set_running", "set_late"):
             assert status[name] == expected[name], f"window {self.windows}: status {name} {status[name]}, model {expected[name]}"
 
     def check_trims(self):

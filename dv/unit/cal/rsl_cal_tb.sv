@@ -81,6 +81,8 @@ module rsl_cal_tb
       .pair_mode           (pair_mode),
       .cal_cfg             (cal_cfg),
       .trim_code           (trim_code),
+      .ch_enabled          (2'b11),
+      .ch_running          (2'b11),
       .qual_start          (qual_start),
       .qual_full           (qual_full),
       .qual_pair_mode      (qual_pair_mode),
@@ -142,6 +144,7 @@ module rsl_cal_tb
   assign stats.started = stats_started;
   assign stats.done = stats_done;
   assign stats.discarded = stats_discarded;
+  assign stats.finished = 2'b11;
 
   // Corrections: an offer becomes active a few cycles later
   logic [1:0][7:0] swap_timer_q;

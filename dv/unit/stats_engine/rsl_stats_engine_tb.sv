@@ -27,6 +27,7 @@ module rsl_stats_engine_tb
     output logic                           started,
     output logic                           done,
     output logic                           discarded,
+    output logic [                    1:0] finished,
     input  logic                           read_en,
     input  logic [$clog2(2*NUM_LANES)-1:0] read_subadc,
     input  logic [                    2:0] read_quantity,
@@ -77,6 +78,7 @@ module rsl_stats_engine_tb
   assign stats.kind = kind;
   assign stats.window_log2_m10 = window_log2_m10;
   assign stats.pair_mode = pair_mode;
+  assign stats.take = 2'b11;
   assign stats.read_en = read_en;
   assign stats.read_subadc = read_subadc;
   assign stats.read_quantity = read_quantity;
@@ -84,6 +86,7 @@ module rsl_stats_engine_tb
   assign started = stats.started;
   assign done = stats.done;
   assign discarded = stats.discarded;
+  assign finished = stats.finished;
   assign read_data = stats.read_data;
 
   rsl_stats_engine #(

@@ -223,10 +223,12 @@ class Bench:
         await self.tick()
         return signed(int(d.read_data.value), RESULT_W)
 
-    async def check(self, expected, label):
+    async def check(self, expected, label, only=None):
         errors = []
         for quantity, values in expected.items():
             for i, value in enumerate(values):
+                if only is not None and i not in only:
+                    continue
                 got = await self.read(i, quantity)
                 if got != int(value):
                     errors.append(f"{label} {quantity}[{i}]: got {got}, expected {int(value)}")
@@ -250,16 +252,21 @@ def start_beats(bench, request_beat, pair):
     return start_a, start_b
 
 
-async def run_and_check(bench, kind, log2n, pair=False, previous=None, label=""):
+async def run_and_check(bench, kind, log2n, pair=False, previous=None, label="", finished=0b11):
     # Request only where no marker falls within the guard
     while any(bench.cycle <= m < bench.cycle + ARM_GUARD for ch in bench.channels for m in ch.marks):
         await bench.tick()
     request_beat = await bench.window(kind, log2n, pair)
+    got = int(bench.dut.finished.value)
+    want = finished & (0b01 if pair else 0b11)
+    assert got == want, f"{label or kind}: finished 0b{got:02b}, expected 0b{want:02b}"
     starts = start_beats(bench, request_beat, pair)
     expected, sets = model_window(*bench.channels, starts, log2n, kind, pair)
     if kind == cal_model.ADJACENT and previous is not None:
         expected["SQ"] = previous
-    await bench.check(expected, label or f"{kind} w={log2n}")
+    lanes = bench.channels[0].lanes
+    only = None if pair else [c * lanes + k for c in range(2) if (finished >> c) & 1 for k in range(lanes)]
+    await bench.check(expected, label or f"{kind} w={log2n}", only)
     return expected, sets
 
 
@@ -337,7 +344,7 @@ async def test_pair_mode(dut):
 
 @cocotb.test()
 async def test_missing_beat(dut):
-    """A missing beat on either channel, or on the following beat, discards the window."""
+    """A missing beat on one channel, or on its following beat, drops that channel alone, and in pair mode discards the window."""
     bench, rng = await setup(dut, 33)
     lanes = len(dut.a_ovr)
     length = 1 << 10
@@ -355,26 +362,27 @@ async def test_missing_beat(dut):
     b.valid[20 + 6 * spacing + 700] = False
     bench.load(a, b)
 
+    # Outcome per window: the channels that finish, or None for a discard
     plan = [
-        (cal_model.SQUARES, False, True),
-        (cal_model.SQUARES, False, False),
-        (cal_model.ADJACENT, False, True),
-        (cal_model.ADJACENT, False, False),
-        (cal_model.QUAL, False, True),
-        (cal_model.QUAL, False, False),
-        (cal_model.ADJACENT, True, True),
+        (cal_model.SQUARES, False, 0b10),
+        (cal_model.SQUARES, False, 0b11),
+        (cal_model.ADJACENT, False, 0b01),
+        (cal_model.ADJACENT, False, 0b11),
+        (cal_model.QUAL, False, 0b10),
+        (cal_model.QUAL, False, 0b11),
+        (cal_model.ADJACENT, True, None),
     ]
     squares = None
-    for n, (kind, pair, discard) in enumerate(plan):
+    for n, (kind, pair, finished) in enumerate(plan):
         await bench.until(lambda: bench.cycle >= n * spacing + 5, spacing * 2)
-        if discard:
+        if finished is None:
             dones = len(bench.done_at)
             await bench.window(kind, 10, pair, expect_discard=True)
             assert len(bench.done_at) == dones, "done after a discarded window"
             assert not bench.dut.done.value
         else:
-            expected, _ = await run_and_check(bench, kind, 10, pair, previous=squares, label=f"after discard {kind}")
-            if kind == cal_model.SQUARES:
+            expected, _ = await run_and_check(bench, kind, 10, pair, previous=squares, label=f"window {n} {kind}", finished=finished)
+            if kind == cal_model.SQUARES and finished == 0b11:
                 squares = expected["SQ"]
 
 
