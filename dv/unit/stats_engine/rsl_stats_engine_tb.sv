@@ -23,6 +23,7 @@ module rsl_stats_engine_tb
     input  logic [                    1:0] kind,
     input  logic [                    3:0] window_log2_m10,
     input  logic                           pair_mode,
+    input  logic [                    1:0] take,
     output logic                           busy,
     output logic                           started,
     output logic                           done,
@@ -78,7 +79,7 @@ module rsl_stats_engine_tb
   assign stats.kind = kind;
   assign stats.window_log2_m10 = window_log2_m10;
   assign stats.pair_mode = pair_mode;
-  assign stats.take = 2'b11;
+  assign stats.take = take;
   assign stats.read_en = read_en;
   assign stats.read_subadc = read_subadc;
   assign stats.read_quantity = read_quantity;

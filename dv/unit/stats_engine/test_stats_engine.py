@@ -142,6 +142,7 @@ class Bench:
         d.kind.value = 0
         d.window_log2_m10.value = 0
         d.pair_mode.value = 0
+        d.take.value = 0b11
         d.read_en.value = 0
         d.read_subadc.value = 0
         d.read_quantity.value = 0
@@ -384,6 +385,61 @@ async def test_missing_beat(dut):
             expected, _ = await run_and_check(bench, kind, 10, pair, previous=squares, label=f"window {n} {kind}", finished=finished)
             if kind == cal_model.SQUARES and finished == 0b11:
                 squares = expected["SQ"]
+
+
+@cocotb.test()
+async def test_take_bits(dut):
+    """A channel without its take bit is not armed, one that loses it before its marker drops out, and none left discards."""
+    bench, rng = await setup(dut, 55)
+    lanes = len(dut.a_ovr)
+    length = 1 << 10
+    spacing = length + 800
+    beats = 4 * spacing
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    # Channel 2g+1 marks 300 beats after channel 2g in every period
+    place_marks(a, rng, 40, spacing, 3)
+    place_marks(b, rng, 340, spacing, 3)
+    bench.load(a, b)
+    d = bench.dut
+
+    # Channel 2g+1 loses its take bit after channel 2g has started, before its own marker
+    await bench.until(lambda: bench.cycle >= 5, 10)
+    request_beat = bench.cycle
+    d.kind.value = KIND_CODE[cal_model.SQUARES]
+    d.window_log2_m10.value = 0
+    d.request.value = 1
+    starts = len(bench.started_at)
+    await bench.until(lambda: len(bench.started_at) > starts, 2 * spacing)
+    d.request.value = 0
+    d.take.value = 0b01
+    dones = len(bench.done_at)
+    await bench.until(lambda: len(bench.done_at) > dones or bench.discarded_at, 3 * spacing)
+    assert not bench.discarded_at, "window discarded with channel 2g still taking"
+    assert int(d.finished.value) == 0b01, f"finished 0b{int(d.finished.value):02b}, expected 0b01"
+    expected, _ = model_window(a, b, start_beats(bench, request_beat, False), 10, cal_model.SQUARES, False)
+    await bench.check(expected, "take falls", only=range(lanes))
+
+    # Only channel 2g+1 takes part
+    await bench.until(lambda: bench.cycle >= spacing + 5, spacing)
+    d.take.value = 0b10
+    request_beat = await bench.window(cal_model.ADJACENT, 10)
+    assert int(d.finished.value) == 0b10, f"finished 0b{int(d.finished.value):02b}, expected 0b10"
+    expected, _ = model_window(a, b, start_beats(bench, request_beat, False), 10, cal_model.ADJACENT, False)
+    await bench.check({"SUM": expected["SUM"], "ADJ": expected["ADJ"]}, "channel 2g+1 alone", only=range(lanes, 2 * lanes))
+
+    # Both take bits fall before any marker: the window is discarded
+    await bench.until(lambda: bench.cycle >= 2 * spacing + 5, spacing)
+    d.take.value = 0b11
+    d.kind.value = KIND_CODE[cal_model.QUAL]
+    d.request.value = 1
+    await bench.ticks(3)
+    d.take.value = 0b00
+    discards = len(bench.discarded_at)
+    await bench.until(lambda: len(bench.discarded_at) > discards, 100)
+    d.request.value = 0
+    assert len(bench.started_at) == starts + 2, "a window started with no channel taking"
+    d.take.value = 0b11
 
 
 @cocotb.test()
