@@ -17,15 +17,18 @@ TIMEOUT = 1800
 
 LONG = os.environ.get("RSL_LONG") == "1"
 
-TONE = 0.3131
+# Tones in fs, outside every qualifier band of the build (0.3131 fs lies in the band at 5 fs/16 of the large build)
+TONES = {"small": 0.3131, "large": 0.2087}
+TONE = TONES[os.environ.get("RSL_BUILD", "small")]
 TRACK_TARGET = -72.0
 DUTY_LIMIT = 1 / 16
 CAPTURE_SAMPLES = 1 << 16
 TRACK_WINDOWS = 40 if LONG else 6
 TRACK_INTERVAL = 16
 
-# Channel 0 reaches TRACK after about 210 windows of about 1300 cycles on the small build
-ACQUIRE_LIMIT = 420 * 2600
+# Channel 0 reaches TRACK after about 210 windows of about 1300 cycles on the small build. The large
+# build gets twice the limit, since its sets have twice the sub-ADCs.
+ACQUIRE_LIMIT = 420 * 2600 * (2 if os.environ.get("RSL_BUILD") == "large" else 1)
 
 # Sub-ADC 1 of channel 0 drifts late at 0.05 ps per ms of sample time
 DRIFT = 0.05e-12 / 1e-3
