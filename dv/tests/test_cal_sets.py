@@ -24,6 +24,8 @@ TRACK_TARGET = -72.0
 DUTY_LIMIT = 1 / 16
 CAPTURE_SAMPLES = 1 << 16
 TRACK_WINDOWS = 40 if LONG else 6
+# 240 windows of about 24,000 cycles cover 10 ms of drift in the long run
+DRIFT_WINDOWS = 240 if LONG else 6
 TRACK_INTERVAL = 16
 
 # Channel 0 reaches TRACK after about 210 windows of about 1300 cycles on the small build. The large
@@ -103,8 +105,8 @@ async def wait_for_set(bench, limit):
             raise AssertionError(f"set 0 not in TRACK after {windows} windows and {now - begin} cycles; CAL_STATUS {state}")
 
 
-async def track_windows(bench, drive, handles, lanes, rate, drift):
-    """Run TRACK_WINDOWS more windows, with an optional drift on sub-ADC 1 of channel 0. Returns duty and samples."""
+async def track_windows(bench, drive, handles, lanes, rate, drift, count=TRACK_WINDOWS):
+    """Run count more windows, with an optional drift on sub-ADC 1 of channel 0. Returns duty and samples."""
     env = bench.env
     if drift:
         now = drive.next_word * lanes / rate
@@ -115,7 +117,7 @@ async def track_windows(bench, drive, handles, lanes, rate, drift):
     counter.start()
     first_cycle = env.cycle()
     bench.windows = await env.read(bench.addr(CAL_WINDOWS))
-    await bench.run_windows(bench.windows + TRACK_WINDOWS, poll=1024, stall_limit=3 * TRACK_INTERVAL * 1600)
+    await bench.run_windows(bench.windows + count, poll=1024, stall_limit=3 * TRACK_INTERVAL * 1600)
     samples = await capture_channel(bench, drive, CAPTURE_SAMPLES // lanes)
     last_cycle = env.cycle()
     rises = counter.rises(0, first_cycle, last_cycle)
@@ -204,7 +206,9 @@ async def stopped_case(dut, how):
         track_cycle = env.cycle()
         irq = await env.read(rm.REG_CAL_IRQ_STATUS)
         status = await read_status(bench)
-        duty, samples = await track_windows(bench, drive, handles, lanes, rate, DRIFT)
+        drift_start = drive.next_word * lanes / rate
+        duty, samples = await track_windows(bench, drive, handles, lanes, rate, DRIFT, DRIFT_WINDOWS)
+        drift_time = drive.next_word * lanes / rate - drift_start
         after = await read_status(bench)
         partner = await active_codes(env, 1, lanes)
 
@@ -228,7 +232,7 @@ async def stopped_case(dut, how):
         loads = len([r for r in drive.acknowledged(0) if r["load"] > track_cycle])
         dut._log.info(
             f"RESULT cal_sets stopped partner ({how}, {env.build} build): set 0 TRACK after {track_cycle - enabled} cycles, "
-            f"enable duty {100 * duty:.2f}% over {TRACK_WINDOWS} windows under drift, channel 0 worst spur {worst:.1f} dBc, "
+            f"enable duty {100 * duty:.2f}% over {DRIFT_WINDOWS} windows and {1e3 * drift_time:.2f} ms of drift, channel 0 worst spur {worst:.1f} dBc, "
             f"{loads} trim loads of channel 0 in TRACK, CAL_STATUS {after}, {time.monotonic() - started:.0f} s"
         )
         assert not failures, "; ".join(failures)
