@@ -386,9 +386,10 @@ Tracking rate
    verdict. A set counts as frozen here when its latest verdict has a reason
    set. Sets that did not take part or were dropped are left out, so a
    stopped, idle or stuck channel never keeps its partner at the back-to-back
-   rate for long. For example,
-   with channel 2g in TRACK and channel 2g+1 frozen for low power in
-   ACQUIRE, every window waits the gap. The statistics enables are high for
+   rate for long. For example, with channel 2g in TRACK and channel 2g+1
+   frozen for low power in ACQUIRE, every window waits the gap. A stuck
+   channel holds its partner at the back-to-back rate for at most 512
+   windows. The statistics enables are high for
    at most 2^w + 16 cycles per window and the update enable for at most 496
    cycles, so the enables are high at most one cycle in I. The flop enables
    of the multipliers, operand registers and accumulators, and the update
