@@ -210,7 +210,6 @@ async def stopped_case(dut, how):
         duty, samples = await track_windows(bench, drive, handles, lanes, rate, DRIFT, DRIFT_WINDOWS)
         drift_time = drive.next_word * lanes / rate - drift_start
         after = await read_status(bench)
-        partner = await active_codes(env, 1, lanes)
 
         failures = []
         if not irq & (1 << cm.IRQ_CONVERGED):
@@ -291,4 +290,38 @@ async def test_stuck_partner(dut):
         )
         assert not failures, "; ".join(failures)
     finally:
+        drive.stop()
+
+
+async def valid_gaps(env, channel, period, width):
+    """Hold adc_valid of one channel low for width cycles in every period, which underflows its buffer."""
+    dut = env.dut
+    every = (1 << env.num_ch) - 1
+    while True:
+        await env.cycles(period - width)
+        dut.adc_valid.value = every & ~(1 << channel)
+        await env.cycles(width)
+        dut.adc_valid.value = every
+
+
+@cocotb.test(skip=os.environ.get("RSL_BUILD", "small") != "small", timeout_time=30 if LONG else 5, timeout_unit="ms")
+async def test_faulty_partner(dut):
+    """Channel 1 underflows in every window: it drops out of each one, and channel 0 still reaches TRACK."""
+    started = time.monotonic()
+    env, drive, bench, lanes, rate = await start(dut, 4)
+    gaps = cocotb.start_soon(valid_gaps(env, 1, 1000, 24))
+    try:
+        await bench.commit(cal_ctrl(track_interval=TRACK_INTERVAL))
+        enabled = env.cycle()
+        state = await wait_for_set(bench, ACQUIRE_LIMIT)
+        track_cycle = env.cycle()
+        underflows = (await env.read(rm.REG_CH_IRQ_STATUS) >> (8 + rm.CH_IRQ_UNDERFLOW)) & 1
+        dut._log.info(
+            f"RESULT cal_sets faulty partner: set 0 TRACK after {track_cycle - enabled} cycles with channel 1 "
+            f"underflowing every 1000 cycles, CAL_STATUS {state}, {time.monotonic() - started:.0f} s"
+        )
+        assert underflows, "channel 1 never underflowed, so the case was not set up"
+        assert state["set_track"] == 1, f"CAL_STATUS {state}: channel 1 reached TRACK with a gap in every window"
+    finally:
+        gaps.cancel()
         drive.stop()
