@@ -86,6 +86,7 @@ kind        quantity     accumulated over n = 0 .. N-1
 all         OVR_k        overrange bits of the window samples
 squares     SUM_k        u_k[n]
 squares     SQ_k         u_k[n] * y_k[n]
+squares     ALT_k        (-1)^n * u_k[n]
 adjacent    SUM_k        u_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
 qualifier   DSQ_k        (y_k[n+1] - y_k[n])^2
@@ -98,7 +99,9 @@ The weighted sample is ``u_k[n] = (a[n] * y_k[n] + 2^15) >>> 16``, where
 sub-ADC. u_k[n] fits in 16 bits. All accumulators are exact. For w = 20,
 SQ_k and ADJ_k need 51 bits signed, DSQ_k 52 bits and SSQ_k 53 bits unsigned
 (SSQ_k reaches 2^52 when every sample is -32768), PS_k 38
-bits and SUM_k 36 bits signed.
+bits, and SUM_k and ALT_k 36 bits signed. ALT_k takes one adder per sub-ADC
+and no multiplier, because it sums the weighted sample that SUM_k already
+uses.
 
 The squares and adjacent windows use two multipliers per sub-ADC, one for
 u_k[n] and one for the product. The qualifier window uses the same two
@@ -150,49 +153,136 @@ freeze is lifted by the first clean qualifier window.
 Qualifier
 ---------
 
-The qualifier judges each reference set from its own sums over its sub-ADCs,
-with N = 2^w and c = CAL_QUAL_TONE (Q0.16)::
+The qualifier judges each reference set from its own sums over its sub-ADCs.
+A qualifier window gives the set its verdict, which gates the squares and
+adjacent windows that follow. Overload is also judged in the squares and
+adjacent windows, and the band test in the squares window. These freeze
+only their own window. With N = 2^w and
+c = CAL_QUAL_TONE (Q0.16), the qualifier window gives::
 
     D = sum DSQ_k        S = sum SSQ_k        V = sum (PS_k^2 >> w)
 
-=========== ========================================================================
-reason      freeze when
-=========== ========================================================================
-overload    sum OVR_k > CAL_QUAL_OVR, judged in every window
-power       D + S < CAL_QUAL_POWER << (w + 10 + log2 Lr)
-tone        2^17 * D <= (2^16 - c) * (D + S), or
+and the squares window gives::
+
+    B = sum ALT_k^2      P = ((W10 * sum SQ_k) << (w - 10)) - ((sum SUM_k^2) << 16)
+
+=========== ======================================================= ==============
+reason      freeze when                                             window
+=========== ======================================================= ==============
+overload    sum OVR_k > CAL_QUAL_OVR                                every window
+power       D + S - V < CAL_QUAL_POWER << (w + 10 + log2 Lr)        qualifier
+tone        2^17 * D <= (2^16 - c) * (D + S), or                    qualifier
             2^17 * (S - V) <= (2^16 - c) * (D + S - V)
-=========== ========================================================================
+tone (band) B << 29 > P                                             squares
+=========== ======================================================= ==============
 
 All terms are exact integers. The multiplications run once per window and can
-be done serially. Power and tone come from the qualifier window only. An
-overload in a squares or adjacent window freezes that window alone.
+be done serially. A squares window frozen by overload or by the band test
+makes no update, so the gain and skew updates of its turn are skipped. The
+band test shows in FREEZE_REASON as a tone.
 
-Here is why the tone test works. Near k fs/(2M) (M = Lr) each sub-ADC sees an
-almost periodic signal. For even k it sees a slow tone, so the step
-y[n+1] - y[n] is small. For odd k it sees a tone near its own Nyquist
-frequency, so y[n+1] + y[n] is small once the mean is removed. Since
-d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2, (D + S)/4 is the raw power and
-(D + S - V)/4 the mean-removed power, all from the same window. For a tone of
-sub-ADC phase step theta the first test reads cos(theta) >= c and the second
--cos(theta) >= c. With the default c = 65503 (cos(0.01 pi)) the band is
-+-1% of fs/(2M) around every multiple, that is +-0.00125 fs on the small
-build, +-0.000625 fs on the large build and +-0.0003125 fs in pair mode. The
-model puts the edge at 0.00126 to 0.00130 fs on the small build with
-w = 10, for k = 1 to 4 and +-32 LSB offsets.
+Power
+   Since d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2, (D + S)/4 is the raw power of the
+   window and (D + S - V)/4 its power with each sub-ADC's own mean removed.
+   We test the mean-removed power, because re-centering leaves the common
+   offset of the sub-ADCs in the output. For example, an idle input with
+   0.5 LSB rms noise and offsets of +30, +25, +12 and +13 LSB keeps 20 LSB of
+   common DC. Its raw power is 405 LSB^2 and passes the default threshold of
+   256, while its mean-removed power is 0.32 LSB^2. In the model, three
+   channels with these offsets that had reached TRACK on a tone at 0.48 fs
+   were given 300 idle windows. With the raw power in the test their gains
+   and trims wandered and the returning tone showed images at -54 to
+   -58 dBc. With the mean-removed power every qualifier window froze and the
+   images stayed at -76.9 dBc or lower. The default threshold freezes a
+   signal below -39 dBFS (16 LSB rms) whatever the offsets.
 
-The small quantity is measured directly, so a power change only scales the
-threshold. A 1% power step inside the window moves the band edge by less
-than 1% of its width. Comparing lag products with the squares of an earlier
-window instead fails on a 0.1% power change between the two windows. The mean is
-removed only in the odd test, because for even k the tone shows up as a
-per-window DC that must stay in the raw power.
+Tone
+   Near k fs/(2M) (M = Lr) each sub-ADC sees an almost periodic signal. For
+   even k it sees a slow tone, so the step y[n+1] - y[n] is small. For odd k
+   it sees a tone near its own Nyquist frequency, so y[n+1] + y[n] is small
+   once the mean is removed. For a tone of sub-ADC phase step theta the first
+   test reads cos(theta) >= c and the second -cos(theta) >= c. With the
+   default c = 65503 (cos(0.01 pi)) the band is +-1% of fs/(2M) around every
+   multiple, that is +-0.00125 fs on the small build, +-0.000625 fs on the
+   large build and +-0.0003125 fs in pair mode. The model puts the edge at
+   0.00126 to 0.00130 fs on the small build with w = 10, for k = 1 to 4 and
+   +-32 LSB offsets.
+
+   The small quantity is measured directly, so a power change only scales the
+   threshold. A 1% power step inside the window moves the band edge by less
+   than 1% of its width. Comparing lag products with the squares of an
+   earlier window instead fails on a 0.1% power change between the two
+   windows. The mean is removed only in the odd test, because for even k the
+   tone shows up as a per-window DC that must stay in the raw power.
+
+Band
+   The tone test only catches a tone that carries most of the window's power.
+   A weaker tone at an odd multiple still sits at a fixed level in every
+   sub-ADC, so it biases SQ_k and ADJ_k and parks the gains and trims. With a
+   -1 dBFS tone at 0.2 fs, a tone exactly at fs/8 or 3fs/8 at -30 dB below it
+   left images at -65 and -63 dBc after 128 windows in the model, and the
+   images grow by 20 dB for every 10 dB of the weaker tone.
+
+   ALT_k is the taper-weighted content of sub-ADC k at its own Nyquist
+   frequency, which is where a tone at an odd multiple of fs/(2M) lands. For
+   a tone at the band centre, B and P/2^16 are both W^2 times its power
+   summed over the sub-ADCs, where W = W10 * 2^(w-26) is the sum of the
+   weights. P is the tapered power
+   with each sub-ADC's weighted mean removed, so B << 16 over P is the share of
+   the window's power that lies at the odd band centres. The test freezes
+   the window when that share exceeds 2^-13 (-39.1 dB). The taper's main lobe
+   spans +-4 sub-ADC bins of 1/N, so the test sees a tone up to about 1/N of
+   the sub-ADC rate off the centre at nearly full weight (3.3 dB less at one
+   bin) and nothing outside the lobe. A tone outside the exclusion band leaks
+   less than -90 dB into ALT_k, so the band test does not freeze it. P is
+   zero or slightly negative only for a window without AC power, which the
+   test freezes and the power test freezes as well.
+
+   The table gives the trade-off measured in the model on the small build
+   with w = 10. The input is a -1 dBFS tone at 0.2 fs and a second tone at
+   fs/8 or 3fs/8, on the multiple or 0.5 or 1 sub-ADC bin below it. Each entry
+   is the worst spur over both multiples and three seeds after 128 windows
+   (four seeds at 39.3 dB), or "frozen" where every squares window was frozen
+   and the gains and trims kept their starting values.
+
+   ================ ================ ================ ================
+   second tone      on the multiple  0.5 bin off      1 bin off
+   (dB below)       (dBc)            (dBc)            (dBc)
+   ================ ================ ================ ================
+   30, 35           frozen           frozen           frozen
+   38               frozen           frozen           -83.3
+   39               frozen           -81.4            -83.4
+   39.3             -78.7
+   40               -78.3            -82.4            -83.3
+   42               -82.7            -83.0            -83.2
+   45               -83.3            -83.7            -83.3
+   ================ ================ ================ ================
+
+   When the second tone appears 30 dB down after TRACK is reached, every
+   squares window is frozen and the spurs stay at -83.9 dBc or lower.
+   Without the band test a second tone 35 dB below the first gave -74.2 dBc
+   and one 30 dB below gave -65.0 dBc. A signal with broadband content over
+   the whole first Nyquist zone has about 2^-9 of its power within the main
+   lobe of the odd band centres at w = 10, so it is frozen there too. Its
+   share falls by half for each step of w, and the model passes a white input
+   in most squares windows from w = 15 on. Multi-tone and band-limited
+   signals with nothing near an odd band centre are not affected.
+
+   Note that the band test does not look at even multiples. A weak tone at an
+   even multiple reads as a per-sub-ADC offset. Exactly on the multiple the
+   offset loop takes it out of the output and the images stay below -86 dBc,
+   but when the tone is 1 or 2 sub-ADC bins off and keeps its phase from one
+   window start to the next, it parks the offsets. With the second tone 30 dB
+   down at fs/4 or fs/2 and F = 8192, the model showed spurs of -33 and
+   -30 dBc 1 bin off fs/4 and fs/2, and -44 and -40 dBc 2 bins off. This
+   case is open.
 
 Updates
 -------
 
 Updates are made after squares and adjacent windows, for each reference set
-whose latest verdict is a pass and whose window is not overloaded. Offsets
+whose latest verdict is a pass and whose window is not frozen on its own
+(overload, or the band test in a squares window). Offsets
 update after both kinds. Gains and trims update after the adjacent window,
 from the squares window just before it and the adjacent window itself, so the
 gains and trims are the same in both. When that squares window made no
@@ -337,7 +427,8 @@ Tracking rate
 
 Freeze
    A reference set is frozen while its latest verdict has a reason set, and
-   for a squares or adjacent window that was overloaded. A frozen set makes
+   for a squares or adjacent window that was overloaded, or a squares window
+   that failed the band test. A frozen set makes
    no update. The group's FROZEN status is set while any set is frozen.
    CAL_IRQ_FREEZE_ON is raised when FROZEN rises and CAL_IRQ_FREEZE_OFF when
    it falls, both judged after each window.
@@ -377,7 +468,7 @@ CAL_GEAR_GAIN       gain steps, Q2.14 LSB (64, 16, 4, 1)
 CAL_GEAR_SKEW       trim steps, codes (8, 4, 2, 1)
 CAL_REVERSALS       SHIFT (4) and CONVERGE (8) settle events, SKEW_AVERAGE (4)
 CAL_QUAL_OVR        overrange count per window and reference set (16)
-CAL_QUAL_POWER      mean square in LSB^2 (256)
+CAL_QUAL_POWER      mean-removed mean square in LSB^2 (256)
 CAL_QUAL_TONE       c in Q0.16 (65503)
 CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller
 CAL_STATUS          state, lowest gear of each quantity over the group's reference

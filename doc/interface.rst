@@ -593,8 +593,9 @@ offset name             type  fields
                               per trim move at gear 3 (4, 0 acts as 1)
 0x14   CAL_QUAL_OVR     RWS   [15:0] overrange count per window and reference
                               set above which the window is frozen (16)
-0x18   CAL_QUAL_POWER   RWS   [31:0] mean square in LSB squared below which the
-                              window is frozen (256)
+0x18   CAL_QUAL_POWER   RWS   [31:0] mean square in LSB squared, each
+                              sub-ADC's mean removed, below which the
+                              qualifier freezes (256)
 0x1C   CAL_QUAL_TONE    RWS   [15:0] c in Q0.16 (65503, cos(0.01 pi))
 0x20   CAL_TRIM_CTRL    RWS   [7:0] CENTER (128), [15:8] MIN (0), [23:16] MAX
                               (255), [31:24] ACK_TIMEOUT in 16-cycle units (16)
