@@ -46,6 +46,9 @@ IRQ_TRIM_TIMEOUT = 4
 QUANTITIES = ("offset", "gain", "skew")
 LAST_GEAR = 3
 
+# In-band level that freezes a squares window, 2^-13 of its tapered power
+BAND_LOG2 = 13
+
 
 def taper_table():
     """Four-term Blackman-Harris taper, 1024 unsigned 16-bit words, symmetric about 511.5."""
@@ -94,6 +97,7 @@ class WindowStats:
     ovr: list
     total: list = field(default_factory=list)  # taper-weighted sum, squares and adjacent windows
     product: list = field(default_factory=list)  # weighted square or weighted adjacent product
+    alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
     pair_sum: list = field(default_factory=list)
@@ -134,6 +138,9 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     other = block if kind == SQUARES else following
     stats.total = [int(v) for v in weighted.sum(axis=0)]
     stats.product = [int(v) for v in (weighted * other).sum(axis=0)]
+    if kind == SQUARES:
+        alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
+        stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
     return stats
 
 
@@ -146,16 +153,23 @@ def qualify(stats, lanes, config):
     diff = sum(stats.diff_sq)
     pair = sum(stats.sum_sq)
     power = diff + pair
-    if power < config.qual_power << (stats.log2n + 10 + (lanes.bit_length() - 1)):
+    dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
+    if power - dc < config.qual_power << (stats.log2n + 10 + (lanes.bit_length() - 1)):
         reasons |= FREEZE_POWER
 
-    dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
     margin = (1 << 16) - config.qual_tone_c
     even = (diff << 17) <= margin * power
     odd = ((pair - dc) << 17) <= margin * (power - dc)
     if even or odd:
         reasons |= FREEZE_TONE
     return reasons
+
+
+def band_content(stats):
+    """True when a squares window holds more than 2^-13 of its power near an odd band centre."""
+    band = sum(a * a for a in stats.alternating)
+    power = (taper_sum(TAPER_BITS) * sum(stats.product) << (stats.log2n - TAPER_BITS)) - (sum(t * t for t in stats.total) << 16)
+    return band << (16 + BAND_LOG2) > power
 
 
 @dataclass
@@ -200,13 +214,18 @@ class ReferenceSet:
         self.reversals = {q: [0] * self.lanes for q in QUANTITIES}
         self.verdict = None
         self.overloaded = False
+        self.in_band = False
         self.squares = None
         self.skew_sum = [0] * self.lanes
         self.skew_count = 0
 
     @property
     def frozen(self):
-        return bool(self.verdict) or self.overloaded
+        return bool(self.verdict) or self.overloaded or self.in_band
+
+    @property
+    def window_reasons(self):
+        return (FREEZE_OVERLOAD if self.overloaded else 0) | (FREEZE_TONE if self.in_band else 0)
 
     def converged(self, config):
         for quantity in QUANTITIES:
@@ -352,6 +371,7 @@ class CalSequencer:
             for ref in self.sets:
                 ref.verdict = None
                 ref.overloaded = False
+                ref.in_band = False
                 ref.squares = None
                 ref.skew_sum = [0] * ref.lanes
                 ref.skew_count = 0
@@ -378,12 +398,13 @@ class CalSequencer:
                 raise ValueError(f"expected a {kind} window")
             before = (list(ref.offset), list(ref.gain), list(ref.trim))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
+            ref.in_band = kind == SQUARES and band_content(window)
             done = False
             if kind == QUAL:
                 ref.verdict = qualify(window, ref.lanes, config)
                 ref.overloaded = False
                 ref.squares = None
-            elif ref.verdict == 0 and not ref.overloaded:
+            elif ref.verdict == 0 and not ref.window_reasons:
                 done = True
                 if config.offset_en:
                     ref.update_offset(window, config, shifting)
@@ -395,7 +416,7 @@ class CalSequencer:
                     if config.skew_en and ref.update_skew(window, ref.squares, config, shifting):
                         events.add(IRQ_TRIM_RANGE)
             updated.append(done)
-            reasons.append((ref.verdict or 0) | (FREEZE_OVERLOAD if ref.overloaded else 0))
+            reasons.append((ref.verdict or 0) | ref.window_reasons)
             coefs_changed.append((ref.offset, ref.gain) != before[:2])
             trims_changed.append(ref.trim != before[2])
 
@@ -425,8 +446,7 @@ class CalSequencer:
         """CAL_STATUS fields of the group."""
         reasons = 0
         for ref in self.sets:
-            reasons |= ref.verdict or 0
-            reasons |= FREEZE_OVERLOAD if ref.overloaded else 0
+            reasons |= (ref.verdict or 0) | ref.window_reasons
         return {
             "state": self.state,
             "gear_offset": min(ref.gear["offset"] for ref in self.sets),

@@ -76,6 +76,7 @@ class Scenario:
     offset_range: float = 32.0
     gain_range: float = 0.02
     skew_range: float = 2e-12
+    extra_tones: tuple = ()  # (amplitude, frequency, phase) of further input tones
 
 
 class LoopRun:
@@ -91,7 +92,8 @@ class LoopRun:
                 analog.TiAdc(
                     self.lanes,
                     SMALL_RATE,
-                    [analog.Tone(scenario.amplitude, scenario.frequency, scenario.phase + channel)],
+                    [analog.Tone(scenario.amplitude, scenario.frequency, scenario.phase + channel)]
+                    + [analog.Tone(a, f, p + channel) for a, f, p in scenario.extra_tones],
                     offsets=rng.uniform(-scenario.offset_range, scenario.offset_range, self.lanes),
                     gains=1 + rng.uniform(-scenario.gain_range, scenario.gain_range, self.lanes),
                     skews=rng.uniform(-scenario.skew_range, scenario.skew_range, self.lanes),

@@ -80,7 +80,7 @@ def test_window_stats_against_loops(kind):
     weight = cm.taper_weights(log2n)
 
     for k in range(LANES):
-        ovr_count = total = product = diff_sq = sum_sq = pair_sum = 0
+        ovr_count = total = product = alternating = diff_sq = sum_sq = pair_sum = 0
         for t in range(start, start + count * LANES):
             if t % LANES != k:
                 continue
@@ -88,6 +88,7 @@ def test_window_stats_against_loops(kind):
             ovr_count += int(ovr[t])
             u = (int(weight[n]) * int(y[t]) + 32768) >> 16
             total += u
+            alternating += -u if n % 2 else u
             if kind == cm.SQUARES:
                 product += u * int(y[t])
             if kind == cm.ADJACENT:
@@ -102,6 +103,8 @@ def test_window_stats_against_loops(kind):
             assert (got.diff_sq[k], got.sum_sq[k], got.pair_sum[k]) == (diff_sq, sum_sq, pair_sum)
         else:
             assert (got.total[k], got.product[k]) == (total, product)
+        if kind == cm.SQUARES:
+            assert got.alternating[k] == alternating
 
 
 # LMS update signs
@@ -262,6 +265,72 @@ def test_qualifier_power_and_overload():
     assert qualifier_reasons(0.2 * FS, amplitude=2300.0) & cm.FREEZE_OVERLOAD
 
 
+def test_power_ignores_common_offset():
+    # Idle input whose offsets leave 20 LSB of common DC after re-centering
+    count = 1 << 10
+    codes, over = tone_codes(0.2 * FS, count * LANES + LANES, amplitude=0.0, offsets=[30.0, 25.0, 12.0, 13.0])
+    window = cm.window_stats(unity(codes), over, 0, 10, LANES, cm.QUAL)
+    raw = sum(window.diff_sq) + sum(window.sum_sq)
+    assert raw >= cm.CalConfig().qual_power << (10 + 10 + 2)
+    assert cm.qualify(window, LANES, cm.CalConfig()) & cm.FREEZE_POWER
+
+    # A -38 dBFS tone on large offsets still passes
+    assert qualifier_reasons(0.2 * FS, amplitude=30.0, offsets=[120.0, 100.0, 110.0, 90.0]) == 0
+
+
+def squares_window(tones, count=1 << 10, noise=0.5, seed=3, log2n=10):
+    adc = analog.TiAdc(LANES, FS, [analog.Tone(a, f, p) for a, f, p in tones], offsets=[20.0, -12.0, 5.0, 30.0], noise=noise, seed=seed)
+    codes, over = adc.words(count + 1)
+    return cm.window_stats(unity(codes.reshape(-1)), over.reshape(-1), 0, log2n, LANES, cm.SQUARES)
+
+
+def band_share(window):
+    # Share of the tapered power at the odd band centres, in dB
+    band = sum(a * a for a in window.alternating)
+    power = (cm.taper_sum(window.log2n) * sum(window.product)) - (sum(t * t for t in window.total) << 16)
+    return 10 * np.log10((band << 16) / power + 1e-30)
+
+
+@pytest.mark.parametrize("k", [1, 3])
+def test_band_test_finds_weak_odd_tones(k):
+    loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
+    for below, frozen in ((30, True), (38, True), (41, False), (50, False)):
+        weak = (cs.TONE_AMPLITUDE * 10 ** (-below / 20), k * FS / 8, 1.3)
+        window = squares_window((loud, weak))
+        assert cm.band_content(window) == frozen, (below, band_share(window))
+        assert abs(band_share(window) + below) < 1.5
+
+    # A lone tone, the band edges one band width outside, and a multi-tone signal pass
+    assert not cm.band_content(squares_window((loud,)))
+    for frequency in (k * FS / 8 - 0.0026 * FS, k * FS / 8 + 0.0026 * FS, (k + 1) * FS / 8 - 0.0026 * FS):
+        assert not cm.band_content(squares_window(((cs.TONE_AMPLITUDE, frequency, 0.4),)))
+    multi = ((600.0, 0.07 * FS, 0.1), (500.0, 0.2 * FS, 0.9), (400.0, 0.31 * FS, 2.0), (300.0, 0.44 * FS, 3.0))
+    assert not cm.band_content(squares_window(multi))
+
+
+def test_band_test_freezes_white_input_at_short_windows():
+    assert cm.band_content(squares_window((), noise=300.0))
+    assert not cm.band_content(squares_window((), count=1 << 16, noise=300.0, log2n=16))
+
+
+def test_band_freeze_skips_the_turn():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES, sets=1)
+    seq.enable()
+    seq.step([passing_qual()])
+    loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
+    weak = (cs.TONE_AMPLITUDE * 10 ** (-30 / 20), FS / 8, 1.3)
+    window = squares_window((loud, weak))
+    before = (list(seq.sets[0].offset), list(seq.sets[0].gain), list(seq.sets[0].trim))
+    result = seq.step([window])
+    assert result.reasons == [cm.FREEZE_TONE] and result.updated == [False]
+    assert cm.IRQ_FREEZE_ON in result.events and seq.status()["freeze_reason"] == cm.FREEZE_TONE
+    adjacent = stats_of(cm.ADJACENT, total=[200000, 0, 0, 0], product=[1 << 30] * LANES)
+    result = seq.step([adjacent])
+    assert result.updated == [True] and cm.IRQ_FREEZE_OFF in result.events
+    assert seq.sets[0].offset != before[0]
+    assert (seq.sets[0].gain, seq.sets[0].trim) == (before[1], before[2])
+
+
 def test_channels_qualified_apart():
     count = 1 << 10
     stats = []
@@ -347,6 +416,55 @@ def test_clipping_during_acquisition(tone):
     assert all(not any(h[3].updated) for h in clipped)
     assert any(h[3].reasons[0] & cm.FREEZE_OVERLOAD for h in clipped)
     assert run.worst() <= SPUR_TARGET
+
+
+def test_idle_input_with_offsets_freezes_on_power():
+    run = cs.LoopRun(cs.Scenario(frequency=0.48 * FS, seed=2, windows=0))
+    for adc in run.adcs:
+        adc.offsets = np.array([30.0, 25.0, 12.0, 13.0])
+    for _ in range(260):
+        run.run_window()
+    assert run.seq.state == cm.TRACK
+    run.scenario.amplitude = 0.0
+    results = [run.run_window() for _ in range(120)]
+    qual = [r for r in results if r.kind == cm.QUAL]
+    assert all(all(v & cm.FREEZE_POWER for v in r.reasons) for r in qual)
+    assert not any(any(r.updated) for r in results[1:])
+    run.scenario.amplitude = cs.TONE_AMPLITUDE
+    assert run.worst() <= SPUR_TARGET
+
+
+def worst_beside(run, frequency):
+    # Spurs of the first tone, leaving out the bins of the second
+    levels = [v for level in run.measure() for f, v in level.items() if abs(f - frequency) > 16 * FS / 65536]
+    return max(levels)
+
+
+@pytest.mark.parametrize("k", [1, 3])
+def test_weak_odd_tone_in_acquire(k):
+    weak = k * FS / 8
+    for below, seed in ((30, 1), (40, 2)):
+        extra = ((cs.TONE_AMPLITUDE * 10 ** (-below / 20), weak, 0.1),)
+        run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=seed, extra_tones=extra))
+        squares = [h[3] for h in run.history if h[1] == cm.SQUARES]
+        frozen = [all(v & cm.FREEZE_TONE for v in r.reasons) for r in squares]
+        if below == 30:
+            assert all(frozen)
+            assert all(ref.gain == [cm.GAIN_UNITY] * LANES for ref in run.seq.sets)
+        else:
+            assert not any(frozen)
+            assert worst_beside(run, weak) <= SPUR_TARGET
+
+
+def test_weak_odd_tone_in_track():
+    extra = ((0.0, FS / 8, 0.1),)
+    run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=3, windows=240, extra_tones=extra))
+    assert run.seq.state == cm.TRACK
+    for adc in run.adcs:
+        adc.tones[1].amplitude = cs.TONE_AMPLITUDE * 10 ** (-30 / 20)
+    results = [run.run_window() for _ in range(60)]
+    assert all(all(v & cm.FREEZE_TONE for v in r.reasons) for r in results if r.kind == cm.SQUARES)
+    assert worst_beside(run, FS / 8) <= SPUR_TARGET
 
 
 @pytest.mark.parametrize("tone", [0.2087, 0.48])
