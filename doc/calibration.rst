@@ -173,7 +173,7 @@ overload    sum OVR_k > CAL_QUAL_OVR                                every window
 power       D + S - V < CAL_QUAL_POWER << (w + 10 + log2 Lr)        qualifier
 tone        2^17 * D <= (2^16 - c) * (D + S), or                    qualifier
             2^17 * (S - V) <= (2^16 - c) * (D + S - V)
-tone (band) B << 29 > P                                             squares
+tone (band) B << 33 > P                                             squares
 =========== ======================================================= ==============
 
 All terms are exact integers. The multiplications run once per window and can
@@ -221,7 +221,9 @@ Band
    sub-ADC, so it biases SQ_k and ADJ_k and parks the gains and trims. With a
    -1 dBFS tone at 0.2 fs, a tone exactly at fs/8 or 3fs/8 at -30 dB below it
    left images at -65 and -63 dBc after 128 windows in the model, and the
-   images grow by 20 dB for every 10 dB of the weaker tone.
+   images grow by about 20 dB for every 10 dB of the weaker tone. Near
+   0.48 fs, where the skew estimate has the least margin, a tone 42 dB down
+   still gave -67 dBc and one 48 dB down -72 dBc.
 
    ALT_k is the taper-weighted content of sub-ADC k at its own Nyquist
    frequency, which is where a tone at an odd multiple of fs/(2M) lands. For
@@ -230,7 +232,7 @@ Band
    weights. P is the tapered power
    with each sub-ADC's weighted mean removed, so B << 16 over P is the share of
    the window's power that lies at the odd band centres. The test freezes
-   the window when that share exceeds 2^-13 (-39.1 dB). The taper's main lobe
+   the window when that share exceeds 2^-17 (-51.2 dB). The taper's main lobe
    spans +-4 sub-ADC bins of 1/N, so the test sees a tone up to about 1/N of
    the sub-ADC rate off the centre at nearly full weight (3.3 dB less at one
    bin) and nothing outside the lobe. A tone outside the exclusion band leaks
@@ -239,34 +241,40 @@ Band
    test freezes and the power test freezes as well.
 
    The table gives the trade-off measured in the model on the small build
-   with w = 10. The input is a -1 dBFS tone at 0.2 fs and a second tone at
-   fs/8 or 3fs/8, on the multiple or 0.5 or 1 sub-ADC bin below it. Each entry
-   is the worst spur over both multiples and three seeds after 128 windows
-   (four seeds at 39.3 dB), or "frozen" where every squares window was frozen
-   and the gains and trims kept their starting values.
+   with w = 10. The input is a -1 dBFS tone at 0.2, 0.3131, 0.4413, 0.47 or
+   0.48 fs and a second tone at fs/8 or 3fs/8, on the multiple or 0.5 or 1
+   sub-ADC bin below it, with F = 1024 and 8192 and two seeds. Each entry is
+   the worst spur of the 40 runs after 128 windows, or "frozen" where every
+   squares window of every run was frozen and the gains and trims kept their
+   starting values.
 
    ================ ================ ================ ================
    second tone      on the multiple  0.5 bin off      1 bin off
    (dB below)       (dBc)            (dBc)            (dBc)
    ================ ================ ================ ================
-   30, 35           frozen           frozen           frozen
-   38               frozen           frozen           -83.3
-   39               frozen           -81.4            -83.4
-   39.3             -78.7
-   40               -78.3            -82.4            -83.3
-   42               -82.7            -83.0            -83.2
-   45               -83.3            -83.7            -83.3
+   45               frozen           frozen           frozen
+   50               frozen           frozen           -77.4
+   51.5             -76.1            -78.3            -76.4
+   53               -74.8            -76.9            -76.9
+   56               -77.5            -76.2            -75.1
    ================ ================ ================ ================
 
-   When the second tone appears 30 dB down after TRACK is reached, every
-   squares window is frozen and the spurs stay at -83.9 dBc or lower.
-   Without the band test a second tone 35 dB below the first gave -74.2 dBc
-   and one 30 dB below gave -65.0 dBc. A signal with broadband content over
-   the whole first Nyquist zone has about 2^-9 of its power within the main
-   lobe of the odd band centres at w = 10, so it is frozen there too. Its
-   share falls by half for each step of w, and the model passes a white input
-   in most squares windows from w = 15 on. Multi-tone and band-limited
-   signals with nothing near an odd band centre are not affected.
+   The worst entries come from the tones at 0.47 and 0.48 fs, whose spurs
+   without a second tone reach -75.7 dBc in the same kind of run. One run at
+   0.48 fs with the second tone 53 dB down missed the -75 dBc target by
+   0.2 dB. With the
+   first tone at 0.2 fs every run that passed ended at -82.3 dBc or lower.
+   When a second tone 30 dB down appears at fs/8 after TRACK is reached,
+   every squares window is frozen and the spurs stay at -83.9 dBc or lower.
+
+   The price is paid by signals with much broadband content. White noise has
+   about 2^-9 of its power within the main lobe of the odd band centres at
+   w = 10, and the share halves with each step of w. In the model a white
+   input froze every squares window up to w = 16 and none at w = 20.
+   Thermal noise of 0.5 LSB rms under a tone at the power threshold
+   (-39 dBFS) froze 1 to 3% of the squares windows, and none for a tone 3 dB
+   louder. Multi-tone and band-limited signals with nothing near an odd band
+   centre are not affected.
 
    Note that the band test does not look at even multiples. A weak tone at an
    even multiple reads as a per-sub-ADC offset. Exactly on the multiple the
