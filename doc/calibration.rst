@@ -146,8 +146,8 @@ return from HOLD start with a qualifier window, so no update is made before
 the first verdict of a run. A qualifier window makes no update. Its verdict
 gates the squares and adjacent windows that follow it.
 
-After a qualifier window in which every reference set of the group is frozen,
-the next window is again a qualifier window, at the tracking rate. This way a
+After a qualifier window in which every reference set of the group is frozen
+by its verdict, the next window is again a qualifier window, at the tracking rate. This way a
 freeze is lifted by the first clean qualifier window.
 
 Qualifier
@@ -156,9 +156,10 @@ Qualifier
 The qualifier judges each reference set from its own sums over its sub-ADCs.
 A qualifier window gives the set its verdict, which gates the squares and
 adjacent windows that follow. Overload is also judged in the squares and
-adjacent windows, and the band test in the squares window. These freeze
-only their own window. With N = 2^w and
-c = CAL_QUAL_TONE (Q0.16), the qualifier window gives::
+adjacent windows and freezes only its own window. The band test is judged
+in every squares window, and its result holds until the next squares
+window. With N = 2^w and c = CAL_QUAL_TONE (Q0.16), the qualifier window
+gives::
 
     D = sum DSQ_k        S = sum SSQ_k        V = sum (PS_k^2 >> w)
 
@@ -178,8 +179,18 @@ tone (band) B << 33 > P                                             squares
 
 All terms are exact integers. The multiplications run once per window and can
 be done serially. A squares window frozen by overload or by the band test
-makes no update, so the gain and skew updates of its turn are skipped. The
-band test shows in FREEZE_REASON as a tone.
+makes no update, so the gain and skew updates of its turn are skipped.
+
+A set that fails the band test stays frozen, with the tone bit of
+FREEZE_REASON set, until a squares window passes the test. That squares
+window makes its own updates when the verdict allows. The qualifier and
+adjacent windows of a band-frozen set make no update. The squares windows
+keep running for such a set, because the rotation only stays on qualifier
+windows while every set is frozen by its verdict. While every set is frozen
+by its verdict or by the band test, windows run at the tracking rate. A
+steady signal therefore raises one CAL_IRQ_FREEZE_ON when the band test
+first fails and one CAL_IRQ_FREEZE_OFF when it passes again. ENABLE rising
+and HOLD clearing clear the band result together with the verdict.
 
 Power
    Since d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2, (D + S)/4 is the raw power of the
@@ -221,9 +232,11 @@ Band
    sub-ADC, so it biases SQ_k and ADJ_k and parks the gains and trims. With a
    -1 dBFS tone at 0.2 fs, a tone exactly at fs/8 or 3fs/8 at -30 dB below it
    left images at -65 and -63 dBc after 128 windows in the model, and the
-   images grow by about 20 dB for every 10 dB of the weaker tone. Near
-   0.48 fs, where the skew estimate has the least margin, a tone 42 dB down
-   still gave -67 dBc and one 48 dB down -72 dBc.
+   images grow by about 20 dB for every 10 dB of the weaker tone. The bias
+   of ADJ_k does not depend on the first tone, but the skew rule turns it
+   into a trim error that grows as 1/sin(2 pi f1/fs), so a given second tone
+   costs 17.6 dB more near 0.02 and 0.48 fs than at 0.2 fs. Near 0.48 fs a
+   tone 42 dB down still gave -67 dBc and one 48 dB down -72 dBc.
 
    ALT_k is the taper-weighted content of sub-ADC k at its own Nyquist
    frequency, which is where a tone at an odd multiple of fs/(2M) lands. For
@@ -241,10 +254,10 @@ Band
    test freezes and the power test freezes as well.
 
    The table gives the trade-off measured in the model on the small build
-   with w = 10. The input is a -1 dBFS tone at 0.2, 0.3131, 0.4413, 0.47 or
-   0.48 fs and a second tone at fs/8 or 3fs/8, on the multiple or 0.5 or 1
+   with w = 10. The input is a -1 dBFS tone at 0.02, 0.2, 0.3131, 0.4413,
+   0.47 or 0.48 fs and a second tone at fs/8 or 3fs/8, on the multiple or 0.5 or 1
    sub-ADC bin below it, with F = 1024 and 8192 and two seeds. Each entry is
-   the worst spur of the 40 runs after 128 windows, or "frozen" where every
+   the worst spur of the 48 runs after 128 windows, or "frozen" where every
    squares window of every run was frozen and the gains and trims kept their
    starting values.
 
@@ -270,7 +283,13 @@ Band
    The price is paid by signals with much broadband content. White noise has
    about 2^-9 of its power within the main lobe of the odd band centres at
    w = 10, and the share halves with each step of w. In the model a white
-   input froze every squares window up to w = 16 and none at w = 20.
+   input froze every squares window up to w = 16 and none at w = 20. One
+   window cannot do better, because B of a white input varies by about 70%
+   from window to window (a chi-square of Lr degrees of freedom), far more
+   than the 2^-17 that a tone 51 dB down adds to the share. A broadband
+   input therefore holds the gains and trims at short windows, and software
+   that expects one should set WINDOW_LOG2 to 10 (w = 20) and read the tone
+   bit of FREEZE_REASON with FROZEN as a sign of it.
    Thermal noise of 0.5 LSB rms under a tone at the power threshold
    (-39 dBFS) froze 1 to 3% of the squares windows, and none for a tone 3 dB
    louder. Multi-tone and band-limited signals with nothing near an odd band
@@ -426,7 +445,7 @@ cleared when ENABLE rises again.
 
 Tracking rate
    In TRACK, and in ACQUIRE while every reference set is frozen by its
-   verdict, the next window waits until (I - 1) * (2^w + 512) cycles have
+   verdict or by the band test, the next window waits until (I - 1) * (2^w + 512) cycles have
    passed since the update enable fell, where I = max(TRACK_INTERVAL, 16).
    The statistics enables are high for at most 2^w + 16 cycles per window and
    the update enable for at most 496 cycles, so the enables are high at most
@@ -434,9 +453,9 @@ Tracking rate
    accumulators, and the update logic's enable, are low in the gap.
 
 Freeze
-   A reference set is frozen while its latest verdict has a reason set, and
-   for a squares or adjacent window that was overloaded, or a squares window
-   that failed the band test. A frozen set makes
+   A reference set is frozen while its latest verdict has a reason set or
+   its latest squares window failed the band test, and for a squares or
+   adjacent window that was overloaded. A frozen set makes
    no update. The group's FROZEN status is set while any set is frozen.
    CAL_IRQ_FREEZE_ON is raised when FROZEN rises and CAL_IRQ_FREEZE_OFF when
    it falls, both judged after each window.
