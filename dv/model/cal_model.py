@@ -46,8 +46,8 @@ IRQ_TRIM_TIMEOUT = 4
 QUANTITIES = ("offset", "gain", "skew")
 LAST_GEAR = 3
 
-# In-band level that freezes a squares window, 2^-13 of its tapered power
-BAND_LOG2 = 13
+# In-band level that freezes a squares window, 2^-17 of its tapered power
+BAND_LOG2 = 17
 
 
 def taper_table():
@@ -166,7 +166,7 @@ def qualify(stats, lanes, config):
 
 
 def band_content(stats):
-    """True when a squares window holds more than 2^-13 of its power near an odd band centre."""
+    """True when a squares window holds more than 2^-17 of its power near an odd band centre."""
     band = sum(a * a for a in stats.alternating)
     power = (taper_sum(TAPER_BITS) * sum(stats.product) << (stats.log2n - TAPER_BITS)) - (sum(t * t for t in stats.total) << 16)
     return band << (16 + BAND_LOG2) > power
@@ -226,6 +226,11 @@ class ReferenceSet:
     @property
     def window_reasons(self):
         return (FREEZE_OVERLOAD if self.overloaded else 0) | (FREEZE_TONE if self.in_band else 0)
+
+    @property
+    def held(self):
+        """Frozen by the verdict or by the band test, as the tracking rate counts it."""
+        return bool(self.verdict) or self.in_band
 
     def converged(self, config):
         for quantity in QUANTITIES:
@@ -381,7 +386,7 @@ class CalSequencer:
 
     def tracking_rate(self):
         """True when the next window waits the tracking interval."""
-        return self.state == TRACK or all(ref.verdict for ref in self.sets)
+        return self.state == TRACK or all(ref.held for ref in self.sets)
 
     def step(self, stats):
         """Take one window's statistics (one WindowStats per reference set) and make its updates."""
@@ -398,7 +403,8 @@ class CalSequencer:
                 raise ValueError(f"expected a {kind} window")
             before = (list(ref.offset), list(ref.gain), list(ref.trim))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
-            ref.in_band = kind == SQUARES and band_content(window)
+            if kind == SQUARES:
+                ref.in_band = band_content(window)
             done = False
             if kind == QUAL:
                 ref.verdict = qualify(window, ref.lanes, config)

@@ -294,7 +294,7 @@ def band_share(window):
 @pytest.mark.parametrize("k", [1, 3])
 def test_band_test_finds_weak_odd_tones(k):
     loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
-    for below, frozen in ((30, True), (38, True), (41, False), (50, False)):
+    for below, frozen in ((30, True), (49, True), (54, False), (60, False)):
         weak = (cs.TONE_AMPLITUDE * 10 ** (-below / 20), k * FS / 8, 1.3)
         window = squares_window((loud, weak))
         assert cm.band_content(window) == frozen, (below, band_share(window))
@@ -310,25 +310,35 @@ def test_band_test_finds_weak_odd_tones(k):
 
 def test_band_test_freezes_white_input_at_short_windows():
     assert cm.band_content(squares_window((), noise=300.0))
-    assert not cm.band_content(squares_window((), count=1 << 16, noise=300.0, log2n=16))
+    assert not cm.band_content(squares_window((), count=1 << 20, noise=300.0, log2n=20))
 
 
-def test_band_freeze_skips_the_turn():
+def test_band_freeze_holds_until_a_clean_squares_window():
     seq = cm.CalSequencer(cm.CalConfig(), LANES, sets=1)
     seq.enable()
     seq.step([passing_qual()])
     loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
     weak = (cs.TONE_AMPLITUDE * 10 ** (-30 / 20), FS / 8, 1.3)
-    window = squares_window((loud, weak))
+    adjacent = stats_of(cm.ADJACENT, total=[200000, 0, 0, 0], product=[1 << 30] * LANES)
     before = (list(seq.sets[0].offset), list(seq.sets[0].gain), list(seq.sets[0].trim))
-    result = seq.step([window])
+
+    # Band test fails, the set stays frozen through the adjacent and qualifier windows
+    result = seq.step([squares_window((loud, weak))])
     assert result.reasons == [cm.FREEZE_TONE] and result.updated == [False]
     assert cm.IRQ_FREEZE_ON in result.events and seq.status()["freeze_reason"] == cm.FREEZE_TONE
-    adjacent = stats_of(cm.ADJACENT, total=[200000, 0, 0, 0], product=[1 << 30] * LANES)
+    assert seq.tracking_rate()
+    for window in (adjacent, passing_qual()):
+        result = seq.step([window])
+        assert result.reasons == [cm.FREEZE_TONE] and result.updated == [False] and not result.events
+    assert seq.next_kind() == cm.SQUARES
+    assert (seq.sets[0].offset, seq.sets[0].gain, seq.sets[0].trim) == before
+
+    # A clean squares window lifts it and makes its own update
+    result = seq.step([squares_window((loud,))])
+    assert result.reasons == [0] and result.updated == [True]
+    assert cm.IRQ_FREEZE_OFF in result.events and not seq.tracking_rate()
     result = seq.step([adjacent])
-    assert result.updated == [True] and cm.IRQ_FREEZE_OFF in result.events
-    assert seq.sets[0].offset != before[0]
-    assert (seq.sets[0].gain, seq.sets[0].trim) == (before[1], before[2])
+    assert result.updated == [True] and seq.sets[0].offset != before[0]
 
 
 def test_channels_qualified_apart():
@@ -443,12 +453,12 @@ def worst_beside(run, frequency):
 @pytest.mark.parametrize("k", [1, 3])
 def test_weak_odd_tone_in_acquire(k):
     weak = k * FS / 8
-    for below, seed in ((30, 1), (40, 2)):
+    for below, seed in ((30, 1), (45, 1), (56, 2)):
         extra = ((cs.TONE_AMPLITUDE * 10 ** (-below / 20), weak, 0.1),)
         run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=seed, extra_tones=extra))
         squares = [h[3] for h in run.history if h[1] == cm.SQUARES]
         frozen = [all(v & cm.FREEZE_TONE for v in r.reasons) for r in squares]
-        if below == 30:
+        if below < 50:
             assert all(frozen)
             assert all(ref.gain == [cm.GAIN_UNITY] * LANES for ref in run.seq.sets)
         else:
