@@ -302,7 +302,7 @@ module rsl_stats_engine
           .overrange    (hold_ovr_q[c][k]),
           .weight       (weight),
           .clear_sq     (lane_clear[INDEX] && kind_q != stats.KIND_ADJACENT),
-          .clear_adj    (lane_clear[INDEX] && kind_q != stats.KIND_SQUARES),
+          .clear_adj    (lane_clear[INDEX]),
           .clear_sum    (lane_clear[INDEX]),
           .acc_sq       (lane_sq[INDEX]),
           .acc_adj      (lane_adj[INDEX]),
@@ -324,7 +324,8 @@ module rsl_stats_engine
     unique case (stats.read_quantity)
       stats.QUANTITY_SUM, stats.QUANTITY_PS: read_value = RESULT_W'($signed(read_sum));
       stats.QUANTITY_SQ: read_value = RESULT_W'($signed(read_sq[PRODUCT_VALUE_W-1:0]));
-      stats.QUANTITY_ADJ: read_value = RESULT_W'($signed(read_adj[PRODUCT_VALUE_W-1:0]));
+      stats.QUANTITY_ADJ, stats.QUANTITY_ALT:
+      read_value = RESULT_W'($signed(read_adj[PRODUCT_VALUE_W-1:0]));
       stats.QUANTITY_DSQ: read_value = RESULT_W'(read_sq);
       stats.QUANTITY_SSQ: read_value = RESULT_W'(read_adj);
       stats.QUANTITY_OVR: read_value = RESULT_W'(read_ovr);

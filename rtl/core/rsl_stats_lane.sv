@@ -2,7 +2,9 @@
 // Squares and adjacent windows weight the sample with the taper in the first multiplier and
 // multiply the rounded result by the sample or its follower in the second. A qualifier
 // window squares the difference and the sum of two consecutive samples instead, one in
-// each multiplier. Every stage register is enabled by the valid bit travelling with it.
+// each multiplier. A squares window also sums the weighted sample with alternating sign
+// in the adjacent accumulator, which is idle then. Every stage register is enabled by
+// the valid bit travelling with it.
 module rsl_stats_lane #(
     parameter int unsigned SAMPLE_W = 16,
     parameter int unsigned WEIGHT_W = 16,
@@ -56,6 +58,10 @@ module rsl_stats_lane #(
   logic signed [PRODUCT_W-1:0] second_product;
   logic signed [OPERAND_W-1:0] weighted;
   logic signed [OPERAND_W-1:0] weighted_q;
+  logic signed [OPERAND_W-1:0] weighted_negated;
+  logic signed [OPERAND_W-1:0] alternated_q;
+  logic                        odd_q;
+  logic signed [PRODUCT_W-1:0] adj_addend;
   logic                        squares_mode;
   logic                        sq_enable;
   logic                        adj_enable;
@@ -127,9 +133,26 @@ module rsl_stats_lane #(
       first_product[31:16]
   )) + OPERAND_W'({1'b0, first_product[15]});
 
+  // -(p + r) written as ~p + ~r, so the negated sample costs no more than the sample
+  assign weighted_negated = OPERAND_W'($signed(
+      ~first_product[31:16]
+  )) + OPERAND_W'({1'b0, ~first_product[15]});
+
   always_ff @(posedge clk) begin
     if (valid_q[STAGE_FIRST_PRODUCT]) begin
       weighted_q <= qual_mode ? second_delay_q[1] : weighted;
+    end
+    if (valid_q[STAGE_FIRST_PRODUCT] && squares_mode) begin
+      alternated_q <= odd_q ? weighted_negated : weighted;
+    end
+  end
+
+  // Sample parity within the window
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear_adj) begin
+      odd_q <= 1'b0;
+    end else if (valid_q[STAGE_FIRST_PRODUCT]) begin
+      odd_q <= !odd_q;
     end
   end
 
@@ -145,12 +168,13 @@ module rsl_stats_lane #(
       .product     (second_product)
   );
 
-  // Accumulators. SQ and DSQ share one, ADJ and SSQ the other, SUM and PS the third,
-  // so SQ survives the adjacent window that follows its squares window.
+  // Accumulators. SQ and DSQ share one, ADJ, SSQ and ALT the other, SUM and PS the
+  // third, so SQ survives the adjacent window that follows its squares window.
   assign sq_enable = qual_mode ? valid_q[STAGE_FIRST_PRODUCT] :
       squares_mode & valid_q[STAGE_SECOND_PRODUCT];
   assign sq_addend = qual_mode ? first_product : second_product;
-  assign adj_enable = !squares_mode & valid_q[STAGE_SECOND_PRODUCT];
+  assign adj_enable = squares_mode ? valid_q[STAGE_WEIGHTED] : valid_q[STAGE_SECOND_PRODUCT];
+  assign adj_addend = squares_mode ? PRODUCT_W'(alternated_q) : second_product;
   assign sum_enable = valid_q[STAGE_WEIGHTED];
   assign ovr_enable = valid_q[STAGE_OPERAND] & overrange_q;
 
@@ -177,7 +201,7 @@ module rsl_stats_lane #(
       .clear        (clear_adj),
       .flush        (flush),
       .enable       (adj_enable),
-      .addend       (second_product),
+      .addend       (adj_addend),
       .total        (acc_adj),
       .carry_pending(adj_carry)
   );

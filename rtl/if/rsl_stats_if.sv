@@ -17,7 +17,7 @@ interface rsl_stats_if #(
 
   // Result quantities. SQ keeps the value of the latest squares window until the
   // next qualifier or squares window starts, so it is still valid after the
-  // adjacent window that follows.
+  // adjacent window that follows. ALT is read after a squares window only.
   localparam int unsigned QUANTITY_W = 3;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SUM = 3'd0;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SQ = 3'd1;
@@ -26,6 +26,7 @@ interface rsl_stats_if #(
   localparam logic [QUANTITY_W-1:0] QUANTITY_SSQ = 3'd4;
   localparam logic [QUANTITY_W-1:0] QUANTITY_PS = 3'd5;
   localparam logic [QUANTITY_W-1:0] QUANTITY_OVR = 3'd6;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_ALT = 3'd7;
 
   // Window control. The engine takes a request while it is idle and captures kind,
   // window_log2_m10 and pair_mode with it. A request seen in the cycle of started or

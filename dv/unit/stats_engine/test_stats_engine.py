@@ -30,7 +30,7 @@ SAMPLE_W = 16
 RESULT_W = 54
 
 KIND_CODE = {cal_model.QUAL: 0, cal_model.SQUARES: 1, cal_model.ADJACENT: 2}
-QUANTITY = {"SUM": 0, "SQ": 1, "ADJ": 2, "DSQ": 3, "SSQ": 4, "PS": 5, "OVR": 6}
+QUANTITY = {"SUM": 0, "SQ": 1, "ADJ": 2, "DSQ": 3, "SSQ": 4, "PS": 5, "OVR": 6, "ALT": 7}
 
 # Beats between the request and the first marker the engine may use. The engine
 # needs about five, and no test puts a marker closer than this to a request.
@@ -91,7 +91,7 @@ def expected_values(stats, previous_squares=None):
     if stats.kind == cal_model.QUAL:
         values.update(DSQ=stats.diff_sq, SSQ=stats.sum_sq, PS=stats.pair_sum)
     elif stats.kind == cal_model.SQUARES:
-        values.update(SUM=stats.total, SQ=stats.product)
+        values.update(SUM=stats.total, SQ=stats.product, ALT=stats.alternating)
     else:
         values.update(SUM=stats.total, ADJ=stats.product)
         if previous_squares is not None:
