@@ -8,6 +8,7 @@ import numpy as np
 
 from harness.analog_drive import AnalogDrive, CalBench, STATE_HOLD, STATE_TRACK, cal_ctrl, tone_channels
 from harness.env import Env
+from model import analog
 from model import cal_model as cm
 from model import cal_study as cs
 from model import rsl_model as rm
@@ -67,6 +68,23 @@ def model_reasons(channels, frequencies, amplitude, lanes, rate):
             window = cm.window_stats(samples, over.reshape(-1), 0, WINDOW_LOG2, lanes, cm.QUAL)
             found.add(cm.qualify(window, lanes, cm.CalConfig(log2n=WINDOW_LOG2)))
         assert len(found) == 1, f"channel {c} at {frequencies[c]:.5f} fs: model verdict depends on the window start {sorted(found)}"
+        verdicts.append(found.pop())
+    return verdicts
+
+
+def model_band(channels, lanes):
+    """Band test of each channel's squares window from cal_model, at unity coefficients and centred trims."""
+    verdicts = []
+    for c, adc in enumerate(channels):
+        adc.trims = np.zeros(lanes)
+        found = set()
+        for start in VERDICT_STARTS:
+            adc.next_word = start
+            codes, over = adc.words((1 << WINDOW_LOG2) + 2)
+            samples = cm.correct(codes.reshape(-1), 0, cm.GAIN_UNITY)
+            window = cm.window_stats(samples, over.reshape(-1), 0, WINDOW_LOG2, lanes, cm.SQUARES)
+            found.add(cm.band_content(window))
+        assert len(found) == 1, f"channel {c}: model band test depends on the window start"
         verdicts.append(found.pop())
     return verdicts
 
@@ -218,7 +236,10 @@ async def test_band_centre_inside_outside(dut, k):
     steps = (("centre", centre), ("inside", centre + side * INSIDE), ("outside", centre + side * OUTSIDE))
     expected = {name: model_reasons(tone_channels(2, SMALL_LANES, 0.0, seed), (f, f), TONE_AMPLITUDE, SMALL_LANES, SMALL_FS) for name, f in steps}
     dut._log.info(f"model verdicts k={k}: " + ", ".join(f"{name} {[reason_names(r) for r in v]}" for name, v in expected.items()))
-    assert all(r == cm.FREEZE_TONE for name in ("centre", "inside") for r in expected[name]), "model does not freeze the band tones on tone alone"
+    # A tone exactly on an even multiple is a constant in every sub-ADC, so it has no power once the means are removed
+    centre_reasons = cm.FREEZE_TONE | (cm.FREEZE_POWER if k % 2 == 0 else 0)
+    assert all(r == centre_reasons for r in expected["centre"]), "model verdicts at the centre do not fit the case"
+    assert all(r == cm.FREEZE_TONE for r in expected["inside"]), "model does not freeze the tone inside the band on tone alone"
     assert expected["outside"] == [0, 0], "model freezes the tone outside the band"
 
     channels = tone_channels(2, SMALL_LANES, centre * SMALL_FS, seed)
@@ -241,7 +262,7 @@ async def test_band_centre_inside_outside(dut, k):
             moved = [key for c in bench.channels for part in (0, 1) for key in changed_on(start[part], now[part], c)]
             gaps = check_spacing(changes[1:], TRACK_GAP + (1 << WINDOW_LOG2), f"k={k} {name}")
             dut._log.info(
-                f"RESULT qualifier k={k} {name} {frequency:.5f} fs: FROZEN 1 reason tone after {windows} windows, "
+                f"RESULT qualifier k={k} {name} {frequency:.5f} fs: FROZEN 1 reason {reason_names(expected[name][0])} after {windows} windows, "
                 f"CAL_IRQ 0x{irq:02X}, window spacing {[gap for gap, _ in gaps]} cycles, coefficient or trim changes {len(moved)}"
             )
             assert not moved, f"k={k} {name}: COEF_ACTIVE or TRIM_ACTIVE changed while frozen: {moved[:6]}"
@@ -368,6 +389,99 @@ async def test_low_power(dut):
         assert irq & (1 << cm.IRQ_FREEZE_OFF), f"-1 dBFS: CAL_IRQ_FREEZE_OFF not raised (0x{irq:02X})"
         assert all(resumed.values()), f"calibration did not resume: coefficient changes {resumed}"
         assert max(quick, default=0) < TRACK_GAP, f"windows still at the tracking rate after the release: {quick}"
+    finally:
+        drive.stop()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms", skip=BUILD != "small")
+async def test_idle_with_offsets(dut):
+    """An idle input whose offsets leave 20 LSB of common DC freezes on power."""
+    seed = 32
+    offsets = np.array([30.0, 25.0, 12.0, 13.0])
+
+    def analog_models():
+        channels = tone_channels(2, SMALL_LANES, 0.2 * SMALL_FS, seed, amplitude=0.0)
+        for adc in channels:
+            adc.offsets = offsets.copy()
+        return channels
+
+    expected = model_reasons(analog_models(), (0.2, 0.2), 0.0, SMALL_LANES, SMALL_FS)
+    dut._log.info(f"model verdicts: {[reason_names(r) for r in expected]}")
+    assert expected == [cm.FREEZE_POWER, cm.FREEZE_POWER], "model does not freeze the idle input on power alone"
+
+    env, drive, (bench,) = await start_bench(dut, analog_models(), seed)
+    try:
+        await clear_cal_irq(env)
+        start = values(await bench.snapshot())
+        await bench.commit(cal_ctrl())
+        changes = await windows_until(bench, 3, 3 * FROZEN_WINDOW_CYCLES + WINDOW_CYCLES, "idle with offsets")
+        state = await check_frozen(bench, expected, "idle with offsets")
+        irq = await cal_irq(env)
+        now = values(await bench.snapshot())
+        moved = [key for c in bench.channels for part in (0, 1) for key in changed_on(start[part], now[part], c)]
+        gaps = check_spacing(changes[1:], TRACK_GAP + (1 << WINDOW_LOG2), "idle with offsets")
+        dut._log.info(
+            f"RESULT qualifier idle with offsets: FROZEN {state['frozen']} reason {reason_names(state['freeze_reason'])}, "
+            f"CAL_IRQ 0x{irq:02X}, window spacing {[gap for gap, _ in gaps]} cycles, changes {len(moved)}"
+        )
+        assert irq & (1 << cm.IRQ_FREEZE_ON), f"CAL_IRQ_FREEZE_ON not raised (0x{irq:02X})"
+        assert not moved, f"COEF_ACTIVE or TRIM_ACTIVE changed while frozen: {moved[:6]}"
+    finally:
+        drive.stop()
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms", skip=BUILD != "small")
+async def test_weak_tone_in_band(dut):
+    """A tone 30 dB below the signal at fs/8 on channel 0 holds its set frozen on the band test until it goes."""
+    seed = 33
+    main = 0.2
+    weak = analog.Tone(TONE_AMPLITUDE * 10 ** (-30 / 20), SMALL_FS / (2 * SMALL_LANES), 0.9)
+
+    def analog_models():
+        channels = tone_channels(2, SMALL_LANES, main * SMALL_FS, seed)
+        channels[0].tones.append(analog.Tone(weak.amplitude, weak.frequency, weak.phase))
+        return channels
+
+    verdicts = model_reasons(analog_models(), (main, main), TONE_AMPLITUDE, SMALL_LANES, SMALL_FS)
+    band = model_band(analog_models(), SMALL_LANES)
+    dut._log.info(f"model verdicts {[reason_names(r) for r in verdicts]}, band test {band}")
+    assert verdicts == [0, 0] and band == [True, False], "model verdicts do not fit the case"
+
+    channels = analog_models()
+    env, drive, (bench,) = await start_bench(dut, channels, seed)
+    try:
+        await clear_cal_irq(env)
+        start = values(await bench.snapshot())
+        await bench.commit(cal_ctrl())
+        limit = 24 * (WINDOW_CYCLES + 2 * rm.DEFAULT_FRAME // SMALL_LANES)
+        await windows_until(bench, 24, limit, "weak tone in band")
+        state = await check_frozen(bench, [cm.FREEZE_TONE, 0], "weak tone in band")
+        irq = await cal_irq(env)
+        now = values(await bench.snapshot())
+        held = changed_on(start[0], now[0], 0) + changed_on(start[1], now[1], 0)
+        running = changed_on(start[0], now[0], 1)
+        dut._log.info(
+            f"RESULT qualifier weak tone in band: FROZEN {state['frozen']} reason {reason_names(state['freeze_reason'])}, "
+            f"CAL_IRQ 0x{irq:02X}, channel 0 changes {len(held)}, channel 1 changes {len(running)}"
+        )
+        assert not held, f"channel 0 COEF_ACTIVE or TRIM_ACTIVE changed under the band freeze: {held[:6]}"
+        assert running, "channel 1 coefficients never moved"
+        assert irq & (1 << cm.IRQ_FREEZE_ON), f"CAL_IRQ_FREEZE_ON not raised (0x{irq:02X})"
+        assert not irq & (1 << cm.IRQ_FREEZE_OFF), f"CAL_IRQ_FREEZE_OFF raised under a steady band freeze (0x{irq:02X})"
+
+        # Without the weak tone the next squares window lifts the freeze
+        drive.channels[0].tones.pop()
+        drive.recompute()
+        await clear_cal_irq(env)
+        released = bench.windows
+        await windows_until(bench, released + 6, 6 * (WINDOW_CYCLES + 2 * rm.DEFAULT_FRAME // SMALL_LANES), "weak tone gone")
+        state = await check_frozen(bench, [0, 0], "weak tone gone")
+        irq = await cal_irq(env)
+        now = values(await bench.snapshot())
+        resumed = changed_on(start[0], now[0], 0)
+        dut._log.info(f"RESULT qualifier weak tone gone: FROZEN {state['frozen']}, CAL_IRQ 0x{irq:02X}, channel 0 changes {len(resumed)}")
+        assert irq & (1 << cm.IRQ_FREEZE_OFF), f"CAL_IRQ_FREEZE_OFF not raised (0x{irq:02X})"
+        assert resumed, "channel 0 did not resume"
     finally:
         drive.stop()
 

@@ -32,6 +32,7 @@ module rsl_cal_sequencer
     // Qualifier
     output logic                              qual_start,
     output logic                              qual_full,
+    output logic                              qual_band,
     output logic                              qual_pair_mode,
     output logic        [           3:0]      qual_window_log2_m10,
     output logic        [          15:0]      qual_ovr_thresh,
@@ -68,6 +69,7 @@ module rsl_cal_sequencer
   localparam logic [1:0] KIND_ADJACENT = 2'd2;
 
   localparam logic [2:0] REASON_OVERLOAD = 3'b001;
+  localparam logic [2:0] REASON_TONE = 3'b100;
 
   typedef enum logic [3:0] {
     W_OFF,
@@ -101,6 +103,7 @@ module rsl_cal_sequencer
   logic [1:0] verdict_valid_q;
   logic [1:0][2:0] verdict_q;
   logic [1:0] overloaded_q;
+  logic [1:0] band_failed_q;
   logic [1:0] squares_valid_q;
   logic frozen_q;
 
@@ -131,6 +134,7 @@ module rsl_cal_sequencer
   logic [1:0] set_used;
   logic [1:0] set_pass;
   logic all_verdicts_frozen;
+  logic all_held;
   logic any_frozen;
 
   assign last_set = window_pair_q || set_q;
@@ -138,14 +142,19 @@ module rsl_cal_sequencer
 
   always_comb begin
     all_verdicts_frozen = 1'b1;
+    all_held = 1'b1;
     any_frozen = 1'b0;
     for (int s = 0; s < 2; s++) begin
-      set_pass[s] = verdict_valid_q[s] && verdict_q[s] == '0 && !overloaded_q[s];
+      set_pass[s] = verdict_valid_q[s] && verdict_q[s] == '0 && !overloaded_q[s] &&
+          !band_failed_q[s];
       if (set_used[s]) begin
         if (!verdict_valid_q[s] || verdict_q[s] == '0) begin
           all_verdicts_frozen = 1'b0;
         end
-        if ((verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s]) begin
+        if ((!verdict_valid_q[s] || verdict_q[s] == '0) && !band_failed_q[s]) begin
+          all_held = 1'b0;
+        end
+        if ((verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] || band_failed_q[s]) begin
           any_frozen = 1'b1;
         end
       end
@@ -215,6 +224,7 @@ module rsl_cal_sequencer
   // Qualifier request
   assign qual_start = window_q == W_RUN && running && stats.done && !stats.discarded;
   assign qual_full = kind_q == KIND_QUAL;
+  assign qual_band = kind_q == KIND_SQUARES;
   assign qual_pair_mode = window_pair_q;
   assign qual_window_log2_m10 = window_cfg_q.window_log2_m10;
   assign qual_ovr_thresh = window_cfg_q.qual_ovr_thresh;
@@ -256,7 +266,7 @@ module rsl_cal_sequencer
   logic tracking_rate;
 
   assign converge_now = state_q == CAL_ACQUIRE && (set_converged[0] && (window_pair_q || set_converged[1]));
-  assign tracking_rate = state_q == CAL_TRACK || converge_now || all_verdicts_frozen;
+  assign tracking_rate = state_q == CAL_TRACK || converge_now || all_held;
 
   // Sequencing
   logic [1:0] coef_offer_q;
@@ -279,6 +289,7 @@ module rsl_cal_sequencer
       verdict_valid_q <= '0;
       verdict_q       <= '0;
       overloaded_q    <= '0;
+      band_failed_q   <= '0;
       squares_valid_q <= '0;
       frozen_q        <= 1'b0;
       settle_q        <= '0;
@@ -360,8 +371,9 @@ module rsl_cal_sequencer
               end else begin
                 overloaded_q[s] <= qual_reasons[s][0];
                 if (kind_q == KIND_SQUARES) begin
+                  band_failed_q[s] <= qual_reasons[s][2];
                   squares_valid_q[s] <= verdict_valid_q[s] && verdict_q[s] == '0 &&
-                      !qual_reasons[s][0];
+                      !qual_reasons[s][0] && !qual_reasons[s][2];
                 end
               end
             end
@@ -453,6 +465,7 @@ module rsl_cal_sequencer
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
+        band_failed_q   <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
       end else if (pair_change) begin
@@ -464,6 +477,7 @@ module rsl_cal_sequencer
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
+        band_failed_q   <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
         if (window_q == W_REQUEST || window_q == W_RUN) begin
@@ -477,6 +491,7 @@ module rsl_cal_sequencer
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
+        band_failed_q   <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
       end
@@ -512,7 +527,7 @@ module rsl_cal_sequencer
         if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
         cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
-            (overloaded_q[s] ? REASON_OVERLOAD : 3'b000);
+            (overloaded_q[s] ? REASON_OVERLOAD : 3'b000) | (band_failed_q[s] ? REASON_TONE : 3'b000);
       end
     end
   end

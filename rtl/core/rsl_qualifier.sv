@@ -1,8 +1,9 @@
 // Signal qualifier of one calibration group. After every window it sums the
-// overrange counts of each reference set, and after a qualifier window it also
-// forms D, S and V from the result bank and runs the power and tone tests with
-// exact integer arithmetic. The work is serial over the set's sub-ADCs on one
-// wide adder and one narrow multiplier, because it runs once per window.
+// overrange counts of each reference set. After a qualifier window it also forms
+// D, S and V from the result bank and runs the power and tone tests, and after a
+// squares window it forms B and P and runs the band test, all with exact integer
+// arithmetic. The work is serial over the set's sub-ADCs on one wide adder and
+// one narrow multiplier, because it runs once per window.
 module rsl_qualifier
   import rsl_pkg::*;
 #(
@@ -17,6 +18,7 @@ module rsl_qualifier
     // Request from the sequencer, with the window's register copy
     input logic        start,
     input logic        full,
+    input logic        band,
     input logic        pair_mode,
     input logic [ 3:0] window_log2_m10,
     input logic [15:0] qual_ovr_thresh,
@@ -37,10 +39,13 @@ module rsl_qualifier
 
   localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
   localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
+  localparam logic [QUANTITY_W-1:0] QUANTITY_SUM = 3'd0;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_SQ = 3'd1;
   localparam logic [QUANTITY_W-1:0] QUANTITY_DSQ = 3'd3;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SSQ = 3'd4;
   localparam logic [QUANTITY_W-1:0] QUANTITY_PS = 3'd5;
   localparam logic [QUANTITY_W-1:0] QUANTITY_OVR = 3'd6;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_ALT = 3'd7;
 
   localparam int unsigned WIDE_W = 96;
   localparam int unsigned OVR_SUM_W = 26;
@@ -50,23 +55,33 @@ module rsl_qualifier
   localparam int unsigned CHUNK_W = 19;
   localparam int unsigned PS_W = 38;
   localparam int unsigned TONE_SHIFT = 17;
+
+  // Band test: W10 in two 13-bit parts, the mean term scale and the share 2^-17
+  localparam logic [24:0] TAPER_SUM = 25'd24074974;
+  localparam int unsigned TAPER_PART_W = 13;
+  localparam int unsigned MEAN_SHIFT = 16;
+  localparam int unsigned BAND_SHIFT = 33;
   localparam int unsigned WIDE_LATENCY = 5;
   localparam int unsigned MULT_LATENCY = 4;
 
   typedef logic [WIDE_W-1:0] wide_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PH_IDLE,
     PH_OVR,
     PH_DSQ,
     PH_SSQ,
     PH_PS,
     PH_TEST,
+    PH_SQ,
+    PH_MEAN,
+    PH_ALT,
+    PH_BAND,
     PH_NEXT
   } phase_e;
 
   // Request copy
-  logic full_q, pair_q;
+  logic full_q, band_q, pair_q;
   logic [4:0] log2n_q;
   logic [15:0] ovr_thresh_q;
   logic [31:0] power_thresh_q;
@@ -124,6 +139,7 @@ module rsl_qualifier
   // Set totals
   logic [OVR_SUM_W-1:0] ovr_sum_q;
   wide_t dsq_q, ssq_q, dc_q, power_q, rest_q;
+  wide_t sq_total_q, mean_sq_q, alt_sq_q, band_power_q;
   logic signed [PS_W-1:0] ps_q;
 
   function automatic wide_t extend(logic signed [RESULT_W-1:0] value);
@@ -141,8 +157,10 @@ module rsl_qualifier
   logic ps_issue, ps_product_valid, ps_product_first;
   logic [COUNT_W-1:0] ps_product_count;
   logic [COUNT_W-1:0] ps_span;
+  logic square_pass;
 
   assign ps_span = pair_q ? COUNT_W'(3 * NUM_SUBADC) : COUNT_W'(3 * NUM_LANES);
+  assign square_pass = phase_q == PH_PS || phase_q == PH_MEAN || phase_q == PH_ALT;
   logic pass_end, ps_end;
 
   assign issue = count_q < COUNT_W'(members);
@@ -151,9 +169,9 @@ module rsl_qualifier
   assign data_last = count_q == COUNT_W'(members);
   assign pass_end = count_q == COUNT_W'(members) + COUNT_W'(WIDE_LATENCY);
 
-  // The PS pass reads one sub-ADC every three cycles and feeds the multiplier
-  // with hi*hi, hi*lo and lo*lo on terms 1, 2 and 0. The term travels with the
-  // product through the multiplier's latency.
+  // A square pass (PS, SUM or ALT) reads one sub-ADC every three cycles and
+  // feeds the multiplier with hi*hi, hi*lo and lo*lo on terms 1, 2 and 0. The
+  // term travels with the product through the multiplier's latency.
   logic [COUNT_W-1:0] item_q;
   logic [1:0] term_q;
 
@@ -164,7 +182,7 @@ module rsl_qualifier
     if (!rst_n) begin
       item_q <= '0;
       term_q <= '0;
-    end else if (phase_q != PH_PS) begin
+    end else if (!square_pass || ps_end) begin
       item_q <= '0;
       term_q <= '0;
     end else if (term_q == 2'd2) begin
@@ -180,7 +198,7 @@ module rsl_qualifier
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       product_term_q <= '0;
-    end else if (phase_q == PH_PS) begin
+    end else if (square_pass) begin
       product_term_q <= {product_term_q[MULT_LATENCY-2:0], term_q};
     end
   end
@@ -194,7 +212,7 @@ module rsl_qualifier
   // Test schedule
   localparam logic [COUNT_W-1:0] T_SUM = 7'd0;
   localparam logic [COUNT_W-1:0] T_REST = 7'd1;
-  localparam logic [COUNT_W-1:0] T_POWER = 7'd2;
+  localparam logic [COUNT_W-1:0] T_POWER = T_REST + 7'(WIDE_LATENCY) + 7'd1;
   localparam logic [COUNT_W-1:0] T_EVEN_MULT = T_SUM + 7'(WIDE_LATENCY) + 7'd1;
   localparam logic [COUNT_W-1:0] T_ODD_MULT = T_EVEN_MULT + 7'd3;
   localparam logic [COUNT_W-1:0] T_EVEN_OP = T_EVEN_MULT + 7'(MULT_LATENCY);
@@ -202,14 +220,37 @@ module rsl_qualifier
   localparam logic [COUNT_W-1:0] T_EVEN_RESULT = T_EVEN_OP + 7'd2 + 7'(WIDE_LATENCY);
   localparam logic [COUNT_W-1:0] T_ODD_RESULT = T_ODD_OP + 7'd2 + 7'(WIDE_LATENCY);
 
+  // Band schedule: six products of W10 and sum SQ, P, then B against P >>> 33
+  localparam logic [COUNT_W-1:0] B_PRODUCTS = 7'd6;
+  localparam logic [COUNT_W-1:0] B_OP = 7'(MULT_LATENCY);
+  localparam logic [COUNT_W-1:0] B_POWER = B_OP + B_PRODUCTS - 7'd1 + 7'(WIDE_LATENCY);
+  localparam logic [COUNT_W-1:0] B_TEST = B_POWER + 7'd1;
+  localparam logic [COUNT_W-1:0] B_RESULT = B_TEST + 7'(WIDE_LATENCY);
+
   logic [5:0] power_shift;
-  logic [4:0] dc_shift_up, dc_shift_down;
+  logic [5:0] dc_shift_up, dc_shift_down;
   logic signed [CHUNK_W:0] ps_high;
   logic [CHUNK_W-1:0] ps_low;
 
+  // PS squares are divided by 2^w, SUM and ALT squares are kept whole
   assign power_shift   = 6'(log2n_q) + 6'd10 + 6'(set_bits);
-  assign dc_shift_up   = 5'd20 - log2n_q;
-  assign dc_shift_down = log2n_q;
+  assign dc_shift_up   = phase_q == PH_PS ? 6'd20 - 6'(log2n_q) : 6'd20;
+  assign dc_shift_down = phase_q == PH_PS ? 6'(log2n_q) : 6'd0;
+
+  // Band products, taper part index and SQ chunk index of each issue
+  logic [COUNT_W-1:0] band_item, band_product_item;
+  logic band_part, band_product_part;
+  logic [1:0] band_chunk, band_product_chunk;
+  logic [5:0] band_product_shift;
+
+  assign band_item = count_q;
+  assign band_part = band_item >= 7'd3;
+  assign band_chunk = 2'(band_part ? band_item - 7'd3 : band_item);
+  assign band_product_item = count_q - B_OP;
+  assign band_product_part = band_product_item >= 7'd3;
+  assign band_product_chunk = 2'(band_product_part ? band_product_item - 7'd3 : band_product_item);
+  assign band_product_shift = (band_product_part ? 6'(TAPER_PART_W) : 6'd0) +
+      6'(band_product_chunk) * 6'(CHUNK_W) + 6'(log2n_q) - 6'd10;
 
   // Operands
   always_comb begin
@@ -233,21 +274,30 @@ module rsl_qualifier
     ps_low = '0;
 
     case (phase_q)
-      PH_OVR, PH_DSQ, PH_SSQ: begin
+      PH_OVR, PH_DSQ, PH_SSQ, PH_SQ: begin
         read_en = issue;
         read_subadc = first_member + SUBADC_W'(count_q);
-        read_quantity = phase_q == PH_OVR ? QUANTITY_OVR : (phase_q == PH_DSQ ? QUANTITY_DSQ : QUANTITY_SSQ);
+        case (phase_q)
+          PH_DSQ:  read_quantity = QUANTITY_DSQ;
+          PH_SSQ:  read_quantity = QUANTITY_SSQ;
+          PH_SQ:   read_quantity = QUANTITY_SQ;
+          default: read_quantity = QUANTITY_OVR;
+        endcase
         wide_operate = phase_q != PH_OVR && data_valid;
         wide_load = data_first;
         wide_x = extend(read_data);
       end
 
-      PH_PS: begin
+      PH_PS, PH_MEAN, PH_ALT: begin
         read_en = ps_issue;
         read_subadc = first_member + SUBADC_W'(item);
-        read_quantity = QUANTITY_PS;
+        case (phase_q)
+          PH_MEAN: read_quantity = QUANTITY_SUM;
+          PH_ALT:  read_quantity = QUANTITY_ALT;
+          default: read_quantity = QUANTITY_PS;
+        endcase
 
-        // Signed high part and unsigned low part of PS
+        // Signed high part and unsigned low part of the value
         ps = term == 2'd1 ? PS_W'(read_data) : ps_q;
         ps_high = (CHUNK_W + 1)'(ps >>> CHUNK_W);
         ps_low = ps[CHUNK_W-1:0];
@@ -270,23 +320,25 @@ module rsl_qualifier
         wide_operate = ps_product_valid;
         wide_load = ps_product_first;
         case (product_term_q[MULT_LATENCY-1])
-          2'd1: wide_x = WIDE_W'(product) << (dc_shift_up + 5'd18);
+          2'd1: wide_x = WIDE_W'(product) << (dc_shift_up + 6'd18);
           2'd2: wide_x = WIDE_W'(product) << dc_shift_up;
           default: wide_x = WIDE_W'(product) >> dc_shift_down;
         endcase
       end
 
       PH_TEST: begin
-        // D + S, D + S - V and D + S - (POWER << shift)
+        // D + S, D + S - V, and then D + S - V - (POWER << shift)
         wide_base = dsq_q;
         wide_x = ssq_q;
         wide_y = '0;
         if (count_q == T_REST) begin
           wide_y = dc_q;
         end else if (count_q == T_POWER) begin
+          wide_base = rest_q;
+          wide_x = '0;
           wide_y = WIDE_W'(power_thresh_q) << power_shift;
         end
-        wide_operate = count_q <= T_POWER;
+        wide_operate = count_q == T_SUM || count_q == T_REST || count_q == T_POWER;
         wide_load = 1'b1;
         wide_negate_y = count_q != T_SUM;
 
@@ -314,6 +366,32 @@ module rsl_qualifier
         end
       end
 
+      PH_BAND: begin
+        // W10 * sum SQ in six products, shifted by w - 10
+        mult_a = MULT_W'(band_part ? TAPER_SUM[24:TAPER_PART_W] : TAPER_SUM[TAPER_PART_W-1:0]);
+        if (count_q < B_PRODUCTS) begin
+          mult_b = chunk(sq_total_q, 32'(band_chunk));
+        end
+
+        // P = that - (sum SUM^2 << 16)
+        if (count_q >= B_OP && count_q < B_OP + B_PRODUCTS) begin
+          wide_operate = 1'b1;
+          wide_load = count_q == B_OP;
+          wide_x = WIDE_W'(product) << band_product_shift;
+          wide_y = count_q == B_OP ? mean_sq_q << MEAN_SHIFT : '0;
+          wide_negate_y = count_q == B_OP;
+        end
+
+        // (P >>> 33) - B is negative exactly when B << 33 > P
+        if (count_q == B_TEST) begin
+          wide_operate = 1'b1;
+          wide_load = 1'b1;
+          wide_base = WIDE_W'($signed(band_power_q) >>> BAND_SHIFT);
+          wide_y = alt_sq_q;
+          wide_negate_y = 1'b1;
+        end
+      end
+
       default: begin
       end
     endcase
@@ -329,6 +407,7 @@ module rsl_qualifier
       count_q        <= '0;
       set_q          <= 1'b0;
       full_q         <= 1'b0;
+      band_q         <= 1'b0;
       pair_q         <= 1'b0;
       log2n_q        <= 5'd10;
       ovr_thresh_q   <= '0;
@@ -343,6 +422,7 @@ module rsl_qualifier
         PH_IDLE: begin
           if (start) begin
             full_q         <= full;
+            band_q         <= band;
             pair_q         <= pair_mode;
             log2n_q        <= 5'd10 + 5'(window_log2_m10);
             ovr_thresh_q   <= qual_ovr_thresh;
@@ -359,7 +439,13 @@ module rsl_qualifier
           count_q <= count_q + 1'b1;
           if (data_last) begin
             count_q <= '0;
-            phase_q <= full_q ? PH_DSQ : PH_NEXT;
+            if (full_q) begin
+              phase_q <= PH_DSQ;
+            end else if (band_q) begin
+              phase_q <= PH_SQ;
+            end else begin
+              phase_q <= PH_NEXT;
+            end
           end
         end
 
@@ -371,11 +457,31 @@ module rsl_qualifier
           end
         end
 
-        PH_PS: begin
+        PH_SQ: begin
+          count_q <= count_q + 1'b1;
+          if (pass_end) begin
+            count_q <= '0;
+            phase_q <= PH_MEAN;
+          end
+        end
+
+        PH_PS, PH_MEAN, PH_ALT: begin
           count_q <= count_q + 1'b1;
           if (ps_end) begin
             count_q <= '0;
-            phase_q <= PH_TEST;
+            case (phase_q)
+              PH_MEAN: phase_q <= PH_ALT;
+              PH_ALT:  phase_q <= PH_BAND;
+              default: phase_q <= PH_TEST;
+            endcase
+          end
+        end
+
+        PH_BAND: begin
+          count_q <= count_q + 1'b1;
+          if (count_q == B_RESULT) begin
+            count_q <= '0;
+            phase_q <= PH_NEXT;
           end
         end
 
@@ -417,19 +523,27 @@ module rsl_qualifier
           reasons_q[set_q][2] <= 1'b1;
         end
       end
+
+      if (phase_q == PH_BAND && count_q == B_RESULT && wide_result[WIDE_W-1]) begin
+        reasons_q[set_q][2] <= 1'b1;
+      end
     end
   end
 
   // Totals
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ovr_sum_q <= '0;
-      dsq_q     <= '0;
-      ssq_q     <= '0;
-      dc_q      <= '0;
-      power_q   <= '0;
-      rest_q    <= '0;
-      ps_q      <= '0;
+      ovr_sum_q    <= '0;
+      dsq_q        <= '0;
+      ssq_q        <= '0;
+      dc_q         <= '0;
+      power_q      <= '0;
+      rest_q       <= '0;
+      ps_q         <= '0;
+      sq_total_q   <= '0;
+      mean_sq_q    <= '0;
+      alt_sq_q     <= '0;
+      band_power_q <= '0;
     end else if (arith_enable) begin
       if (phase_q == PH_OVR && data_valid) begin
         ovr_sum_q <= (data_first ? '0 : ovr_sum_q) + OVR_SUM_W'(read_data);
@@ -443,8 +557,20 @@ module rsl_qualifier
       if (phase_q == PH_PS && ps_end) begin
         dc_q <= wide_result;
       end
-      if (phase_q == PH_PS && term == 2'd1) begin
+      if (square_pass && term == 2'd1) begin
         ps_q <= PS_W'(read_data);
+      end
+      if (phase_q == PH_SQ && pass_end) begin
+        sq_total_q <= wide_result;
+      end
+      if (phase_q == PH_MEAN && ps_end) begin
+        mean_sq_q <= wide_result;
+      end
+      if (phase_q == PH_ALT && ps_end) begin
+        alt_sq_q <= wide_result;
+      end
+      if (phase_q == PH_BAND && count_q == B_POWER) begin
+        band_power_q <= wide_result;
       end
       if (phase_q == PH_TEST && count_q == T_SUM + 7'(WIDE_LATENCY)) begin
         power_q <= wide_result;

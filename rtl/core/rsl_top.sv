@@ -244,6 +244,7 @@ module rsl_top
 
     logic                                      qual_start;
     logic                                      qual_full;
+    logic                                      qual_band;
     logic                                      qual_pair_mode;
     logic [3:0]                                qual_window_log2_m10;
     logic [15:0]                               qual_ovr_thresh;
@@ -282,6 +283,7 @@ module rsl_top
       .rst_n(rst_n),
       .start(qual_start),
       .full(qual_full),
+      .band(qual_band),
       .pair_mode(qual_pair_mode),
       .window_log2_m10(qual_window_log2_m10),
       .qual_ovr_thresh(qual_ovr_thresh),
@@ -311,6 +313,7 @@ module rsl_top
       .trim_code(group_trim_code),
       .qual_start(qual_start),
       .qual_full(qual_full),
+      .qual_band(qual_band),
       .qual_pair_mode(qual_pair_mode),
       .qual_window_log2_m10(qual_window_log2_m10),
       .qual_ovr_thresh(qual_ovr_thresh),

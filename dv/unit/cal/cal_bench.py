@@ -23,7 +23,7 @@ UPDATE_BUDGET = 496
 SETTLE_CYCLES = 256
 TRIM_DELAY = 20
 
-QUANTITY = {"sum": 0, "sq": 1, "adj": 2, "dsq": 3, "ssq": 4, "ps": 5, "ovr": 6}
+QUANTITY = {"sum": 0, "sq": 1, "adj": 2, "dsq": 3, "ssq": 4, "ps": 5, "ovr": 6, "alt": 7}
 KINDS = (cal_model.QUAL, cal_model.SQUARES, cal_model.ADJACENT)
 
 # cal_cfg_t fields, most significant first
@@ -332,6 +332,8 @@ class Bench:
                 else:
                     product = "sq" if window.kind == cal_model.SQUARES else "adj"
                     entries += [("sum", window.total[k]), (product, window.product[k])]
+                    if window.kind == cal_model.SQUARES:
+                        entries.append(("alt", window.alternating[k]))
                 for name, value in entries:
                     dut.bank_write.value = 1
                     dut.bank_address.value = index * 8 + QUANTITY[name]

@@ -59,7 +59,7 @@ module rsl_cal_tb
   rsl_trim_if #(.NUM_LANES(NUM_LANES)) trim ();
 
   // Qualifier wiring
-  logic qual_start, qual_full, qual_pair_mode, qual_read_en, qual_busy, qual_done;
+  logic qual_start, qual_full, qual_band, qual_pair_mode, qual_read_en, qual_busy, qual_done;
   logic [3:0] qual_window_log2_m10;
   logic [15:0] qual_ovr_thresh, qual_tone_c;
   logic [31:0] qual_power_thresh;
@@ -83,6 +83,7 @@ module rsl_cal_tb
       .trim_code           (trim_code),
       .qual_start          (qual_start),
       .qual_full           (qual_full),
+      .qual_band           (qual_band),
       .qual_pair_mode      (qual_pair_mode),
       .qual_window_log2_m10(qual_window_log2_m10),
       .qual_ovr_thresh     (qual_ovr_thresh),
@@ -107,6 +108,7 @@ module rsl_cal_tb
       .rst_n            (rst_n),
       .start            (qual_start),
       .full             (qual_full),
+      .band             (qual_band),
       .pair_mode        (qual_pair_mode),
       .window_log2_m10  (qual_window_log2_m10),
       .qual_ovr_thresh  (qual_ovr_thresh),

@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-from cal_bench import GAIN_W, OFFSET_W, TRIM_W, Bench, cal_model, unpack, unpack_status
+from cal_bench import GAIN_W, OFFSET_W, TRIM_W, Bench, analog, cal_model, unpack, unpack_status
 
 TOPLEVEL = "rsl_cal_tb"
 SOURCES = [
@@ -189,6 +189,49 @@ async def all_frozen_tracking_rate(dut):
 
 
 @cocotb.test()
+async def band_freeze(dut):
+    """A weak tone at an odd band centre freezes its set from the squares window until the tone goes."""
+    bench = Bench(dut, pair=False, seed=10)
+    await bench.start()
+    await bench.enable()
+    lanes = bench.set_lanes
+    main = bench.sources[0].adc.tones[0]
+    main.frequency = 0.2
+    for _ in range(4):
+        await bench.window()
+
+    # 30 dB down on channel 0, then near the threshold (53 dB down) on both
+    weak = [analog.Tone(main.amplitude * 10 ** (-30 / 20), 1 / (2 * lanes), 0.4)]
+    bench.sources[0].adc.tones += weak
+    for _ in range(6):
+        await bench.window()
+    assert bench.model.sets[0].in_band and not bench.model.sets[1].in_band
+    weak[0].amplitude = main.amplitude * 10 ** (-53 / 20)
+    bench.sources[1].adc.tones.append(analog.Tone(weak[0].amplitude, 3 / (2 * lanes), 1.1))
+    for _ in range(6):
+        await bench.window()
+
+    # Both sets frozen by the band test run at the tracking rate, and the freeze lifts without the tone
+    weak[0].amplitude = main.amplitude * 10 ** (-30 / 20)
+    bench.sources[1].adc.tones[-1].amplitude = weak[0].amplitude
+    for _ in range(4):
+        await bench.window()
+    assert all(ref.in_band for ref in bench.model.sets)
+    gap = 15 * ((1 << bench.config.log2n) + 512)
+    for _ in range(2):
+        start = cocotb.utils.get_sim_time(unit="ns")
+        await bench.wait_request()
+        cycles = (cocotb.utils.get_sim_time(unit="ns") - start) / 10
+        assert cycles >= gap - 2, f"gap {cycles} cycles with both sets band-frozen, {gap} expected"
+        await bench.window()
+    bench.sources[0].adc.tones.pop()
+    bench.sources[1].adc.tones.pop()
+    for _ in range(4):
+        await bench.window()
+    assert not any(ref.in_band for ref in bench.model.sets)
+
+
+@cocotb.test()
 async def hold_enable_and_discard(dut):
     """HOLD discards the running window and resumes with a qualifier window; ENABLE restarts the loops."""
     bench = Bench(dut, pair=False, seed=9)
@@ -296,6 +339,7 @@ def extreme_stats(rng, kind, lanes, log2n):
     stats.total = [int(rng.integers(-(1 << 34), 1 << 34)) for _ in range(lanes)]
     if kind == cal_model.SQUARES:
         stats.product = squares
+        stats.alternating = [int(rng.integers(-(1 << 20), 1 << 20)) for _ in range(lanes)]
     else:
         stats.product = [int(rng.uniform(-0.9, 0.9) * (squares[k] * squares[(k + 1) % lanes]) ** 0.5) for k in range(lanes)]
     assert all(abs(v) < count << 16 for v in stats.pair_sum)
@@ -345,7 +389,8 @@ async def reset_mid_update(dut):
     await bench.write_bank(stats)
     await bench.pulse(dut.stats_started)
     await bench.pulse(dut.stats_done)
-    for _ in range(200):
+    # The squares window's band test runs before its update, up to the 496-cycle budget
+    for _ in range(600):
         await RisingEdge(dut.clk)
         if int(dut.u_sequencer.update_active.value):
             break
