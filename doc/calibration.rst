@@ -99,9 +99,10 @@ The weighted sample is ``u_k[n] = (a[n] * y_k[n] + 2^15) >>> 16``, where
 sub-ADC. u_k[n] fits in 16 bits. All accumulators are exact. For w = 20,
 SQ_k and ADJ_k need 51 bits signed, DSQ_k 52 bits and SSQ_k 53 bits unsigned
 (SSQ_k reaches 2^52 when every sample is -32768), PS_k 38
-bits, and SUM_k and ALT_k 36 bits signed. ALT_k takes one adder per sub-ADC
-and no multiplier, because it sums the weighted sample that SUM_k already
-uses.
+bits, and SUM_k and ALT_k 36 bits signed. ALT_k needs no multiplier,
+because it sums the weighted sample that SUM_k already uses. It is kept in
+the accumulator of ADJ_k, which squares windows leave idle, so each sub-ADC
+only gains a negated copy of the weighted sample and its register.
 
 The squares and adjacent windows use two multipliers per sub-ADC, one for
 u_k[n] and one for the product. The qualifier window uses the same two
@@ -204,8 +205,11 @@ Power
    were given 300 idle windows. With the raw power in the test their gains
    and trims wandered and the returning tone showed images at -54 to
    -58 dBc. With the mean-removed power every qualifier window froze and the
-   images stayed at -76.9 dBc or lower. The default threshold freezes a
-   signal below -39 dBFS (16 LSB rms) whatever the offsets.
+   images stayed at -76.9 dBc or lower (``make test`` repeats one channel
+   pair in ``test_cal_model``). The default threshold freezes a
+   signal below -39 dBFS (16 LSB rms) whatever the offsets. Note that a tone
+   exactly on an even multiple of fs/(2M) is a constant in every sub-ADC, so
+   it fails the power test as well as the tone test.
 
 Tone
    Near k fs/(2M) (M = Lr) each sub-ADC sees an almost periodic signal. For
@@ -259,7 +263,10 @@ Band
    sub-ADC bin below it, with F = 1024 and 8192 and two seeds. Each entry is
    the worst spur of the 48 runs after 128 windows, or "frozen" where every
    squares window of every run was frozen and the gains and trims kept their
-   starting values.
+   starting values. The runs use the closed-loop study of the reference
+   model (``dv/model/cal_study.py`` with a second tone). ``make test`` repeats
+   the 0.2 fs rows at 30, 45 and 56 dB and the TRACK case below
+   (``test_cal_model``).
 
    ================ ================ ================ ================
    second tone      on the multiple  0.5 bin off      1 bin off
