@@ -603,7 +603,7 @@ offset name             type  fields
                               [7:6] GEAR_SKEW (each the coarsest gear over
                               the group's reference sets), [8] FROZEN, [11:9]
                               FREEZE_REASON (bit 9 overload, 10 power,
-                              11 tone), [12] CONVERGED
+                              11 tone or band), [12] CONVERGED
 0x28   CAL_WINDOWS      RC    windows completed, qualifier and frozen
                               windows included, discarded ones not
 ====== ================ ===== ===================================================
