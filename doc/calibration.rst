@@ -206,10 +206,10 @@ Power
    and trims wandered and the returning tone showed images at -54 to
    -58 dBc. With the mean-removed power every qualifier window froze and the
    images stayed at -76.9 dBc or lower (``make test`` repeats one channel
-   pair in ``test_cal_model``). The default threshold freezes a
-   signal below -39 dBFS (16 LSB rms) whatever the offsets. Note that a tone
-   exactly on an even multiple of fs/(2M) is a constant in every sub-ADC, so
-   it fails the power test as well as the tone test.
+   pair in ``test_cal_model``). The default threshold freezes a signal below
+   -39 dBFS (16 LSB rms) whatever the offsets. Note that a tone exactly on
+   an even multiple of fs/(2M) is a constant in every sub-ADC, so it fails
+   the power test as well as the tone test.
 
 Tone
    Near k fs/(2M) (M = Lr) each sub-ADC sees an almost periodic signal. For
@@ -246,9 +246,9 @@ Band
    frequency, which is where a tone at an odd multiple of fs/(2M) lands. For
    a tone at the band centre, B and P/2^16 are both W^2 times its power
    summed over the sub-ADCs, where W = W10 * 2^(w-26) is the sum of the
-   weights. P is the tapered power
-   with each sub-ADC's weighted mean removed, so B << 16 over P is the share of
-   the window's power that lies at the odd band centres. The test freezes
+   weights. P is the tapered power with each sub-ADC's weighted mean
+   removed, so B << 16 over P is the share of the window's power that lies
+   at the odd band centres. The test freezes
    the window when that share exceeds 2^-17 (-51.2 dB). The taper's main lobe
    spans +-4 sub-ADC bins of 1/N, so the test sees a tone up to about 1/N of
    the sub-ADC rate off the centre at nearly full weight (3.3 dB less at one
@@ -259,8 +259,8 @@ Band
 
    The table gives the trade-off measured in the model on the small build
    with w = 10. The input is a -1 dBFS tone at 0.02, 0.2, 0.3131, 0.4413,
-   0.47 or 0.48 fs and a second tone at fs/8 or 3fs/8, on the multiple or 0.5 or 1
-   sub-ADC bin below it, with F = 1024 and 8192 and two seeds. Each entry is
+   0.47 or 0.48 fs and a second tone at fs/8 or 3fs/8, on the multiple or
+   0.5 or 1 sub-ADC bin below it, with F = 1024 and 8192 and two seeds. Each entry is
    the worst spur of the 48 runs after 128 windows, or "frozen" where every
    squares window of every run was frozen and the gains and trims kept their
    starting values. The runs use the closed-loop study of the reference
@@ -282,8 +282,8 @@ Band
    The worst entries come from the tones at 0.47 and 0.48 fs, whose spurs
    without a second tone reach -75.7 dBc in the same kind of run. One run at
    0.48 fs with the second tone 53 dB down missed the -75 dBc target by
-   0.2 dB. With the
-   first tone at 0.2 fs every run that passed ended at -82.3 dBc or lower.
+   0.2 dB. With the first tone at 0.2 fs every run that passed ended at
+   -82.3 dBc or lower.
    When a second tone 30 dB down appears at fs/8 after TRACK is reached,
    every squares window is frozen and the spurs stay at -83.9 dBc or lower.
 
@@ -291,13 +291,13 @@ Band
    about 2^-9 of its power within the main lobe of the odd band centres at
    w = 10, and the share halves with each step of w. In the model a white
    input froze every squares window up to w = 16 and none at w = 20. One
-   window cannot do better, because B of a white input varies by about 70%
-   from window to window (a chi-square of Lr degrees of freedom), far more
-   than the 2^-17 that a tone 51 dB down adds to the share. A broadband
-   input therefore holds the gains and trims at short windows, and software
-   that expects one should set WINDOW_LOG2 to 10 (w = 20) and read the tone
-   bit of FREEZE_REASON with FROZEN as a sign of it.
-   Thermal noise of 0.5 LSB rms under a tone at the power threshold
+   window cannot do better, because the share of a white input varies by
+   about 70% of its 2^-9 from window to window (a chi-square of Lr degrees
+   of freedom), far more than the 2^-17 that a tone 51 dB down adds. A
+   broadband input therefore holds the gains and trims at short windows,
+   and software that expects one should set WINDOW_LOG2 to 10 (w = 20) and
+   take the tone bit of FREEZE_REASON with FROZEN as a sign of it. Thermal
+   noise of 0.5 LSB rms under a tone at the power threshold
    (-39 dBFS) froze 1 to 3% of the squares windows, and none for a tone 3 dB
    louder. Multi-tone and band-limited signals with nothing near an odd band
    centre are not affected.
