@@ -308,8 +308,10 @@ Band
    but when the tone is 1 or 2 sub-ADC bins off and keeps its phase from one
    window start to the next, it parks the offsets. With the second tone 30 dB
    down at fs/4 or fs/2 and F = 8192, the model showed spurs of -33 and
-   -30 dBc 1 bin off fs/4 and fs/2, and -44 and -40 dBc 2 bins off. This
-   case is open.
+   -30 dBc 1 bin off fs/4 and fs/2, and -44 and -40 dBc 2 bins off. The
+   error follows the tone level about one for one and depends on F and on
+   the tone's phase, and a second tone 50 dB down still gave -59.6 dBc
+   (2 bins off fs/2, F = 8192). This case is open.
 
 Updates
 -------
