@@ -232,6 +232,27 @@ async def band_freeze(dut):
 
 
 @cocotb.test()
+async def band_freeze_pair(dut):
+    """In pair mode the band test looks at the odd multiples of fs/(4L) of the merged stream."""
+    bench = Bench(dut, pair=True, seed=11)
+    await bench.start()
+    await bench.enable()
+    source = bench.sources[0]
+    main = source.adc.tones[0]
+    main.frequency = 0.2
+    for _ in range(4):
+        await bench.window()
+    source.adc.tones.append(analog.Tone(main.amplitude * 10 ** (-30 / 20), 3 / (2 * bench.set_lanes), 0.4))
+    for _ in range(6):
+        await bench.window()
+    assert bench.model.sets[0].in_band
+    source.adc.tones.pop()
+    for _ in range(4):
+        await bench.window()
+    assert not bench.model.sets[0].in_band
+
+
+@cocotb.test()
 async def hold_enable_and_discard(dut):
     """HOLD discards the running window and resumes with a qualifier window; ENABLE restarts the loops."""
     bench = Bench(dut, pair=False, seed=9)
