@@ -580,6 +580,11 @@ late come to -75 dBc. With twice the noise one run in 36 missed the target
 gains after about 50 and the trims after about 80 (up to 120 at 0.02 fs, where
 skew hardly matters). TRACK is entered after about 210 windows.
 
+Runs like those of the first row (17 tones, F = 1024 and 8192, three seeds,
+read after 128 and 144 windows) were repeated with the band test and the
+mean-removed power test in the model and without them. No window froze, and
+both gave the same worst spur (-75.7 dBc) and median (-83.2 dBc).
+
 The taper removes the error of frame-locked tones. Over F = 1024, 4096, 8192 and 12288 and two seeds,
 the worst spur after 128 windows was:
 
