@@ -109,6 +109,7 @@ kind        quantity     accumulated over n = 0 .. N-1
 all         OVR_k        overrange bits of the window samples
 squares     SUM_k        u_k[n]
 squares     SQ_k         u_k[n] * y_k[n]
+squares     ALT_k        (-1)^n * u_k[n]
 adjacent    SUM_k        u_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
 qualifier   DSQ_k        (y_k[n+1] - y_k[n])^2
@@ -121,7 +122,10 @@ The weighted sample is ``u_k[n] = (a[n] * y_k[n] + 2^15) >>> 16``, where
 sub-ADC. u_k[n] fits in 16 bits. All accumulators are exact. For w = 20,
 SQ_k and ADJ_k need 51 bits signed, DSQ_k 52 bits and SSQ_k 53 bits unsigned
 (SSQ_k reaches 2^52 when every sample is -32768), PS_k 38
-bits and SUM_k 36 bits signed.
+bits, and SUM_k and ALT_k 36 bits signed. ALT_k needs no multiplier,
+because it sums the weighted sample that SUM_k already uses. It is kept in
+the accumulator of ADJ_k, which squares windows leave idle, so each sub-ADC
+only gains a negated copy of the weighted sample and its register.
 
 The squares and adjacent windows use two multipliers per sub-ADC, one for
 u_k[n] and one for the product. The qualifier window uses the same two
@@ -174,49 +178,171 @@ group, so a set that starts to run again joins it wherever it stands.
 Qualifier
 ---------
 
-The qualifier judges each reference set from its own sums over its sub-ADCs,
-with N = 2^w and c = CAL_QUAL_TONE (Q0.16)::
+The qualifier judges each reference set from its own sums over its sub-ADCs.
+A qualifier window gives the set its verdict, which gates the squares and
+adjacent windows that follow. Overload is also judged in the squares and
+adjacent windows and freezes only its own window. The band test is judged
+in every squares window, and its result holds until the next squares
+window. With N = 2^w and c = CAL_QUAL_TONE (Q0.16), the qualifier window
+gives::
 
     D = sum DSQ_k        S = sum SSQ_k        V = sum (PS_k^2 >> w)
 
-=========== ========================================================================
-reason      freeze when
-=========== ========================================================================
-overload    sum OVR_k > CAL_QUAL_OVR, judged in every window
-power       D + S < CAL_QUAL_POWER << (w + 10 + log2 Lr)
-tone        2^17 * D <= (2^16 - c) * (D + S), or
+and the squares window gives::
+
+    B = sum ALT_k^2      P = ((W10 * sum SQ_k) << (w - 10)) - ((sum SUM_k^2) << 16)
+
+=========== ======================================================= ==============
+reason      freeze when                                             window
+=========== ======================================================= ==============
+overload    sum OVR_k > CAL_QUAL_OVR                                every window
+power       D + S - V < CAL_QUAL_POWER << (w + 10 + log2 Lr)        qualifier
+tone        2^17 * D <= (2^16 - c) * (D + S), or                    qualifier
             2^17 * (S - V) <= (2^16 - c) * (D + S - V)
-=========== ========================================================================
+tone (band) B << 33 > P                                             squares
+=========== ======================================================= ==============
 
 All terms are exact integers. The multiplications run once per window and can
-be done serially. Power and tone come from the qualifier window only. An
-overload in a squares or adjacent window freezes that window alone.
+be done serially. A squares window frozen by overload or by the band test
+makes no update, so the gain and skew updates of its turn are skipped.
 
-Here is why the tone test works. Near k fs/(2M) (M = Lr) each sub-ADC sees an
-almost periodic signal. For even k it sees a slow tone, so the step
-y[n+1] - y[n] is small. For odd k it sees a tone near its own Nyquist
-frequency, so y[n+1] + y[n] is small once the mean is removed. Since
-d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2, (D + S)/4 is the raw power and
-(D + S - V)/4 the mean-removed power, all from the same window. For a tone of
-sub-ADC phase step theta the first test reads cos(theta) >= c and the second
--cos(theta) >= c. With the default c = 65503 (cos(0.01 pi)) the band is
-+-1% of fs/(2M) around every multiple, that is +-0.00125 fs on the small
-build, +-0.000625 fs on the large build and +-0.0003125 fs in pair mode. The
-model puts the edge at 0.00126 to 0.00130 fs on the small build with
-w = 10, for k = 1 to 4 and +-32 LSB offsets.
+A set that fails the band test stays frozen, with the tone bit of
+FREEZE_REASON set, until a squares window passes the test. That squares
+window makes its own updates when the verdict allows. The qualifier and
+adjacent windows of a band-frozen set make no update. The squares windows
+keep running for such a set, because the rotation only stays on qualifier
+windows while every set is frozen by its verdict. While every set is frozen
+by its verdict or by the band test, windows run at the tracking rate. A
+steady signal therefore raises one CAL_IRQ_FREEZE_ON when the band test
+first fails and one CAL_IRQ_FREEZE_OFF when it passes again. ENABLE rising
+and HOLD clearing clear the band result together with the verdict.
 
-The small quantity is measured directly, so a power change only scales the
-threshold. A 1% power step inside the window moves the band edge by less
-than 1% of its width. Comparing lag products with the squares of an earlier
-window instead fails on a 0.1% power change between the two windows. The mean is
-removed only in the odd test, because for even k the tone shows up as a
-per-window DC that must stay in the raw power.
+Power
+   Since d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2, (D + S)/4 is the raw power of the
+   window and (D + S - V)/4 its power with each sub-ADC's own mean removed.
+   We test the mean-removed power, because re-centering leaves the common
+   offset of the sub-ADCs in the output. For example, an idle input with
+   0.5 LSB rms noise and offsets of +30, +25, +12 and +13 LSB keeps 20 LSB of
+   common DC. Its raw power is 405 LSB^2 and passes the default threshold of
+   256, while its mean-removed power is 0.32 LSB^2. In the model, three
+   channels with these offsets that had reached TRACK on a tone at 0.48 fs
+   were given 300 idle windows. With the raw power in the test their gains
+   and trims wandered and the returning tone showed images at -54 to
+   -58 dBc. With the mean-removed power every qualifier window froze and the
+   images stayed at -76.9 dBc or lower (``make test`` repeats one channel
+   pair in ``test_cal_model``). The default threshold freezes a signal below
+   -39 dBFS (16 LSB rms) whatever the offsets. Note that a tone exactly on
+   an even multiple of fs/(2M) is a constant in every sub-ADC, so it fails
+   the power test as well as the tone test.
+
+Tone
+   Near k fs/(2M) (M = Lr) each sub-ADC sees an almost periodic signal. For
+   even k it sees a slow tone, so the step y[n+1] - y[n] is small. For odd k
+   it sees a tone near its own Nyquist frequency, so y[n+1] + y[n] is small
+   once the mean is removed. For a tone of sub-ADC phase step theta the first
+   test reads cos(theta) >= c and the second -cos(theta) >= c. With the
+   default c = 65503 (cos(0.01 pi)) the band is +-1% of fs/(2M) around every
+   multiple, that is +-0.00125 fs on the small build, +-0.000625 fs on the
+   large build and +-0.0003125 fs in pair mode. The model puts the edge at
+   0.00126 to 0.00130 fs on the small build with w = 10, for k = 1 to 4 and
+   +-32 LSB offsets.
+
+   The small quantity is measured directly, so a power change only scales the
+   threshold. A 1% power step inside the window moves the band edge by less
+   than 1% of its width. Comparing lag products with the squares of an
+   earlier window instead fails on a 0.1% power change between the two
+   windows. The mean is removed only in the odd test, because for even k the
+   tone shows up as a per-window DC that must stay in the raw power.
+
+Band
+   The tone test only catches a tone that carries most of the window's power.
+   A weaker tone at an odd multiple still sits at a fixed level in every
+   sub-ADC, so it biases SQ_k and ADJ_k and parks the gains and trims. With a
+   -1 dBFS tone at 0.2 fs, a tone exactly at fs/8 or 3fs/8 at -30 dB below it
+   left images at -65 and -63 dBc after 128 windows in the model, and the
+   images grow by about 20 dB for every 10 dB of the weaker tone. The bias
+   of ADJ_k does not depend on the first tone, but the skew rule turns it
+   into a trim error that grows as 1/sin(2 pi f1/fs), so a given second tone
+   costs 17.6 dB more near 0.02 and 0.48 fs than at 0.2 fs. Near 0.48 fs a
+   tone 42 dB down still gave -67 dBc and one 48 dB down -72 dBc.
+
+   ALT_k is the taper-weighted content of sub-ADC k at its own Nyquist
+   frequency, which is where a tone at an odd multiple of fs/(2M) lands. For
+   a tone at the band centre, B and P/2^16 are both W^2 times its power
+   summed over the sub-ADCs, where W = W10 * 2^(w-26) is the sum of the
+   weights. P is the tapered power with each sub-ADC's weighted mean
+   removed, so B << 16 over P is the share of the window's power that lies
+   at the odd band centres. The test freezes
+   the window when that share exceeds 2^-17 (-51.2 dB). The taper's main lobe
+   spans +-4 sub-ADC bins of 1/N, so the test sees a tone up to about 1/N of
+   the sub-ADC rate off the centre at nearly full weight (3.3 dB less at one
+   bin) and nothing outside the lobe. A tone outside the exclusion band leaks
+   less than -90 dB into ALT_k, so the band test does not freeze it. P is
+   zero or slightly negative only for a window without AC power, which the
+   test freezes and the power test freezes as well.
+
+   The table gives the trade-off measured in the model on the small build
+   with w = 10. The input is a -1 dBFS tone at 0.02, 0.2, 0.3131, 0.4413,
+   0.47 or 0.48 fs and a second tone at fs/8 or 3fs/8, on the multiple or
+   0.5 or 1 sub-ADC bin below it, with F = 1024 and 8192 and two seeds. Each entry is
+   the worst spur of the 48 runs after 128 windows, or "frozen" where every
+   squares window of every run was frozen and the gains and trims kept their
+   starting values. The runs use the closed-loop study of the reference
+   model (``dv/model/cal_study.py`` with a second tone). ``make test`` repeats
+   the 0.2 fs rows at 30, 45 and 56 dB and the TRACK case below
+   (``test_cal_model``).
+
+   ================ ================ ================ ================
+   second tone      on the multiple  0.5 bin off      1 bin off
+   (dB below)       (dBc)            (dBc)            (dBc)
+   ================ ================ ================ ================
+   45               frozen           frozen           frozen
+   50               frozen           frozen           -77.4
+   51.5             -76.1            -78.3            -76.4
+   53               -74.8            -76.9            -76.9
+   56               -77.5            -76.2            -75.1
+   ================ ================ ================ ================
+
+   The worst entries come from the tones at 0.47 and 0.48 fs, whose spurs
+   without a second tone reach -75.7 dBc in the same kind of run. One run at
+   0.48 fs with the second tone 53 dB down missed the -75 dBc target by
+   0.2 dB. With the first tone at 0.2 fs every run that passed ended at
+   -82.3 dBc or lower.
+   When a second tone 30 dB down appears at fs/8 after TRACK is reached,
+   every squares window is frozen and the spurs stay at -83.9 dBc or lower.
+
+   The price is paid by signals with much broadband content. White noise has
+   about 2^-9 of its power within the main lobe of the odd band centres at
+   w = 10, and the share halves with each step of w. In the model a white
+   input froze every squares window up to w = 16 and none at w = 20. One
+   window cannot do better, because the share of a white input varies by
+   about 70% of its 2^-9 from window to window (a chi-square of Lr degrees
+   of freedom), far more than the 2^-17 that a tone 51 dB down adds. A
+   broadband input therefore holds the gains and trims at short windows,
+   and software that expects one should set WINDOW_LOG2 to 10 (w = 20) and
+   take the tone bit of FREEZE_REASON with FROZEN as a sign of it. Thermal
+   noise of 0.5 LSB rms under a tone at the power threshold
+   (-39 dBFS) froze 1 to 3% of the squares windows, and none for a tone 3 dB
+   louder. Multi-tone and band-limited signals with nothing near an odd band
+   centre are not affected.
+
+   Note that the band test does not look at even multiples. A weak tone at an
+   even multiple reads as a per-sub-ADC offset. Exactly on the multiple the
+   offset loop takes it out of the output and the images stay below -86 dBc,
+   but when the tone is 1 or 2 sub-ADC bins off and keeps its phase from one
+   window start to the next, it parks the offsets. With the second tone 30 dB
+   down at fs/4 or fs/2 and F = 8192, the model showed spurs of -33 and
+   -30 dBc 1 bin off fs/4 and fs/2, and -44 and -40 dBc 2 bins off. The
+   error follows the tone level about one for one and depends on F and on
+   the tone's phase, and a second tone 50 dB down still gave -59.6 dBc
+   (2 bins off fs/2, F = 8192). This case is open.
 
 Updates
 -------
 
 Updates are made after squares and adjacent windows, for each reference set
-whose latest verdict is a pass and whose window is not overloaded. Offsets
+whose latest verdict is a pass and whose window is not frozen on its own
+(overload, or the band test in a squares window). Offsets
 update after both kinds. Gains and trims update after the adjacent window,
 from the squares window just before it and the adjacent window itself, so the
 gains and trims are the same in both. When that squares window made no
@@ -383,8 +509,9 @@ Tracking rate
    The next window waits until (I - 1) * (2^w + 512) cycles have passed since
    the update enable fell, where I = max(TRACK_INTERVAL, 16), when every set
    that finished the window just done is in TRACK, late or frozen by its
-   verdict. A set counts as frozen here when its latest verdict has a reason
-   set. Sets that did not take part or were dropped are left out, so a
+   verdict or by the band test. A set counts as frozen here when its latest
+   verdict has a reason set or its latest squares window failed the band
+   test. Sets that did not take part or were dropped are left out, so a
    stopped, idle or stuck channel never keeps its partner at the back-to-back
    rate for long. For example, with channel 2g in TRACK and channel 2g+1
    frozen for low power in ACQUIRE, every window waits the gap. A stuck
@@ -398,8 +525,9 @@ Tracking rate
    its qualifier window.
 
 Freeze
-   A reference set is frozen while its latest verdict has a reason set, and
-   for a squares or adjacent window that was overloaded. A frozen set makes
+   A reference set is frozen while its latest verdict has a reason set or
+   its latest squares window failed the band test, and for a squares or
+   adjacent window that was overloaded. A frozen set makes
    no update. The group's FROZEN status is set while any running set is
    frozen.
    CAL_IRQ_FREEZE_ON is raised when FROZEN rises and CAL_IRQ_FREEZE_OFF when
@@ -440,7 +568,7 @@ CAL_GEAR_GAIN       gain steps, Q2.14 LSB (64, 16, 4, 1)
 CAL_GEAR_SKEW       trim steps, codes (8, 4, 2, 1)
 CAL_REVERSALS       SHIFT (4) and CONVERGE (8) settle events, SKEW_AVERAGE (4)
 CAL_QUAL_OVR        overrange count per window and reference set (16)
-CAL_QUAL_POWER      mean square in LSB^2 (256)
+CAL_QUAL_POWER      mean-removed mean square in LSB^2 (256)
 CAL_QUAL_TONE       c in Q0.16 (65503)
 CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller
 CAL_STATUS          state, lowest gear of each quantity, FROZEN, FREEZE_REASON (OR
@@ -520,6 +648,11 @@ late come to -75 dBc. With twice the noise one run in 36 missed the target
 (0.47 fs, -74.6 dBc). The offsets reach gear 3 after about 30 windows, the
 gains after about 50 and the trims after about 80 (up to 120 at 0.02 fs, where
 skew hardly matters). TRACK is entered after about 210 windows.
+
+Runs like those of the first row (17 tones, F = 1024 and 8192, three seeds,
+read after 128 and 144 windows) were repeated with the band test and the
+mean-removed power test in the model and without them. No window froze, and
+both gave the same worst spur (-75.7 dBc) and median (-83.2 dBc).
 
 The taper removes the error of frame-locked tones. Over F = 1024, 4096, 8192 and 12288 and two seeds,
 the worst spur after 128 windows was:

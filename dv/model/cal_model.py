@@ -50,6 +50,9 @@ QUANTITIES = ("offset", "gain", "skew")
 LAST_GEAR = 3
 LATE_WINDOWS = 512  # windows finished in ACQUIRE after which a set is late
 
+# In-band level that freezes a squares window, 2^-17 of its tapered power
+BAND_LOG2 = 17
+
 
 def taper_table():
     """Four-term Blackman-Harris taper, 1024 unsigned 16-bit words, symmetric about 511.5."""
@@ -98,6 +101,7 @@ class WindowStats:
     ovr: list
     total: list = field(default_factory=list)  # taper-weighted sum, squares and adjacent windows
     product: list = field(default_factory=list)  # weighted square or weighted adjacent product
+    alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
     pair_sum: list = field(default_factory=list)
@@ -138,6 +142,9 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     other = block if kind == SQUARES else following
     stats.total = [int(v) for v in weighted.sum(axis=0)]
     stats.product = [int(v) for v in (weighted * other).sum(axis=0)]
+    if kind == SQUARES:
+        alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
+        stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
     return stats
 
 
@@ -150,16 +157,23 @@ def qualify(stats, lanes, config):
     diff = sum(stats.diff_sq)
     pair = sum(stats.sum_sq)
     power = diff + pair
-    if power < config.qual_power << (stats.log2n + 10 + (lanes.bit_length() - 1)):
+    dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
+    if power - dc < config.qual_power << (stats.log2n + 10 + (lanes.bit_length() - 1)):
         reasons |= FREEZE_POWER
 
-    dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
     margin = (1 << 16) - config.qual_tone_c
     even = (diff << 17) <= margin * power
     odd = ((pair - dc) << 17) <= margin * (power - dc)
     if even or odd:
         reasons |= FREEZE_TONE
     return reasons
+
+
+def band_content(stats):
+    """True when a squares window holds more than 2^-17 of its power near an odd band centre."""
+    band = sum(a * a for a in stats.alternating)
+    power = (taper_sum(TAPER_BITS) * sum(stats.product) << (stats.log2n - TAPER_BITS)) - (sum(t * t for t in stats.total) << 16)
+    return band << (16 + BAND_LOG2) > power
 
 
 @dataclass
@@ -206,13 +220,23 @@ class ReferenceSet:
         self.reversals = {q: [0] * self.lanes for q in QUANTITIES}
         self.verdict = None
         self.overloaded = False
+        self.in_band = False
         self.squares = None
         self.skew_sum = [0] * self.lanes
         self.skew_count = 0
 
     @property
     def frozen(self):
-        return bool(self.verdict) or self.overloaded
+        return bool(self.verdict) or self.overloaded or self.in_band
+
+    @property
+    def window_reasons(self):
+        return (FREEZE_OVERLOAD if self.overloaded else 0) | (FREEZE_TONE if self.in_band else 0)
+
+    @property
+    def held(self):
+        """Frozen by the verdict or by the band test, as the tracking rate counts it."""
+        return bool(self.verdict) or self.in_band
 
     @property
     def late(self):
@@ -370,6 +394,7 @@ class CalSequencer:
             for ref in self.sets:
                 ref.verdict = None
                 ref.overloaded = False
+                ref.in_band = False
                 ref.squares = None
                 ref.skew_sum = [0] * ref.lanes
                 ref.skew_count = 0
@@ -395,11 +420,11 @@ class CalSequencer:
     def tracking_rate(self):
         """True when the next window waits the tracking interval.
 
-        Decided over the sets that finished the window just done: each must be in TRACK, late or
-        frozen by its verdict.
+        Decided over the sets that finished the window just done: each must be in TRACK, late, or
+        frozen by its verdict or the band test.
         """
         taking = [ref for ref, took in zip(self.sets, self.taking) if took]
-        return bool(taking) and all(ref.tracking or ref.late or ref.verdict for ref in taking)
+        return bool(taking) and all(ref.tracking or ref.late or ref.held for ref in taking)
 
     @property
     def converged(self):
@@ -448,12 +473,14 @@ class CalSequencer:
             shifting = not ref.tracking
             before = (list(ref.offset), list(ref.gain), list(ref.trim))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
+            if kind == SQUARES:
+                ref.in_band = band_content(window)
             done = False
             if kind == QUAL:
                 ref.verdict = qualify(window, ref.lanes, config)
                 ref.overloaded = False
                 ref.squares = None
-            elif ref.verdict == 0 and not ref.overloaded:
+            elif ref.verdict == 0 and not ref.window_reasons:
                 done = True
                 if config.offset_en:
                     ref.update_offset(window, config, shifting)
@@ -465,7 +492,7 @@ class CalSequencer:
                     if config.skew_en and ref.update_skew(window, ref.squares, config, shifting):
                         events.add(IRQ_TRIM_RANGE)
             updated.append(done)
-            reasons.append((ref.verdict or 0) | (FREEZE_OVERLOAD if ref.overloaded else 0))
+            reasons.append((ref.verdict or 0) | ref.window_reasons)
             coefs_changed.append((ref.offset, ref.gain) != before[:2])
             trims_changed.append(ref.trim != before[2])
 
@@ -499,8 +526,7 @@ class CalSequencer:
         reasons = 0
         for ref, run in zip(self.sets, self.running):
             if run:
-                reasons |= ref.verdict or 0
-                reasons |= FREEZE_OVERLOAD if ref.overloaded else 0
+                reasons |= (ref.verdict or 0) | ref.window_reasons
         return {
             "state": self.state,
             "gear_offset": min(ref.gear["offset"] for ref in chosen),

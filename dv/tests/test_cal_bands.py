@@ -107,7 +107,8 @@ async def test_band_freeze(dut, band):
                 adc.trims[:] = 0
             expected, _ = expected_reasons(probe, GROUPS)
             frozen = name.startswith(("centre", "inside"))
-            assert all(r == (cm.FREEZE_TONE if frozen else 0) for r in expected.values()), f"model reasons {expected} at {name}"
+            # A tone on an even multiple is nearly constant in each sub-ADC, so it fails the power test as well
+            assert all(bool(r & cm.FREEZE_TONE) if frozen else r == 0 for r in expected.values()), f"model reasons {expected} at {name}"
 
             states, irqs, counts = await first_verdict(env, drive, benches, [frequency] * CHANNELS)
             for bench, state, irq in zip(benches, states, irqs):

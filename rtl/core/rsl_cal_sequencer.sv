@@ -37,6 +37,7 @@ module rsl_cal_sequencer
     // Qualifier
     output logic                              qual_start,
     output logic                              qual_full,
+    output logic                              qual_band,
     output logic                              qual_pair_mode,
     output logic        [           3:0]      qual_window_log2_m10,
     output logic        [          15:0]      qual_ovr_thresh,
@@ -73,6 +74,7 @@ module rsl_cal_sequencer
   localparam logic [1:0] KIND_ADJACENT = 2'd2;
 
   localparam logic [2:0] REASON_OVERLOAD = 3'b001;
+  localparam logic [2:0] REASON_TONE = 3'b100;
 
   // Windows finished in ACQUIRE after which a set is late
   localparam int unsigned LATE_WINDOWS = 512;
@@ -117,6 +119,7 @@ module rsl_cal_sequencer
   logic [1:0] verdict_valid_q;
   logic [1:0][2:0] verdict_q;
   logic [1:0] overloaded_q;
+  logic [1:0] band_failed_q;
   logic [1:0] squares_valid_q;
   logic [1:0] stopped_q;
   logic [1:0] set_track_q;
@@ -164,12 +167,13 @@ module rsl_cal_sequencer
     all_verdicts_frozen = 1'b1;
     any_frozen = 1'b0;
     for (int s = 0; s < 2; s++) begin
-      set_pass[s] = finished_q[s] && verdict_valid_q[s] && verdict_q[s] == '0 && !overloaded_q[s];
+      set_pass[s] = finished_q[s] && verdict_valid_q[s] && verdict_q[s] == '0 && !overloaded_q[s] &&
+          !band_failed_q[s];
       if (finished_q[s] && (!verdict_valid_q[s] || verdict_q[s] == '0)) begin
         all_verdicts_frozen = 1'b0;
       end
       if (set_used[s] && set_running[s] &&
-          ((verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s])) begin
+          ((verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] || band_failed_q[s])) begin
         any_frozen = 1'b1;
       end
     end
@@ -239,6 +243,7 @@ module rsl_cal_sequencer
   // Qualifier request
   assign qual_start = window_q == W_RUN && running && stats.done && !stats.discarded;
   assign qual_full = kind_q == KIND_QUAL;
+  assign qual_band = kind_q == KIND_SQUARES;
   assign qual_pair_mode = window_pair_q;
   assign qual_window_log2_m10 = window_cfg_q.window_log2_m10;
   assign qual_ovr_thresh = window_cfg_q.qual_ovr_thresh;
@@ -277,7 +282,7 @@ module rsl_cal_sequencer
   assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) + GAP_W'(GAP_EXTRA);
 
   // Finish of a window. The gap follows when every set that finished the window
-  // is in TRACK, late or frozen by its verdict.
+  // is in TRACK, late, or frozen by its verdict or the band test.
   logic [1:0] converge_now;
   logic [1:0] late_now;
   logic tracking_rate;
@@ -289,7 +294,8 @@ module rsl_cal_sequencer
       late_now[s] = finished_q[s] && !set_track_q[s] &&
           acquire_count_q[s] >= LATE_W'(LATE_WINDOWS - 1);
       if (finished_q[s] && !(set_track_q[s] || converge_now[s] || late_now[s] ||
-                             (verdict_valid_q[s] && verdict_q[s] != '0))) begin
+                             (verdict_valid_q[s] && verdict_q[s] != '0) ||
+                             band_failed_q[s])) begin
         tracking_rate = 1'b0;
       end
     end
@@ -316,6 +322,7 @@ module rsl_cal_sequencer
       verdict_valid_q <= '0;
       verdict_q       <= '0;
       overloaded_q    <= '0;
+      band_failed_q   <= '0;
       squares_valid_q <= '0;
       stopped_q       <= '0;
       set_track_q     <= '0;
@@ -427,8 +434,9 @@ module rsl_cal_sequencer
               end else if (finished_q[s]) begin
                 overloaded_q[s] <= qual_reasons[s][0];
                 if (kind_q == KIND_SQUARES) begin
+                  band_failed_q[s] <= qual_reasons[s][2];
                   squares_valid_q[s] <= verdict_valid_q[s] && verdict_q[s] == '0 &&
-                      !qual_reasons[s][0];
+                      !qual_reasons[s][0] && !qual_reasons[s][2];
                 end
               end
             end
@@ -525,6 +533,7 @@ module rsl_cal_sequencer
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
+        band_failed_q   <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
       end else if (pair_change) begin
@@ -533,6 +542,7 @@ module rsl_cal_sequencer
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
+        band_failed_q   <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
         if (window_q == W_REQUEST || window_q == W_RUN) begin
@@ -545,6 +555,7 @@ module rsl_cal_sequencer
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
+        band_failed_q   <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
       end
@@ -593,7 +604,7 @@ module rsl_cal_sequencer
         if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
         cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
-            (overloaded_q[s] ? REASON_OVERLOAD : 3'b000);
+            (overloaded_q[s] ? REASON_OVERLOAD : 3'b000) | (band_failed_q[s] ? REASON_TONE : 3'b000);
       end
     end
   end
