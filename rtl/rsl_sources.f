@@ -7,6 +7,7 @@ rtl/if/rsl_csr_if.sv
 rtl/if/rsl_trim_if.sv
 rtl/if/rsl_stats_if.sv
 rtl/if/rsl_sysref_if.sv
+rtl/if/rsl_cal_skew_if.sv
 rtl/lib/rsl_sync.sv
 rtl/core/rsl_corr_lane.sv
 rtl/core/rsl_correction.sv
@@ -35,6 +36,7 @@ rtl/core/rsl_qualifier.sv
 rtl/core/rsl_cal_mult.sv
 rtl/core/rsl_cal_wide.sv
 rtl/core/rsl_cal_gears.sv
+rtl/core/rsl_cal_skew.sv
 rtl/core/rsl_cal_update.sv
 rtl/core/rsl_cal_apply.sv
 rtl/core/rsl_cal_sequencer.sv

@@ -19,8 +19,13 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .trim_update_ch(trim.update_ch),
     .trim_step(trim.step),
     .gear_skew(window_cfg_q.gear_skew),
-    .cross_saturated(u_update.cross_saturated),
     .cal_idle(state_q == CAL_IDLE),
     .gap_done(gap_done),
     .settle_done(settle_q == '0)
+);
+
+bind rsl_cal_skew rsl_cal_skew_chk u_cal_skew_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cross_saturated(bus.cross_saturated)
 );

@@ -23,7 +23,6 @@ module rsl_cal_chk
     input logic [               1:0]                            trim_update_ch,
     input logic [               1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step,
     input logic [              31:0]                            gear_skew,
-    input logic                                                 cross_saturated,
     input logic                                                 cal_idle,
     input logic                                                 gap_done,
     input logic                                                 settle_done
@@ -114,8 +113,5 @@ module rsl_cal_chk
 
   a_trim_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> step_in_range);
-
-  a_cross_term_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !cross_saturated);
 
 endmodule

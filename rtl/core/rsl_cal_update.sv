@@ -1,6 +1,8 @@
-// Sign-sign LMS update datapath of one calibration group. On each start it
-// updates one reference set from the result bank: offsets, then gains, then
-// trim moves. The work is serial over the set's sub-ADCs on one wide adder,
+// Sign-sign LMS update of one calibration group. On each start it updates one
+// reference set from the result bank: offsets, then gains, then trim moves.
+// This module sequences the passes and makes the offset and gain decisions,
+// the skew estimate sits in rsl_cal_skew and the new values are formed in
+// rsl_cal_apply. The work is serial over the set's sub-ADCs on one wide adder,
 // one comparator and a pair of narrow multipliers, and every flop enable is
 // low outside an update.
 module rsl_cal_update
@@ -73,7 +75,7 @@ module rsl_cal_update
   localparam int unsigned MULT_B_W = 27;
   localparam int unsigned PRODUCT_W = MULT_A_W + MULT_B_W;
   localparam int unsigned CHUNK_W = 26;
-  localparam int unsigned LAST_GEAR = 3;
+  localparam logic [1:0] LAST_GEAR = 2'd3;
 
   // Band products return in this cycle of the band phase
   localparam logic [COUNT_W-1:0] BAND_PRODUCT = COUNT_W'(MULT_LATENCY);
@@ -82,8 +84,6 @@ module rsl_cal_update
   // Taper sum of a 1024-sample window
   localparam logic [MULT_B_W-1:0] TAPER_SUM = 27'd24074974;
   localparam int unsigned GAIN_BAND_SHIFT = 14;
-  localparam int unsigned POWER_BITS = 16;
-  localparam int unsigned CROSS_MAX = 2 ** (MULT_A_W - 1) - 1;
 
   typedef logic [WIDE_W-1:0] wide_t;
 
@@ -154,9 +154,9 @@ module rsl_cal_update
   // Arithmetic units
   logic wide_operate, wide_load, wide_negate_x, wide_negate_y;
   wide_t wide_base, wide_x, wide_y, wide_result;
-  logic signed [MULT_A_W-1:0] mult_a;
-  logic signed [MULT_B_W-1:0] mult_b, mult_b_high;
-  logic signed [PRODUCT_W-1:0] product, product_high;
+  logic signed [ MULT_A_W-1:0] mult_a;
+  logic signed [ MULT_B_W-1:0] mult_b;
+  logic signed [PRODUCT_W-1:0] product;
 
   rsl_cal_wide #(
       .WIDTH(WIDE_W)
@@ -184,19 +184,6 @@ module rsl_cal_update
       .a      (mult_a),
       .b      (mult_b),
       .product(product)
-  );
-
-  // High chunks of the spacing pass
-  rsl_cal_mult #(
-      .A_W(MULT_A_W),
-      .B_W(MULT_B_W)
-  ) u_mult_high (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .enable (phase_q == U_SPACING),
-      .a      (mult_a),
-      .b      (mult_b_high),
-      .product(product_high)
   );
 
   // Comparator: |e| > band, with |e| of a negative e taken as ~e >= band. Each
@@ -237,40 +224,50 @@ module rsl_cal_update
   end
 
   // Working registers
-  wide_t total_q, adj_total_q, xsum_q, esum_q;
-  wide_t [NUM_SUBADC-1:0] spacing_q;
-  wide_t [NUM_SUBADC-1:0] skew_sum_q;
-  logic [3:0] skew_count_q[2];
+  wide_t total_q;
   logic [NUM_SUBADC-1:0][1:0] sign_q;
-  logic [MULT_A_W-1:0] twice_power_q;
-  logic signed [MULT_A_W-1:0] cross_q;
 
   // Read pipeline: data and tag arrive one cycle after the request
   logic read_valid_q;
   logic [COUNT_W-1:0] read_member_q;
-  logic [1:0] read_term_q;
 
-  // Spacing pass: three reads per sub-ADC, each multiplied in two chunks at once
-  logic [COUNT_W-1:0] spacing_member_q;
-  logic [1:0] spacing_slot_q;
-  logic mult_valid;
-  logic [1:0] mult_term;
-  logic [COUNT_W-1:0] mult_member;
-  logic [MULT_LATENCY-1:0] product_valid_q;
-  logic [MULT_LATENCY-1:0][1:0] product_term_q;
-  logic [MULT_LATENCY-1:0][COUNT_W-1:0] product_member_q;
-  logic [WIDE_LATENCY-1:0] spacing_end_q;
-  logic [WIDE_LATENCY-1:0][COUNT_W-1:0] spacing_end_member_q;
+  // Skew estimate
+  rsl_cal_skew_if #(.NUM_LANES(NUM_LANES)) skew ();
 
-  // Averaging of the skew estimate at the last gear
   logic averaging, average_final;
 
-  assign averaging = gear_q[set_q][Q_SKEW] == 2'(LAST_GEAR) && cfg.skew_average > 4'd1;
-  assign average_final = 4'(skew_count_q[set_q] + 1'b1) >= cfg.skew_average;
+  assign skew.adj_sum = phase_q == U_ADJ_SUM;
+  assign skew.norm = phase_q == U_NORM;
+  assign skew.spacing = phase_q == U_SPACING;
+  assign skew.xsum = phase_q == U_XSUM;
+  assign skew.position = phase_q == U_POSITION;
+  assign skew.esum = phase_q == U_ESUM;
+  assign skew.signs = phase_q == U_SIGN;
+  assign skew.count = count_q;
+  assign skew.members = members;
+  assign skew.set_bits = set_bits;
+  assign skew.pair = pair_q;
+  assign skew.set = set_q;
+  assign skew.last_gear = gear_q[set_q][Q_SKEW] == LAST_GEAR;
+  assign skew.skew_average = cfg.skew_average;
+  assign skew.clear_average = init || restart || drop_average;
+  assign skew.power_total = total_q;
+  assign skew.read_valid = read_valid_q;
+  assign skew.read_data = read_data[CHUNK_W+MULT_B_W-1:0];
+  assign skew.wide_result = wide_result;
+  assign skew.product = product;
+  assign averaging = skew.averaging;
+  assign average_final = skew.average_final;
+
+  rsl_cal_skew #(
+      .NUM_LANES(NUM_LANES)
+  ) u_skew (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bus  (skew.skew)
+  );
 
   // Operands of each phase
-  logic [COUNT_W-1:0] member_e;
-  logic [SUBADC_W-1:0] slot_e;
   logic [4:0] log2n;
 
   assign log2n = 5'd10 + 5'(cfg.window_log2_m10);
@@ -288,9 +285,6 @@ module rsl_cal_update
     wide_negate_y = 1'b0;
     mult_a = '0;
     mult_b = '0;
-    mult_b_high = '0;
-    member_e = '0;
-    slot_e = '0;
 
     case (phase_q)
       U_SUM, U_ADJ_SUM, U_COMPARE: begin
@@ -329,69 +323,25 @@ module rsl_cal_update
         wide_x = WIDE_W'(product) << (CHUNK_W * 32'(count_q - BAND_PRODUCT));
       end
 
-      U_SPACING: begin
-        // Reads ADJ_j, SQ_j and SQ_j+1 on slots 0, 1 and 2
-        read_en = spacing_member_q < members;
-        if (spacing_slot_q == 2'd2) begin
-          member_e = spacing_member_q + 1'b1;
-          if (member_e == members) begin
-            member_e = '0;
-          end
-        end else begin
-          member_e = spacing_member_q;
-        end
-        read_subadc = storage(SUBADC_W'(member_e), pair_q, set_q);
-        read_quantity = spacing_slot_q == 2'd0 ? QUANTITY_ADJ : QUANTITY_SQ;
-
-        mult_a = mult_term == 2'd0 ? $signed(twice_power_q) : cross_q;
-        mult_b = $signed({1'b0, read_data[CHUNK_W-1:0]});
-        mult_b_high = read_data[CHUNK_W+MULT_B_W-1:CHUNK_W];
-
-        // X_j = 2p * ADJ_j - c * SQ_j - c * SQ_j+1
-        wide_operate = product_valid_q[MULT_LATENCY-1];
-        wide_load = product_term_q[MULT_LATENCY-1] == 2'd0;
-        wide_x = WIDE_W'(product);
-        wide_y = WIDE_W'(product_high) << CHUNK_W;
-        wide_negate_x = product_term_q[MULT_LATENCY-1] != 2'd0;
-        wide_negate_y = product_term_q[MULT_LATENCY-1] != 2'd0;
-      end
-
-      U_XSUM, U_ESUM: begin
-        wide_operate = count_q < members;
-        wide_load = count_q == '0;
-        wide_x = spacing_q[SUBADC_W'(count_q)];
-      end
-
-      U_POSITION: begin
-        // E_k = E_k-1 + Lr * X_k-1 - X, for k = count + 1
-        wide_operate = count_q < members - 1'b1;
-        wide_load = count_q == '0;
-        wide_x = spacing_q[SUBADC_W'(count_q)] << set_bits;
-        wide_y = xsum_q;
-        wide_negate_y = 1'b1;
-      end
-
-      U_SIGN: begin
-        // Lr * E_k - sum E, plus the running sum when averaging. E_k sits in
-        // slot k-1, and E_0 in the last slot.
-        wide_operate = count_q < members;
-        wide_load = 1'b1;
-        slot_e = count_q == '0 ? SUBADC_W'(members - 1'b1) : SUBADC_W'(count_q - 1'b1);
-        wide_base = averaging ? skew_sum_q[storage(SUBADC_W'(count_q), pair_q, set_q)] : '0;
-        wide_x = spacing_q[slot_e] << set_bits;
-        wide_y = esum_q;
-        wide_negate_y = 1'b1;
+      U_SPACING, U_XSUM, U_POSITION, U_ESUM, U_SIGN: begin
+        read_en = skew.read_en;
+        read_subadc = skew.read_subadc;
+        read_quantity = skew.read_quantity;
+        wide_operate = skew.wide_operate;
+        wide_load = skew.wide_load;
+        wide_base = skew.wide_base;
+        wide_x = skew.wide_x;
+        wide_y = skew.wide_y;
+        wide_negate_x = skew.wide_negate_x;
+        wide_negate_y = skew.wide_negate_y;
+        mult_a = skew.mult_a;
+        mult_b = skew.mult_b;
       end
 
       default: begin
       end
     endcase
   end
-
-  // Spacing pass timing
-  assign mult_valid  = phase_q == U_SPACING && read_valid_q;
-  assign mult_term   = read_term_q;
-  assign mult_member = read_member_q;
 
   // Compare pass positions. A sign is judged one cycle after its wide result,
   // and the new value is proposed one cycle after that.
@@ -402,48 +352,6 @@ module rsl_cal_update
   assign sign_valid   = count_q >= COUNT_W'(WIDE_LATENCY + 2) && sign_member < members;
   assign value_member = count_q - COUNT_W'(WIDE_LATENCY + 3);
   assign value_valid  = count_q >= COUNT_W'(WIDE_LATENCY + 3) && value_member < members;
-
-  // Skew normalization: sh = max(bitlength(total) - 16, 0), p = total >> sh,
-  // c = adj >>> sh. The shift is registered before it is used. The c term is
-  // held to 18 bits, which every signal whose weighted power is not far below
-  // its unweighted power satisfies.
-  logic [6:0] norm_shift, norm_shift_q;
-  logic [MULT_A_W-1:0] norm_twice_power;
-  logic signed [MULT_A_W-1:0] norm_cross;
-  logic cross_saturated;
-
-  always_comb begin
-    logic [6:0] length;
-    length = '0;
-    for (int i = 0; i < WIDE_W; i++) begin
-      if (total_q[i]) begin
-        length = 7'(i + 1);
-      end
-    end
-    norm_shift = length > 7'(POWER_BITS) ? length - 7'(POWER_BITS) : '0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      norm_shift_q <= '0;
-    end else if (phase_q == U_NORM) begin
-      norm_shift_q <= norm_shift;
-    end
-  end
-
-  always_comb begin
-    wide_t correlation;
-    logic  fits;
-    norm_twice_power = MULT_A_W'(total_q >> norm_shift_q) << 1;
-    correlation = $signed(adj_total_q) >>> norm_shift_q;
-    fits = &correlation[WIDE_W-1:MULT_A_W-1] || ~|correlation[WIDE_W-1:MULT_A_W-1];
-    norm_cross = MULT_A_W'(correlation);
-    cross_saturated = 1'b0;
-    if (!fits) begin
-      norm_cross = correlation[WIDE_W-1] ? -MULT_A_W'(CROSS_MAX) - 1'b1 : MULT_A_W'(CROSS_MAX);
-      cross_saturated = phase_q == U_NORM && count_q == 7'd1;
-    end
-  end
 
   // Member in hand during the apply pass, which waits three cycles for the
   // common mode and the re-centering step, and ends one cycle after the last
@@ -620,7 +528,7 @@ module rsl_cal_update
         end
 
         U_SPACING: begin
-          if (spacing_end_q[WIDE_LATENCY-1] && spacing_end_member_q[WIDE_LATENCY-1] == members - 1'b1) begin
+          if (skew.spacing_done) begin
             count_q <= '0;
             phase_q <= U_XSUM;
           end
@@ -667,79 +575,23 @@ module rsl_cal_update
     if (!rst_n) begin
       read_valid_q  <= 1'b0;
       read_member_q <= '0;
-      read_term_q   <= '0;
     end else if (active || read_valid_q) begin
-      read_valid_q <= read_en;
-      if (phase_q == U_SPACING) begin
-        read_member_q <= spacing_member_q;
-        read_term_q   <= spacing_slot_q;
-      end else begin
-        read_member_q <= count_q;
-        read_term_q   <= '0;
-      end
-    end
-  end
-
-  // Spacing pass sequencing and product tags
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spacing_member_q     <= '0;
-      spacing_slot_q       <= '0;
-      product_valid_q      <= '0;
-      product_term_q       <= '0;
-      product_member_q     <= '0;
-      spacing_end_q        <= '0;
-      spacing_end_member_q <= '0;
-    end else if (phase_q != U_SPACING) begin
-      spacing_member_q <= '0;
-      spacing_slot_q   <= '0;
-      product_valid_q  <= '0;
-      spacing_end_q    <= '0;
-    end else begin
-      if (spacing_slot_q == 2'd2) begin
-        spacing_slot_q   <= '0;
-        spacing_member_q <= spacing_member_q + 1'b1;
-      end else begin
-        spacing_slot_q <= spacing_slot_q + 1'b1;
-      end
-
-      product_valid_q <= {product_valid_q[MULT_LATENCY-2:0], mult_valid};
-      product_term_q <= {product_term_q[MULT_LATENCY-2:0], mult_term};
-      product_member_q <= {product_member_q[MULT_LATENCY-2:0], mult_member};
-
-      spacing_end_q <= {
-        spacing_end_q[WIDE_LATENCY-2:0],
-        product_valid_q[MULT_LATENCY-1] && product_term_q[MULT_LATENCY-1] == 2'd2
-      };
-      spacing_end_member_q <= {
-        spacing_end_member_q[WIDE_LATENCY-2:0], product_member_q[MULT_LATENCY-1]
-      };
+      read_valid_q  <= read_en;
+      read_member_q <= count_q;
     end
   end
 
   // Working registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      total_q       <= '0;
-      adj_total_q   <= '0;
-      xsum_q        <= '0;
-      esum_q        <= '0;
-      band_q        <= '0;
-      spacing_q     <= '0;
-      sign_q        <= '0;
-      twice_power_q <= '0;
-      cross_q       <= '0;
+      total_q <= '0;
+      band_q  <= '0;
+      sign_q  <= '0;
     end else if (active) begin
       case (phase_q)
         U_SUM: begin
           if (count_q == members + COUNT_W'(WIDE_LATENCY)) begin
             total_q <= wide_result;
-          end
-        end
-
-        U_ADJ_SUM: begin
-          if (count_q == members + COUNT_W'(WIDE_LATENCY)) begin
-            adj_total_q <= wide_result;
           end
         end
 
@@ -759,38 +611,6 @@ module rsl_cal_update
           end
         end
 
-        U_NORM: begin
-          twice_power_q <= norm_twice_power;
-          cross_q <= norm_cross;
-        end
-
-        U_SPACING: begin
-          if (spacing_end_q[WIDE_LATENCY-1]) begin
-            spacing_q[SUBADC_W'(spacing_end_member_q[WIDE_LATENCY-1])] <= wide_result;
-          end
-        end
-
-        U_XSUM: begin
-          if (count_q == members + COUNT_W'(WIDE_LATENCY - 1)) begin
-            xsum_q <= wide_result;
-          end
-        end
-
-        U_POSITION: begin
-          if (count_q == '0) begin
-            spacing_q[SUBADC_W'(members-1'b1)] <= '0;
-          end
-          if (count_q >= COUNT_W'(WIDE_LATENCY)) begin
-            spacing_q[SUBADC_W'(count_q-COUNT_W'(WIDE_LATENCY))] <= wide_result;
-          end
-        end
-
-        U_ESUM: begin
-          if (count_q == members + COUNT_W'(WIDE_LATENCY - 1)) begin
-            esum_q <= wide_result;
-          end
-        end
-
         U_SIGN: begin
           if (!averaging || average_final) begin
             if (count_q >= COUNT_W'(WIDE_LATENCY) && count_q < members + COUNT_W'(WIDE_LATENCY)) begin
@@ -802,27 +622,6 @@ module rsl_cal_update
         default: begin
         end
       endcase
-    end
-  end
-
-  // Skew sums across windows
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skew_sum_q <= '0;
-      skew_count_q[0] <= '0;
-      skew_count_q[1] <= '0;
-    end else if (init || restart || drop_average) begin
-      skew_sum_q <= '0;
-      skew_count_q[0] <= '0;
-      skew_count_q[1] <= '0;
-    end else if (phase_q == U_SIGN && averaging) begin
-      if (count_q >= COUNT_W'(WIDE_LATENCY) && count_q < members + COUNT_W'(WIDE_LATENCY)) begin
-        skew_sum_q[storage(SUBADC_W'(count_q-COUNT_W'(WIDE_LATENCY)), pair_q, set_q)] <=
-            average_final ? '0 : wide_result;
-      end
-      if (count_q == members + COUNT_W'(WIDE_LATENCY)) begin
-        skew_count_q[set_q] <= average_final ? '0 : skew_count_q[set_q] + 1'b1;
-      end
     end
   end
 
