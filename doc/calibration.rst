@@ -254,28 +254,64 @@ Skew
    qualifier passes. The sequencer holds c to 18 bits, and its checker flags a
    window where that limit would bite.
 
-   At gear 3 the sequencer sums e_k over SKEW_AVERAGE adjacent windows and
-   moves the trims on the sign of the sum. The turns in between make no trim
-   change. Near 0.48 fs one adjacent window estimates a skew to about one code
-   rms at 0.5 LSB rms input noise, and the averaging keeps the dither of the
-   trims within a code.
+   At gear 3 the sequencer sums e_k over n = SKEW_AVERAGE adjacent windows
+   (0 acts as 1) and moves the trims once per sum, with a deadband. The turns
+   in between make no trim change. With p and sh of the window that completes
+   the sum::
+
+       a_k = sum of e_k over the n windows
+       B   = (n * Lr * p^2 << sh) >> 15
+       s_k = sign(a_k) if |a_k| > B, else 0
+       trim_k += step * s_k
+
+   Near 0.48 fs one adjacent window estimates a skew to about one code rms at
+   0.5 LSB rms input noise. One trim code alternating between neighbours is
+   already -75.2 dBc there on the small build, so without the band the trims
+   spend the spur budget dithering on noise. The band follows the signal
+   power as e_k does, but the size of one code in e_k also depends on the
+   tone. On the small build B is about 0.7 code at 0.48 fs and 12 codes at
+   0.02 fs, where a code is worth 28 dB less spur. An alternating trim error
+   as wide as the band works out at about -78 dBc at 0.48 fs and -81 dBc at
+   0.02 fs.
 
 Re-centering
    Sign-sign updates against a mean leave the common mode unobserved, so after
    each update the mean is pulled back. If the sum of offsets is at least
    Lr * step from zero, every offset moves one step toward zero. If the sum of
    gains minus Lr * 16384 is at least Lr * step from zero, every gain moves one
-   step toward unity. For trims, if the sum of (trim_k + move_k - CENTER) is
-   at least Lr from zero, every move_k changes by one code toward the center.
-   Re-centering acts per reference set, so in pair mode the trim mean is
-   taken over both channels.
+   step toward unity. Re-centering acts per reference set, so in pair mode the
+   trim mean is taken over both channels.
+
+   Trims are re-centered by one code r that is added to every move_k. With
+   C = sum (trim_k + move_k - CENTER), r = -sign(C) when |C| >= Lr and 0
+   otherwise. Here trim_k is the code before the update. A trim sits at MIN
+   when trim_k <= MIN and at MAX when trim_k >= MAX, and then the rules
+   below apply in order:
+
+   1. If a trim sits at MIN and its move_k is negative, r = +1.
+   2. Otherwise, if a trim sits at MAX and its move_k is positive, r = -1.
+   3. r becomes 0 if it points toward a limit that a trim sits at, or if
+      trims sit at both limits.
+
+   The set thus keeps its relative positions and gives up its mean when the
+   spread needs it. Take one channel of the large build with skews of +2 ps
+   on sub-ADC 0 and -2 ps on the other seven. Sub-ADC 0 must sit 160 codes
+   below the others, so centered on 128 it would need -12. With the plain
+   rule it clamps at 0, and at gear 3 the re-centering cancels the upward
+   moves of the others near 150, which leaves sub-ADC 0 about 9 codes late
+   and raises CAL_IRQ_TRIM_RANGE on every update. With the rules above the
+   move of sub-ADC 0 past MIN becomes a move of the others away from it, so
+   they climb to about 160 while sub-ADC 0 stays at 0 without a clamp.
 
 Limits
    Skew gear steps above 15 codes act as 15.
    No trim moves by more than the present skew step in one update:
    move_k is clamped to +-step after re-centering. A trim that would leave
-   MIN..MAX is clamped there and raises CAL_IRQ_TRIM_RANGE. Offsets are
-   clamped to -512..511 and gains to 0..65535 without an interrupt.
+   MIN..MAX is clamped there and raises CAL_IRQ_TRIM_RANGE. Because of the
+   re-centering rules this happens only while the spread of the set does not
+   fit the range, or when a step of more than one code points past a limit.
+   Offsets are clamped to -512..511 and gains to 0..65535 without an
+   interrupt.
 
 Gears, reversals and convergence
 --------------------------------
