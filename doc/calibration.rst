@@ -256,23 +256,27 @@ Skew
 
    At gear 3 the sequencer sums e_k over n = SKEW_AVERAGE adjacent windows
    (0 acts as 1) and moves the trims once per sum, with a deadband. The turns
-   in between make no trim change. With p and sh of the window that completes
-   the sum::
+   in between make no trim change. Every window of the sum adds its own share
+   to the band, with p, c and sh of that window::
 
        a_k = sum of e_k over the n windows
-       B   = (n * Lr * p^2 << sh) >> 15
+       B   = sum over the n windows of max((Lr * (p - c) * p << sh) >> 16, 0)
        s_k = sign(a_k) if |a_k| > B, else 0
        trim_k += step * s_k
 
    Near 0.48 fs one adjacent window estimates a skew to about one code rms at
    0.5 LSB rms input noise. One trim code alternating between neighbours is
    already -75.2 dBc there on the small build, so without the band the trims
-   spend the spur budget dithering on noise. The band follows the signal
-   power as e_k does, but the size of one code in e_k also depends on the
-   tone. On the small build B is about 0.7 code at 0.48 fs and 12 codes at
-   0.02 fs, where a code is worth 28 dB less spur. An alternating trim error
-   as wide as the band works out at about -78 dBc at 0.48 fs and -81 dBc at
-   0.02 fs.
+   spend the spur budget dithering on noise. For a tone at phase step theta
+   per sample, p - c is about p (1 - cos(theta)), so the band is wide only
+   near fs/2. On the small build it is about 0.7 code at 0.48 fs, 0.3 code at
+   0.44 fs and below 0.2 code from 0.02 to 0.4 fs (half of that on the large
+   build). An alternating trim error as wide as the band is about -78 dBc at
+   0.48 fs. A band of fixed size in e_k (p^2 instead of (p - c) * p) would
+   span a dozen codes at 0.02 fs, where the trims could then drift unseen and
+   show up as soon as the signal moves up in frequency. Since each window
+   adds its own share, a change of power within the n windows scales the
+   band and the sum alike.
 
 Re-centering
    Sign-sign updates against a mean leave the common mode unobserved, so after
@@ -307,11 +311,14 @@ Limits
    Skew gear steps above 15 codes act as 15.
    No trim moves by more than the present skew step in one update:
    move_k is clamped to +-step after re-centering. A trim that would leave
-   MIN..MAX is clamped there and raises CAL_IRQ_TRIM_RANGE. Because of the
-   re-centering rules this happens only while the spread of the set does not
-   fit the range, or when a step of more than one code points past a limit.
-   Offsets are clamped to -512..511 and gains to 0..65535 without an
-   interrupt.
+   MIN..MAX is clamped there and raises CAL_IRQ_TRIM_RANGE. The clamp
+   applies at every skew update to every trim of the set, moved or not, so a
+   trim that software or a change of MIN or MAX left outside the range is
+   brought to the limit, with the interrupt, at the next skew update. Apart
+   from that, the re-centering rules keep the clamp idle unless
+   the spread of the set does not fit the range or a step of more than one
+   code points past a limit. Offsets are clamped to -512..511 and gains to
+   0..65535 without an interrupt.
 
 Gears, reversals and convergence
 --------------------------------
