@@ -13,6 +13,8 @@ except ImportError:
 TONE_AMPLITUDE = 1825.0  # -1 dBFS
 SMALL_RATE = 2.3e9
 SMALL_LANES = 4
+LARGE_RATE = 4.6e9
+LARGE_LANES = 8
 
 # Timing of one window turn, in core cycles
 STATS_LATENCY = 8
@@ -76,31 +78,46 @@ class Scenario:
     offset_range: float = 32.0
     gain_range: float = 0.02
     skew_range: float = 2e-12
+    lanes: int = SMALL_LANES  # sub-ADCs per channel
+    rate: float = SMALL_RATE  # channel sample rate
+    pair: bool = False  # one reference set over both channels in merged order
+    skews: tuple = ()  # per channel, seconds, in place of random skews
 
 
 class LoopRun:
-    """Runs one group of two channels on the small build, window by window."""
+    """Runs one group of two channels window by window.
+
+    In pair mode the two channels sample in turn, so the group is modelled as one channel of 2L
+    sub-ADCs at twice the rate, in the merged order A0 B0 A1 B1.
+    """
 
     def __init__(self, scenario):
         self.scenario = scenario
-        self.lanes = SMALL_LANES
+        channels = 1 if scenario.pair else 2
+        self.lanes = scenario.lanes * (2 if scenario.pair else 1)
+        self.rate = scenario.rate * (2 if scenario.pair else 1)
         rng = np.random.default_rng(scenario.seed)
         self.adcs = []
-        for channel in range(2):
+        for channel in range(channels):
+            offsets = rng.uniform(-scenario.offset_range, scenario.offset_range, self.lanes)
+            gains = 1 + rng.uniform(-scenario.gain_range, scenario.gain_range, self.lanes)
+            skews = rng.uniform(-scenario.skew_range, scenario.skew_range, self.lanes)
+            if scenario.skews:
+                skews = np.asarray(scenario.skews[channel], dtype=float)
             self.adcs.append(
                 analog.TiAdc(
                     self.lanes,
-                    SMALL_RATE,
+                    self.rate,
                     [analog.Tone(scenario.amplitude, scenario.frequency, scenario.phase + channel)],
-                    offsets=rng.uniform(-scenario.offset_range, scenario.offset_range, self.lanes),
-                    gains=1 + rng.uniform(-scenario.gain_range, scenario.gain_range, self.lanes),
-                    skews=rng.uniform(-scenario.skew_range, scenario.skew_range, self.lanes),
+                    offsets=offsets,
+                    gains=gains,
+                    skews=skews,
                     noise=scenario.noise,
                     seed=scenario.seed * 10 + channel,
                 )
             )
         self.base_skews = [adc.skews.copy() for adc in self.adcs]
-        self.seq = cal_model.CalSequencer(scenario.config, self.lanes)
+        self.seq = cal_model.CalSequencer(scenario.config, self.lanes, sets=channels)
         self.seq.enable()
         self.cycle = 0
         self.busy = 0
@@ -125,11 +142,11 @@ class LoopRun:
 
     def _drift_at(self, sample):
         drift = np.zeros(self.lanes)
-        drift[1] = self.scenario.drift * sample / SMALL_RATE
+        drift[1] = self.scenario.drift * sample / self.rate
         return drift
 
     def _next_marker(self, sample):
-        frame = self.scenario.frame
+        frame = self.scenario.frame * (2 if self.scenario.pair else 1)
         return -(-sample // frame) * frame
 
     def run_window(self):
@@ -143,7 +160,7 @@ class LoopRun:
         amplitude = scenario.clip_amplitude if clipping else scenario.amplitude
 
         stats = []
-        for channel in range(2):
+        for channel in range(len(self.adcs)):
             y, over = self._samples(channel, start, count * self.lanes + self.lanes, amplitude)
             if not scenario.taper and kind != cal_model.QUAL:
                 stats.append(untapered_stats(y, over, config.log2n, self.lanes, kind))
@@ -170,9 +187,9 @@ class LoopRun:
         """Spur levels of both channels with the present coefficients and trims."""
         start = self._next_marker(self.cycle * self.lanes)
         levels = []
-        for channel in range(2):
+        for channel in range(len(self.adcs)):
             y, _ = self._samples(channel, start, count, self.scenario.amplitude)
-            levels.append(spur_levels(y, self.scenario.frequency, self.lanes, SMALL_RATE))
+            levels.append(spur_levels(y, self.scenario.frequency, self.lanes, self.rate))
         return levels
 
     def worst(self, count=1 << 16):
@@ -220,3 +237,13 @@ def track(scenario, checkpoints=4):
         if (index + 1) % per == 0:
             worst.append(run.worst())
     return run, worst
+
+
+def steady(run, windows=16):
+    """Worst spur after each of the next windows, as (worst, state of every window)."""
+    worst, states = [], []
+    for _ in range(windows):
+        run.run_window()
+        worst.append(run.worst())
+        states.append(run.seq.state)
+    return max(worst), states
