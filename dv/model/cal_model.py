@@ -9,6 +9,7 @@ OFFSET_MIN = -512
 OFFSET_MAX = 511
 GAIN_MAX = 65535
 SKEW_STEP_MAX = 15  # skew gear steps above this act as this
+SKEW_BAND_SHIFT = 16  # gear-3 skew deadband, about 0.7 code at 0.48 fs of the small build
 GAIN_UNITY = 16384
 OUT_MIN = -32768
 OUT_MAX = 32767
@@ -203,6 +204,7 @@ class ReferenceSet:
         self.squares = None
         self.skew_sum = [0] * self.lanes
         self.skew_count = 0
+        self.skew_band = 0
 
     @property
     def frozen(self):
@@ -267,19 +269,37 @@ class ReferenceSet:
         for k in range(1, n):
             position[k] = position[k - 1] + n * spacing[k - 1] - total
         mean = sum(position)
-        signs = [sign(n * e - mean) for e in position]
-        if self.gear["skew"] == LAST_GEAR and config.skew_average > 1:
-            self.skew_sum = [a + n * e - mean for a, e in zip(self.skew_sum, position)]
-            self.skew_count += 1
-            if self.skew_count < config.skew_average:
-                return False
-            signs = [sign(a) for a in self.skew_sum]
-            self.skew_sum = [0] * n
-            self.skew_count = 0
+        error = [n * e - mean for e in position]
+        signs = [sign(e) for e in error]
+        if self.gear["skew"] == LAST_GEAR:
+            band = max((n * (p - c) * p << shift) >> SKEW_BAND_SHIFT, 0)
+            if config.skew_average > 1:
+                # A sum starts afresh whenever the count is zero, after a release as well
+                if self.skew_count == 0:
+                    self.skew_band = 0
+                self.skew_sum = [a + e for a, e in zip(self.skew_sum, error)]
+                self.skew_band += band
+                self.skew_count += 1
+                if self.skew_count < config.skew_average:
+                    return False
+                error, band = self.skew_sum, self.skew_band
+                self.skew_sum = [0] * n
+                self.skew_count = 0
+            signs = [deadband_sign(e, band) for e in error]
         move = [step * s for s in signs]
+
+        # Re-centering, turned away from a limit that a trim sits at
         common = sum(t + m - config.trim_center for t, m in zip(self.trim, move))
-        if abs(common) >= self.lanes:
-            move = [m - sign(common) for m in move]
+        at_min = min(self.trim) <= config.trim_min
+        at_max = max(self.trim) >= config.trim_max
+        recenter = -sign(common) if abs(common) >= n else 0
+        if any(t <= config.trim_min and m < 0 for t, m in zip(self.trim, move)):
+            recenter = 1
+        elif any(t >= config.trim_max and m > 0 for t, m in zip(self.trim, move)):
+            recenter = -1
+        if at_min and at_max or recenter < 0 and at_min or recenter > 0 and at_max:
+            recenter = 0
+        move = [m + recenter for m in move]
         move = [min(max(m, -step), step) for m in move]
         clamped = False
         for k in range(self.lanes):

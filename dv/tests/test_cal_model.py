@@ -183,6 +183,70 @@ def test_trim_step_limit_and_clamp():
     assert clamped
 
 
+def spacing_stats(d, power=1 << 30):
+    """Squares and adjacent results whose skew errors are [-16pd, -16pd, 16pd, 16pd], with p = 2^15 and c = 0."""
+    squares = stats_of(cm.SQUARES, product=[power] * LANES)
+    adjacent = stats_of(cm.ADJACENT, product=[0, d, 0, -d])
+    return squares, adjacent
+
+
+@pytest.mark.parametrize("average", [1, 2])
+def test_skew_deadband_at_gear_3(average):
+    # Four equal powers of 2^30 give sh = 17 and p = 2^15, and c = 0, so each window adds
+    # (4 * p * p << 17) >> 16 = 8 p^2 to the band and 16 p d to |e_k|
+    p = 1 << 15
+    config = cm.CalConfig(skew_average=average)
+    for d, expected in ((p // 2, [128] * LANES), (p // 2 + 1, [127, 127, 129, 129])):
+        ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
+        ref.gear["skew"] = cm.LAST_GEAR
+        for _ in range(average):
+            ref.update_skew(*reversed(spacing_stats(d)), config, False)
+        assert ref.trim == expected, (d, ref.trim)
+
+    # Below gear 3 there is no band
+    ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
+    ref.gear["skew"] = 2
+    ref.update_skew(*reversed(spacing_stats(1)), config, False)
+    assert ref.trim == [126, 126, 130, 130]
+
+
+def test_skew_band_sums_the_windows():
+    # A loud window (band 32 p^2) with an error of 0.6 of its band, then a quiet one (band
+    # 8 p^2) without error. The sum 19.2 p^2 stays inside the summed band of 40 p^2.
+    p = 1 << 15
+    ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
+    ref.gear["skew"] = cm.LAST_GEAR
+    config = cm.CalConfig(skew_average=2)
+    ref.update_skew(*reversed(spacing_stats(6 * p // 5, power=1 << 32)), config, False)
+    ref.update_skew(*reversed(spacing_stats(0)), config, False)
+    assert ref.trim == [128] * LANES
+
+
+def test_recentering_yields_at_a_limit():
+    config = cm.CalConfig(skew_average=1)
+    p = 1 << 15
+
+    def update(trims, d, **changes):
+        ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, trims)
+        ref.gear["skew"] = cm.LAST_GEAR
+        for name, value in changes.items():
+            setattr(config, name, value)
+        clamped = ref.update_skew(*reversed(spacing_stats(d)), config, False)
+        return ref.trim, clamped
+
+    # Moves -1, -1, +1, +1 with the mean far above the centre. Sub-ADC 0 sits at MIN and
+    # points below it, so the set moves up instead of re-centering down.
+    assert update([0, 200, 200, 200], 2 * p) == ([0, 200, 201, 201], False)
+    # Sub-ADC 0 at MIN moving up: no re-centering toward MIN
+    assert update([0, 200, 200, 200], -2 * p) == ([1, 201, 199, 199], False)
+    # Away from the limits the plain rule holds
+    assert update([100, 200, 200, 200], 2 * p) == ([99, 199, 200, 200], False)
+    # The mirror case at MAX
+    assert update([255, 60, 60, 60], -2 * p) == ([255, 60, 59, 59], False)
+    # Trims at both limits: no re-centering, the clamp acts and is reported
+    assert update([0, 255, 100, 100], 2 * p) == ([0, 254, 101, 101], True)
+
+
 # Gears and convergence
 
 def test_gears_shift_and_converge():
@@ -356,3 +420,88 @@ def test_tracking_with_skew_drift(tone):
     assert run.seq.state == cm.TRACK
     assert max(worst) <= TRACK_TARGET, worst
     assert run.duty() <= 1 / 16
+
+
+# Gear-3 dither and trims at their limits
+
+@pytest.mark.parametrize("tone", [0.02, 0.48])
+def test_gear_3_dither_over_consecutive_windows(tone):
+    """Worst spur over 16 consecutive windows with 1 LSB rms noise, in ACQUIRE and in TRACK."""
+    for seed in (1, 2, 3, 4):
+        run = cs.acquire(cs.Scenario(frequency=tone * FS, seed=seed, noise=1.0))
+        worst, states = cs.steady(run)
+        assert set(states) == {cm.ACQUIRE}
+        assert worst <= SPUR_TARGET, (seed, worst)
+        while run.seq.state != cm.TRACK and run.seq.windows < 600:
+            run.run_window()
+        assert run.seq.state == cm.TRACK
+        worst, states = cs.steady(run)
+        assert set(states) == {cm.TRACK}
+        assert worst <= TRACK_TARGET, (seed, worst)
+
+
+def relative_spread(run):
+    """Largest difference in codes between the residual instants of the sub-ADCs of a set."""
+    spread = []
+    for adc, ref in zip(run.adcs, run.seq.sets):
+        residual = adc.skews / analog.TRIM_STEP + np.array(ref.trim)
+        spread.append(residual.max() - residual.min())
+    return max(spread)
+
+
+PS = 1e-12
+
+
+@pytest.mark.parametrize("pair", [False, True])
+@pytest.mark.parametrize("mirror", [1, -1])
+def test_trim_spread_near_the_range(pair, mirror):
+    """Large build, one sub-ADC 4 ps away from the rest: the others move, the limit is not held."""
+    first = [mirror * 2 * PS] + [-mirror * 2 * PS] * (cs.LARGE_LANES - 1)
+    if pair:
+        other = [-mirror * 2 * PS] * cs.LARGE_LANES
+        skews = ([v for both in zip(first, other) for v in both],)
+    else:
+        skews = (first, [0.0] * cs.LARGE_LANES)
+    scenario = cs.Scenario(frequency=0.48 * cs.LARGE_RATE, lanes=cs.LARGE_LANES, rate=cs.LARGE_RATE, pair=pair, skews=skews)
+    run = cs.LoopRun(scenario)
+    for _ in range(1000):
+        run.run_window()
+    clamps = 0
+    for _ in range(200):
+        clamps += cm.IRQ_TRIM_RANGE in run.run_window().events
+    assert clamps == 0
+    # Within one code of the ideal relative positions
+    assert relative_spread(run) <= 2.0, relative_spread(run)
+
+
+@pytest.mark.parametrize("pair", [False, True])
+def test_random_skews_on_the_large_build(pair):
+    for seed in (1, 2):
+        scenario = cs.Scenario(frequency=0.2087 * cs.LARGE_RATE, seed=seed, lanes=cs.LARGE_LANES, rate=cs.LARGE_RATE, pair=pair)
+        run = cs.LoopRun(scenario)
+        clamps = 0
+        for window in range(600):
+            clamps += cm.IRQ_TRIM_RANGE in run.run_window().events
+        assert clamps == 0
+        # Within one code of the ideal positions, plus one code for rounding the trims
+        assert relative_spread(run) <= 3.0, (seed, relative_spread(run))
+
+
+def test_drift_at_a_low_tone_then_a_step_up():
+    """Skew drift of +-11 codes over 240 windows in TRACK at 0.02 fs, then the tone moves to 0.48 fs."""
+    for seed in (1, 2):
+        run = cs.acquire(cs.Scenario(frequency=0.02 * FS, seed=seed))
+        while run.seq.state != cm.TRACK and run.seq.windows < 700:
+            run.run_window()
+        assert run.seq.state == cm.TRACK
+        base = [skews.copy() for skews in run.base_skews]
+        for window in range(240):
+            drift = np.zeros(LANES)
+            drift[1] = 11 * analog.TRIM_STEP * (window + 1) / 240
+            drift[3] = -drift[1]
+            run.base_skews = [skews + drift for skews in base]
+            run.run_window()
+        run.scenario.frequency = 0.48 * FS
+        for adc in run.adcs:
+            adc.tones[0].frequency = run.scenario.frequency
+        assert run.worst() <= TRACK_TARGET, (seed, run.worst())

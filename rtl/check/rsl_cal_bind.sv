@@ -27,5 +27,19 @@ bind rsl_cal_sequencer rsl_cal_chk #(
 bind rsl_cal_skew rsl_cal_skew_chk u_cal_skew_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .cross_saturated(bus.cross_saturated)
+    .cross_saturated(bus.cross_saturated),
+    .signs(bus.signs),
+    .count(bus.count),
+    .last_gear(bus.last_gear),
+    .band(bus.band)
+);
+
+bind rsl_cal_apply rsl_cal_apply_chk u_cal_apply_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .apply(apply),
+    .quantity(quantity),
+    .recenter_step(recenter_step_q),
+    .at_min(at_min_q),
+    .at_max(at_max_q)
 );

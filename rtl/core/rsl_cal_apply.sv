@@ -19,6 +19,8 @@ module rsl_cal_apply
     input logic [       1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
     input logic [       1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
     input logic [TRIM_W-1:0]                              trim_center,
+    input logic [TRIM_W-1:0]                              trim_min,
+    input logic [TRIM_W-1:0]                              trim_max,
     input logic                                           clear_changes,
 
     // Quantity in hand: 0 offset, 1 gain, 2 skew
@@ -145,20 +147,39 @@ module rsl_cal_apply
   logic signed [COMMON_W-1:0] common_term_q;
   logic common_valid_q;
 
+  // Trims at a limit, and those whose move points past it
+  logic at_min, at_max;
+  logic at_min_q, at_max_q, past_min_q, past_max_q;
+
+  assign at_min = current_q <= VALUE_W'({1'b0, trim_min});
+  assign at_max = current_q >= VALUE_W'({1'b0, trim_max});
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       value_q        <= '0;
       common_q       <= '0;
       common_term_q  <= '0;
       common_valid_q <= 1'b0;
+      at_min_q       <= 1'b0;
+      at_max_q       <= 1'b0;
+      past_min_q     <= 1'b0;
+      past_max_q     <= 1'b0;
     end else if (clear_common) begin
       common_q       <= '0;
       common_valid_q <= 1'b0;
+      at_min_q       <= 1'b0;
+      at_max_q       <= 1'b0;
+      past_min_q     <= 1'b0;
+      past_max_q     <= 1'b0;
     end else begin
       common_valid_q <= propose_q;
       if (propose_q) begin
         value_q[propose_member_q] <= proposed;
         common_term_q <= common_term;
+        at_min_q <= at_min_q || at_min;
+        at_max_q <= at_max_q || at_max;
+        past_min_q <= past_min_q || (at_min && proposed < 0);
+        past_max_q <= past_max_q || (at_max && proposed > 0);
       end
       if (common_valid_q) begin
         common_q <= common_q + common_term_q;
@@ -167,7 +188,9 @@ module rsl_cal_apply
   end
 
   // Re-centering: offsets and gains by one step once the common mode reaches
-  // Lr steps, trims by one code once it reaches Lr codes
+  // Lr steps, trims by one code once it reaches Lr codes. The step is
+  // subtracted from every value. Trims re-center away from a limit that a
+  // trim would be pushed past, and never toward a limit that a trim sits at.
   logic signed [COMMON_W-1:0] common_limit;
   value_t recenter_step, recenter_step_q;
 
@@ -183,6 +206,18 @@ module rsl_cal_apply
       recenter_step = '0;
     end else if (common_q < 0) begin
       recenter_step = -recenter_step;
+    end
+
+    if (quantity != Q_OFFSET && quantity != Q_GAIN) begin
+      if (past_min_q) begin
+        recenter_step = -VALUE_W'(1);
+      end else if (past_max_q) begin
+        recenter_step = VALUE_W'(1);
+      end
+      if ((at_min_q && at_max_q) || (recenter_step > 0 && at_min_q) ||
+          (recenter_step < 0 && at_max_q)) begin
+        recenter_step = '0;
+      end
     end
   end
 

@@ -200,15 +200,20 @@ module rsl_cal_update
   assign result_sign = result_negative ? 2'b11 : (wide_result != '0 ? 2'b01 : 2'b00);
   assign magnitude = result_negative ? ~wide_result : wide_result;
 
+  // The skew signs use the same comparator with the skew deadband
+  wide_t compare_band;
+
+  assign compare_band = phase_q == U_SIGN ? skew.band : band_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limb_greater_q <= '0;
       limb_equal_q   <= '0;
       compare_sign_q <= '0;
-    end else if (phase_q == U_COMPARE) begin
+    end else if (phase_q == U_COMPARE || phase_q == U_SIGN) begin
       for (int i = 0; i < NUM_LIMBS; i++) begin
-        limb_greater_q[i] <= magnitude[i*LIMB_W+:LIMB_W] > band_q[i*LIMB_W+:LIMB_W];
-        limb_equal_q[i]   <= magnitude[i*LIMB_W+:LIMB_W] == band_q[i*LIMB_W+:LIMB_W];
+        limb_greater_q[i] <= magnitude[i*LIMB_W+:LIMB_W] > compare_band[i*LIMB_W+:LIMB_W];
+        limb_equal_q[i]   <= magnitude[i*LIMB_W+:LIMB_W] == compare_band[i*LIMB_W+:LIMB_W];
       end
       compare_sign_q <= result_sign;
     end
@@ -387,10 +392,10 @@ module rsl_cal_update
   logic [ COUNT_W-1:0] move_member;
   logic [SUBADC_W-1:0] propose_member;
 
-  assign move_member = count_q - COUNT_W'(WIDE_LATENCY + 1);
+  assign move_member = count_q - COUNT_W'(WIDE_LATENCY + 2);
   assign propose_compare = phase_q == U_COMPARE && value_valid;
   assign propose_move = phase_q == U_SIGN && (!averaging || average_final) &&
-      count_q > COUNT_W'(WIDE_LATENCY) && count_q <= members + COUNT_W'(WIDE_LATENCY);
+      count_q > COUNT_W'(WIDE_LATENCY + 1) && count_q <= members + COUNT_W'(WIDE_LATENCY + 1);
   assign propose_member = SUBADC_W'(propose_compare ? value_member : move_member);
 
   rsl_cal_apply #(
@@ -403,6 +408,8 @@ module rsl_cal_update
       .active_gain(active_gain),
       .trim_code(trim_code),
       .trim_center(cfg.trim_center),
+      .trim_min(cfg.trim_min),
+      .trim_max(cfg.trim_max),
       .clear_changes(clear_changes),
       .quantity(quantity_q),
       .step(step),
@@ -552,7 +559,7 @@ module rsl_cal_update
 
         U_SIGN: begin
           count_q <= count_q + 1'b1;
-          if (count_q == members + COUNT_W'(WIDE_LATENCY)) begin
+          if (count_q == members + COUNT_W'(WIDE_LATENCY + 1)) begin
             count_q <= '0;
             phase_q <= (averaging && !average_final) ? U_NEXT : U_APPLY;
           end
@@ -612,9 +619,10 @@ module rsl_cal_update
         end
 
         U_SIGN: begin
+          // One cycle later than the wide result, through the comparator
           if (!averaging || average_final) begin
-            if (count_q >= COUNT_W'(WIDE_LATENCY) && count_q < members + COUNT_W'(WIDE_LATENCY)) begin
-              sign_q[count_q-COUNT_W'(WIDE_LATENCY)] <= result_sign;
+            if (count_q > COUNT_W'(WIDE_LATENCY) && count_q <= members + COUNT_W'(WIDE_LATENCY)) begin
+              sign_q[count_q-COUNT_W'(WIDE_LATENCY+1)] <= beyond_band ? compare_sign_q : 2'b00;
             end
           end
         end

@@ -52,6 +52,9 @@ interface rsl_cal_skew_if #(
   logic signed [        MULT_A_W-1:0] mult_a;
   logic signed [        MULT_B_W-1:0] mult_b;
 
+  // Deadband of the skew signs, valid from the second cycle of the sign pass
+  logic        [          WIDE_W-1:0] band;
+
   // Pass status
   logic                               spacing_done;
   logic                               averaging;
@@ -91,6 +94,7 @@ interface rsl_cal_skew_if #(
       input wide_negate_y,
       input mult_a,
       input mult_b,
+      input band,
       input spacing_done,
       input averaging,
       input average_final,
@@ -130,6 +134,7 @@ interface rsl_cal_skew_if #(
       output wide_negate_y,
       output mult_a,
       output mult_b,
+      output band,
       output spacing_done,
       output averaging,
       output average_final,

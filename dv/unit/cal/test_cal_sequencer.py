@@ -25,6 +25,7 @@ SOURCES = [
     "rtl/core/rsl_cal_sequencer.sv",
     "rtl/check/rsl_cal_chk.sv",
     "rtl/check/rsl_cal_skew_chk.sv",
+    "rtl/check/rsl_cal_apply_chk.sv",
     "rtl/check/rsl_cal_bind.sv",
     "dv/unit/cal/rsl_cal_tb.sv",
 ]
@@ -284,6 +285,54 @@ async def register_variants(dut):
     for _ in range(9):
         await bench.window()
     await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def trims_near_the_range(dut):
+    """Near 0.47 fs, one sub-ADC 80 codes from the rest in a range of 100 codes: the deadband
+    holds some trims, the others move away from the limit and the limit is not held."""
+    suppressed = []
+    deadband_sign = cal_model.deadband_sign
+    update_skew = cal_model.ReferenceSet.update_skew
+
+    def counting_sign(value, band):
+        if value != 0 and abs(value) <= band:
+            suppressed.append(value)
+        return deadband_sign(value, band)
+
+    def counting_update(self, *args):
+        cal_model.deadband_sign = counting_sign
+        try:
+            return update_skew(self, *args)
+        finally:
+            cal_model.deadband_sign = deadband_sign
+
+    cal_model.ReferenceSet.update_skew = counting_update
+    try:
+        for pair in (False, True):
+            bench = Bench(dut, pair=pair, config=fast_config(trim_min=100, trim_max=200), frequency=0.47, seed=12)
+            for source in bench.sources:
+                skews = np.full(bench.set_lanes, -40 * source.trim_scale)
+                skews[0] = -skews[0]
+                source.adc.skews = skews
+            if pair:
+                dut.rst_n.value = 0
+                await ClockCycles(dut.clk, 3)
+                await bench.restart()
+            else:
+                await bench.start()
+            await bench.enable()
+            at_limit = 0
+            for _ in range(200):
+                await bench.window()
+                at_limit += bench.model.sets[0].trim[0] == bench.config.trim_min
+            assert bench.model.sets[0].gear["skew"] == cal_model.LAST_GEAR
+            assert at_limit > 20, f"sub-ADC 0 sat at MIN in {at_limit} windows only"
+            assert max(bench.model.sets[0].trim) >= 175
+    finally:
+        cal_model.ReferenceSet.update_skew = update_skew
+    assert suppressed, "no skew error fell inside the deadband"
+    dut._log.info(f"{len(suppressed)} skew signs held by the deadband")
 
 
 def extreme_stats(rng, kind, lanes, log2n):
