@@ -254,9 +254,8 @@ class ReferenceSet:
         self.gain = [min(max(g, 0), GAIN_MAX) for g in value]
         self._count("gain", signs, config, shifting)
 
-    def update_skew(self, stats, squares, config, shifting):
-        """Returns True when a trim was clamped to the programmed range."""
-        step = min(config.gear_skew[self.gear["skew"]], SKEW_STEP_MAX)
+    def skew_errors(self, stats, squares):
+        """Position errors e_k of one adjacent window and the window's share of the gear-3 band."""
         corr = stats.product
         power = squares.product
         n = self.lanes
@@ -270,9 +269,16 @@ class ReferenceSet:
             position[k] = position[k - 1] + n * spacing[k - 1] - total
         mean = sum(position)
         error = [n * e - mean for e in position]
+        band = max((n * (p - c) * p << shift) >> SKEW_BAND_SHIFT, 0)
+        return error, band
+
+    def update_skew(self, stats, squares, config, shifting):
+        """Returns True when a trim was clamped to the programmed range."""
+        step = min(config.gear_skew[self.gear["skew"]], SKEW_STEP_MAX)
+        n = self.lanes
+        error, band = self.skew_errors(stats, squares)
         signs = [sign(e) for e in error]
         if self.gear["skew"] == LAST_GEAR:
-            band = max((n * (p - c) * p << shift) >> SKEW_BAND_SHIFT, 0)
             if config.skew_average > 1:
                 # A sum starts afresh whenever the count is zero, after a release as well
                 if self.skew_count == 0:

@@ -505,3 +505,13 @@ def test_drift_at_a_low_tone_then_a_step_up():
         for adc in run.adcs:
             adc.tones[0].frequency = run.scenario.frequency
         assert run.worst() <= TRACK_TARGET, (seed, run.worst())
+
+
+def test_skew_band_width():
+    """Width of the gear-3 band in trim codes, as given under Updates."""
+    small = {f: cs.band_in_codes(f * FS) for f in (0.02, 0.05, 0.2087, 0.3131, 0.4, 0.44, 0.48)}
+    assert 0.6 <= small[0.48] <= 0.8, small
+    assert small[0.44] <= 0.35, small
+    assert all(small[f] <= 0.2 for f in (0.02, 0.05, 0.2087, 0.3131, 0.4)), small
+    large = cs.band_in_codes(0.48 * cs.LARGE_RATE, cs.LARGE_LANES, cs.LARGE_RATE)
+    assert large <= 0.55 * small[0.48], large
