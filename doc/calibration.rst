@@ -270,9 +270,10 @@ Skew
    spend the spur budget dithering on noise. For a tone at phase step theta
    per sample, p - c is about p (1 - cos(theta)), so the band is wide only
    near fs/2. On the small build it is about 0.7 code at 0.48 fs, 0.3 code at
-   0.44 fs and below 0.2 code from 0.02 to 0.4 fs (half of that on the large
-   build). An alternating trim error as wide as the band is about -78 dBc at
-   0.48 fs. A band of fixed size in e_k (p^2 instead of (p - c) * p) would
+   0.44 fs and below 0.2 code from 0.02 to 0.4 fs, and on the large build
+   half of that. ``make test`` checks these widths on the reference model
+   (``test_skew_band_width``). An alternating trim error as wide as the band
+   is about -78 dBc at 0.48 fs. A band of fixed size in e_k (p^2 instead of (p - c) * p) would
    span a dozen codes at 0.02 fs, where the trims could then drift unseen and
    show up as soon as the signal moves up in frequency. Since each window
    adds its own share, a change of power within the n windows scales the
@@ -302,10 +303,12 @@ Re-centering
    on sub-ADC 0 and -2 ps on the other seven. Sub-ADC 0 must sit 160 codes
    below the others, so centered on 128 it would need -12. With the plain
    rule it clamps at 0, and at gear 3 the re-centering cancels the upward
-   moves of the others near 150, which leaves sub-ADC 0 about 9 codes late
-   and raises CAL_IRQ_TRIM_RANGE on every update. With the rules above the
-   move of sub-ADC 0 past MIN becomes a move of the others away from it, so
-   they climb to about 160 while sub-ADC 0 stays at 0 without a clamp.
+   moves of the others well short of 160. Sub-ADC 0 then stays several codes
+   late for good, and CAL_IRQ_TRIM_RANGE is raised on every update. With the
+   rules above, the move of sub-ADC 0 past MIN becomes a move of the others
+   away from it, so they climb to about 160 while sub-ADC 0 stays at 0
+   without a clamp. ``make test`` runs this case on the reference model, with
+   and without pair mode (``test_trim_spread_near_the_range``).
 
 Limits
    Skew gear steps above 15 codes act as 15.
