@@ -245,6 +245,8 @@ def test_recentering_yields_at_a_limit():
     assert update([255, 60, 60, 60], -2 * p) == ([255, 60, 59, 59], False)
     # Trims at both limits: no re-centering, the clamp acts and is reported
     assert update([0, 255, 100, 100], 2 * p) == ([0, 254, 101, 101], True)
+    # A trim left below MIN is brought to it at the next update, moved or not
+    assert update([20, 128, 128, 128], 0, trim_min=32) == ([32, 129, 129, 129], True)
 
 
 # Gears and convergence
