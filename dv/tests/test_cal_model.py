@@ -442,6 +442,15 @@ def test_gear_3_dither_over_consecutive_windows(tone):
         assert worst <= TRACK_TARGET, (seed, worst)
 
 
+def test_gear_3_dither_in_acquire_over_seeds():
+    """ACQUIRE part of the case above at 0.48 fs over twelve seeds."""
+    worst = {}
+    for seed in range(1, 13):
+        run = cs.acquire(cs.Scenario(frequency=0.48 * FS, seed=seed, noise=1.0))
+        worst[seed] = cs.steady(run)[0]
+    assert max(worst.values()) <= SPUR_TARGET, worst
+
+
 def relative_spread(run):
     """Largest difference in codes between the residual instants of the sub-ADCs of a set."""
     spread = []
