@@ -234,7 +234,7 @@ def test_recentering_yields_at_a_limit():
         clamped = ref.update_skew(*reversed(spacing_stats(d)), config, False)
         return ref.trim, clamped
 
-    # Moves -1, -1, +1, +1 with the mean far above the centre. Sub-ADC 0 sits at MIN and
+    # Moves -1, -1, +1, +1 with the mean far above the center. Sub-ADC 0 sits at MIN and
     # points below it, so the set moves up instead of re-centering down.
     assert update([0, 200, 200, 200], 2 * p) == ([0, 200, 201, 201], False)
     # Sub-ADC 0 at MIN moving up: no re-centering toward MIN
