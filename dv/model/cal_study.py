@@ -13,6 +13,8 @@ except ImportError:
 TONE_AMPLITUDE = 1825.0  # -1 dBFS
 SMALL_RATE = 2.3e9
 SMALL_LANES = 4
+LARGE_RATE = 4.6e9
+LARGE_LANES = 8
 
 # Timing of one window turn, in core cycles
 STATS_LATENCY = 8
@@ -81,32 +83,47 @@ class Scenario:
     gain_range: float = 0.02
     skew_range: float = 2e-12
     extra_tones: tuple = ()  # (amplitude, frequency, phase) of further input tones
+    lanes: int = SMALL_LANES  # sub-ADCs per channel
+    rate: float = SMALL_RATE  # channel sample rate
+    pair: bool = False  # one reference set over both channels in merged order
+    skews: tuple = ()  # per channel, seconds, in place of random skews
 
 
 class LoopRun:
-    """Runs one group of two channels on the small build, window by window."""
+    """Runs one group of two channels window by window.
+
+    In pair mode the two channels sample in turn, so the group is modelled as one channel of 2L
+    sub-ADCs at twice the rate, in the merged order A0 B0 A1 B1.
+    """
 
     def __init__(self, scenario):
         self.scenario = scenario
-        self.lanes = SMALL_LANES
+        channels = 1 if scenario.pair else 2
+        self.lanes = scenario.lanes * (2 if scenario.pair else 1)
+        self.rate = scenario.rate * (2 if scenario.pair else 1)
         rng = np.random.default_rng(scenario.seed)
         self.adcs = []
-        for channel in range(2):
+        for channel in range(channels):
+            offsets = rng.uniform(-scenario.offset_range, scenario.offset_range, self.lanes)
+            gains = 1 + rng.uniform(-scenario.gain_range, scenario.gain_range, self.lanes)
+            skews = rng.uniform(-scenario.skew_range, scenario.skew_range, self.lanes)
+            if scenario.skews:
+                skews = np.asarray(scenario.skews[channel], dtype=float)
             self.adcs.append(
                 analog.TiAdc(
                     self.lanes,
-                    SMALL_RATE,
+                    self.rate,
                     [analog.Tone(scenario.amplitude, scenario.frequency, scenario.phase + channel)]
                     + [analog.Tone(a, f, p + channel) for a, f, p in scenario.extra_tones],
-                    offsets=rng.uniform(-scenario.offset_range, scenario.offset_range, self.lanes),
-                    gains=1 + rng.uniform(-scenario.gain_range, scenario.gain_range, self.lanes),
-                    skews=rng.uniform(-scenario.skew_range, scenario.skew_range, self.lanes),
+                    offsets=offsets,
+                    gains=gains,
+                    skews=skews,
                     noise=scenario.noise,
                     seed=scenario.seed * 10 + channel,
                 )
             )
         self.base_skews = [adc.skews.copy() for adc in self.adcs]
-        self.seq = cal_model.CalSequencer(scenario.config, self.lanes)
+        self.seq = cal_model.CalSequencer(scenario.config, self.lanes, sets=channels)
         self.seq.enable()
         for channel in scenario.idle_channels:
             self.adcs[channel].tones[0].amplitude = 0.0
@@ -133,11 +150,11 @@ class LoopRun:
 
     def _drift_at(self, sample):
         drift = np.zeros(self.lanes)
-        drift[1] = self.scenario.drift * sample / SMALL_RATE
+        drift[1] = self.scenario.drift * sample / self.rate
         return drift
 
     def _next_marker(self, sample):
-        frame = self.scenario.frame
+        frame = self.scenario.frame * (2 if self.scenario.pair else 1)
         return -(-sample // frame) * frame
 
     def run_window(self):
@@ -150,12 +167,12 @@ class LoopRun:
         clipping = scenario.clip_windows and scenario.clip_windows[0] <= number <= scenario.clip_windows[1]
         amplitude = scenario.clip_amplitude if clipping else scenario.amplitude
 
-        for channel in range(2):
+        for channel in range(len(self.adcs)):
             stopped = channel in scenario.stopped_channels and number >= scenario.stop_window
             self.seq.set_running(channel, not stopped, enabled=scenario.stopped_enabled or not stopped)
 
         stats = []
-        for channel in range(2):
+        for channel in range(len(self.adcs)):
             if not self.seq.running[channel]:
                 stats.append(None)
                 continue
@@ -186,8 +203,10 @@ class LoopRun:
         start = self._next_marker(self.cycle * self.lanes)
         levels = []
         for channel in channels:
+            if channel >= len(self.adcs):
+                continue
             y, _ = self._samples(channel, start, count, self.scenario.amplitude)
-            levels.append(spur_levels(y, self.scenario.frequency, self.lanes, SMALL_RATE))
+            levels.append(spur_levels(y, self.scenario.frequency, self.lanes, self.rate))
         return levels
 
     def worst(self, count=1 << 16, channels=(0, 1)):
@@ -235,3 +254,38 @@ def track(scenario, checkpoints=4):
         if (index + 1) % per == 0:
             worst.append(run.worst())
     return run, worst
+
+
+def steady(run, windows=16):
+    """Worst spur after each of the next windows, as (worst, state of every window)."""
+    worst, states = [], []
+    for _ in range(windows):
+        run.run_window()
+        worst.append(run.worst())
+        states.append(run.seq.state)
+    return max(worst), states
+
+
+def band_in_codes(frequency, lanes=SMALL_LANES, rate=SMALL_RATE, moved=8):
+    """Gear-3 skew band of one window in trim codes, for a noise-free -1 dBFS tone.
+
+    One code is measured as the change of e_1 when sub-ADC 1 alone moves by moved codes.
+    """
+    count = 1 << 10
+
+    def errors(skews):
+        adc = analog.TiAdc(lanes, rate, [analog.Tone(TONE_AMPLITUDE, frequency, 0.7)], skews=skews)
+        codes, over = adc.words(count + 1)
+        y = cal_model.correct(codes.reshape(-1), 0, cal_model.GAIN_UNITY)
+        over = over.reshape(-1)
+        squares = cal_model.window_stats(y, over, 0, 10, lanes, cal_model.SQUARES)
+        adjacent = cal_model.window_stats(y, over, 0, 10, lanes, cal_model.ADJACENT)
+        ref = cal_model.ReferenceSet(lanes, [0] * lanes, [cal_model.GAIN_UNITY] * lanes, [0] * lanes)
+        return ref.skew_errors(adjacent, squares)
+
+    shifted = np.zeros(lanes)
+    shifted[1] = moved * analog.TRIM_STEP
+    error, band = errors(shifted)
+    still, _ = errors(np.zeros(lanes))
+    code = abs(error[1] - still[1]) / moved * lanes / (lanes - 1)
+    return band / code
