@@ -4,7 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row is a fault they could show with a concrete
 case, the fix now in the design, and the test or run that covers it. A second
-reading of the plan against the requirements gave the rows marked R2.
+reading of the plan against the requirements gave the rows marked R2. The
+calibration as built (tapered windows, one-window tone test, position-based
+skew update, re-centering in the sequencer, duty-cycled TRACK) was read again
+against the requirements, which gave the rows marked R3. The fixes of R3
+changed the calibration specification, and a further reading of those
+changes gave the rows marked R4.
 
 .. list-table::
    :header-rows: 1
@@ -157,3 +162,155 @@ reading of the plan against the requirements gave the rows marked R2.
      - ``test_pair_mode.test_pair_merge`` (merged index and its wrap at 2P);
        the run to P = 2^24 (``test_pair_mode.test_pair_index_25_bits``,
        ``RSL_LONG=1``) takes about an hour and has not completed
+   * - R3-1
+     - The power test counted DC. An idle input with 0.5 LSB rms noise and
+       offsets of +30, +25, +12 and +13 LSB kept about 20 LSB of common DC
+       after re-centering, passed the raw power test (460 LSB^2 against 256)
+       and let gains and trims random-walk in TRACK.
+     - high
+     - The power test uses the mean-removed power D + S - V of the qualifier
+       window.
+     - ``test_cal_review.test_idle_offsets``,
+       ``test_cal_qualifier.test_idle_with_offsets``, model test
+       ``test_cal_model.test_idle_input_with_offsets_freezes_on_power``
+   * - R3-2
+     - A -1 dBFS tone at 0.2 fs with a -31 dBFS tone exactly at fs/8 passed
+       both ratio tests, and the weak tone parked gains and trims at -65 dBc.
+     - high
+     - A band test in every squares window measures ALT_k, the tapered sum of
+       (-1)^n y_k[n], and freezes when more than 2^-17 of the window power
+       lies at an odd band centre. The freeze holds until a clean squares
+       window.
+     - ``test_cal_review.test_two_tones``,
+       ``test_cal_qualifier.test_weak_tone_in_band``, unit tests
+       ``test_cal_sequencer.band_freeze`` and ``band_freeze_pair``, model
+       tests ``test_cal_model.test_weak_odd_tone_in_acquire`` and
+       ``test_weak_odd_tone_in_track``
+   * - R3-3
+     - One channel held back its partner. With channel 1 idle the group never
+       left ACQUIRE (enables high 87% of cycles), and with channel 1's ADC in
+       reset no window ever started.
+     - high
+     - Each reference set has its own ACQUIRE or TRACK state and converges
+       alone. Windows take only running sets, and the tracking rate follows
+       the sets that took part.
+     - ``test_cal_sets.test_idle_partner``, ``test_disabled_partner``,
+       ``test_partner_in_reset`` (both builds),
+       ``test_cal_review.test_idle_partner``,
+       ``test_cal_review.test_stopped_partner``, model tests
+       ``test_cal_model.test_idle_partner_does_not_hold_back_track`` and
+       ``test_stopped_partner_keeps_tracking``
+   * - R3-4
+     - Gear-3 trims dithered on noise at 0.48 fs. One code alternating is
+       -75.2 dBc there, and with 1 LSB rms noise 11 of 40 model seeds missed
+       -75 dBc over windows 129 to 144.
+     - medium
+     - At gear 3 a trim moves only when its averaged skew error exceeds a
+       band that every window of the sum adds, max((Lr (p - c) p << sh) >>
+       16, 0). Three of 40 seeds still miss by up to 0.4 dB, which stays a
+       known issue.
+     - ``test_cal_review.test_noise_dither``, model tests
+       ``test_cal_model.test_gear_3_dither_over_consecutive_windows``,
+       ``test_gear_3_dither_in_acquire_over_seeds`` (known issue),
+       ``test_skew_deadband_at_gear_3``, unit test
+       ``test_cal_sequencer.trims_near_the_range``
+   * - R3-5
+     - Skews of (+2, -2, ..., -2) ps on one large-build channel clamp one
+       trim at 0, and re-centering cancelled the other trims' moves, leaving
+       them about 9 codes off (-66.5 dBc at 0.48 fs).
+     - medium
+     - Re-centering never moves toward a limit that a trim sits at, and turns
+       away from a limit that a move would push a trim past.
+     - ``test_cal_review.test_trim_limit`` (large build), model tests
+       ``test_cal_model.test_recentering_yields_at_a_limit``,
+       ``test_trim_spread_near_the_range``,
+       ``test_random_skews_on_the_large_build``, unit test
+       ``test_cal_sequencer.trims_near_the_range``
+   * - R4-1
+     - A fixed band threshold of 2^-13 let a tone 39 dB down at fs/8 through,
+       which at 0.48 or 0.02 fs leaves -64.5 dBc because the skew estimate is
+       17.6 dB more sensitive to it there.
+     - high
+     - The threshold is 2^-17. Every model run that passes the test ends at
+       -74.8 dBc or better from 0.02 to 0.48 fs.
+     - model test ``test_cal_model.test_band_test_finds_weak_odd_tones``
+   * - R4-2
+     - White broadband input at w = 10 fails the band test in almost every
+       squares window, so gains and skews never update.
+     - medium
+     - No fix. One window cannot separate a broadband floor from a tone 51 dB
+       down. The limit is stated in the calibration specification and listed
+       as a known issue.
+     - model test
+       ``test_cal_model.test_band_test_freezes_white_input_at_short_windows``
+   * - R4-3
+     - A set frozen by the band test counted as running for the tracking
+       rate, so windows ran back to back for ever.
+     - high
+     - A band freeze counts as frozen for the tracking rate.
+     - unit test ``test_cal_sequencer.band_freeze`` (gap checked against the
+       model)
+   * - R4-4
+     - Under a steady band freeze FROZEN and the freeze interrupts toggled on
+       every rotation.
+     - low
+     - The band result holds until the next clean squares window, so a freeze
+       gives one FREEZE_ON and one FREEZE_OFF.
+     - unit test ``test_cal_sequencer.band_freeze`` (events against the model
+       every window)
+   * - R4-5
+     - A partner that can never converge (a trim clamped at its limit, or a
+       band-frozen channel) kept a converged set at the back-to-back rate for
+       ever.
+     - high
+     - A set that has finished 512 windows in ACQUIRE without converging is
+       late. A late set counts toward the tracking rate and shows in
+       CAL_STATUS.SET_LATE.
+     - ``test_cal_sets.test_stuck_partner``, model test
+       ``test_cal_model.test_late_set_releases_its_partner``
+   * - R4-6
+     - A window was discarded for both sets when one channel missed a beat,
+       so a channel underflowing once per window stopped its partner.
+     - medium
+     - Only the set of the channel that missed the beat is dropped from the
+       window.
+     - ``test_cal_sets.test_faulty_partner``, unit test
+       ``test_stats_engine.test_missing_beat``, model test
+       ``test_cal_model.test_dropped_set_keeps_partner_updating``
+   * - R4-7
+     - A taking channel that stopped between the window request and its own
+       start marker left the group waiting for it.
+     - low
+     - Its set is dropped from the window, and the collision table gives the
+       outcome.
+     - unit test ``test_stats_engine.test_take_bits``
+   * - R4-8
+     - STATE and CONVERGED read TRACK and 1 while an enabled channel held in
+       reset had never converged.
+     - low
+     - STATE and CONVERGED are taken over the enabled sets.
+     - ``test_cal_sets.test_partner_in_reset``,
+       ``test_cal_sets.test_disabled_partner``
+   * - R4-9
+     - The gear-3 band spanned 12 to 17 codes at 0.02 fs, so an 11-code drift
+       went uncorrected and gave -60 dBc when the tone moved to 0.48 fs.
+     - high
+     - The band is scaled by p - c and is below 0.2 code from 0.02 to 0.4 fs.
+       The drift case itself still fails the same way without the band,
+       because the skew estimate is about 17 times less sensitive at 0.02 fs,
+       and stays a known issue.
+     - model tests ``test_cal_model.test_skew_band_width`` and
+       ``test_drift_at_a_low_tone_then_a_step_up`` (known issue)
+   * - R4-10
+     - The band came from the last window of the skew sum only, so a 6 dB
+       power step made it 0.31 to 2.3 times its width.
+     - low
+     - Every window of the sum adds its own band share.
+     - model test ``test_cal_model.test_skew_band_sums_the_windows``
+   * - R4-11
+     - A trim outside MIN..MAX (a manual load, or MIN raised) was never
+       brought back into range.
+     - low
+     - Every trim of the set is clamped at each skew update, moved or not,
+       with the range interrupt.
+     - model test ``test_cal_model.test_recentering_yields_at_a_limit``
