@@ -210,6 +210,7 @@ async def stopped_case(dut, how):
         duty, samples = await track_windows(bench, drive, handles, lanes, rate, DRIFT, DRIFT_WINDOWS)
         drift_time = drive.next_word * lanes / rate - drift_start
         after = await read_status(bench)
+        partner = await active_codes(env, 1, lanes)
 
         failures = []
         if not irq & (1 << cm.IRQ_CONVERGED):
