@@ -18,5 +18,9 @@ rtl/check/rsl_stats_engine_chk.sv
 rtl/check/rsl_stats_engine_bind.sv
 rtl/check/rsl_cal_chk.sv
 rtl/check/rsl_cal_bind.sv
+rtl/check/rsl_qualifier_chk.sv
+rtl/check/rsl_qualifier_bind.sv
+rtl/check/rsl_top_chk.sv
+rtl/check/rsl_top_bind.sv
 rtl/check/rsl_formal_props.sv
 rtl/check/rsl_formal_bind.sv

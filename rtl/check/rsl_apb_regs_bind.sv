@@ -16,6 +16,8 @@ bind rsl_apb_regs rsl_apb_regs_chk #(
     .pslverr        (pslverr),
     .irq            (irq),
     .frame_boundary (u_config.frame_boundary),
+    .shadow_write   (write_done && (bank_q[BANK_COEF] || bank_q[BANK_TRIM] || bank_q[BANK_CAL])),
+    .commit_request (write_done && commit_request),
     .commit_pending (commit_pending),
     .commit_apply   (commit_apply),
     .irq_status     (irq_status),

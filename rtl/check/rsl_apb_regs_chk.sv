@@ -18,6 +18,8 @@ module rsl_apb_regs_chk
     input logic                                            pslverr,
     input logic                                            irq,
     input logic                                            frame_boundary,
+    input logic                                            shadow_write,
+    input logic                                            commit_request,
     input logic                                            commit_pending,
     input logic                                            commit_apply,
     input logic      [          31:0]                      irq_status,
@@ -141,5 +143,12 @@ module rsl_apb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $onehot0(
       {cmd_align_start, cmd_align_stop, cmd_relock}
   ));
+
+  // Writes that land on the local frame boundary
+  c_shadow_write_on_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) shadow_write && frame_boundary);
+
+  c_commit_on_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) commit_request && frame_boundary);
 
 endmodule

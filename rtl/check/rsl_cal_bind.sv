@@ -22,5 +22,6 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .cross_saturated(u_update.cross_saturated),
     .cal_idle(state_q == CAL_IDLE),
     .gap_done(gap_done),
-    .settle_done(settle_q == '0)
+    .settle_done(settle_q == '0),
+    .cal_enable(cal_cfg.enable)
 );

@@ -26,7 +26,8 @@ module rsl_cal_chk
     input logic                                                 cross_saturated,
     input logic                                                 cal_idle,
     input logic                                                 gap_done,
-    input logic                                                 settle_done
+    input logic                                                 settle_done,
+    input logic                                                 cal_enable
 );
 
   // Budget of the update enable per window
@@ -95,6 +96,10 @@ module rsl_cal_chk
 
   a_offer_between_windows :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> !window_open);
+
+  // The top level passes the sequencer's offers only while ENABLE is set
+  a_offer_only_while_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> cal_enable);
 
   a_no_offer_in_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> !cal_idle);

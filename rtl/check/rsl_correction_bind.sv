@@ -6,6 +6,7 @@ bind rsl_correction rsl_correction_chk #(
     .rst_n        (rst_n),
     .din_valid    (din.valid),
     .din_mark     (din.mark),
+    .din_mark_lane(din.mark_lane),
     .dout_valid   (dout.valid),
     .coef_update  (coef.update),
     .active_offset(coef.active_offset),

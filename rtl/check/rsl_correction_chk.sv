@@ -8,6 +8,7 @@ module rsl_correction_chk
     input logic                               rst_n,
     input logic                               din_valid,
     input logic                               din_mark,
+    input logic [          2:0]               din_mark_lane,
     input logic                               dout_valid,
     input logic                               coef_update,
     input logic [NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
@@ -80,5 +81,20 @@ module rsl_correction_chk
   // Swaps seen
   c_swap_same_cycle_update :
   cover property (@(posedge clk) disable iff (!rst_n || !past_valid) marker_beat && pending && coef_update);
+
+  // The covergroup expansion declares members that are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off VARHIDDEN */
+  covergroup cg_swap_lane with function sample (int unsigned lane);
+    cp_lane: coverpoint lane {bins lane[] = {[0 : NUM_LANES - 1]};}
+  endgroup
+  /* verilator lint_on VARHIDDEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cg_swap_lane swap_lane_cov = new;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && past_valid && marker_beat && pending) swap_lane_cov.sample(int'(din_mark_lane));
+  end
 
 endmodule

@@ -1,0 +1,43 @@
+// Cover points of the signal qualifier
+module rsl_qualifier_chk #(
+    parameter int unsigned WIDE_W = 96
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     even_result,
+    input logic                     odd_result,
+    input logic signed [WIDE_W-1:0] result,
+    input logic        [      16:0] margin,
+    input logic        [WIDE_W-1:0] power,
+    input logic        [WIDE_W-1:0] rest
+);
+
+  localparam int unsigned PRODUCT_W = WIDE_W + 18;
+
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && $time > 0) reset_seen <= 1'b1;
+  end
+
+  // A tone just outside an exclusion band
+  // The window passes the tone test (result below zero) but would have been
+  // frozen with twice the margin 1 - c, so its ratio lies within one margin of
+  // the threshold. The margin term is recomputed here at full width.
+  logic signed [PRODUCT_W-1:0] margin_term;
+  logic signed [PRODUCT_W-1:0] slack;
+  logic                        near_pass;
+
+  assign margin_term = $signed(PRODUCT_W'(margin) * PRODUCT_W'(even_result ? power : rest));
+  assign slack = PRODUCT_W'(result) + margin_term;
+  assign near_pass = (even_result || odd_result) && result < 0 && slack >= 0;
+
+  c_tone_pass_near_even :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) near_pass && even_result);
+
+  c_tone_pass_near_odd :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) near_pass && odd_result);
+
+endmodule
