@@ -27,14 +27,23 @@ elab-%:
 	@echo "elab $*: no latch, loop, undriven or multiply driven net, no initial value"
 
 # Simulation
-test:
-	$(PYTHON) dv/run.py $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
+# COVERAGE=1 builds the models with coverage and keeps the data for make coverage RERUN=0.
+COVERAGE ?= 0
+RUN_OPTIONS = $(if $(filter 1,$(COVERAGE)),--coverage) $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
 
-# Coverage, outside CI
+test:
+	$(PYTHON) dv/run.py $(RUN_OPTIONS)
+
+# Coverage, one report per build
 # Test failures are left to the test target, so the report is still written when a test fails.
+# RERUN=0 reads the data that make test COVERAGE=1 left instead of running the suite again.
+RERUN ?= 1
+
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+ifeq ($(RERUN),1)
 	-$(PYTHON) dv/run.py --coverage $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
+endif
 	$(PYTHON) dv/coverage/report.py $(BUILD)
 
 # Synthesis and timing at the slow corner

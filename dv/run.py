@@ -401,7 +401,7 @@ def main():
     parser.add_argument("--seed", default="1", help="seed for cocotb and for the initial state of the model")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per module in seconds")
     parser.add_argument("--long", action="store_true", help="set RSL_LONG=1 for the long variants that CI leaves out")
-    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage into build/coverage")
+    parser.add_argument("--coverage", action="store_true", help="build with line and user coverage into build/coverage, pytest modules still run")
     parser.add_argument("--child", help=argparse.SUPPRESS)
     args = parser.parse_args()
 
@@ -415,12 +415,11 @@ def main():
     global SIM_ROOT
     if args.coverage:
         SIM_ROOT = COVERAGE_ROOT / "sim"
-        (SIM_ROOT / "coverage_files.txt").unlink(missing_ok=True)
+        for build in BUILDS:
+            (SIM_ROOT / f"coverage_files_{build}.txt").unlink(missing_ok=True)
 
     module_filter, _, test_filter = args.filter.partition("::")
     runs = [run for run in discover(args.build or BUILDS, args.timeout) if re.search(module_filter, str(run.module.relative_to(REPO)))]
-    if args.coverage:
-        runs = [run for run in runs if run.kind == "cocotb"]
     variants = {}
     for run in runs:
         variants.setdefault(run.module, []).append(run)
@@ -463,8 +462,10 @@ def main():
 
     write_junit(results, SIM_ROOT / "results.xml")
     if args.coverage:
-        expected = [SIM_ROOT / run.key / run.module.stem / "coverage.dat" for run in runs if run.kind == "cocotb"]
-        (SIM_ROOT / "coverage_files.txt").write_text("".join(f"{path.relative_to(REPO)}\n" for path in expected))
+        # One list of data files per build, for a report per build
+        for build in args.build or BUILDS:
+            expected = [SIM_ROOT / run.key / run.module.stem / "coverage.dat" for run in runs if run.kind == "cocotb" and build in run.builds]
+            (SIM_ROOT / f"coverage_files_{build}.txt").write_text("".join(f"{path.relative_to(REPO)}\n" for path in expected))
 
     entries = read_known_issues()
     counts = {name: 0 for name in ("PASS", "FAIL", "KNOWN", "XPASS", "SKIP")}

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage runs of dv/run.py --coverage and summarize line and branch coverage per RTL file."""
+"""Merge the coverage runs of dv/run.py --coverage, one report per build: line and branch figures and cover points."""
 
 import argparse
 import fnmatch
@@ -12,7 +12,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 OUT = REPO / "build" / "coverage"
-MANIFEST = OUT / "sim" / "coverage_files.txt"
+GOAL = 90.0
 EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
 DESIGN_DIRS = ("rtl/core/", "rtl/lib/")
 AREA_GAP = 3
@@ -92,7 +92,9 @@ def by_source(points):
     """One point per source location, hit when any instance in any run hit it."""
     merged = {}
     for point in points:
-        key = (point["f"], point["l"], point.get("n"), point["t"], point.get("o"))
+        # Covergroup bins share their line, so the bin path is part of the key
+        bin_path = point.get("h") if point["t"] == "covergroup" else None
+        key = (point["f"], point["l"], point.get("n"), point["t"], point.get("o"), bin_path)
         if key in merged:
             merged[key]["count"] += point["count"]
             merged[key]["instances"] += 1
@@ -117,15 +119,20 @@ def tool_totals(text):
     return totals
 
 
-def read_exclusions():
+def read_exclusions(builds):
     entries = []
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = [field.strip() for field in line.split(" | ")]
         if len(fields) < 3 or not all(fields):
-            raise ReportError(f"exclusions.txt:{number}: expected 'file | source text | reason'")
-        entries.append({"file": fields[0], "text": " | ".join(fields[1:-1]), "reason": fields[-1], "line": number, "used": 0})
+            raise ReportError(f"exclusions.txt:{number}: expected '[build:] file | source text | reason'")
+        build, _, path = fields[0].rpartition(":")
+        if build and build not in builds:
+            if build not in ("small", "large"):
+                raise ReportError(f"exclusions.txt:{number}: unknown build '{build}'")
+            continue
+        entries.append({"file": path.strip(), "text": " | ".join(fields[1:-1]), "reason": fields[-1], "line": number, "used": 0})
     return entries
 
 
@@ -178,25 +185,27 @@ def areas(points):
     return sorted(runs, key=lambda run: (-run["points"], -(run["last"] - run["first"]), run["file"], run["first"]))
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("builds", nargs="+", choices=("small", "large"))
-    args = parser.parse_args()
-    problems = []
+def point_name(point):
+    if point["t"] == "covergroup":
+        return point.get("h", "")
+    return point.get("o") or source_line(point["f"], point["l"]).strip()[:60]
 
-    if shutil.which("verilator_coverage") is None:
-        raise ReportError("verilator_coverage is not on PATH")
-    if not MANIFEST.is_file():
-        raise ReportError(f"{MANIFEST.relative_to(REPO)} is missing, run dv/run.py --coverage first")
+
+def report(build):
+    problems = []
+    out = OUT / build
+    manifest = OUT / "sim" / f"coverage_files_{build}.txt"
+    if not manifest.is_file():
+        raise ReportError(f"{manifest.relative_to(REPO)} is missing, run dv/run.py --coverage --build {build} first")
 
     # Data files of every cocotb run
-    listed = [REPO / line for line in MANIFEST.read_text().split()]
+    listed = [REPO / line for line in manifest.read_text().split()]
     present = [path for path in listed if path.is_file()]
     for path in listed:
         if path not in present:
             problems.append(f"no coverage data from {path.relative_to(REPO)}")
     if not present:
-        raise ReportError("no coverage data at all")
+        raise ReportError(f"no coverage data at all for the {build} build")
 
     # Annotation and exclusions read today's sources, so a source edited since its model was built spoils them
     changed, unchecked = changed_sources(present)
@@ -206,12 +215,13 @@ def main():
         problems.append(f"no Verilator file stamp in {model.relative_to(REPO)}, cannot tell whether its sources changed")
 
     # Merge and annotate
-    merged = OUT / "merged.dat"
+    out.mkdir(parents=True, exist_ok=True)
+    merged = out / "merged.dat"
     tool("--write", str(merged), *map(str, present))
-    shutil.rmtree(OUT / "annotated", ignore_errors=True)
-    tool("--annotate", str(OUT / "annotated"), "--annotate-points", str(merged))
+    shutil.rmtree(out / "annotated", ignore_errors=True)
+    tool("--annotate", str(out / "annotated"), "--annotate-points", str(merged))
     totals = tool_totals(tool("--report", "summary", str(merged)))
-    tool("--write-info", str(OUT / "merged.info"), str(merged))
+    tool("--write-info", str(out / "merged.info"), str(merged))
 
     points = read_points(merged)
     for kind, (hit, total) in totals.items():
@@ -219,18 +229,21 @@ def main():
         if (sum(point["count"] > 0 for point in mine), len(mine)) != (hit, total):
             raise ReportError(f"{kind} points in merged.dat disagree with the verilator_coverage summary")
 
-    # Exclusions
-    exclusions = read_exclusions()
+    # Exclusions, matched on the source text of a line or branch and on the name of a cover point
+    exclusions = read_exclusions([build])
     kept, excluded = [], []
     for point in by_source(points):
-        text = span_text(point)
+        if point["t"] in ("line", "branch"):
+            text = span_text(point)
+        else:
+            text = point_name(point)
         match = next((entry for entry in exclusions if fnmatch.fnmatch(point["f"], entry["file"]) and entry["text"] in text), None)
-        if match and point["t"] in ("line", "branch"):
+        if match:
             match["used"] += 1
             excluded.append(point)
             # An excluded point that a test reaches means the written reason is wrong
             if point["count"]:
-                problems.append(f"exclusions.txt:{match['line']}: {point['f']}:{point['l']} is excluded but was hit {point['count']} times")
+                problems.append(f"exclusions.txt:{match['line']}: {point['f']}:{point['l']} {point_name(point) if point['t'] not in ('line', 'branch') else ''} is excluded but was hit {point['count']} times")
         else:
             kept.append(point)
     for entry in exclusions:
@@ -238,8 +251,8 @@ def main():
             problems.append(f"exclusions.txt:{entry['line']}: matches no coverage point ({entry['file']}: {entry['text']})")
 
     # Per-file line and branch figures
-    required = design_sources(args.builds)
-    design = [point for point in kept if point["f"].startswith(DESIGN_DIRS)]
+    required = design_sources([build])
+    design = [point for point in kept if point["f"].startswith(DESIGN_DIRS) and point["t"] in ("line", "branch")]
     files = sorted({point["f"] for point in design} | required)
     rows, sums = [], {"line": [0, 0], "branch": [0, 0]}
     for path in files:
@@ -256,40 +269,63 @@ def main():
             problems.append(f"no coverage points for {path}")
 
     width = max(len(row[0]) for row in rows)
-    report = [f"Coverage of the {' and '.join(args.builds)} build, {len(present)} runs merged", ""]
-    report.append(f"{'file':{width}}  {'lines':>9} {'':6}  {'branches':>9} {'':6}  excluded")
+    lines = [f"Coverage of the {build} build, {len(present)} runs merged", ""]
+    lines.append(f"{'file':{width}}  {'lines':>9} {'':6}  {'branches':>9} {'':6}  excluded")
     for row in rows:
-        report.append(f"{row[0]:{width}}  {row[1]:>9} {row[2]:6}  {row[3]:>9} {row[4]:6}  {row[5]:>8}")
+        lines.append(f"{row[0]:{width}}  {row[1]:>9} {row[2]:6}  {row[3]:>9} {row[4]:6}  {row[5]:>8}")
     line_hit, line_total = sums["line"]
     branch_hit, branch_total = sums["branch"]
-    report.append(f"{'total':{width}}  {f'{line_hit}/{line_total}':>9} {percent(line_hit, line_total):6}  "
-                  f"{f'{branch_hit}/{branch_total}':>9} {percent(branch_hit, branch_total):6}  {len(excluded):>8}")
+    lines.append(f"{'total':{width}}  {f'{line_hit}/{line_total}':>9} {percent(line_hit, line_total):6}  "
+                 f"{f'{branch_hit}/{branch_total}':>9} {percent(branch_hit, branch_total):6}  {len(excluded):>8}")
+    for kind, (hit, total) in sums.items():
+        if not total or 100.0 * hit / total < GOAL:
+            problems.append(f"{kind} coverage of rtl/core and rtl/lib is {percent(hit, total).strip()}, below {GOAL:.0f}%")
 
-    report += ["", "Exclusions (points, file, source text)"]
+    lines += ["", "Exclusions (points, file, source text or cover point)"]
     for entry in exclusions:
-        report.append(f"{entry['used']:4}  {entry['file']}  {entry['text']}")
+        lines.append(f"{entry['used']:4}  {entry['file']}  {entry['text']}")
 
     # Biggest uncovered areas
-    report += ["", "Largest uncovered areas (points, file:lines, first line)"]
+    lines += ["", "Largest uncovered areas (points, file:lines, first line)"]
     for run in areas(design)[:AREAS_SHOWN]:
         text = source_line(run["file"], run["first"]).strip()
-        report.append(f"{run['points']:4}  {run['file']}:{run['first']}-{run['last']}  {text[:70]}")
+        lines.append(f"{run['points']:4}  {run['file']}:{run['first']}-{run['last']}  {text[:70]}")
 
-    # Cover points from checkers and testbenches
-    user = sorted((point for point in kept if point["t"] == "user"), key=lambda point: (point["f"], point["l"]))
-    report += ["", f"Cover points ({sum(point['count'] > 0 for point in user)} of {len(user)} hit, instances hit of instances)"]
-    for point in user:
-        name = point.get("o") or source_line(point["f"], point["l"]).strip()[:60]
-        report.append(f"{point['count']:>10}  {point['hit']:>3}/{point['instances']:<3}  {name}  {point['f']}:{point['l']}")
+    # Cover properties and covergroup bins of the checkers, every one of which must be hit
+    covers = sorted((point for point in kept if point["t"] in ("user", "covergroup")),
+                    key=lambda point: (point["f"], point["l"], point_name(point)))
+    missed = [point for point in covers if not point["count"]]
+    lines += ["", f"Cover points ({len(covers) - len(missed)} of {len(covers)} hit)"]
+    for point in covers:
+        lines.append(f"{point['count']:>10}  {point_name(point)}  {point['f']}:{point['l']}")
+    for point in missed:
+        problems.append(f"cover point not hit: {point_name(point)} ({point['f']}:{point['l']})")
+    if not covers:
+        problems.append("no cover points in the data")
 
-    text = "\n".join(report) + "\n"
-    (OUT / "summary.txt").write_text(text)
+    text = "\n".join(lines) + "\n"
+    (out / "summary.txt").write_text(text)
     print(text)
-    print(f"annotated sources in {(OUT / 'annotated').relative_to(REPO)}, lcov data in {(OUT / 'merged.info').relative_to(REPO)}")
-
+    print(f"annotated sources in {(out / 'annotated').relative_to(REPO)}, lcov data in {(out / 'merged.info').relative_to(REPO)}")
     for problem in problems:
-        print(f"coverage: {problem}", file=sys.stderr)
-    return 1 if problems else 0
+        print(f"coverage {build}: {problem}", file=sys.stderr)
+    return not problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("builds", nargs="+", choices=("small", "large"))
+    args = parser.parse_args()
+    if shutil.which("verilator_coverage") is None:
+        raise ReportError("verilator_coverage is not on PATH")
+    passed = True
+    for build in args.builds:
+        try:
+            passed = report(build) and passed
+        except (ReportError, OSError) as error:
+            print(f"coverage {build}: {error}", file=sys.stderr)
+            passed = False
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
