@@ -1,0 +1,159 @@
+// Formal harness of the trim load bus of rsl_trim_ctrl, written against the
+// port contract only: codes stable while trim_load is high, rise with the
+// acknowledge low, fall after the acknowledge or the timeout, and a bounded
+// load. The DAC answers after any delay or never, and may still be
+// acknowledging an earlier load when the reset ends.
+module rsl_trim_formal
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 2,
+    parameter int unsigned MAX_ACK_TIMEOUT = 2
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                update,
+    input logic [                         1:0] update_ch,
+    input logic                                pair_mode,
+    input logic [1:0][NUM_LANES-1:0][     4:0] step,
+    input logic                                cal_idle,
+    input logic                                commit_applied,
+    input logic                                frame_boundary,
+    input cal_cfg_t                            cal_cfg,
+    input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_trim,
+    input logic [                         1:0] trim_ack
+);
+
+  localparam int unsigned COUNT_W = 16;
+
+  rsl_csr_if #(
+      .NUM_CH   (2),
+      .NUM_LANES(NUM_LANES)
+  ) csr ();
+
+  rsl_trim_if #(.NUM_LANES(NUM_LANES)) seq ();
+
+  logic [1:0]                            trim_load;
+  logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code;
+
+  assign csr.cal_cfg[0] = cal_cfg;
+  assign csr.trim_code = manual_trim;
+  assign csr.commit_applied = commit_applied;
+  assign csr.frame_boundary = frame_boundary;
+
+  assign seq.update = update;
+  assign seq.update_ch = update_ch;
+  assign seq.pair_mode = pair_mode;
+  assign seq.step = step;
+  assign seq.cal_idle = cal_idle;
+
+  rsl_trim_ctrl #(
+      .NUM_LANES(NUM_LANES),
+      .GROUP    (0)
+  ) u_trim_ctrl (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .seq      (seq.ctrl),
+      .csr      (csr.trim),
+      .trim_load(trim_load),
+      .trim_code(trim_code),
+      .trim_ack (trim_ack)
+  );
+
+  // Environment
+  // The settings are quasi-static and the manual trims change only at a
+  // commit, as the register block guarantees. The sequencer offers an update
+  // only while the controller is free, with moves of at most 8 codes. The DAC
+  // raises its acknowledge only while it sees the load, and drops it only
+  // once the load is gone.
+  logic     init_q = 1'b1;
+  cal_cfg_t cal_cfg_q;
+  logic     pair_mode_q;
+  logic     commit_q;
+  logic [1:0] ack_q;
+  logic [1:0] dac_load_q;
+  logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_trim_q;
+
+  always_ff @(posedge clk) begin
+    init_q        <= 1'b0;
+    cal_cfg_q     <= cal_cfg;
+    pair_mode_q   <= pair_mode;
+    commit_q      <= commit_applied;
+    manual_trim_q <= manual_trim;
+    ack_q         <= trim_ack;
+    dac_load_q    <= trim_load;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (cal_cfg == cal_cfg_q);
+      assume (pair_mode == pair_mode_q);
+      if (!commit_q) assume (manual_trim == manual_trim_q);
+    end
+    assume (cal_cfg.trim_ack_timeout <= 8'(MAX_ACK_TIMEOUT));
+    for (int ch = 0; ch < 2; ch++) begin
+      if (!init_q && trim_ack[ch] && !ack_q[ch]) assume (dac_load_q[ch]);
+      if (!init_q && !trim_ack[ch] && ack_q[ch]) assume (!dac_load_q[ch]);
+    end
+    assume (cal_cfg.trim_min <= cal_cfg.trim_max);
+    if (update) begin
+      assume (!seq.busy);
+      for (int ch = 0; ch < 2; ch++) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          assume ($signed(step[ch][lane]) <= 5'sd8 && $signed(step[ch][lane]) >= -5'sd8);
+        end
+      end
+    end
+  end
+
+  // Contract per channel
+  // The acknowledge is seen through two flops, so the load may fall at most
+  // three cycles after the port acknowledge rose and stayed high.
+  logic [1:0][2:0] ack_history_q;
+  logic [1:0][COUNT_W-1:0] high_cycles_q;
+  logic [1:0] load_q;
+  logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] code_q;
+  logic [COUNT_W-1:0] window;
+
+  assign window = (cal_cfg.trim_ack_timeout == '0) ? COUNT_W'(16) : COUNT_W'(cal_cfg.trim_ack_timeout) * 16;
+
+  always_ff @(posedge clk) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      ack_history_q[ch] <= {ack_history_q[ch][1:0], trim_ack[ch]};
+      load_q[ch] <= rst_n && trim_load[ch];
+      code_q[ch] <= trim_code[ch];
+      if (!rst_n || !trim_load[ch]) high_cycles_q[ch] <= '0;
+      else high_cycles_q[ch] <= high_cycles_q[ch] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!init_q && rst_n) begin
+      for (int ch = 0; ch < 2; ch++) begin
+        // Codes stable while the load is high
+        if (load_q[ch] && trim_load[ch]) assert (trim_code[ch] == code_q[ch]);
+
+        // Bounded load, timeout included
+        assert (high_cycles_q[ch] <= window);
+
+        // Rise only with the acknowledge low, as seen through the synchronizer
+        if (!load_q[ch] && trim_load[ch]) assert (ack_history_q[ch][1:0] == 2'b00 && !trim_ack[ch]);
+
+        // Fall only after the acknowledge was seen or the window ran out
+        if (load_q[ch] && !trim_load[ch]) begin
+          assert (ack_history_q[ch][2] || high_cycles_q[ch] == window);
+        end
+      end
+    end
+  end
+
+  // Reachability
+  always_ff @(posedge clk) begin
+    if (!init_q && rst_n) begin
+      cover (load_q[0] && !trim_load[0] && ack_history_q[0][2]);
+      cover (load_q[1] && !trim_load[1] && high_cycles_q[1] == window && !ack_history_q[1][2]);
+    end
+  end
+
+endmodule
