@@ -61,10 +61,12 @@ synth-%:
 mutants-ci:
 	PYTHON=$(PYTHON) dv/mutants/run.sh --ci
 
-# Formal proofs, outside CI. Every task runs, and any failed or undecided one fails the target.
+# Formal proofs. Every task runs, and any failed or undecided one fails the target.
 FORMAL_TASKS ?= framer:single framer:pair_lower framer:pair_upper framer:cover \
 	ingress:bmc ingress:bmc_no_midrun_reset ingress:cover \
-	align:bmc align:cover
+	align:bmc align:cover \
+	pair:prove pair:cover correction:prove correction:cover \
+	trim:bmc trim:cover offer:prove offer:cover
 
 formal:
 	@mkdir -p build/formal

@@ -112,7 +112,7 @@ def procedural(path):
 def tool_totals(text):
     totals = {}
     for kind in ("line", "branch"):
-        match = re.search(rf"^\s*{kind}\s*:\s*[\d.]+%\s*\((\d+)/(\d+)\)", text, re.M)
+        match = re.search(rf"^\s*{kind}\s*:\s*[\d.]+%\s*\(\s*(\d+)/\s*(\d+)\)", text, re.M)
         if not match:
             raise ReportError(f"no {kind} figure in the verilator_coverage summary")
         totals[kind] = (int(match.group(1)), int(match.group(2)))

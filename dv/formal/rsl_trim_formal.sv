@@ -131,11 +131,11 @@ module rsl_trim_formal
   always_comb begin
     if (!init_q && rst_n) begin
       for (int ch = 0; ch < 2; ch++) begin
-        // Codes stable while the load is high
-        if (load_q[ch] && trim_load[ch]) assert (trim_code[ch] == code_q[ch]);
+        // Codes placed a cycle ahead of the load and stable while it is high
+        if (trim_load[ch]) assert (trim_code[ch] == code_q[ch]);
 
-        // Bounded load, timeout included
-        assert (high_cycles_q[ch] <= window);
+        // High for at most 16T cycles, timeout included
+        if (trim_load[ch]) assert (high_cycles_q[ch] < window);
 
         // Rise only with the acknowledge low, as seen through the synchronizer
         if (!load_q[ch] && trim_load[ch]) assert (ack_history_q[ch][1:0] == 2'b00 && !trim_ack[ch]);

@@ -97,9 +97,12 @@ module rsl_cal_chk
   a_offer_between_windows :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> !window_open);
 
-  // The top level passes the sequencer's offers only while ENABLE is set
-  a_offer_only_while_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> cal_enable);
+  // The top level passes the sequencer's offers only while ENABLE is set. In
+  // the cycle ENABLE falls the commit's own offer takes the correction.
+  a_offer_only_while_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> cal_enable || $past(
+      cal_enable
+  ));
 
   a_no_offer_in_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) coef_update != '0 |-> !cal_idle);
