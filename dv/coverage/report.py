@@ -295,9 +295,15 @@ def report(build):
     covers = sorted((point for point in kept if point["t"] in ("user", "covergroup")),
                     key=lambda point: (point["f"], point["l"], point_name(point)))
     missed = [point for point in covers if not point["count"]]
-    lines += ["", f"Cover points ({len(covers) - len(missed)} of {len(covers)} hit)"]
+    hit_by = {}
+    for path in present:
+        for point in read_points(path):
+            if point["t"] in ("user", "covergroup") and point["count"]:
+                hit_by.setdefault((point["f"], point["l"], point_name(point)), set()).add(path.parent.name)
+    lines += ["", f"Cover points ({len(covers) - len(missed)} of {len(covers)} hit; count, cover point, source, test modules that hit it)"]
     for point in covers:
-        lines.append(f"{point['count']:>10}  {point_name(point)}  {point['f']}:{point['l']}")
+        modules = ", ".join(sorted(hit_by.get((point["f"], point["l"], point_name(point)), ())))
+        lines.append(f"{point['count']:>10}  {point_name(point)}  {point['f']}:{point['l']}  {modules}")
     for point in missed:
         problems.append(f"cover point not hit: {point_name(point)} ({point['f']}:{point['l']})")
     if not covers:

@@ -12,5 +12,6 @@ bind rsl_correction rsl_correction_chk #(
     .active_offset(coef.active_offset),
     .active_gain  (coef.active_gain),
     .pending      (coef.pending),
-    .swapped      (coef.swapped)
+    .swapped      (coef.swapped),
+    .swap_lanes   (swap_lanes)
 );

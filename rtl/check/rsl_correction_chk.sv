@@ -14,7 +14,8 @@ module rsl_correction_chk
     input logic [NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
     input logic                               pending,
-    input logic                               swapped
+    input logic                               swapped,
+    input logic [NUM_LANES-1:0]               swap_lanes
 );
 
   localparam int unsigned STAGES = 4;
@@ -77,6 +78,11 @@ module rsl_correction_chk
 
   a_pending_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) marker_beat && !coef_update |=> !pending);
+
+  // In the marker beat the lanes from the marker lane up take the pending set
+  a_swap_from_marker_lane :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) swap_lanes == (
+      marker_beat && pending ? {NUM_LANES{1'b1}} << din_mark_lane : '0));
 
   // Swaps seen
   c_swap_same_cycle_update :

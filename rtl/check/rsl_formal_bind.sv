@@ -26,6 +26,20 @@ bind rsl_framer rsl_formal_framer_props #(
     .evt_drop     (evt_drop)
 );
 
+bind rsl_framer rsl_formal_pair_props #(
+    .NUM_LANES(NUM_LANES),
+    .PAIR_EN  (PAIR_EN),
+    .UPPER    (UPPER)
+) u_formal_pair_props (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pair_mode     (pair_mode),
+    .load          (load),
+    .own_sample    (own.sample),
+    .partner_sample(partner.sample),
+    .m_axis_tdata  (m_axis_tdata)
+);
+
 bind rsl_align_fsm rsl_formal_align_props u_formal_align_props (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -1,7 +1,7 @@
-// Formal properties of the elastic buffer, the framer and the divider reset
-// handshake, written as concurrent SVA for simulation
+// Formal properties of the elastic buffer, the framer, the pair-mode merge and
+// the divider reset handshake, written as concurrent SVA for simulation
 
-// The three checkers share this one file, so its name matches none of them
+// The checkers share this one file, so its name matches none of them
 /* verilator lint_off DECLFILENAME */
 
 // Elastic buffer scoreboard, bound into rsl_ingress
@@ -162,6 +162,49 @@ module rsl_formal_framer_props
   else $error("beats in %0d, taken %0d, dropped %0d", arrived_q, taken_q, dropped_q);
 
 endmodule
+
+// Pair-mode merge, bound into rsl_framer. Without pair mode nothing is read.
+/* verilator lint_off UNUSEDSIGNAL */
+module rsl_formal_pair_props
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8,
+    parameter bit          PAIR_EN   = 1'b1,
+    parameter bit          UPPER     = 1'b0
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  pair_mode,
+    input logic                                  load,
+    input logic [      NUM_LANES-1:0][OUT_W-1:0] own_sample,
+    input logic [      NUM_LANES-1:0][OUT_W-1:0] partner_sample,
+    input logic [NUM_LANES*OUT_W-1:0]            m_axis_tdata
+);
+
+  // Port lane m carries merged sample s = m + L*UPPER, which is lane s/2 of
+  // channel A (port 2g) for an even s and of channel B for an odd one
+  logic [NUM_LANES-1:0][OUT_W-1:0] merged;
+
+  always_comb begin
+    for (int m = 0; m < NUM_LANES; m++) begin
+      int unsigned position;
+      position = m + (UPPER ? NUM_LANES : 0);
+      if ((position % 2 == 1) == UPPER) merged[m] = own_sample[position/2];
+      else merged[m] = partner_sample[position/2];
+    end
+  end
+
+  if (PAIR_EN) begin : g_pair
+    a_pair_merge_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        PAIR_EN && pair_mode && load |=> m_axis_tdata == $past(
+        merged
+    ))
+    else $error("pair-mode beat does not hold the merged samples in order");
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
 
 // Divider reset handshake, bound into rsl_align_fsm
 module rsl_formal_align_props

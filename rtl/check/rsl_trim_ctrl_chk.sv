@@ -112,6 +112,10 @@ module rsl_trim_ctrl_chk
     ) |-> may_fall_q)
     else $error("trim_load[%0d] fell without an acknowledge or a timeout", ch);
 
+    a_load_within_window :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) load_cycles <= load_window)
+    else $error("trim_load[%0d] high beyond 16 times ACK_TIMEOUT cycles", ch);
+
     a_load_bounded :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid) load_cycles <= LOAD_CYCLES_MAX)
     else $error("trim_load[%0d] held beyond the longest timeout", ch);
