@@ -415,7 +415,7 @@ def main():
     global SIM_ROOT
     if args.coverage:
         SIM_ROOT = COVERAGE_ROOT / "sim"
-        for build in BUILDS:
+        for build in args.build or BUILDS:
             (SIM_ROOT / f"coverage_files_{build}.txt").unlink(missing_ok=True)
 
     module_filter, _, test_filter = args.filter.partition("::")
