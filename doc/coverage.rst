@@ -4,43 +4,51 @@ Coverage
 We measure code coverage with Verilator on the same cocotb suites that
 ``make test`` runs. Every cocotb module of the selected builds is built with
 ``--coverage-line --coverage-user``, each run writes its own ``coverage.dat``,
-and ``verilator_coverage`` merges them. The goal is 90% of the lines and 90% of
-the branches of ``rtl/core`` and ``rtl/lib``, every exclusion with a written
-reason, and every cover point of the checkers hit. Coverage is not part of CI
-yet, and the figures do not gate anything.
+and ``verilator_coverage`` merges them, one report per build. The goal is 90%
+of the lines and 90% of the branches of ``rtl/core`` and ``rtl/lib`` on each
+build, every exclusion with a written reason, and every cover point of the
+checkers hit. Which test is meant to reach each cover point is given in the
+Verification plan.
 
 Running it
 ----------
 
-``make coverage BUILD=small`` runs ``dv/run.py --coverage`` and then
-``dv/coverage/report.py``. The coverage models are built under
+``make test COVERAGE=1`` builds the models with coverage under
 ``build/coverage/sim``, apart from the models of ``make test``, because the
-model key of the runner does not include the build options. ``TEST_ARGS`` is
-passed on to the runner as for ``make test`` (on a shared machine we use
-``TEST_ARGS="--jobs 1 --parallel 2"``).
+model key of the runner does not include the build options. It runs every
+module, judges the tests as ``make test`` does, and writes one list of data
+files per build. ``make coverage RERUN=0`` then runs
+``dv/coverage/report.py`` on those lists. ``make coverage`` alone runs the
+suites with coverage first. CI uses the first pair, so the suite runs once.
+``TEST_ARGS`` is passed on to the runner as for ``make test`` (on a shared
+machine we use ``TEST_ARGS="--jobs 2 --parallel 2"``).
 
-==================================  ==============================================
-output                              contents
-==================================  ==============================================
-``build/coverage/summary.txt``      line and branch figures per file, exclusions,
-                                    largest uncovered areas, cover points
-``build/coverage/annotated/``       every source with the count of each point
-``build/coverage/merged.dat``       the merged data, for ``verilator_coverage``
-``build/coverage/merged.info``      the same data in lcov format
-==================================  ==============================================
+==========================================  ==============================================
+output (per build)                          contents
+==========================================  ==============================================
+``build/coverage/<build>/summary.txt``      line and branch figures per file, exclusions,
+                                            largest uncovered areas, cover points with the
+                                            test modules that hit them
+``build/coverage/<build>/annotated/``       every source with the count of each point
+``build/coverage/<build>/merged.dat``       the merged data, for ``verilator_coverage``
+``build/coverage/<build>/merged.info``      the same data in lcov format
+==========================================  ==============================================
 
-A failing test does not stop the target, because ``make test`` judges the
-tests, and the run still leaves its data. The target fails when any of these
-holds:
+A failing test does not stop the report, because ``make test`` judges the
+tests, and the run still leaves its data. The report fails for a build when
+any of these holds:
 
 - ``verilator_coverage`` is not on the path, or rejects one of its commands.
-- A cocotb run left no data file, for example after a timeout or a failed build.
+- The build's list of data files is missing, or a cocotb run left no data
+  file, for example after a timeout or a failed build.
 - The summary of ``verilator_coverage`` cannot be read, or its line and branch
   totals differ from the records of the merged file.
 - A source was edited after its model was built. The annotation and the
   exclusions read today's sources, so they would point at the wrong lines.
 - An exclusion matches no point, or an excluded point was hit.
 - A file of the build's list that holds procedural code has no points.
+- Lines or branches of ``rtl/core`` and ``rtl/lib`` are below 90%.
+- A cover property or covergroup bin is not hit and not excluded.
 
 What is counted
 ---------------
@@ -57,10 +65,13 @@ Verilator 5.052 never counts an ``if`` or ``case`` arm that ends in
 calls. Such arms show as uncovered until the function assigns its result
 instead of returning it.
 
-Cover points are the ``cover property`` statements of the checkers. The report
-reads them, like covergroup bins, from the data file, because a covergroup's
-``get_coverage()`` returns 0 under Verilator. Each is listed with its count
-summed over instances and the number of instances that hit it.
+Cover points are the ``cover property`` statements of the checkers and the
+bins of their covergroups. The report reads both from the data file, because a
+covergroup's ``get_coverage()`` returns 0 under Verilator. Verilator writes one
+record per source location for a cover property and one per bin for a
+covergroup, each summed over instances, so a case that must be seen on every
+channel or lane is a covergroup bin per channel or lane. The summary names the
+test modules whose data hit each point.
 
 Toggle coverage is left out. On the small ``rsl_top`` it doubled the generated
 C++ (3.6 to 7.5 MB), made each data file about 40 times larger (0.13 to 5 MB)
@@ -73,10 +84,15 @@ Exclusions
 source text of the point and the reason, separated by ``" | "``. The text is
 matched against the lines that the point stands for, joined with single
 spaces, so an exclusion follows its code when lines move and fails loudly when
-the code is rewritten. For example, the line below removes the default arm of
-the read-side state register::
+the code is rewritten. For a cover point the text is matched against its name
+(the label of a cover property, or ``covergroup.coverpoint.bin``). A file
+pattern that starts with ``small:`` or ``large:`` applies to that build only.
+For example, the first line below removes the default arm of the read-side
+state register, and the second a pair-mode bin on the small build, which has
+no pair mode::
 
    rtl/core/rsl_ingress_rd.sv | default: begin state_q <= RD_FLUSH; | Read-side state register, five states in three bits, all named in the case.
+   small: rtl/check/rsl_top_chk.sv | cg_drop.cp_mode.pair | The small build has no pair mode.
 
 A point may be excluded only when it cannot be reached or is not design logic.
 Code that is merely hard to reach gets a test instead. The exclusions today

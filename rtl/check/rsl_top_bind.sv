@@ -1,7 +1,6 @@
 // Attach the top-level cover points
 bind rsl_top rsl_top_chk #(
-    .NUM_CH   (NUM_CH),
-    .NUM_LANES(NUM_LANES)
+    .NUM_CH(NUM_CH)
 ) u_top_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -23,7 +22,5 @@ bind rsl_top rsl_top_chk #(
     .early_at_lane (u_sysref.early_at_lane),
     .late_at_lane  (u_sysref.late_at_lane),
     .margin_side   (sysref_bus.margin_side),
-    .cal_cfg       (csr.cal_cfg),
-    .cal_status    (csr.cal_status),
-    .trim_active   (csr.trim_active)
+    .cal_status    (csr.cal_status)
 );

@@ -2,8 +2,7 @@
 module rsl_top_chk
   import rsl_pkg::*;
 #(
-    parameter int unsigned NUM_CH    = 4,
-    parameter int unsigned NUM_LANES = 8
+    parameter int unsigned NUM_CH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,9 +32,7 @@ module rsl_top_chk
     input margin_side_e margin_side,
 
     // Calibration
-    input cal_cfg_t    [NUM_CH/2-1:0]                            cal_cfg,
-    input cal_status_t [NUM_CH/2-1:0]                            cal_status,
-    input logic        [  NUM_CH-1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_active
+    input cal_status_t [NUM_CH/2-1:0] cal_status
 );
 
   localparam int unsigned NUM_GROUPS = NUM_CH / 2;
@@ -238,7 +235,7 @@ module rsl_top_chk
     end
   end
 
-  // Calibration state changes, freeze reasons and trims
+  // Calibration state changes and freeze reasons
   cal_state_e [NUM_GROUPS-1:0]      cal_state_q;
   logic       [NUM_GROUPS-1:0][2:0] freeze_q;
 
@@ -268,13 +265,9 @@ module rsl_top_chk
     cp_clip_in_acquire: coverpoint reason iff (on && acquire) {bins overload = {0};}
   endgroup
 
-  covergroup cg_trim_limit with function sample (bit at_max);
-    cp_limit: coverpoint at_max {bins at_min = {1'b0}; bins at_max = {1'b1};}
-  endgroup
 
   cg_cal_state cal_state_cov = new;
   cg_freeze freeze_cov = new;
-  cg_trim_limit trim_limit_cov = new;
 
   function automatic int unsigned state_move(cal_state_e from, cal_state_e to);
     int unsigned move;
@@ -299,14 +292,6 @@ module rsl_top_chk
           if (cal_status[g].freeze_reason[reason] != freeze_q[g][reason]) begin
             freeze_cov.sample(reason, cal_status[g].freeze_reason[reason],
                               cal_status[g].state == CAL_ACQUIRE);
-          end
-        end
-        if (cal_cfg[g].enable && cal_status[g].state != CAL_IDLE) begin
-          for (int c = 2 * g; c < 2 * g + 2; c++) begin
-            for (int lane = 0; lane < NUM_LANES; lane++) begin
-              if (trim_active[c][lane] == cal_cfg[g].trim_min) trim_limit_cov.sample(1'b0);
-              if (trim_active[c][lane] == cal_cfg[g].trim_max) trim_limit_cov.sample(1'b1);
-            end
           end
         end
       end

@@ -5,17 +5,20 @@ module rsl_trim_ctrl_chk
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned STEP_W = 5
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  frame_boundary,
-    input logic [7:0]                            ack_timeout,
-    input logic                                  pair_mode,
-    input logic                                  update,
-    input logic                                  busy,
-    input logic [1:0][NUM_LANES-1:0][STEP_W-1:0] step,
-    input logic [1:0]                            trim_load,
-    input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
-    input logic [1:0]                            ack_sync
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         frame_boundary,
+    input logic [       7:0]                            ack_timeout,
+    input logic [TRIM_W-1:0]                            trim_min,
+    input logic [TRIM_W-1:0]                            trim_max,
+    input logic                                         cal_idle,
+    input logic                                         pair_mode,
+    input logic                                         update,
+    input logic                                         busy,
+    input logic [       1:0][NUM_LANES-1:0][STEP_W-1:0] step,
+    input logic [       1:0]                            trim_load,
+    input logic [       1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
+    input logic [       1:0]                            ack_sync
 );
 
   localparam int unsigned COUNT_W = 13;
@@ -115,6 +118,35 @@ module rsl_trim_ctrl_chk
     a_load_within_window :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid) load_cycles <= load_window)
     else $error("trim_load[%0d] high beyond 16 times ACK_TIMEOUT cycles", ch);
+
+    // Calibration loads at each range limit, and a load that times out
+    logic at_min, at_max;
+
+    always_comb begin
+      at_min = 1'b0;
+      at_max = 1'b0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        at_min |= trim_code[ch][lane] == trim_min;
+        at_max |= trim_code[ch][lane] == trim_max;
+      end
+    end
+
+    c_load_at_min :
+    cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+        trim_load[ch]
+    ) && !cal_idle && at_min);
+
+    c_load_at_max :
+    cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+        trim_load[ch]
+    ) && !cal_idle && at_max);
+
+    c_ack_timeout :
+    cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $fell(
+        trim_load[ch]
+    ) && !$past(
+        ack_sync[ch]
+    ));
 
     a_load_bounded :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid) load_cycles <= LOAD_CYCLES_MAX)

@@ -1,0 +1,278 @@
+Verification plan
+=================
+
+We verify Roselite-TIADC with three kinds of evidence. The cocotb tests drive
+``rsl_top`` (or the four-chip harness ``rsl_chip4_tb``) and compare every
+output with the reference model. The checkers in ``rtl/check`` are bound into
+the units and carry the concurrent assertions and the cover points. The
+SymbiYosys proofs in ``dv/formal`` cover what a test reaches only by luck:
+ordering, nothing lost or duplicated, one owner per resource and progress
+within a bound.
+
+A cover point says that a test reached the case it was written for. The
+assertions say the design behaved there, and the test's own comparison with
+the model says the data were right. A cover point is either a ``cover
+property`` of a checker or a bin of a covergroup. The coverage report lists,
+for every cover point, the test modules whose runs hit it, so the tables below
+can be checked against a run.
+
+Running it
+----------
+
+=========================================  ====================================================
+command                                    what it does
+=========================================  ====================================================
+``make test``                              the suites of both builds, without coverage
+``make test COVERAGE=1``                   the same runs on models built with line and user
+                                           coverage, keeping one data file per test module
+``make coverage RERUN=0``                  one report per build from the data that
+                                           ``make test COVERAGE=1`` left
+``make coverage``                          runs the suites with coverage first, then reports
+``make formal``                            every SymbiYosys task listed below
+=========================================  ====================================================
+
+CI runs ``make test COVERAGE=1`` and then ``make coverage RERUN=0``, so the
+suite runs once. A failing test still fails ``make test``. The coverage flow,
+its exclusions and its failure rules are in the Coverage document.
+
+``make coverage`` fails for a build when any of these holds:
+
+- lines or branches of ``rtl/core`` and ``rtl/lib`` are below 90%,
+- a cover point or covergroup bin is not hit and has no exclusion,
+- an exclusion matches nothing, or matches a point that was hit,
+- any data file, summary figure or source stamp is missing or unreadable.
+
+An exclusion of a cover point names the build it applies to, for example a
+pair-mode bin on the small build, which has no pair mode.
+
+Features and their tests
+------------------------
+
+Each feature of the interface and calibration specifications is listed with
+the top-level tests that exercise it and the cover points that show the test
+reached its case. Test names are ``module.test``. Unit testbenches in
+``dv/unit`` exercise the same units in more detail and are not repeated here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - feature
+     - top-level tests
+     - cover points
+   * - APB4 access, PSLVERR, strobes, reset values, register header
+     - ``test_regs.test_reset_values_and_access``, ``test_regs.test_strobes``,
+       ``test_header`` (every address, field, reset value and bit)
+     - ``c_apb_after_core_reset``
+   * - Shadow registers and commit at the local frame boundary
+     - ``test_regs.test_commit_boundaries``,
+       ``test_regs.test_commit_after_align_stop``
+     - ``c_shadow_write_on_boundary``, ``c_commit_on_boundary``,
+       ``cg_irq`` bin ``commit_done``
+   * - Interrupts, W1C, counters
+     - ``test_regs.test_irq_and_commands``,
+       ``test_regs.test_channel_irqs_and_counters``
+     - every bin of ``cg_irq`` (20 sources)
+   * - Core reset alone in mid-traffic, APB access in the first cycle after it
+     - ``test_datapath.test_core_reset_mid_traffic``,
+       ``test_regs.test_access_after_core_reset``
+     - ``c_core_reset_alone_in_traffic``, ``c_apb_after_core_reset``
+   * - ADC reset of one channel alone, APB access in the first cycle after it
+     - ``test_datapath.test_adc_reset_one_channel``,
+       ``test_align.test_adc_reset_hold_alarm``,
+       ``test_align.test_adc_reset_hold_relock``
+     - ``cg_adc_reset`` bins ``cp_alone`` and ``cp_apb_after``, one per channel
+   * - Ingress: elastic buffer, ramp, markers, flush, overflow, underflow,
+       slip, channel lost
+     - ``test_datapath.test_ramp``, ``test_datapath.test_overflow_slip``,
+       ``test_ramp_lock.test_ramp_through_lock``
+     - ``cg_irq`` bins ``slip``, ``overflow``, ``underflow``, ``lost``
+   * - SYSREF capture: edges, margin resolution, period check, periodic,
+       gapped and one-shot modes
+     - ``test_align.test_periodic_lock``, ``test_align.test_gapped_lock``,
+       ``test_align.test_one_shot_lock``,
+       ``test_align.test_margin_every_edge_late``,
+       ``test_align.test_margin_every_edge_early``,
+       ``test_align.test_disagreeing_edges_after_lock``,
+       ``test_align.test_flagged_edges_far_off_grid``
+     - ``cg_margin`` (copy that moved against MARGIN_SIDE),
+       ``cg_irq`` bins ``margin``, ``period_error``, ``gap``
+   * - Alignment FSM: lock sequence, timeouts, errors, relock, commands
+     - the other ``test_align`` tests, ``test_latency.test_latency_four_chips``
+     - ``cg_align`` (every ERROR cause), ``cg_irq`` bins ``locked``,
+       ``align_error``, ``phase_move``, ``config_error``, ``lock_lost``
+   * - Lock monitoring: gap and period mismatch after lock under each policy
+     - ``test_align.test_gap_and_period_error_after_lock``,
+       ``test_align.test_phase_move_alarm``, ``test_align.test_phase_move_relock``
+     - ``cg_locked_fault`` (gap and period mismatch against alarm and relock)
+   * - Skew monitor and drift alarm
+     - ``test_datapath.test_skew_monitor``
+     - ``cg_irq`` bin ``drift``
+   * - Correction and the coefficient swap at the data marker
+     - ``test_datapath.test_coef_swap``, ``test_datapath.test_coef_swap_any_lane``,
+       ``test_datapath.test_swap_delay``,
+       ``test_datapath.test_offer_while_channel_stopped``
+     - ``cg_swap_lane`` (one bin per marker lane), ``c_swap_same_cycle_update``
+   * - Output stream: hold and drop, drop counters, TUSER
+     - ``test_datapath.test_random_tready_drops``
+     - ``c_drop``, ``c_replace_on_take``, ``cg_drop`` (channel against mode)
+   * - Pair-mode merge and the merged index (large build)
+     - ``test_pair_mode.test_pair_merge``, ``test_pair_mode.test_pair_mode_off_again``,
+       ``test_pair_mode.test_pair_index_25_bits``
+     - ``c_pair_index_wrap``, ``cg_drop`` pair bins
+   * - Calibration loops, spur target, bit-exact coefficients
+     - ``test_cal_spurs.test_spur_target``, ``test_cal_spurs.test_loop_bit_exact``,
+       ``test_cal_qualifier.test_large_convergence``
+     - ``cg_cal_state``, ``cg_irq`` bin ``converged``
+   * - Qualifier: overload, low power, tone near k fs/(2M)
+     - ``test_cal_spurs.test_spur_clipping``,
+       ``test_cal_qualifier.test_band_centre_inside_outside``,
+       ``test_cal_qualifier.test_one_channel_in_band``,
+       ``test_cal_qualifier.test_low_power``
+     - ``cg_freeze`` (reason against on and off), ``c_tone_pass_near_even``,
+       ``c_tone_pass_near_odd``, ``cg_irq`` bins ``freeze_on``, ``freeze_off``
+   * - Tracking, duty cycle and HOLD
+     - ``test_cal_track.test_track_power``
+     - ``cg_cal_state`` bins ``track_to_hold`` and ``hold_to_track``
+   * - Trim controller: step limit, clamp, re-centering, load bus, timeout
+     - ``test_cal_spurs.test_spur_target``, ``test_cal_track.test_track_power``
+     - ``cg_trim_limit``, ``cg_irq`` bins ``trim_range``, ``trim_timeout``
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - case
+     - cover point
+     - test
+   * - SYSREF edge whose early and late copies disagree, on each side and with
+       each MARGIN_SIDE
+     - ``cg_margin.x_moved_side``, four bins
+     - ``test_align.test_margin_every_edge_late``,
+       ``test_align.test_margin_every_edge_early``,
+       ``test_align.test_disagreeing_edges_after_lock``
+   * - SYSREF gap and period mismatch after lock, under alarm and relock
+     - ``cg_locked_fault.x_fault_policy``, four bins
+     - ``test_align.test_gap_and_period_error_after_lock``
+   * - Tone just outside an exclusion band
+     - ``c_tone_pass_near_even``, ``c_tone_pass_near_odd``
+     - ``test_cal_qualifier.test_band_centre_inside_outside``
+   * - Clipping during acquisition
+     - ``cg_freeze.cp_clip_in_acquire``
+     - ``test_cal_spurs.test_spur_clipping``
+   * - Shadow-register write in the local frame boundary cycle, and the commit
+       command in that cycle
+     - ``c_shadow_write_on_boundary``, ``c_commit_on_boundary``
+     - ``test_regs.test_commit_boundaries``
+   * - Each reset alone in mid-traffic, and an APB access in the first cycle
+       after it
+     - ``c_core_reset_alone_in_traffic``, ``c_apb_after_core_reset``,
+       ``cg_adc_reset``
+     - ``test_datapath.test_core_reset_mid_traffic``,
+       ``test_datapath.test_adc_reset_one_channel``,
+       ``test_regs.test_access_after_core_reset``
+   * - TREADY low on every stream with a drop counted, alone and in pair mode
+     - ``cg_drop.x_channel_mode``
+     - ``test_datapath.test_random_tready_drops``, ``test_pair_mode``
+   * - Coefficient swap at every marker lane
+     - ``cg_swap_lane``
+     - ``test_datapath.test_coef_swap_any_lane``
+   * - Timeout of each alignment state
+     - ``cg_align`` bins ``search_timeout``, ``ack_timeout``, ``start_late``
+     - ``test_align.test_search_timeout``, ``test_align.test_ack_timeout``,
+       ``test_align.test_start_late``
+   * - Every interrupt source
+     - ``cg_irq``
+     - see the features above
+   * - Each calibration state change and each freeze reason on and off
+     - ``cg_cal_state``, ``cg_freeze.x_reason_on``
+     - ``test_cal_spurs``, ``test_cal_track``, ``test_cal_qualifier``
+   * - A trim at each range limit, and a trim acknowledge timeout
+     - ``cg_trim_limit``, ``cg_irq`` bin ``trim_timeout``
+     - see Open items
+
+The cover points of ``rsl_top_chk`` sit in a checker bound to ``rsl_top``,
+because most of them need signals of several units. The tone cover points are
+in ``rsl_qualifier_chk``. A pass near the threshold means the window passed
+the tone test but would have been frozen with twice the margin 1 - c, so its
+ratio lies within one margin of the threshold. The swap-lane covergroup is in
+``rsl_correction_chk`` and the two boundary cover points in
+``rsl_apb_regs_chk``.
+
+Formal proofs
+-------------
+
+Each proof runs on the RTL at the size given, with the environment stated as
+assumptions in its harness. Every property is also a concurrent assertion of a
+checker that runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 20 16
+
+   * - task
+     - property
+     - size
+     - result
+   * - ``framer:single``, ``framer:pair_lower``, ``framer:pair_upper``
+     - hold and drop of one port: the held beat stays, every beat is taken,
+       dropped or reported once, in order
+     - two lanes
+     - unbounded (k-induction, depth 12)
+   * - ``ingress:bmc``, ``ingress:bmc_no_midrun_reset``
+     - elastic buffer order, no loss or duplication, Gray pointers
+     - two lanes
+     - bounded, depth 32 with resets, 52 without
+   * - ``align:bmc``
+     - divider reset handshake and its progress bound
+     - small build
+     - bounded, depth 54
+   * - ``pair:prove``
+     - the two ports of a pair carry the merged stream in order, each merged
+       group once on each port, and the merged index is 2i or 2i + L modulo
+       exactly 2P for a symbolic channel index i and every legal P (a multiple
+       of L from 32L to 2^24)
+     - eight lanes
+     - unbounded (k-induction, depth 6)
+   * - ``correction:prove``
+     - a reference model of the active and pending sets matches the RTL, a
+       pending set becomes active only behind a marker beat, and every lane's
+       first stage takes offset and gain from the one set the model names
+       (pending from the marker lane up in the marker beat, active otherwise)
+     - four lanes
+     - unbounded (k-induction, depth 8)
+   * - ``trim:bmc``
+     - at the trim bus ports: codes placed a cycle ahead of ``trim_load`` and
+       stable while it is high, a rise only with the acknowledge low, a fall
+       only after the acknowledge or the timeout, and at most 16T cycles high
+     - two lanes, T up to 2
+     - bounded, depth 72
+   * - ``offer:prove``
+     - the sequencer offers coefficients only while ENABLE is set, apart from
+       the cycle in which ENABLE falls, where the commit's own offer takes the
+       correction
+     - four lanes, update datapath cut
+     - unbounded (k-induction, depth 4)
+
+Each task also has a cover task that reaches a load, a swap or a wrap, so a
+proof cannot pass on an empty environment. The trim proof is written against
+the port contract of the interface specification (Trim load handshake), not
+against the controller's internals. The frame-boundary rule of that contract
+is checked in simulation only, by ``a_rise_on_boundary``. The offer proof
+replaces every net of the update datapath by a free value, so it holds for any
+update result. The top-level select of ``rsl_top`` that passes the owner's
+offer is not in a proof.
+
+The concurrent forms are ``a_pair_merge_order`` and ``a_pair_index_wraps`` for
+the merge, ``a_active_at_marker`` and ``a_swap_from_marker_lane`` for the
+swap, ``a_codes_stable``, ``a_fall_after_ack`` and ``a_load_within_window``
+for the trim bus, and ``a_offer_only_while_owned`` for the offers.
+
+Open items
+----------
+
+Results of the last run, and the cover points that no test reaches yet, are
+listed in the Coverage document.
