@@ -415,8 +415,6 @@ def main():
     global SIM_ROOT
     if args.coverage:
         SIM_ROOT = COVERAGE_ROOT / "sim"
-        for build in args.build or BUILDS:
-            (SIM_ROOT / f"coverage_files_{build}.txt").unlink(missing_ok=True)
 
     module_filter, _, test_filter = args.filter.partition("::")
     runs = [run for run in discover(args.build or BUILDS, args.timeout) if re.search(module_filter, str(run.module.relative_to(REPO)))]
@@ -462,10 +460,14 @@ def main():
 
     write_junit(results, SIM_ROOT / "results.xml")
     if args.coverage:
-        # One list of data files per build, for a report per build
+        # One list of data files per build, for a report per build. A filtered run adds to the list,
+        # so that one module can be run again without the others.
         for build in args.build or BUILDS:
-            expected = [SIM_ROOT / run.key / run.module.stem / "coverage.dat" for run in runs if run.kind == "cocotb" and build in run.builds]
-            (SIM_ROOT / f"coverage_files_{build}.txt").write_text("".join(f"{path.relative_to(REPO)}\n" for path in expected))
+            manifest = SIM_ROOT / f"coverage_files_{build}.txt"
+            expected = [str((SIM_ROOT / run.key / run.module.stem / "coverage.dat").relative_to(REPO)) for run in runs if run.kind == "cocotb" and build in run.builds]
+            if args.filter and manifest.exists():
+                expected = sorted(set(manifest.read_text().split()) | set(expected))
+            manifest.write_text("".join(f"{path}\n" for path in expected))
 
     entries = read_known_issues()
     counts = {name: 0 for name in ("PASS", "FAIL", "KNOWN", "XPASS", "SKIP")}

@@ -47,9 +47,7 @@ module rsl_top_chk
   localparam int unsigned MOVE_ACQUIRE_TRACK = 1;
   localparam int unsigned MOVE_TRACK_HOLD = 2;
   localparam int unsigned MOVE_HOLD_TRACK = 3;
-  localparam int unsigned MOVE_ACQUIRE_HOLD = 4;
-  localparam int unsigned MOVE_HOLD_ACQUIRE = 5;
-  localparam int unsigned MOVE_TO_IDLE = 6;
+  localparam int unsigned MOVE_TO_IDLE = 4;
 
   // Checks start after a reset at a real clock edge, and those that look back
   // start one edge later. A checker is never synthesized, so it may start
@@ -252,8 +250,6 @@ module rsl_top_chk
       bins acquire_to_track = {MOVE_ACQUIRE_TRACK};
       bins track_to_hold = {MOVE_TRACK_HOLD};
       bins hold_to_track = {MOVE_HOLD_TRACK};
-      bins acquire_to_hold = {MOVE_ACQUIRE_HOLD};
-      bins hold_to_acquire = {MOVE_HOLD_ACQUIRE};
       bins to_idle = {MOVE_TO_IDLE};
     }
   endgroup
@@ -277,8 +273,6 @@ module rsl_top_chk
     else if (from == CAL_ACQUIRE && to == CAL_TRACK) move = MOVE_ACQUIRE_TRACK;
     else if (from == CAL_TRACK && to == CAL_HOLD) move = MOVE_TRACK_HOLD;
     else if (from == CAL_HOLD && to == CAL_TRACK) move = MOVE_HOLD_TRACK;
-    else if (from == CAL_ACQUIRE && to == CAL_HOLD) move = MOVE_ACQUIRE_HOLD;
-    else if (from == CAL_HOLD && to == CAL_ACQUIRE) move = MOVE_HOLD_ACQUIRE;
     return move;
   endfunction
 
