@@ -68,16 +68,21 @@ FORMAL_TASKS ?= framer:single framer:pair_lower framer:pair_upper framer:cover \
 	pair:prove pair:cover correction:prove correction:cover \
 	trim:bmc trim:cover offer:prove offer:cover
 
+# FORMAL_PARALLEL tasks run at once, each on one core.
+FORMAL_PARALLEL ?= 1
+
 formal:
 	@mkdir -p build/formal
-	@failed=""; \
-	for job in $(FORMAL_TASKS); do \
-	  unit=$${job%%:*}; task=$${job#*:}; \
-	  sby -f -d build/formal/$${unit}_$${task} dv/formal/$${unit}.sby $${task} > build/formal/$${unit}_$${task}.log 2>&1; \
-	  echo "formal $$job: $$(grep -o 'DONE ([A-Z]*' build/formal/$${unit}_$${task}.log | tail -1 | cut -c7-)"; \
-	  grep -q 'DONE (PASS' build/formal/$${unit}_$${task}.log || failed="$$failed $$job"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_PARALLEL) $(addprefix formal-task-,$(subst :,@,$(FORMAL_TASKS))) \
+	  || { echo "formal: failed or undecided tasks above"; exit 1; }
+
+formal-task-%:
+	@job='$*'; unit=$${job%%@*}; task=$${job#*@}; log=build/formal/$${unit}_$${task}.log; \
+	start=$$(date +%s); \
+	sby -f -d build/formal/$${unit}_$${task} dv/formal/$${unit}.sby $${task} > $$log 2>&1; \
+	result=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-); \
+	echo "formal $${unit}:$${task}: $${result:-no result} ($$(( $$(date +%s) - start )) s)"; \
+	grep -q 'DONE (PASS' $$log
 
 clean:
 	rm -rf build
