@@ -28,7 +28,9 @@ elab-%:
 
 # Simulation
 # COVERAGE=1 builds the models with coverage and keeps the data for make coverage RERUN=0.
+# It is not exported, because cocotb reads COVERAGE from the environment for Python coverage.
 COVERAGE ?= 0
+unexport COVERAGE
 RUN_OPTIONS = $(if $(filter 1,$(COVERAGE)),--coverage) $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
 
 test:
