@@ -23,7 +23,8 @@ bind rsl_align_fsm rsl_align_chk #(
     .frame_boundary(frame_boundary),
     .frame_len     (u_timebase.frame_step_q + 17'(NUM_LANES)),
     .frame_restart (cmd_stop && stop_legal),
-    .frame_rephase (rephase)
+    .frame_rephase (rephase),
+    .cause         (cause_q)
 );
 
 bind rsl_sysref_capture rsl_sysref_chk #(

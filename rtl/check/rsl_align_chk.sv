@@ -3,27 +3,28 @@ module rsl_align_chk #(
     parameter int unsigned NUM_CH = 4,
     parameter int unsigned NUM_LANES = 8
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      div_reset_req,
-    input logic                      ack_sync,
-    input logic                      check_active,
-    input logic                      leaving_align,
-    input logic                      divider_edge,
-    input logic                      in_start,
-    input logic                      align_mode,
-    input logic                      restart_arm,
-    input logic                      start_valid,
-    input logic                      release_pulse,
-    input logic                      lock_event,
-    input logic                      in_locked,
-    input logic [        NUM_CH-1:0] flush,
-    input logic [        NUM_CH-1:0] wr_flushed,
-    input logic [        NUM_CH-1:0] wr_running,
-    input logic                      frame_boundary,
-    input logic [rsl_pkg::FRAME_W:0] frame_len,
-    input logic                      frame_restart,
-    input logic                      frame_rephase
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       div_reset_req,
+    input logic                                       ack_sync,
+    input logic                                       check_active,
+    input logic                                       leaving_align,
+    input logic                                       divider_edge,
+    input logic                                       in_start,
+    input logic                                       align_mode,
+    input logic                                       restart_arm,
+    input logic                                       start_valid,
+    input logic                                       release_pulse,
+    input logic                                       lock_event,
+    input logic                                       in_locked,
+    input logic                  [        NUM_CH-1:0] flush,
+    input logic                  [        NUM_CH-1:0] wr_flushed,
+    input logic                  [        NUM_CH-1:0] wr_running,
+    input logic                                       frame_boundary,
+    input logic                  [rsl_pkg::FRAME_W:0] frame_len,
+    input logic                                       frame_restart,
+    input logic                                       frame_rephase,
+    input rsl_pkg::align_cause_e                      cause
 );
 
   // Checks start after a reset at a real clock edge, and those that look back
@@ -107,5 +108,34 @@ module rsl_align_chk #(
 
   a_frame_not_late :
   assert property (!frame_boundary |-> span < frame_samples + NUM_LANES);
+
+  // Every cause the FSM records, ERROR causes and the lock loss in LOCKED
+  rsl_pkg::align_cause_e cause_q;
+
+  always_ff @(posedge clk) cause_q <= cause;
+
+  // The covergroup expansion declares members that are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off VARHIDDEN */
+  covergroup cg_align with function sample (int unsigned recorded);
+    cp_cause: coverpoint recorded {
+      bins config_error = {rsl_pkg::CAUSE_CONFIG};
+      bins search_timeout = {rsl_pkg::CAUSE_SEARCH_TIMEOUT};
+      bins ack_timeout = {rsl_pkg::CAUSE_ACK_TIMEOUT};
+      bins start_late = {rsl_pkg::CAUSE_START_LATE};
+      bins head_word = {rsl_pkg::CAUSE_HEAD_WORD};
+      bins occupancy = {rsl_pkg::CAUSE_OCCUPANCY};
+      bins lock_lost = {rsl_pkg::CAUSE_LOCK_LOST};
+    }
+  endgroup
+  /* verilator lint_on VARHIDDEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cg_align align_cov = new;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && past_valid && cause != cause_q && cause != rsl_pkg::CAUSE_NONE)
+      align_cov.sample(int'(cause));
+  end
 
 endmodule

@@ -16,7 +16,6 @@ bind rsl_top rsl_top_chk #(
     .evt_drift     (csr.evt_drift),
     .evt_cal       (csr.evt_cal),
     .align_state   (csr.align_status.state),
-    .align_cause   (csr.align_status.cause),
     .policy        (u_align.cfg_q.policy),
     .sysref_found  (u_sysref.found),
     .early_at_lane (u_sysref.early_at_lane),

@@ -24,7 +24,6 @@ module rsl_top_chk
 
     // Alignment and SYSREF capture
     input align_state_e align_state,
-    input align_cause_e align_cause,
     input lock_policy_e policy,
     input logic         sysref_found,
     input logic         early_at_lane,
@@ -72,14 +71,18 @@ module rsl_top_chk
   logic [NUM_CH-1:0] adc_reset_alone;
   logic              core_reset_alone;
 
+  // TVALID is gated by rst_n, so traffic is judged from the cycle before
+  logic [NUM_CH-1:0] tvalid_q;
+
   always_ff @(posedge clk) begin
     rst_q     <= rst_n;
     adc_rst_q <= adc_rst_n;
+    tvalid_q  <= m_axis_tvalid;
   end
 
   assign core_reset_ended = past_valid && rst_n && !rst_q;
   assign adc_reset_ended  = past_valid && rst_n ? adc_rst_n & ~adc_rst_q : '0;
-  assign core_reset_alone = past_valid && !rst_n && rst_q && &adc_rst_n && |m_axis_tvalid;
+  assign core_reset_alone = past_valid && !rst_n && rst_q && &adc_rst_n && |tvalid_q;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_adc_reset
     assign adc_reset_alone[c] = past_valid && rst_n && !adc_rst_n[c] && adc_rst_q[c] && ch_running[c]
@@ -177,30 +180,10 @@ module rsl_top_chk
     end
   end
 
-  // Alignment errors by cause, and SYSREF faults after lock under each policy
+  // SYSREF faults after lock under each policy
   align_state_e state_q;
 
   always_ff @(posedge clk) state_q <= align_state;
-
-  covergroup cg_align with function sample (int unsigned cause);
-    cp_cause: coverpoint cause {
-      bins config_error = {CAUSE_CONFIG};
-      bins search_timeout = {CAUSE_SEARCH_TIMEOUT};
-      bins ack_timeout = {CAUSE_ACK_TIMEOUT};
-      bins start_late = {CAUSE_START_LATE};
-      bins head_word = {CAUSE_HEAD_WORD};
-      bins occupancy = {CAUSE_OCCUPANCY};
-      bins lock_lost = {CAUSE_LOCK_LOST};
-    }
-  endgroup
-
-  cg_align align_cov = new;
-
-  always_ff @(posedge clk) begin
-    if (past_valid && rst_n && align_state == ALIGN_ERROR && state_q != ALIGN_ERROR) begin
-      align_cov.sample(int'(align_cause));
-    end
-  end
 
   covergroup cg_locked_fault with function sample (bit period_fault, bit relock);
     cp_fault: coverpoint period_fault {bins gap = {1'b0}; bins period_mismatch = {1'b1};}

@@ -8,7 +8,6 @@ bind rsl_trim_ctrl rsl_trim_ctrl_chk #(
     .ack_timeout   (csr.cal_cfg[GROUP].trim_ack_timeout),
     .trim_min      (csr.cal_cfg[GROUP].trim_min),
     .trim_max      (csr.cal_cfg[GROUP].trim_max),
-    .cal_idle      (seq.cal_idle),
     .pair_mode     (pair_q),
     .update        (seq.update),
     .busy          (seq.busy),

@@ -11,7 +11,6 @@ module rsl_trim_ctrl_chk
     input logic [       7:0]                            ack_timeout,
     input logic [TRIM_W-1:0]                            trim_min,
     input logic [TRIM_W-1:0]                            trim_max,
-    input logic                                         cal_idle,
     input logic                                         pair_mode,
     input logic                                         update,
     input logic                                         busy,
@@ -119,8 +118,14 @@ module rsl_trim_ctrl_chk
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid) load_cycles <= load_window)
     else $error("trim_load[%0d] high beyond 16 times ACK_TIMEOUT cycles", ch);
 
-    // Calibration loads at each range limit, and a load that times out
-    logic at_min, at_max;
+    // Loads after a calibration update with a code at each range limit, and a
+    // load that times out
+    logic at_min, at_max, updated_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || $rose(trim_load[ch])) updated_q <= 1'b0;
+      else if (update && !busy) updated_q <= 1'b1;
+    end
 
     always_comb begin
       at_min = 1'b0;
@@ -134,12 +139,12 @@ module rsl_trim_ctrl_chk
     c_load_at_min :
     cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
         trim_load[ch]
-    ) && !cal_idle && at_min);
+    ) && updated_q && at_min);
 
     c_load_at_max :
     cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
         trim_load[ch]
-    ) && !cal_idle && at_max);
+    ) && updated_q && at_max);
 
     c_ack_timeout :
     cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $fell(

@@ -1,0 +1,91 @@
+"""Calibration state changes and trim range limits at the top level, small build."""
+
+import cocotb
+
+from harness.analog_drive import (
+    CAL_REVERSALS,
+    CAL_TRIM_CTRL,
+    STATE_HOLD,
+    STATE_TRACK,
+    AnalogDrive,
+    CalBench,
+    cal_ctrl,
+    tone_channels,
+)
+from harness.env import Env
+from model import rsl_model as rm
+
+BUILDS = ("small",)
+TIMEOUT = 1500
+
+FS = 575e6 * 4
+LANES = 4
+TONE = 0.3131
+STATE_IDLE = 0
+CAL_IRQ_TRIM_RANGE = 3
+
+# A trim range of one code clamps every skew move
+NARROW_TRIMS = (16 << 24) | (128 << 16) | (128 << 8) | rm.TRIM_CENTER
+DEFAULT_TRIMS = (16 << 24) | (255 << 16) | (0 << 8) | rm.TRIM_CENTER
+
+# One reversal per gear shift and two at the lowest gear, so that the loops converge in tens of windows
+QUICK_REVERSALS = (1 << 16) | (2 << 8) | 1
+
+WINDOW_LIMIT = 200 * 2600
+
+
+async def wait_state(bench, state, limit):
+    env = bench.env
+    start = env.cycle()
+    while True:
+        status = await bench.status()
+        if status["state"] == state:
+            return status
+        if env.cycle() - start > limit:
+            raise AssertionError(f"CAL_STATUS.STATE {status['state']} after {env.cycle() - start} cycles, expected {state}: {status}")
+        await env.cycles(512)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_states_and_trim_limits(dut):
+    """A clamped skew move at a one-code range, then TRACK, HOLD, TRACK again and IDLE."""
+    channels = tone_channels(2, LANES, TONE * FS, 11)
+    env = Env(dut, 11, analog=channels)
+    drive = AnalogDrive(env, channels)
+    await drive.start()
+    try:
+        bench = CalBench(env, drive)
+        await bench.wait_stream()
+        errors = []
+
+        # Every skew move clamps at MIN = MAX = 128 and raises CAL_IRQ_TRIM_RANGE
+        await env.write(rm.REG_CAL_IRQ_STATUS, 0xFFFFFFFF)
+        await env.write(bench.addr(CAL_TRIM_CTRL), NARROW_TRIMS)
+        await env.write(bench.addr(CAL_REVERSALS), QUICK_REVERSALS)
+        await bench.commit(cal_ctrl())
+        start = env.cycle()
+        while not (await env.read(rm.REG_CAL_IRQ_STATUS) >> CAL_IRQ_TRIM_RANGE) & 1:
+            if env.cycle() - start > WINDOW_LIMIT:
+                raise AssertionError(f"no CAL_IRQ_TRIM_RANGE within {WINDOW_LIMIT} cycles at a one-code trim range")
+            await env.cycles(512)
+        for channel in bench.channels:
+            for lane in range(env.num_lanes):
+                code = (await env.read(rm.coef_addr(rm.REG_TRIM_ACTIVE, channel, lane))) & 0xFF
+                if code != rm.TRIM_CENTER:
+                    errors.append(f"TRIM_ACTIVE[{channel}][{lane}] {code} with MIN = MAX = {rm.TRIM_CENTER}")
+
+        # The full range again, then TRACK, HOLD and back, and IDLE
+        await env.write(bench.addr(CAL_TRIM_CTRL), DEFAULT_TRIMS)
+        await bench.commit(cal_ctrl())
+        status = await wait_state(bench, STATE_TRACK, WINDOW_LIMIT)
+        if not status["converged"]:
+            errors.append(f"TRACK without CAL_STATUS.CONVERGED: {status}")
+        await bench.commit(cal_ctrl(hold=True))
+        await wait_state(bench, STATE_HOLD, 64)
+        await bench.commit(cal_ctrl())
+        await wait_state(bench, STATE_TRACK, 64)
+        await bench.commit(cal_ctrl(enable=False))
+        await wait_state(bench, STATE_IDLE, 64)
+        assert not errors, "\n".join(errors)
+    finally:
+        drive.stop()
