@@ -78,7 +78,8 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_regs.test_access_after_core_reset``
      - ``c_core_reset_alone_in_traffic``, ``c_apb_after_core_reset``
    * - ADC reset of one channel alone, APB access in the first cycle after it
-     - ``test_datapath.test_adc_reset_one_channel``,
+     - ``test_corners.test_apb_after_adc_reset``,
+       ``test_datapath.test_adc_reset_one_channel``,
        ``test_align.test_adc_reset_hold_alarm``,
        ``test_align.test_adc_reset_hold_relock``
      - ``cg_adc_reset`` bins ``cp_alone`` and ``cp_apb_after``, one per channel
@@ -94,12 +95,14 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_align.test_margin_every_edge_late``,
        ``test_align.test_margin_every_edge_early``,
        ``test_align.test_disagreeing_edges_after_lock``,
-       ``test_align.test_flagged_edges_far_off_grid``
+       ``test_align.test_flagged_edges_far_off_grid``,
+       ``test_align_corners.test_margin_both_copies_both_sides``
      - ``cg_margin`` (copy that moved against MARGIN_SIDE),
        ``cg_irq`` bins ``margin``, ``period_error``, ``gap``
    * - Alignment FSM: lock sequence, timeouts, errors, relock, commands
-     - the other ``test_align`` tests, ``test_latency.test_latency_four_chips``
-     - ``cg_align`` (every ERROR cause), ``cg_irq`` bins ``locked``,
+     - the other ``test_align`` tests, ``test_align_corners.test_occupancy_error``,
+       ``test_latency.test_latency_four_chips``
+     - ``cg_align`` (every cause the FSM records), ``cg_irq`` bins ``locked``,
        ``align_error``, ``phase_move``, ``config_error``, ``lock_lost``
    * - Lock monitoring: gap and period mismatch after lock under each policy
      - ``test_align.test_gap_and_period_error_after_lock``,
@@ -114,11 +117,13 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_datapath.test_offer_while_channel_stopped``
      - ``cg_swap_lane`` (one bin per marker lane), ``c_swap_same_cycle_update``
    * - Output stream: hold and drop, drop counters, TUSER
-     - ``test_datapath.test_random_tready_drops``
+     - ``test_datapath.test_random_tready_drops``,
+       ``test_regs.test_channel_irqs_and_counters``
      - ``c_drop``, ``c_replace_on_take``, ``cg_drop`` (channel against mode)
    * - Pair-mode merge and the merged index (large build)
      - ``test_pair_mode.test_pair_merge``, ``test_pair_mode.test_pair_mode_off_again``,
-       ``test_pair_mode.test_pair_index_25_bits``
+       ``test_pair_mode.test_pair_index_25_bits``,
+       ``test_pair_corners.test_pair_drop_every_port``
      - ``c_pair_index_wrap``, ``cg_drop`` pair bins
    * - Calibration loops, spur target, bit-exact coefficients
      - ``test_cal_spurs.test_spur_target``, ``test_cal_spurs.test_loop_bit_exact``,
@@ -131,12 +136,16 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_cal_qualifier.test_low_power``
      - ``cg_freeze`` (reason against on and off), ``c_tone_pass_near_even``,
        ``c_tone_pass_near_odd``, ``cg_irq`` bins ``freeze_on``, ``freeze_off``
-   * - Tracking, duty cycle and HOLD
-     - ``test_cal_track.test_track_power``
-     - ``cg_cal_state`` bins ``track_to_hold`` and ``hold_to_track``
+   * - Tracking, duty cycle, HOLD and disable
+     - ``test_cal_track.test_track_power``,
+       ``test_cal_corners.test_states_and_trim_limits``
+     - ``cg_cal_state`` bins ``track_to_hold``, ``hold_to_track``, ``to_idle``
    * - Trim controller: step limit, clamp, re-centering, load bus, timeout
-     - ``test_cal_spurs.test_spur_target``, ``test_cal_track.test_track_power``
-     - ``cg_trim_limit``, ``cg_irq`` bins ``trim_range``, ``trim_timeout``
+     - ``test_cal_spurs.test_spur_target``,
+       ``test_cal_corners.test_states_and_trim_limits``,
+       ``test_corners.test_trim_ack_timeout``
+     - ``c_load_at_min``, ``c_load_at_max``, ``c_ack_timeout``,
+       ``cg_irq`` bins ``trim_range``, ``trim_timeout``
 
 Corner cases of the requirements
 --------------------------------
@@ -151,9 +160,9 @@ Corner cases of the requirements
    * - SYSREF edge whose early and late copies disagree, on each side and with
        each MARGIN_SIDE
      - ``cg_margin.x_moved_side``, four bins
-     - ``test_align.test_margin_every_edge_late``,
-       ``test_align.test_margin_every_edge_early``,
-       ``test_align.test_disagreeing_edges_after_lock``
+     - ``test_align_corners.test_margin_both_copies_both_sides``,
+       ``test_align.test_margin_every_edge_late``,
+       ``test_align.test_margin_every_edge_early``
    * - SYSREF gap and period mismatch after lock, under alarm and relock
      - ``cg_locked_fault.x_fault_policy``, four bins
      - ``test_align.test_gap_and_period_error_after_lock``
@@ -172,11 +181,12 @@ Corner cases of the requirements
      - ``c_core_reset_alone_in_traffic``, ``c_apb_after_core_reset``,
        ``cg_adc_reset``
      - ``test_datapath.test_core_reset_mid_traffic``,
-       ``test_datapath.test_adc_reset_one_channel``,
+       ``test_corners.test_apb_after_adc_reset``,
        ``test_regs.test_access_after_core_reset``
    * - TREADY low on every stream with a drop counted, alone and in pair mode
      - ``cg_drop.x_channel_mode``
-     - ``test_datapath.test_random_tready_drops``, ``test_pair_mode``
+     - ``test_datapath.test_random_tready_drops``,
+       ``test_pair_corners.test_pair_drop_every_port``
    * - Coefficient swap at every marker lane
      - ``cg_swap_lane``
      - ``test_datapath.test_coef_swap_any_lane``
@@ -189,14 +199,19 @@ Corner cases of the requirements
      - see the features above
    * - Each calibration state change and each freeze reason on and off
      - ``cg_cal_state``, ``cg_freeze.x_reason_on``
-     - ``test_cal_spurs``, ``test_cal_track``, ``test_cal_qualifier``
+     - ``test_cal_corners.test_states_and_trim_limits``, ``test_cal_spurs``,
+       ``test_cal_track``, ``test_cal_qualifier``
    * - A trim at each range limit, and a trim acknowledge timeout
-     - ``cg_trim_limit``, ``cg_irq`` bin ``trim_timeout``
-     - see Open items
+     - ``c_load_at_min``, ``c_load_at_max``, ``c_ack_timeout``
+     - ``test_cal_corners.test_states_and_trim_limits``,
+       ``test_corners.test_trim_ack_timeout``, and the trim controller's unit
+       test ``step_and_clamp``
 
 The cover points of ``rsl_top_chk`` sit in a checker bound to ``rsl_top``,
-because most of them need signals of several units. The tone cover points are
-in ``rsl_qualifier_chk``. A pass near the threshold means the window passed
+because most of them need signals of several units. The alignment causes are
+in ``rsl_align_chk`` and the trim limits and timeout in ``rsl_trim_ctrl_chk``,
+so the unit testbenches count as well. The tone cover points are in
+``rsl_qualifier_chk``. A pass near the threshold means the window passed
 the tone test but would have been frozen with twice the margin 1 - c, so its
 ratio lies within one margin of the threshold. The swap-lane covergroup is in
 ``rsl_correction_chk`` and the two boundary cover points in
