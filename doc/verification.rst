@@ -289,5 +289,22 @@ for the trim bus, and ``a_offer_only_while_owned`` for the offers.
 Open items
 ----------
 
-Results of the last run, and the cover points that no test reaches yet, are
-listed in the Coverage document.
+Every cover point is hit on both builds, but a few only by a unit testbench:
+
+- ``cg_align`` bin ``head_word`` is reached only by the alignment FSM's unit
+  test. No top-level test makes the head word at release differ from the
+  first word after the flush.
+- ``c_tone_pass_near_even`` and ``c_tone_pass_near_odd`` are reached only by
+  the calibration unit test. The tone of
+  ``test_cal_qualifier.test_band_centre_inside_outside`` that lies outside the
+  band passes with more than one margin to spare.
+- ``c_load_at_min`` and ``c_load_at_max`` are reached only by the trim
+  controller's unit test. At the top level
+  ``test_cal_corners.test_states_and_trim_limits`` clamps every move at a
+  one-code range, which raises CAL_IRQ_TRIM_RANGE but leaves the codes as
+  they were, so no load follows.
+
+The top-level select of the coefficient offers in ``rsl_top`` is neither in a
+proof nor in an assertion, because a checker bound to ``rsl_top`` cannot reach
+into the generate block of each group. The figures of the last run are in the
+Coverage document.
