@@ -104,61 +104,74 @@ elaboration.
 Results
 -------
 
-The figures below come from ``make coverage BUILD=small TEST_ARGS="--jobs 1
---parallel 2"`` at seed 1. It ran the 16 cocotb modules of the small build,
-eight top-level modules on ``rsl_top`` or the four-chip harness and eight unit
-testbenches, and merged their 16 data files. Of 161 tests, 160 passed.
-``test_cal_track.test_track_power`` failed because it did not find the update
-enable below ``rsl_top``, so the tracking duty cycle was not exercised. The
-large build was not run. Paths are relative to ``rtl/``.
+The figures below come from ``make test COVERAGE=1 BUILD=<build>
+TEST_ARGS="--jobs 2 --parallel 2"`` at seed 1, one build after the other,
+followed by ``make coverage RERUN=0``. The small build ran 20 cocotb modules
+and two pytest modules and merged 20 data files. All 226 tests passed, with
+``test_cal_qualifier.test_large_convergence`` skipped as a large-build case.
+The large build ran 19 cocotb modules. All 163 tests passed, and five were
+skipped by their modules: ``test_pair_mode.test_pair_index_25_bits``, which
+needs ``RSL_LONG=1``, and four ``test_cal_qualifier`` cases that run on the
+small build only. ``test_cal_corners`` was added to the large build after the
+first large run and was run again alone on that build, which adds its data to
+the build's list. Paths are relative to ``rtl/``.
 
-======================================  =========  ======  =========  ======  ========
-file                                    lines      %       branches   %       excluded
-======================================  =========  ======  =========  ======  ========
-``core/rsl_align_fsm.sv``               53/53      100.0   106/112    94.6    0
-``core/rsl_align_setup.sv``             11/11      100.0   30/30      100.0   0
-``core/rsl_apb_config.sv``              21/21      100.0   34/34      100.0   0
-``core/rsl_apb_regs.sv``                49/49      100.0   36/36      100.0   2
-``core/rsl_cal_apply.sv``               19/22      86.4    54/60      90.0    0
-``core/rsl_cal_gears.sv``               8/8        100.0   17/18      94.4    0
-``core/rsl_cal_mult.sv``                3/3        100.0   2/2        100.0   0
-``core/rsl_cal_sequencer.sv``           21/26      80.8    72/80      90.0    1
-``core/rsl_cal_update.sv``              68/69      98.6    121/122    99.2    1
-``core/rsl_cal_wide.sv``                12/12      100.0   18/18      100.0   0
-``core/rsl_corr_lane.sv``               10/10      100.0   10/10      100.0   0
-``core/rsl_correction.sv``              8/8        100.0   14/14      100.0   0
-``core/rsl_framer.sv``                  4/4        100.0   8/8        100.0   0
-``core/rsl_ingress.sv``                 0/0        -       0/0        -       0
-``core/rsl_ingress_rd.sv``              32/33      97.0    44/44      100.0   1
-``core/rsl_ingress_wr.sv``              27/27      100.0   45/46      97.8    2
-``core/rsl_irq_reg.sv``                 3/3        100.0   6/6        100.0   0
-``core/rsl_qualifier.sv``               31/31      100.0   74/74      100.0   1
-``core/rsl_reg_counter.sv``             3/3        100.0   2/2        100.0   0
-``core/rsl_skew_monitor.sv``            8/8        100.0   23/24      95.8    0
-``core/rsl_stats_acc.sv``               4/4        100.0   10/10      100.0   0
-``core/rsl_stats_engine.sv``            16/17      94.1    39/40      97.5    1
-``core/rsl_stats_lane.sv``              6/6        100.0   26/26      100.0   0
-``core/rsl_stats_window.sv``            12/13      92.3    18/18      100.0   1
-``core/rsl_sysref_capture.sv``          19/19      100.0   22/22      100.0   0
-``core/rsl_taper_rom.sv``               514/514    100.0   2/2        100.0   1
-``core/rsl_timebase.sv``                20/20      100.0   4/4        100.0   0
-``core/rsl_top.sv``                     1/1        100.0   8/8        100.0   0
-``core/rsl_trim_ctrl.sv``               28/28      100.0   43/44      97.7    2
-``lib/rsl_dc_ram.sv``                   1/1        100.0   2/2        100.0   0
-``lib/rsl_mult.sv``                     2/2        100.0   4/4        100.0   0
-``lib/rsl_sync.sv``                     1/1        100.0   2/2        100.0   0
-total                                   1015/1027  98.8    896/922    97.2    13
-======================================  =========  ======  =========  ======  ========
+==================================  ============  ======  ============  ======  ============  ======  ============  ======
+file                                small lines   %       branches      %       large lines   %       branches      %
+==================================  ============  ======  ============  ======  ============  ======  ============  ======
+``core/rsl_align_fsm.sv``           53/53         100.0   106/112       94.6    53/53         100.0   106/112       94.6
+``core/rsl_align_setup.sv``         11/11         100.0   30/30         100.0   11/11         100.0   30/30         100.0
+``core/rsl_apb_config.sv``          21/21         100.0   34/34         100.0   21/21         100.0   34/34         100.0
+``core/rsl_apb_regs.sv``            49/49         100.0   36/36         100.0   49/49         100.0   36/36         100.0
+``core/rsl_cal_apply.sv``           19/22         86.4    54/60         90.0    19/22         86.4    54/60         90.0
+``core/rsl_cal_gears.sv``           8/8           100.0   17/18         94.4    8/8           100.0   17/18         94.4
+``core/rsl_cal_mult.sv``            3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
+``core/rsl_cal_sequencer.sv``       22/26         84.6    72/80         90.0    23/26         88.5    72/80         90.0
+``core/rsl_cal_update.sv``          68/69         98.6    121/122       99.2    68/69         98.6    121/122       99.2
+``core/rsl_cal_wide.sv``            12/12         100.0   18/18         100.0   12/12         100.0   18/18         100.0
+``core/rsl_corr_lane.sv``           10/10         100.0   10/10         100.0   10/10         100.0   10/10         100.0
+``core/rsl_correction.sv``          8/8           100.0   14/14         100.0   8/8           100.0   14/14         100.0
+``core/rsl_framer.sv``              4/4           100.0   8/8           100.0   5/5           100.0   20/20         100.0
+``core/rsl_ingress.sv``             0/0           -       0/0           -       0/0           -       0/0           -
+``core/rsl_ingress_rd.sv``          31/32         96.9    49/50         98.0    31/32         96.9    49/50         98.0
+``core/rsl_ingress_wr.sv``          27/27         100.0   45/46         97.8    27/27         100.0   45/46         97.8
+``core/rsl_irq_reg.sv``             3/3           100.0   6/6           100.0   3/3           100.0   6/6           100.0
+``core/rsl_qualifier.sv``           31/31         100.0   74/74         100.0   31/31         100.0   74/74         100.0
+``core/rsl_reg_counter.sv``         3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
+``core/rsl_skew_monitor.sv``        8/8           100.0   23/24         95.8    8/8           100.0   23/24         95.8
+``core/rsl_stats_acc.sv``           4/4           100.0   10/10         100.0   4/4           100.0   10/10         100.0
+``core/rsl_stats_engine.sv``        16/17         94.1    39/40         97.5    16/17         94.1    40/40         100.0
+``core/rsl_stats_lane.sv``          6/6           100.0   26/26         100.0   6/6           100.0   26/26         100.0
+``core/rsl_stats_window.sv``        12/13         92.3    18/18         100.0   12/13         92.3    18/18         100.0
+``core/rsl_sysref_capture.sv``      19/19         100.0   22/22         100.0   19/19         100.0   22/22         100.0
+``core/rsl_taper_rom.sv``           514/514       100.0   2/2           100.0   514/514       100.0   2/2           100.0
+``core/rsl_timebase.sv``            20/20         100.0   4/4           100.0   20/20         100.0   4/4           100.0
+``core/rsl_top.sv``                 1/1           100.0   8/8           100.0   1/1           100.0   8/8           100.0
+``core/rsl_trim_ctrl.sv``           28/28         100.0   43/44         97.7    28/28         100.0   43/44         97.7
+``lib/rsl_dc_ram.sv``               1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
+``lib/rsl_mult.sv``                 2/2           100.0   4/4           100.0   2/2           100.0   4/4           100.0
+``lib/rsl_sync.sv``                 1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
+total                               1015/1026     98.9    901/928       97.1    1017/1027     99.0    914/940       97.2
+==================================  ============  ======  ============  ======  ============  ======  ============  ======
 
-Both goals are met on the small build, with 98.8% of lines and 97.2% of
-branches. Note that the generated taper table holds half of the line points.
-Without it the lines stand at 501 of 513 (97.7%).
+Both builds meet the line and branch goal, with 98.9% and 97.1% on the small
+build and 99.0% and 97.2% on the large build. Note that the generated taper
+table holds half of the line points.
+
+The small build hits all 85 of its cover points, with five pair-mode points
+excluded. The large build hits 87 of 103, so ``make coverage`` fails on it.
+The 16 points it misses are all in the qualifier: ``c_tone_pass_near_even``,
+``c_tone_pass_near_odd``, the ``freeze_on`` and ``freeze_off`` bins of
+``cg_irq`` and every bin of ``cg_freeze``. The qualifier's top-level tests for
+tones in and near a band, low power and clipping run on the small build only,
+and the calibration unit test on eight lanes does not pass a tone that close
+to the threshold.
 
 Open gaps
 ---------
 
-The largest uncovered areas and the test that would reach each are listed
-below. Line numbers are those of the run above.
+The largest uncovered areas are the same on both builds, and the test that
+would reach each is listed below. Line numbers are those of the run above.
 
 .. list-table::
    :header-rows: 1
@@ -172,67 +185,24 @@ below. Line numbers are those of the run above.
        window is requested or running.
      - Calibration unit test that toggles ``pair_mode`` in ACQUIRE mid-window
        and in HOLD. At the top this needs the large build.
-   * - ``rsl_cal_apply.sv`` 245 to 260
-     - The clamps at the offset and gain limits and at the largest step.
-     - Calibration unit test started with coefficients at the range edges and
-       a sub-ADC error that pushes past them.
-   * - ``rsl_cal_sequencer.sv`` 320, 343, 418, 424 to 434
-     - Calibration disabled or held while a window waits, runs or waits for
-       the trim controller, a busy trim controller at W_TRIM, and a trim
-       update that changes nothing.
-     - Clear CAL enable and enter HOLD at random points of a window, with
-       long trim acknowledge delays.
-   * - ``rsl_cal_sequencer.sv`` 335
-     - A requested window discarded by the statistics engine before it starts.
-     - ADC reset or channel stop right after a window request.
-   * - ``rsl_cal_sequencer.sv`` 450
-     - Enable written together with HOLD, which starts in HOLD.
-     - One CAL control write that sets both bits.
+   * - ``rsl_cal_sequencer.sv`` 320, 335, 424
+     - Calibration disabled while a window waits, a requested window
+       discarded by the statistics engine, and calibration disabled at W_TRIM.
+     - Clear CAL enable at random points of a window, and an ADC reset right
+       after a window request.
    * - ``rsl_cal_update.sv`` 549
      - An update round for the skew quantity alone.
      - Adjacent-correlation window with the offset update disabled.
-   * - ``rsl_align_fsm.sv`` 333
-     - SEARCH leaving on the first edge when N is 1.
-     - Lock in one-shot mode, and in periodic mode with N = 1.
-   * - ``rsl_align_fsm.sv`` 636 to 640
-     - ALIGN_STOP while the frame or multiframe length is illegal, which keeps
-       the previous ingress settings.
-     - Program F below 2L, issue ALIGN_STOP and check the ingress settings.
-   * - ``rsl_ingress_rd.sv`` 213, ``rsl_ingress_wr.sv`` 267
-     - The write side stopping while the read side resumes after a flush, and
-       a flush that ends without a valid word.
-     - Ingress unit test with an ADC reset and ``adc_valid`` gaps at the end
-       of a flush.
-   * - ``rsl_stats_window.sv`` 113, ``rsl_stats_engine.sv`` 183
-     - A beat missing while a window runs, and a window length code above 10,
-       which runs the 2^20 window.
-     - Statistics unit test that drops one beat mid-window and programs
-       code 11.
-   * - ``rsl_skew_monitor.sv`` 46, ``rsl_trim_ctrl.sv`` 61
-     - A skew window of zero frames and a trim acknowledge timeout of zero.
-     - One directed case each in the ingress and trim unit tests.
+   * - ``rsl_ingress_rd.sv`` 223
+     - The write side stopping while the read side resumes after a flush.
+     - Ingress unit test with an ADC reset at the end of a flush.
+   * - ``rsl_stats_window.sv`` 113
+     - A beat missing while a window runs.
+     - Statistics unit test that drops one beat mid-window.
+   * - ``rsl_trim_ctrl.sv`` 61
+     - A trim acknowledge timeout of zero.
+     - One directed case in the trim unit test.
 
 The three ``return`` arms of ``present`` in ``rsl_cal_apply.sv`` (87 to 89)
 and the pair arm of ``storage`` in ``rsl_cal_update.sv`` (131) are reached
-but not counted by Verilator. Two more points are left to their owners. The
-default arm of the read-quantity mux in ``rsl_stats_engine.sv`` (331) decodes
-code 7, which neither the update logic nor the qualifier drives, so it should
-either be excluded with that reason or be removed. The alignment timer in
-``rsl_align_fsm.sv`` (565) saturates only after 2^20 cycles, which a long idle
-run would reach.
-
-Cover points
-------------
-
-==============================  ======================  ===========  =========
-cover point                     checker                 count        instances
-==============================  ======================  ===========  =========
-``c_swap_same_cycle_update``    ``rsl_correction_chk``  7            1 of 3
-``c_pair_index_wrap``           ``rsl_framer_chk``      0            0 of 6
-``c_drop``                      ``rsl_framer_chk``      7,574        4 of 6
-``c_replace_on_take``           ``rsl_framer_chk``      3,113,249    6 of 6
-==============================  ======================  ===========  =========
-
-``c_pair_index_wrap`` needs pair mode, so only the large build can hit it.
-``c_swap_same_cycle_update`` is hit only by the correction unit test. No
-top-level test offers a coefficient set in the beat of a frame marker.
+but not counted by Verilator.

@@ -289,13 +289,19 @@ for the trim bus, and ``a_offer_only_while_owned`` for the offers.
 Open items
 ----------
 
-Every cover point is hit on both builds, but a few only by a unit testbench:
+On the small build every cover point is hit. On the large build the 16 cover
+points of the qualifier (``cg_freeze``, the freeze bins of ``cg_irq`` and the
+two tone cover points) are not hit, because the qualifier's top-level tests
+run on the small build only, so ``make coverage`` fails there until a
+large-build qualifier test is added.
+
+A few cover points are reached only by a unit testbench:
 
 - ``cg_align`` bin ``head_word`` is reached only by the alignment FSM's unit
   test. No top-level test makes the head word at release differ from the
   first word after the flush.
 - ``c_tone_pass_near_even`` and ``c_tone_pass_near_odd`` are reached only by
-  the calibration unit test. The tone of
+  the calibration unit test on four lanes. The tone of
   ``test_cal_qualifier.test_band_centre_inside_outside`` that lies outside the
   band passes with more than one margin to spare.
 - ``c_load_at_min`` and ``c_load_at_max`` are reached only by the trim

@@ -1,4 +1,4 @@
-"""Calibration state changes and trim range limits at the top level, small build."""
+"""Calibration state changes and trim range limits at the top level."""
 
 import cocotb
 
@@ -15,12 +15,13 @@ from harness.analog_drive import (
 from harness.env import Env
 from model import rsl_model as rm
 
-BUILDS = ("small",)
+BUILDS = ("small", "large")
 TIMEOUT = 1500
 
-FS = 575e6 * 4
-LANES = 4
-TONE = 0.3131
+CORE_RATE = 575e6
+
+# One tone per build, each well away from the build's exclusion bands at k fs/(2M)
+TONES = {4: 0.3131, 8: 0.2713}
 STATE_IDLE = 0
 CAL_IRQ_TRIM_RANGE = 3
 
@@ -49,7 +50,9 @@ async def wait_state(bench, state, limit):
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_states_and_trim_limits(dut):
     """A clamped skew move at a one-code range, then TRACK, HOLD, TRACK again and IDLE."""
-    channels = tone_channels(2, LANES, TONE * FS, 11)
+    num_ch = len(dut.adc_rst_n)
+    lanes = len(dut.adc_ovr) // num_ch
+    channels = tone_channels(num_ch, lanes, TONES[lanes] * CORE_RATE * lanes, 11)
     env = Env(dut, 11, analog=channels)
     drive = AnalogDrive(env, channels)
     await drive.start()
