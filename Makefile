@@ -27,14 +27,25 @@ elab-%:
 	@echo "elab $*: no latch, loop, undriven or multiply driven net, no initial value"
 
 # Simulation
-test:
-	$(PYTHON) dv/run.py $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
+# COVERAGE=1 builds the models with coverage and keeps the data for make coverage RERUN=0.
+# It is not exported, because cocotb reads COVERAGE from the environment for Python coverage.
+COVERAGE ?= 0
+unexport COVERAGE
+RUN_OPTIONS = $(if $(filter 1,$(COVERAGE)),--coverage) $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
 
-# Coverage, outside CI
+test:
+	$(PYTHON) dv/run.py $(RUN_OPTIONS)
+
+# Coverage, one report per build
 # Test failures are left to the test target, so the report is still written when a test fails.
+# RERUN=0 reads the data that make test COVERAGE=1 left instead of running the suite again.
+RERUN ?= 1
+
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+ifeq ($(RERUN),1)
 	-$(PYTHON) dv/run.py --coverage $(addprefix --build ,$(BUILD)) $(TEST_ARGS)
+endif
 	$(PYTHON) dv/coverage/report.py $(BUILD)
 
 # Synthesis and timing at the slow corner
@@ -52,21 +63,28 @@ synth-%:
 mutants-ci:
 	PYTHON=$(PYTHON) dv/mutants/run.sh --ci
 
-# Formal proofs, outside CI. Every task runs, and any failed or undecided one fails the target.
+# Formal proofs. Every task runs, and any failed or undecided one fails the target.
 FORMAL_TASKS ?= framer:single framer:pair_lower framer:pair_upper framer:cover \
 	ingress:bmc ingress:bmc_no_midrun_reset ingress:cover \
-	align:bmc align:cover
+	align:bmc align:cover \
+	pair:prove pair:cover correction:prove correction:cover \
+	trim:bmc trim:cover offer:prove offer:cover
+
+# FORMAL_PARALLEL tasks run at once, each on one core.
+FORMAL_PARALLEL ?= 1
 
 formal:
 	@mkdir -p build/formal
-	@failed=""; \
-	for job in $(FORMAL_TASKS); do \
-	  unit=$${job%%:*}; task=$${job#*:}; \
-	  sby -f -d build/formal/$${unit}_$${task} dv/formal/$${unit}.sby $${task} > build/formal/$${unit}_$${task}.log 2>&1; \
-	  echo "formal $$job: $$(grep -o 'DONE ([A-Z]*' build/formal/$${unit}_$${task}.log | tail -1 | cut -c7-)"; \
-	  grep -q 'DONE (PASS' build/formal/$${unit}_$${task}.log || failed="$$failed $$job"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_PARALLEL) $(addprefix formal-task-,$(subst :,@,$(FORMAL_TASKS))) \
+	  || { echo "formal: failed or undecided tasks above"; exit 1; }
+
+formal-task-%:
+	@job='$*'; unit=$${job%%@*}; task=$${job#*@}; log=build/formal/$${unit}_$${task}.log; \
+	start=$$(date +%s); \
+	sby -f -d build/formal/$${unit}_$${task} dv/formal/$${unit}.sby $${task} > $$log 2>&1; \
+	result=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-); \
+	echo "formal $${unit}:$${task}: $${result:-no result} ($$(( $$(date +%s) - start )) s)"; \
+	grep -q 'DONE (PASS' $$log
 
 clean:
 	rm -rf build

@@ -20,5 +20,9 @@ rtl/check/rsl_cal_chk.sv
 rtl/check/rsl_cal_skew_chk.sv
 rtl/check/rsl_cal_apply_chk.sv
 rtl/check/rsl_cal_bind.sv
+rtl/check/rsl_qualifier_chk.sv
+rtl/check/rsl_qualifier_bind.sv
+rtl/check/rsl_top_chk.sv
+rtl/check/rsl_top_bind.sv
 rtl/check/rsl_formal_props.sv
 rtl/check/rsl_formal_bind.sv

@@ -21,7 +21,8 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .gear_skew(window_cfg_q.gear_skew),
     .cal_idle(state_q == CAL_IDLE),
     .gap_done(gap_done),
-    .settle_done(settle_q == '0)
+    .settle_done(settle_q == '0),
+    .cal_enable(cal_cfg.enable)
 );
 
 bind rsl_cal_skew rsl_cal_skew_chk u_cal_skew_chk (

@@ -6,6 +6,8 @@ bind rsl_trim_ctrl rsl_trim_ctrl_chk #(
     .rst_n         (rst_n),
     .frame_boundary(csr.frame_boundary),
     .ack_timeout   (csr.cal_cfg[GROUP].trim_ack_timeout),
+    .trim_min      (csr.cal_cfg[GROUP].trim_min),
+    .trim_max      (csr.cal_cfg[GROUP].trim_max),
     .pair_mode     (pair_q),
     .update        (seq.update),
     .busy          (seq.busy),

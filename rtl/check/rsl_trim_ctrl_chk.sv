@@ -5,17 +5,19 @@ module rsl_trim_ctrl_chk
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned STEP_W = 5
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  frame_boundary,
-    input logic [7:0]                            ack_timeout,
-    input logic                                  pair_mode,
-    input logic                                  update,
-    input logic                                  busy,
-    input logic [1:0][NUM_LANES-1:0][STEP_W-1:0] step,
-    input logic [1:0]                            trim_load,
-    input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
-    input logic [1:0]                            ack_sync
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         frame_boundary,
+    input logic [       7:0]                            ack_timeout,
+    input logic [TRIM_W-1:0]                            trim_min,
+    input logic [TRIM_W-1:0]                            trim_max,
+    input logic                                         pair_mode,
+    input logic                                         update,
+    input logic                                         busy,
+    input logic [       1:0][NUM_LANES-1:0][STEP_W-1:0] step,
+    input logic [       1:0]                            trim_load,
+    input logic [       1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
+    input logic [       1:0]                            ack_sync
 );
 
   localparam int unsigned COUNT_W = 13;
@@ -111,6 +113,45 @@ module rsl_trim_ctrl_chk
         trim_load[ch]
     ) |-> may_fall_q)
     else $error("trim_load[%0d] fell without an acknowledge or a timeout", ch);
+
+    a_load_within_window :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) load_cycles <= load_window)
+    else $error("trim_load[%0d] high beyond 16 times ACK_TIMEOUT cycles", ch);
+
+    // Loads after a calibration update with a code at each range limit, and a
+    // load that times out
+    logic at_min, at_max, updated_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || $rose(trim_load[ch])) updated_q <= 1'b0;
+      else if (update && !busy) updated_q <= 1'b1;
+    end
+
+    always_comb begin
+      at_min = 1'b0;
+      at_max = 1'b0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        at_min |= trim_code[ch][lane] == trim_min;
+        at_max |= trim_code[ch][lane] == trim_max;
+      end
+    end
+
+    c_load_at_min :
+    cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+        trim_load[ch]
+    ) && updated_q && at_min);
+
+    c_load_at_max :
+    cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+        trim_load[ch]
+    ) && updated_q && at_max);
+
+    c_ack_timeout :
+    cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $fell(
+        trim_load[ch]
+    ) && !$past(
+        ack_sync[ch]
+    ));
 
     a_load_bounded :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid) load_cycles <= LOAD_CYCLES_MAX)
