@@ -266,6 +266,14 @@ module rsl_stats_engine
       logic [   OUT_W-1:0] follower_pair;
       logic [WEIGHT_W-1:0] weight;
       logic                control;
+      logic                pair_lane_q;
+
+      // Pair mode copy of this lane, loaded while the lane is idle as the window kind is
+      always_ff @(posedge clk) begin
+        if (!lane_active[INDEX]) begin
+          pair_lane_q <= pair_q;
+        end
+      end
 
       // Next sample in sample order, A0 B0 A1 B1 in pair mode
       assign follower_own = WRAPS ? tap_sample[c][0] : hold_sample_q[c][NEXT_LANE];
@@ -274,9 +282,9 @@ module rsl_stats_engine
       end else begin : g_pair_b
         assign follower_pair = WRAPS ? tap_sample[0][0] : hold_sample_q[0][NEXT_LANE];
       end
-      assign follower = pair_q ? follower_pair : follower_own;
+      assign follower = pair_lane_q ? follower_pair : follower_own;
 
-      assign control = pair_q ? 1'b0 : 1'(c);
+      assign control = pair_lane_q ? 1'b0 : 1'(c);
       assign lane_take[INDEX] = window_take[control][k];
       assign lane_clear[INDEX] = channel_clear[c];
       assign weight = window_late[control][k] ? window_weight_prev[control] :

@@ -56,6 +56,8 @@ module rsl_stats_lane #(
   logic signed [PRODUCT_W-1:0] second_product;
   logic signed [OPERAND_W-1:0] weighted;
   logic signed [OPERAND_W-1:0] weighted_q;
+  logic                        qual_mode_q;
+  logic                        adjacent_mode_q;
   logic                        squares_mode;
   logic                        sq_enable;
   logic                        adj_enable;
@@ -66,7 +68,17 @@ module rsl_stats_lane #(
   logic                        adj_carry;
   logic                        sum_carry;
 
-  assign squares_mode = !qual_mode && !adjacent_mode;
+  // Window kind. Each copy loads while its own lane is idle, which keeps the copies
+  // apart in synthesis. The engine changes the kind only between windows, and every
+  // lane is idle for at least four cycles before its first take.
+  always_ff @(posedge clk) begin
+    if (!active) begin
+      qual_mode_q <= qual_mode;
+      adjacent_mode_q <= adjacent_mode;
+    end
+  end
+
+  assign squares_mode = !qual_mode_q && !adjacent_mode_q;
 
   // Valid pipeline
   always_ff @(posedge clk) begin
@@ -85,18 +97,18 @@ module rsl_stats_lane #(
   always_ff @(posedge clk) begin
     if (take) begin
       overrange_q <= overrange;
-      if (qual_mode) begin
+      if (qual_mode_q) begin
         first_q  <= successor_wide - sample_wide;
         second_q <= successor_wide + sample_wide;
       end else begin
         first_q  <= sample_wide;
-        second_q <= adjacent_mode ? follower_wide : sample_wide;
+        second_q <= adjacent_mode_q ? follower_wide : sample_wide;
       end
     end
   end
 
   // First multiplier, weight times sample or the difference squared
-  assign first_multiplicand = qual_mode ? first_q : $signed({1'b0, weight});
+  assign first_multiplicand = qual_mode_q ? first_q : $signed({1'b0, weight});
 
   rsl_mult #(
       .A_W(OPERAND_W),
@@ -129,7 +141,7 @@ module rsl_stats_lane #(
 
   always_ff @(posedge clk) begin
     if (valid_q[STAGE_FIRST_PRODUCT]) begin
-      weighted_q <= qual_mode ? second_delay_q[1] : weighted;
+      weighted_q <= qual_mode_q ? second_delay_q[1] : weighted;
     end
   end
 
@@ -147,9 +159,9 @@ module rsl_stats_lane #(
 
   // Accumulators. SQ and DSQ share one, ADJ and SSQ the other, SUM and PS the third,
   // so SQ survives the adjacent window that follows its squares window.
-  assign sq_enable = qual_mode ? valid_q[STAGE_FIRST_PRODUCT] :
+  assign sq_enable = qual_mode_q ? valid_q[STAGE_FIRST_PRODUCT] :
       squares_mode & valid_q[STAGE_SECOND_PRODUCT];
-  assign sq_addend = qual_mode ? first_product : second_product;
+  assign sq_addend = qual_mode_q ? first_product : second_product;
   assign adj_enable = !squares_mode & valid_q[STAGE_SECOND_PRODUCT];
   assign sum_enable = valid_q[STAGE_WEIGHTED];
   assign ovr_enable = valid_q[STAGE_OPERAND] & overrange_q;
