@@ -14,11 +14,40 @@ for {set c 0} {$c < $num_ch} {incr c} {
   create_clock -name adc_clk$c -period $period [get_ports "adc_clk\[$c\]"]
 }
 
-# Every ADC clock is mesochronous to clk and crosses only through rsl_sync
-# stages and Gray-coded pointers, so the crossings are not timed as paths
-for {set c 0} {$c < $num_ch} {incr c} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks adc_clk$c]
+# Clock domain crossings
+#
+# Every ADC clock has the frequency of clk and an unknown, drifting phase, so
+# the edge relation that STA assumes between them means nothing. Each crossing
+# is given a maximum delay of its own instead, with clock latency left out so
+# that the figure stays a data path budget after clock tree synthesis. A path
+# into a synchronizer first stage, or from a quasi-static setting that its
+# synchronized qualifier guards, gets one core period.
+#
+# The elastic buffer storage is read through an asynchronous mux. A word is
+# written at least two core cycles before the read side can pop it, because
+# its Gray write pointer must first pass both synchronizer flops, so the beat
+# registers have two periods. The registered head tag samples the head word
+# every cycle and is used as soon as the occupancy counts the word, which
+# leaves it one period.
+#
+# Hold is not checked across the domains. A synchronizer first stage takes
+# any arrival time, and a storage word is stable for cycles around its read.
+set storage [get_cells -filter {ref_name =~ DFF*} {*u_ingress.u_ram.mem*}]
+# The head tag is named after its output port in our netlist and after its
+# register in the layout flow's
+set head_tag [get_cells -quiet -filter {ref_name =~ DFF*} {*u_ingress.rd_head_first* *u_ingress.u_rd.head_first_q*}]
+if {[llength $storage] == 0 || [llength $head_tag] != $num_ch} {
+  error "elastic buffer storage or head tag registers not found"
 }
+
+for {set c 0} {$c < $num_ch} {incr c} {
+  set_max_delay $period -ignore_clock_latency -from [get_clocks adc_clk$c] -to [get_clocks clk]
+  set_max_delay $period -ignore_clock_latency -from [get_clocks clk] -to [get_clocks adc_clk$c]
+  set_false_path -hold -from [get_clocks adc_clk$c] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks adc_clk$c]
+}
+set_max_delay [expr {2 * $period}] -ignore_clock_latency -from $storage -to [get_clocks clk]
+set_max_delay $period -ignore_clock_latency -from $storage -to $head_tag
 
 # Resets are excluded until layout buffers their trees, because before placement
 # a reset net with thousands of sinks would swamp the data path report
