@@ -135,6 +135,24 @@ prdata[32]                out   core     APB read data
 irq                       out   core     interrupt, level, active high
 ========================= ===== ======== ========================================
 
+Every output of ``rsl_top`` is driven by a flop, as listed below, so no
+input reaches an output through logic alone. The one exception is TVALID.
+
+==================================== ==================================================
+output                               driven by
+==================================== ==================================================
+``div_reset_req``                    request flop of the alignment FSM
+``trim_load[c]``                     load flop of the trim controller
+``trim_code[c]``                     trim register of the trim controller
+``afe_pair_mode[g]``                 pair-mode register of the alignment FSM
+``m_axis_tdata``, ``m_axis_tuser``   framer output registers
+``m_axis_tvalid[c]``                 framer valid flop AND ``rst_n``, so that TVALID is
+                                     low from the first moment of a core reset, before
+                                     the first clock edge clears the flop
+``pready``, ``prdata``, ``pslverr``  APB response registers
+``irq``                              interrupt flop
+==================================== ==================================================
+
 Analog contracts
 ----------------
 
@@ -188,9 +206,20 @@ Trim load handshake
    raises CAL_IRQ_TRIM_TIMEOUT once more, and the channel's next load waits
    until it falls.
 
+   The controller starts each load in the cycle before the boundary, when the
+   local timebase announces that the next cycle holds one, so that
+   ``trim_load`` and ``trim_code`` come straight from flops. The timebase
+   announces only the boundaries that its own frame count reaches. It does not
+   announce the boundary that an ALIGN_STOP restart makes in the next cycle,
+   and it announces nothing for the cycle that follows a SETTLE cycle, because
+   the re-phase in the first START cycle can move the boundary. A load that
+   misses a boundary in this way rises at the next announced one, so every load
+   rises on the frame grid in force. A load already on the bus when the
+   timebase is re-phased or restarted completes its handshake unchanged.
+
    A commit while the group's calibration is IDLE loads the active TRIM codes
-   of both channels as written, without clamping, at the first local frame
-   boundary at least two cycles after the copy cycle. After a core reset
+   of both channels as written, without clamping, at the first announced local
+   frame boundary at least three cycles after the copy cycle. After a core reset
    ``trim_code`` and TRIM_ACTIVE read 128 on every lane, but the DAC keeps its
    codes until the next load.
 

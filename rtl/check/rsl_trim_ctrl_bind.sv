@@ -2,15 +2,16 @@
 bind rsl_trim_ctrl rsl_trim_ctrl_chk #(
     .NUM_LANES(NUM_LANES)
 ) u_trim_ctrl_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .frame_boundary(csr.frame_boundary),
-    .ack_timeout   (csr.cal_cfg[GROUP].trim_ack_timeout),
-    .pair_mode     (pair_q),
-    .update        (seq.update),
-    .busy          (seq.busy),
-    .step          (seq.step),
-    .trim_load     (trim_load),
-    .trim_code     (trim_code),
-    .ack_sync      (ack_sync)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .frame_boundary      (csr.frame_boundary),
+    .frame_boundary_ahead(frame_boundary_ahead),
+    .ack_timeout         (csr.cal_cfg[GROUP].trim_ack_timeout),
+    .pair_mode           (pair_q),
+    .update              (seq.update),
+    .busy                (seq.busy),
+    .step                (seq.step),
+    .trim_load           (trim_load),
+    .trim_code           (trim_code),
+    .ack_sync            (ack_sync)
 );

@@ -8,6 +8,7 @@ module rsl_trim_ctrl_chk
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  frame_boundary,
+    input logic                                  frame_boundary_ahead,
     input logic [7:0]                            ack_timeout,
     input logic                                  pair_mode,
     input logic                                  update,
@@ -72,6 +73,23 @@ module rsl_trim_ctrl_chk
     ) |-> frame_boundary)
     else $error("trim_load[%0d] rose outside a frame boundary cycle", ch);
 
+    a_rise_announced :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+        trim_load[ch]
+    ) |-> $past(
+        frame_boundary_ahead
+    ))
+    else $error("trim_load[%0d] rose without an announced frame boundary", ch);
+
+    // Codes stable from the cycle before the load rises until the acknowledge falls
+    a_codes_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_load[ch] || ack_sync[
+        ch
+    ] |-> $stable(
+        trim_code[ch]
+    ))
+    else $error("trim_code[%0d] changed with the load or the acknowledge high", ch);
+
     a_no_load_while_ack :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
         trim_load[ch]
@@ -93,12 +111,6 @@ module rsl_trim_ctrl_chk
         trim_code[ch]
     ))
     else $error("trim_code[%0d] changed in the cycle trim_load rose", ch);
-
-    a_codes_change_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $changed(
-        trim_code[ch]
-    ) |-> !trim_load[ch] && !ack_sync[ch])
-    else $error("trim_code[%0d] changed with the load or the acknowledge high", ch);
 
     a_fall_on_ack :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_load[ch] && ack_sync[ch] |=> !trim_load[

@@ -17,7 +17,8 @@ module rsl_align_fsm #(
     output logic                            div_reset_req,
     input  logic                            div_reset_ack,
     output logic             [NUM_CH/2-1:0] afe_pair_mode,
-    output logic             [NUM_CH/2-1:0] pair_mode
+    output logic             [NUM_CH/2-1:0] pair_mode,
+    output logic                            frame_boundary_ahead
 );
   import rsl_pkg::*;
 
@@ -207,7 +208,7 @@ module rsl_align_fsm #(
   assign edge_one_off = edge_grid_offset_q == GRID_W'(1) || edge_grid_offset_q == -GRID_W'(1);
 
   // Timebase
-  logic anchor, rephase, frame_boundary;
+  logic anchor, rephase, settle_next, frame_boundary;
 
   rsl_timebase #(
       .NUM_LANES   (NUM_LANES),
@@ -222,7 +223,9 @@ module rsl_align_fsm #(
       .restart          (cmd_stop && stop_legal),
       .restart_frame_len(FRAME_LEN_W'(csr.align_cfg.frame_len_m1) + 1'b1),
       .rephase          (rephase),
+      .ahead_hold       (settle_next),
       .frame_boundary   (frame_boundary),
+      .boundary_ahead   (frame_boundary_ahead),
       .grid_phase       (grid_phase)
   );
 
@@ -421,6 +424,7 @@ module rsl_align_fsm #(
   end
 
   assign rephase = state_q == S_SETTLE && state_next == S_START;
+  assign settle_next = state_next == S_SETTLE;
 
   // Sequencing
   logic leaving_align, want_request, raise_request;

@@ -15,7 +15,9 @@ module rsl_timebase #(
     input  logic                                restart,
     input  logic        [   rsl_pkg::FRAME_W:0] restart_frame_len,
     input  logic                                rephase,
+    input  logic                                ahead_hold,
     output logic                                frame_boundary,
+    output logic                                boundary_ahead,
     output logic        [  rsl_pkg::MFRAME_W:0] grid_phase
 );
   import rsl_pkg::*;
@@ -80,30 +82,55 @@ module rsl_timebase #(
     end
   end
 
+  // Frame counter of the next cycle
+  logic [FRAME_LEN_W-1:0] frame_left_next;
+
+  always_comb begin
+    if (restart) begin
+      frame_left_next = '0;
+    end else if (rephase) begin
+      frame_left_next = FRAME_LEN_W'(grid_frame_next);
+    end else if (boundary_q) begin
+      frame_left_next = frame_wrap_next;
+    end else begin
+      frame_left_next = frame_left_q - FRAME_LEN_W'(NUM_LANES);
+    end
+  end
+
+  // Boundary ahead, high in the cycle before a boundary that the count
+  // reaches. F is at least 2L, so no boundary follows a boundary, and a
+  // counter of L to 2L - 1 is the only one that reaches 0 to L - 1 next.
+  // A re-phase could take an announced boundary away, so nothing is announced
+  // for a cycle in which the FSM may re-phase (ahead_hold the cycle before).
+  // A restart always makes the next cycle a boundary.
+  logic ahead_q;
+  logic ahead_next;
+
+  assign ahead_next = !ahead_hold && frame_left_next >= FRAME_LEN_W'(NUM_LANES) &&
+      frame_left_next < FRAME_LEN_W'(2 * NUM_LANES);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_left_q <= '0;
       frame_step_q <= FRAME_LEN_RESET - FRAME_LEN_W'(NUM_LANES);
       grid_frame_left_q <= '0;
       boundary_q <= 1'b1;
+      ahead_q <= 1'b0;
     end else begin
       grid_frame_left_q <= grid_frame_next;
       boundary_q <= boundary_next;
+      ahead_q <= ahead_next;
+      frame_left_q <= frame_left_next;
       if (restart) begin
-        frame_left_q <= '0;
         frame_step_q <= restart_frame_len - FRAME_LEN_W'(NUM_LANES);
       end else if (rephase) begin
-        frame_left_q <= FRAME_LEN_W'(grid_frame_next);
         frame_step_q <= grid_frame_step_q;
-      end else if (boundary_q) begin
-        frame_left_q <= frame_wrap_next;
-      end else begin
-        frame_left_q <= frame_left_q - FRAME_LEN_W'(NUM_LANES);
       end
     end
   end
 
   assign frame_boundary = boundary_q;
+  assign boundary_ahead = ahead_q;
 
   // Multiframe grid phase of lane 0
   logic [PERIOD_W-1:0] grid_phase_q;

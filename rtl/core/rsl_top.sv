@@ -89,6 +89,7 @@ module rsl_top
   ) coef_bus[NUM_CH] ();
 
   logic [NUM_GROUPS-1:0] pair_mode;
+  logic                  frame_boundary_ahead;
   logic                  coef_offer_q;
 
   // Register block
@@ -138,7 +139,8 @@ module rsl_top
     .div_reset_req(div_reset_req),
     .div_reset_ack(div_reset_ack),
     .afe_pair_mode(afe_pair_mode),
-    .pair_mode(pair_mode)
+    .pair_mode(pair_mode),
+    .frame_boundary_ahead(frame_boundary_ahead)
   );
 
   rsl_skew_monitor #(
@@ -336,6 +338,7 @@ module rsl_top
       .rst_n(rst_n),
       .seq(trim_bus.ctrl),
       .csr(csr.trim),
+      .frame_boundary_ahead(frame_boundary_ahead),
       .trim_load(trim_load[2*g+:2]),
       .trim_code(trim_code[2*g*NUM_LANES*TRIM_W+:2*NUM_LANES*TRIM_W]),
       .trim_ack(trim_ack[2*g+:2])

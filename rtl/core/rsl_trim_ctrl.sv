@@ -4,7 +4,8 @@
 // them to MIN..MAX. Every channel whose codes then differ from the codes it last
 // had acknowledged is loaded over its trim bus, and the sequencer gets an
 // applied pulse once every handshake is over. While calibration is idle, a
-// commit loads the manual trims of both channels.
+// commit loads the manual trims of both channels. The load is decided in the
+// cycle before a frame boundary, so trim_load and trim_code leave flops.
 module rsl_trim_ctrl
   import rsl_pkg::*;
 #(
@@ -14,8 +15,9 @@ module rsl_trim_ctrl
     input logic clk,
     input logic rst_n,
 
-    rsl_trim_if.ctrl seq,
-    rsl_csr_if.trim  csr,
+          rsl_trim_if.ctrl seq,
+          rsl_csr_if.trim  csr,
+    input logic            frame_boundary_ahead,
 
     output logic [1:0]                            trim_load,
     output logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
@@ -151,16 +153,16 @@ module rsl_trim_ctrl
     end
   end
 
-  // Load start. trim_load is decoded in the boundary cycle itself, because the
-  // timebase gives no earlier warning of a boundary once it has been re-phased.
-  // The codes are on trim_code at least one cycle earlier.
+  // Load start, one cycle ahead of the boundary in which trim_load rises. The
+  // codes are in trim_q from the cycle the controller arms, so they lead the
+  // load by at least one cycle.
   logic [1:0] affected_q;
   logic [1:0] load_q;
   logic [1:0] load_start;
   logic start;
   logic [1:0] channel_idle;
 
-  assign start = (state_q == S_ARM) && csr.frame_boundary && ((ack_busy & load_q) == '0);
+  assign start = (state_q == S_ARM) && frame_boundary_ahead && ((ack_busy & load_q) == '0);
   assign load_start = start ? load_q : 2'b00;
 
   // Sequencing
@@ -252,6 +254,7 @@ module rsl_trim_ctrl
   for (genvar ch = 0; ch < GROUP_CH; ch++) begin : g_channel
     handshake_e handshake_q;
     logic [TIMER_W-1:0] timer_q;
+    logic load_out_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -262,7 +265,7 @@ module rsl_trim_ctrl
           H_IDLE: begin
             if (load_start[ch]) begin
               handshake_q <= H_LOAD;
-              timer_q     <= TIMER_W'(1);
+              timer_q     <= '0;
             end
           end
 
@@ -296,10 +299,21 @@ module rsl_trim_ctrl
     assign channel_idle[ch] = handshake_q == H_IDLE;
     assign acknowledged[ch] = handshake_q == H_LOAD && ack_sync[ch];
 
-    // Manual codes go on the bus in the cycle they are taken, a cycle before
-    // trim_q has them, so that a load can still rise two cycles after the commit.
-    assign trim_load[ch] = load_start[ch] || handshake_q == H_LOAD;
-    assign trim_code[ch] = take_manual ? csr.trim_code[FIRST_CH+ch] : trim_q[ch];
+    // Load request, a copy of the H_LOAD state in a flop of its own
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        load_out_q <= 1'b0;
+      end else if (handshake_q == H_IDLE) begin
+        load_out_q <= load_start[ch];
+      end else if (handshake_q == H_LOAD) begin
+        load_out_q <= !(ack_sync[ch] || timer_q >= timer_limit);
+      end else begin
+        load_out_q <= 1'b0;
+      end
+    end
+
+    assign trim_load[ch] = load_out_q;
+    assign trim_code[ch] = trim_q[ch];
     assign csr.trim_active[FIRST_CH+ch] = trim_active_q[ch];
   end
 

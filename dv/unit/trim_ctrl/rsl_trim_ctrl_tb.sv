@@ -27,7 +27,9 @@ module rsl_trim_ctrl_tb
     output logic                          evt_timeout,
     // Local frame counter
     input  logic [             FRAME_W:0] frame_len,
+    input  logic                          ahead_hold,
     output logic                          frame_boundary,
+    output logic                          frame_boundary_ahead,
     // Trim bus
     output logic [                   1:0] trim_load,
     output logic [2*NUM_LANES*TRIM_W-1:0] trim_code,
@@ -43,18 +45,31 @@ module rsl_trim_ctrl_tb
 
   // Local frame boundaries as the timebase makes them, phase 0 at reset
   logic [FRAME_W:0] frame_left_q;
+  logic [FRAME_W:0] frame_left_next;
+
+  assign frame_left_next = frame_boundary ? frame_left_q + frame_len - (FRAME_W + 1)'(NUM_LANES) :
+      frame_left_q - (FRAME_W + 1)'(NUM_LANES);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_left_q <= '0;
-    end else if (frame_boundary) begin
-      frame_left_q <= frame_left_q + frame_len - (FRAME_W + 1)'(NUM_LANES);
     end else begin
-      frame_left_q <= frame_left_q - (FRAME_W + 1)'(NUM_LANES);
+      frame_left_q <= frame_left_next;
     end
   end
 
   assign frame_boundary = frame_left_q < (FRAME_W + 1)'(NUM_LANES);
+
+  // The timebase announces the next boundary a cycle ahead unless held, as it
+  // is in the cycles in which the alignment FSM may re-phase it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_boundary_ahead <= 1'b0;
+    end else begin
+      frame_boundary_ahead <= !ahead_hold && frame_left_next >= (FRAME_W + 1)'(NUM_LANES) &&
+          frame_left_next < (FRAME_W + 1)'(2 * NUM_LANES);
+    end
+  end
 
   // Register side
   always_comb begin
@@ -85,13 +100,14 @@ module rsl_trim_ctrl_tb
       .NUM_LANES(NUM_LANES),
       .GROUP    (0)
   ) u_trim_ctrl (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .seq      (trim_bus.ctrl),
-      .csr      (csr.trim),
-      .trim_load(trim_load),
-      .trim_code(trim_code),
-      .trim_ack (trim_ack)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq                 (trim_bus.ctrl),
+      .csr                 (csr.trim),
+      .frame_boundary_ahead(frame_boundary_ahead),
+      .trim_load           (trim_load),
+      .trim_code           (trim_code),
+      .trim_ack            (trim_ack)
   );
 
 endmodule

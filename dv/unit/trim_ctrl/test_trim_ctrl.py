@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from trim_bench import TRIM_W, Bench, pack
 from trim_model import CENTER, is_boundary
@@ -60,7 +60,7 @@ async def manual_load_at_commit(dut):
 
     codes = [[rng.randrange(256) for _ in range(lanes)] for _ in range(2)]
     cycle, loads = await manual_load(bench, codes)
-    expected_cycle = cycle + 2
+    expected_cycle = cycle + 3
     while not is_boundary(expected_cycle, lanes, bench.frame_len):
         expected_cycle += 1
     assert [(when, ch) for when, ch, _ in loads] == [(expected_cycle, 0), (expected_cycle, 1)], loads
@@ -362,3 +362,83 @@ async def loads_on_boundaries(dut):
         await bench.cycles(rng.randint(0, 5))
     bench.check_active()
     assert len(bench.loads) > 40
+
+
+async def disturb_between_edges(bench, rng, errors):
+    """Moves the manual codes and the acknowledges in the middle of every cycle
+    and puts them back before the next edge. Outputs that come from flops do
+    not follow."""
+    dut = bench.dut
+    width = 2 * bench.lanes * TRIM_W
+    while True:
+        await FallingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        before = (int(dut.trim_load.value), int(dut.trim_code.value))
+        manual, ack = int(dut.manual_code.value), int(dut.trim_ack.value)
+        dut.manual_code.value = rng.getrandbits(width)
+        dut.trim_ack.value = ack ^ 0b11
+        await Timer(1, unit="ns")
+        await ReadOnly()
+        after = (int(dut.trim_load.value), int(dut.trim_code.value))
+        if after != before:
+            errors.append(f"cycle {bench.cycle}: trim_load/trim_code {before} moved to {after} between clock edges")
+        await Timer(1, unit="ns")
+        dut.manual_code.value = manual
+        dut.trim_ack.value = ack
+
+
+@cocotb.test()
+async def outputs_from_flops(dut):
+    """trim_load and trim_code hold between clock edges whatever the inputs do, and
+    every load rises in a boundary cycle with its codes on the bus a cycle earlier."""
+    lanes = int(dut.NUM_LANES.value)
+    rng = random.Random(7)
+    bench = Bench(dut, frame_len=2 * lanes)
+    await bench.start()
+    errors = []
+    cocotb.start_soon(disturb_between_edges(bench, rng, errors))
+
+    for round_index in range(12):
+        for dac in bench.dacs:
+            dac.ack_delay = rng.choice([1, 2, 6])
+            dac.hold = rng.randint(0, 3)
+        if round_index % 3 == 0:
+            codes = [[rng.randrange(256) for _ in range(lanes)] for _ in range(2)]
+            cycle, loads = await manual_load(bench, codes)
+            assert [codes for _, _, codes in loads] == codes
+            assert loads[0][0] >= cycle + 3, f"manual load in cycle {loads[0][0]}, copy cycle {cycle}"
+        else:
+            steps = [[rng.randint(-4, 4) for _ in range(lanes)] for _ in range(2)]
+            await bench.update(steps, pair=round_index % 2 == 0)
+        await bench.wait_idle()
+    assert not errors, "; ".join(errors[:4])
+    assert len(bench.loads) >= 20
+    bench.check_active()
+
+
+@cocotb.test()
+async def load_waits_for_announced_boundary(dut):
+    """A boundary that the timebase did not announce a cycle ahead starts no load."""
+    lanes = int(dut.NUM_LANES.value)
+    bench = Bench(dut, frame_len=2 * lanes)
+    await bench.start()
+
+    dut.ahead_hold.value = 1
+    first = len(bench.loads)
+    cycle, accepted = await bench.pulse_update(uniform(lanes, 2, -2))
+    assert accepted
+    bench.model.update(uniform(lanes, 2, -2), (1, 1), False)
+    await bench.cycles(20)
+    assert len(bench.loads) == first, f"loads {bench.loads[first:]} with no boundary announced"
+
+    await RisingEdge(dut.clk)
+    released = bench.cycle + 1
+    dut.ahead_hold.value = 0
+    await bench.wait_for("applied", cycle + 1)
+    await bench.wait_idle()
+    rises = sorted({when for when, _, _ in bench.loads[first:]})
+    expected = released + 2
+    while not is_boundary(expected, lanes, bench.frame_len):
+        expected += 1
+    assert rises == [expected], f"loads rose in cycles {rises}, first announced boundary {expected}"
+    bench.check_active()

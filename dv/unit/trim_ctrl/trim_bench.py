@@ -72,6 +72,7 @@ class Bench:
         dut.manual_code.value = pack([CENTER] * (2 * self.lanes), TRIM_W)
         dut.commit_applied.value = 0
         dut.frame_len.value = self.frame_len
+        dut.ahead_hold.value = 0
         dut.trim_ack.value = 0
         cocotb.start_soon(self._drive())
         cocotb.start_soon(self._monitor())
@@ -112,6 +113,7 @@ class Bench:
     async def _monitor(self):
         dut = self.dut
         previous_load = [0, 0]
+        previous_codes = None
         while True:
             await FallingEdge(dut.clk)
             self.clock += 1
@@ -121,6 +123,7 @@ class Bench:
                 assert load == 0 or self.cycle >= 0, "trim_load high during reset"
                 self.cycle = -1
                 previous_load = [0, 0]
+                previous_codes = None
                 continue
             self.cycle += 1
             cycle = self.cycle
@@ -137,6 +140,8 @@ class Bench:
                 channel_codes = codes[ch * self.lanes:(ch + 1) * self.lanes]
                 if high and not previous_load[ch]:
                     assert boundary, f"trim_load[{ch}] rose in cycle {cycle}, not a frame boundary"
+                    earlier = previous_codes[ch * self.lanes:(ch + 1) * self.lanes] if previous_codes else None
+                    assert channel_codes == earlier, f"trim_code[{ch}] not on the bus in the cycle before the load rose in cycle {cycle}"
                     assert not dac.ack, f"trim_load[{ch}] rose in cycle {cycle} with the acknowledge high"
                     self.loads.append((cycle, ch, channel_codes))
                     self.high_cycles[ch] = 0
@@ -159,6 +164,7 @@ class Bench:
                 if not high and dac.busy() and dac.fall_at is None:
                     dac.fall_at = (dac.rise_at or self.clock) + dac.hold
                 previous_load[ch] = high
+            previous_codes = codes
 
             active = self.active()
             assert active == self.model.active, f"TRIM_ACTIVE {active} in cycle {cycle}, acknowledged {self.model.active}"
