@@ -267,6 +267,8 @@ module rsl_stats_engine
       logic [WEIGHT_W-1:0] weight;
       logic                control;
       logic                pair_lane_q;
+      logic [         1:0] now_select_q;
+      logic [         1:0] prev_select_q;
 
       // Pair mode copy of this lane, loaded while the lane is idle as the window kind is
       always_ff @(posedge clk) begin
@@ -287,8 +289,24 @@ module rsl_stats_engine
       assign control = pair_lane_q ? 1'b0 : 1'(c);
       assign lane_take[INDEX] = window_take[control][k];
       assign lane_clear[INDEX] = channel_clear[c];
-      assign weight = window_late[control][k] ? window_weight_prev[control] :
-          window_weight_now[control];
+
+      // Taper weight of the window that runs this lane. The selects are registered
+      // from the late lanes and the pair copy, which hold still while the lane takes,
+      // so the multiplier sees one AND-OR level instead of two muxes in a row.
+      always_ff @(posedge clk) begin
+        for (int w = 0; w < 2; w++) begin
+          now_select_q[w]  <= 1'(w) == control && !window_late[w][k];
+          prev_select_q[w] <= 1'(w) == control && window_late[w][k];
+        end
+      end
+
+      always_comb begin
+        weight = '0;
+        for (int w = 0; w < 2; w++) begin
+          weight = weight | ({WEIGHT_W{now_select_q[w]}} & window_weight_now[w]) |
+              ({WEIGHT_W{prev_select_q[w]}} & window_weight_prev[w]);
+        end
+      end
 
       rsl_stats_lane #(
           .SAMPLE_W(OUT_W),
