@@ -290,13 +290,14 @@ module rsl_stats_engine
       assign lane_take[INDEX] = window_take[control][k];
       assign lane_clear[INDEX] = channel_clear[c];
 
-      // Taper weight of the window that runs this lane. The selects are registered
-      // from the late lanes and the pair copy, which hold still while the lane takes,
-      // so the multiplier sees one AND-OR level instead of two muxes in a row.
+      // Taper weight of the window that runs this lane, zero in a qualifier window.
+      // The selects are registered from the kind, the late lanes and the pair copy,
+      // which hold still while the lane takes, so the multiplier sees one AND-OR
+      // level instead of three muxes in a row.
       always_ff @(posedge clk) begin
         for (int w = 0; w < 2; w++) begin
-          now_select_q[w]  <= 1'(w) == control && !window_late[w][k];
-          prev_select_q[w] <= 1'(w) == control && window_late[w][k];
+          now_select_q[w]  <= !qual_mode && 1'(w) == control && !window_late[w][k];
+          prev_select_q[w] <= !qual_mode && 1'(w) == control && window_late[w][k];
         end
       end
 

@@ -107,8 +107,9 @@ module rsl_stats_lane #(
     end
   end
 
-  // First multiplier, weight times sample or the difference squared
-  assign first_multiplicand = qual_mode_q ? first_q : $signed({1'b0, weight});
+  // First multiplier, weight times sample or the difference squared. The engine
+  // gives a zero weight in a qualifier window, so an AND-OR picks the operand.
+  assign first_multiplicand = ({OPERAND_W{qual_mode_q}} & first_q) | $signed({1'b0, weight});
 
   rsl_mult #(
       .A_W(OPERAND_W),
