@@ -6,7 +6,7 @@ TEST_ARGS ?=
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test synth mutants-ci coverage formal clean
+.PHONY: all lint elab test synth units mutants-ci coverage formal clean
 
 all: lint test elab
 
@@ -47,6 +47,14 @@ synth-%:
 	@grep -E " cells$$|Chip area" build/synth/$*/cells.txt || { echo "synth $*: no cell or area report"; exit 1; }
 	@grep -E "^(clk|adc_clk[0-9]+):" build/synth/$*/sta.log || { echo "synth $*: no per-clock setup report"; exit 1; }
 	@grep -E "^(wns|tns|worst slack) max" build/synth/$*/sta.log || { echo "synth $*: no WNS or TNS"; exit 1; }
+
+# Cells and area by unit, outside CI
+units: $(addprefix units-,$(BUILD))
+
+units-%:
+	@mkdir -p build/synth/$*
+	BUILD=$* yosys -q -l build/synth/$*/units.log -c syn/units.tcl > build/synth/$*/units.out 2>&1
+	@grep -A 40 "Count including submodules" build/synth/$*/units.txt | grep -E "rsl_" || { echo "units $*: no hierarchy report"; exit 1; }
 
 # Mutants marked for CI
 mutants-ci:

@@ -11,41 +11,150 @@ acknowledges are not timed, for the reasons given in ``syn/rsl_top.sdc``.
 Results
 -------
 
-These figures come from one ``make synth`` run of the complete design,
-calibration included.
+These figures come from one ``make synth`` run per build of the complete
+design, calibration included. The crossing column is the worst slack over
+every clock domain crossing of the build (see below).
 
-========== ========= ============ ================= ====================
-build      cells     area (um^2)  worst slack clk   worst slack adc_clk
-========== ========= ============ ================= ====================
-small      144,308   19,591       -38.6 ps          +649.4 ps
-large      461,667   62,479       -100.4 ps         +609.6 ps
-========== ========= ============ ================= ====================
+========== ========= ============ =============== =============== ==============
+build      cells     area (um^2)  worst slack     worst slack     worst slack
+                                  ``clk``         ``adc_clk``     crossing
+========== ========= ============ =============== =============== ==============
+small      144,028   19,605       +60.7 ps        +655.5 ps       +539.7 ps
+large      462,518   62,616       +17.1 ps        +574.7 ps       +524.4 ps
+========== ========= ============ =============== =============== ==============
 
-Before the calibration units were added, the same flow met timing on both
-builds with +399 ps (small) and +287 ps (large) on ``clk``.
+The clk margins are thin, and abc moves them by some tens of picoseconds from
+one run to the next after small RTL changes, so they must be read again after
+every change to the statistics lanes.
 
-Failing paths
--------------
+Every flop maps to DFFHQx4, the only flop of the library with a true output,
+so the flop area here is about 8% above what a DFFHQNx1 with an inverter
+would take.
 
-Every failing path starts at a window setting of the statistics engine
-(``kind_q``, and ``pair_q`` on the large build) and ends in a lane's
-multiplier or accumulator registers. Each of these flops drives every lane of
-its group, about a thousand loads on the large build, and abc buffers the net
-as a chain, which costs 0.9 ns before the lane logic starts. The lane logic
-itself takes about 0.85 ns.
+Clock domain crossings
+----------------------
 
-A registered copy of the setting in each lane was tried. Yosys merges the
-identical copies back into one flop even when they are marked keep, so the
-slack moved by 8 ps only and the change was not kept. The next attempt gives
-each lane's copy its own load enable (taken only while that lane is idle),
-which the merge cannot combine, and does the same for the pair-mode follower
-select.
+Each ``adc_clk`` has the frequency of ``clk`` and an unknown phase that
+drifts, so the edge relation that STA would assume between the two clocks
+means nothing. We give every crossing a maximum delay of its own instead, with
+clock latency left out so that the budget still holds after clock tree
+synthesis. Hold is not checked across the domains.
 
-Other notes
------------
+=================================== ============= ===========================================
+path                                maximum delay reason
+=================================== ============= ===========================================
+into a synchronizer first stage     one period    keeps the bits of a Gray pointer within
+                                                  one step of each other and the crossing
+                                                  latency at the figure that the buffer
+                                                  depth and R assume
+quasi-static setting into the ADC   one period    taken only after its synchronized
+domain (start point, frame length)                qualifier, which is at least two cycles
+                                                  later, so one period is a safe bound
+elastic buffer storage to the core  two periods   a word can be popped only after its Gray
+registers                                         write pointer has passed both
+                                                  synchronizer flops
+elastic buffer storage to the head  one period    the tag samples the head word every cycle
+tag                                               and is used from the first cycle in which
+                                                  the occupancy counts the word
+=================================== ============= ===========================================
 
-The ``adc_clk`` domains have more than 600 ps of slack. The crossings into
-``clk`` are declared asynchronous, so the reads of the elastic buffer storage
-by the core domain are not timed here. The design allows two core cycles for
-the data words and one for the registered head tag, and layout must constrain
-those paths with maximum delays.
+The timing run prints one line per crossing group and ADC clock with its worst
+slack, for example ``crossing adc_clk0 to clk, storage to core registers``,
+and stops with an error when a group has no path. A group is found by the
+instance names of the storage, the head tag and the synchronizers, and the
+constraints check that those names still match.
+
+Statistics engine settings
+--------------------------
+
+The window kind and the pair mode of the statistics engine reach every lane of
+a group, about a thousand loads on the large build. From one flop, the buffer
+chain alone takes 0.9 ns. Yosys merges identical register copies, so each
+lane keeps its own copy and loads it only while that lane is idle. The
+enables differ from lane to lane, so the copies survive synthesis. The engine changes
+the settings only between windows, and every lane is idle for at least four
+cycles before its first take, so the copies always hold the engine's values
+when they are used.
+
+The first multiplier of a lane takes the taper weight of the current or the
+previous beat, from either window in pair mode, or the sample difference in a
+qualifier window. Its partial products alone take about 1.45 ns, so these
+selects are registered from values that hold still during a window, and the
+engine gives a zero weight in a qualifier window. The operand is then one
+AND-OR level of registered selects.
+
+Area by unit
+------------
+
+``make units`` synthesizes the same design with every unit kept as a module of
+its own and everything below a unit flattened into it. Nothing is optimized
+across a unit boundary, so the sum is a little larger than the flat figure
+above (19,956 um^2 against 19,605 um^2 on the small build). The target uses
+the hierarchy mode of ``read_slang``, which is marked experimental and warns
+about interface fields that two units drive in part. The figures are per
+instance, taken from the first instance where instances differ by a few
+cells. ``make units`` is not part of CI.
+
+================================== ========= ================ ================
+unit                               instances small build      large build
+                                             cells / um^2     cells / um^2
+================================== ========= ================ ================
+ingress                            per       6,703 / 998      10,862 / 1,639
+                                   channel
+correction                         per       8,418 / 1,121    16,422 / 2,166
+                                   channel
+framer (even / odd channel)        per       331 / 58         836 / 117,
+                                   channel                    1,244 / 172
+SYSREF capture                     one       1,153 / 167      1,290 / 186
+alignment FSM with timebase        one       6,629 / 921      6,786 / 939
+skew monitor                       one       1,373 / 198      2,611 / 378
+register block                     one       6,264 / 1,013    15,748 / 2,570
+statistics engine                  per group 50,417 / 6,568   98,035 / 12,736
+qualifier                          per group 13,175 / 1,758   13,404 / 1,787
+sequencer with update              per group 34,220 / 4,644   47,058 / 6,541
+trim controller                    per group 2,186 / 292      4,024 / 541
+top-level wiring                   one       469 / 41         1,860 / 160
+sum                                          146,797 / 19,956 467,145 / 63,280
+================================== ========= ================ ================
+
+Per channel, with each group's units split over its two channels and the
+shared units over every channel, the area comes to:
+
+======================================== ============ ============
+share per channel (um^2)                 small build  large build
+======================================== ============ ============
+data path (ingress, correction, framer)  2,177        3,945
+calibration                              6,631        10,817
+shared units                             1,170        1,058
+======================================== ============ ============
+
+The calibration takes about two thirds of the area on both builds, about three
+times the data path of the channels it serves. The reasons follow.
+
+Statistics engine
+   Each sub-ADC has a lane with two 17-bit multipliers in two stages, one for
+   the taper weight and one for the product, and 167 accumulator bits, because
+   a window runs up to 2^20 tapered samples at full precision and takes every
+   beat. On the small build a lane takes about 730 um^2. In TRACK the lanes
+   work for at most one window time in 16, and every register has a flop
+   enable, so the engine's share of switching power is far below its share of
+   area. Its leakage scales with area.
+
+Calibration sequencer
+   The update unit works on 96-bit two's complement values in 24-bit limbs,
+   with two multipliers, and keeps a spacing sum and a skew sum of 96 bits for
+   every sub-ADC. The per-sub-ADC sums alone are 1,536 flops on the small
+   build, about 560 um^2 per group. The unit runs once per window, so this is
+   where a narrower design would save most. Whether the sums need 96 bits has
+   not been checked.
+
+Qualifier
+   The qualifier has its own 96-bit adder and multiplier (about
+   1,000 um^2 on the small build). It also runs once per window. Whether one
+   set of wide arithmetic could serve both units has not been checked.
+
+Ingress
+   The 16-word elastic buffer is built from flops, about 680 um^2 per
+   channel on the small build including its read mux. It is written on
+   ``adc_clk`` and read asynchronously on ``clk``, and at 928 bits (small build) it is far
+   below the 4,096 bits from which the platform would map a RAM macro.
