@@ -156,5 +156,6 @@ Qualifier
 Ingress
    The 16-word elastic buffer is built from flops, about 680 um^2 per
    channel on the small build including its read mux. It is written on
-   ``adc_clk`` and read asynchronously on ``clk``, and at 928 bits (small build) it is far
-   below the 4,096 bits from which the platform would map a RAM macro.
+   ``adc_clk`` and read asynchronously on ``clk``, and at 928 bits on the
+   small build it is far below the 4,096 bits from which the platform would
+   map a RAM macro.
