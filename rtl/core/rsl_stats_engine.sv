@@ -299,6 +299,16 @@ module rsl_stats_engine
       logic [   OUT_W-1:0] follower_pair;
       logic [WEIGHT_W-1:0] weight;
       logic                control;
+      logic                pair_lane_q;
+      logic [         1:0] now_select_q;
+      logic [         1:0] prev_select_q;
+
+      // Pair mode copy of this lane, loaded while the lane is idle as the window kind is
+      always_ff @(posedge clk) begin
+        if (!lane_active[INDEX]) begin
+          pair_lane_q <= pair_q;
+        end
+      end
 
       // Next sample in sample order, A0 B0 A1 B1 in pair mode
       assign follower_own = WRAPS ? tap_sample[c][0] : hold_sample_q[c][NEXT_LANE];
@@ -307,13 +317,30 @@ module rsl_stats_engine
       end else begin : g_pair_b
         assign follower_pair = WRAPS ? tap_sample[0][0] : hold_sample_q[0][NEXT_LANE];
       end
-      assign follower = pair_q ? follower_pair : follower_own;
+      assign follower = pair_lane_q ? follower_pair : follower_own;
 
-      assign control = pair_q ? 1'b0 : 1'(c);
+      assign control = pair_lane_q ? 1'b0 : 1'(c);
       assign lane_take[INDEX] = window_take[control][k];
       assign lane_clear[INDEX] = channel_clear[c];
-      assign weight = window_late[control][k] ? window_weight_prev[control] :
-          window_weight_now[control];
+
+      // Taper weight of the window that runs this lane, zero in a qualifier window.
+      // The selects are registered from the kind, the late lanes and the pair copy,
+      // which hold still while the lane takes, so the multiplier sees one AND-OR
+      // level instead of three muxes in a row.
+      always_ff @(posedge clk) begin
+        for (int w = 0; w < 2; w++) begin
+          now_select_q[w]  <= !qual_mode && 1'(w) == control && !window_late[w][k];
+          prev_select_q[w] <= !qual_mode && 1'(w) == control && window_late[w][k];
+        end
+      end
+
+      always_comb begin
+        weight = '0;
+        for (int w = 0; w < 2; w++) begin
+          weight = weight | ({WEIGHT_W{now_select_q[w]}} & window_weight_now[w]) |
+              ({WEIGHT_W{prev_select_q[w]}} & window_weight_prev[w]);
+        end
+      end
 
       rsl_stats_lane #(
           .SAMPLE_W(OUT_W),
