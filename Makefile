@@ -70,3 +70,21 @@ formal:
 
 clean:
 	rm -rf build
+
+# Layout unit by unit, and the gate-level checks, outside CI
+PNR_UNITS := channel regs align stats cal
+UNIT ?= $(PNR_UNITS)
+NUM_CORES ?= 3
+
+.PHONY: pnr gate
+
+pnr:
+	@mkdir -p build/pnr
+	@failed=""; \
+	for unit in $(UNIT); do \
+	  echo "pnr $$unit: running, log in build/pnr/$$unit.log"; \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$$unit \
+	    WORK_HOME=$(CURDIR)/build/pnr NUM_CORES=$(NUM_CORES) > build/pnr/$$unit.log 2>&1 || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) syn/pnr_report.py build/pnr $(UNIT) || failed="$$failed report"; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi

@@ -1,0 +1,32 @@
+# OpenROAD flow settings for one layout unit, chosen by UNIT
+UNIT ?= channel
+PROJECT_DIR := $(abspath $(dir $(DESIGN_CONFIG))/../..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = rsl_pnr_$(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^//' $(PROJECT_DIR)/rtl/rsl_sources.f)) \
+  $(PROJECT_DIR)/syn/pnr/rsl_pnr_$(UNIT).sv
+export SDC_FILE = $(PROJECT_DIR)/syn/pnr/unit.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Timing corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export TNS_END_PERCENT = 100
+
+# Slack per corner for the report script
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr/corners.tcl
