@@ -78,6 +78,9 @@ NUM_CORES ?= 3
 
 .PHONY: pnr gate
 
+ASAP7_CELLS := $(foreach name,SEQ_RVT_TT_220101 SIMPLE_RVT_TT_201020 AO_RVT_TT_201020 OA_RVT_TT_201020 INVBUF_RVT_TT_201020,\
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_$(name).v)
+
 pnr:
 	@mkdir -p build/pnr
 	@failed=""; \
@@ -88,3 +91,17 @@ pnr:
 	done; \
 	$(PYTHON) syn/pnr_report.py build/pnr $(UNIT) || failed="$$failed report"; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+build/synth/small/netlist.v:
+	$(MAKE) synth-small
+
+# The netlist's top is renamed so that dv/gate/rsl_top_gate.sv can stand in for rsl_top
+gate: build/synth/small/netlist.v
+	@mkdir -p build/gate
+	sed 's/^module rsl_top(/module rsl_top_netlist(/' $< > build/gate/netlist.v
+	@grep -q "^module rsl_top_netlist(" build/gate/netlist.v || { echo "gate: no rsl_top module in $<"; exit 1; }
+	iverilog -g2012 -o build/gate/reset.vvp -s rsl_gate_reset_tb dv/gate/rsl_gate_reset_tb.sv build/gate/netlist.v $(ASAP7_CELLS) 2> build/gate/iverilog.log
+	vvp -n build/gate/reset.vvp > build/gate/reset.log
+	@cat build/gate/reset.log
+	@grep -q "gate reset: PASS" build/gate/reset.log || { echo "gate: reset check failed"; exit 1; }
+	$(PYTHON) dv/gate/run_top.py

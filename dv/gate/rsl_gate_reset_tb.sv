@@ -99,20 +99,26 @@ module rsl_gate_reset_tb;
     };
   endfunction
 
-  localparam string NAMES[7] = '{
-      "div_reset_req",
-      "trim_load",
-      "afe_pair_mode",
-      "m_axis_tvalid",
-      "pready",
-      "pslverr",
-      "irq"
-  };
+  function automatic string output_name(int index);
+    case (index)
+      0: output_name = "div_reset_req";
+      1: output_name = "trim_load";
+      2: output_name = "afe_pair_mode";
+      3: output_name = "m_axis_tvalid";
+      4: output_name = "pready";
+      5: output_name = "pslverr";
+      default: output_name = "irq";
+    endcase
+  endfunction
 
   logic [6:0] unknown_seen = '0;
   logic [6:0] unknown_now;
 
   initial begin
+    // Flops start unknown, so the outputs must be unknown before the first edge
+    #(PERIOD / 8);
+    $display("unknown control outputs before the first clock edge: %b", unknown_outputs());
+
     // The ADC resets end with the core reset, four cycles of each clock at least
     repeat (RESET_CYCLES) @(posedge clk);
     #(PERIOD / 4);
@@ -126,13 +132,13 @@ module rsl_gate_reset_tb;
       unknown_seen |= unknown_now;
       for (int output_index = 0; output_index < 7; output_index++) begin
         if (unknown_now[6-output_index] && cycle < 4) begin
-          $display("  cycle %0d after reset: %s unknown", cycle, NAMES[output_index]);
+          $display("  cycle %0d after reset: %s unknown", cycle, output_name(output_index));
         end
       end
     end
 
     for (int output_index = 0; output_index < 7; output_index++) begin
-      $display("%-14s %s", NAMES[output_index], unknown_seen[6-output_index] ? "UNKNOWN after reset" : "known");
+      $display("%-14s %s", output_name(output_index), unknown_seen[6-output_index] ? "UNKNOWN after reset" : "known");
     end
     if (unknown_seen != '0) begin
       $display("gate reset: FAIL");

@@ -8,12 +8,23 @@ export DESIGN_NICKNAME = $(UNIT)
 
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^//' $(PROJECT_DIR)/rtl/rsl_sources.f)) \
   $(PROJECT_DIR)/syn/pnr/rsl_pnr_$(UNIT).sv
+
+# One group's statistics engine is about 58,000 cells at four lanes, past what
+# routes here, so it is laid out at two lanes per channel
+ifeq ($(UNIT),stats)
+export VERILOG_TOP_PARAMS = NUM_LANES 2
+endif
+
 export SDC_FILE = $(PROJECT_DIR)/syn/pnr/unit.sdc
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+
+# The statistics window's taper table is a 512 x 16 ROM that maps to logic,
+# but the flow counts it against the RAM limit
+export SYNTH_MEMORY_MAX_BITS = 8192
 
 # Timing corners
 export CORNER = WC

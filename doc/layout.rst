@@ -1,0 +1,71 @@
+Layout
+======
+
+The small build is about 144,000 cells, more than the OpenROAD flow routes
+in a reasonable time on one machine, so we lay it out unit by unit. Each unit
+is a thin wrapper in ``syn/pnr`` that instantiates the RTL units with flat
+ports in place of the interfaces, at the small build's parameters (two
+channels of four lanes, no pair mode). ``make pnr UNIT=channel`` runs one
+unit through the stock flow on ASAP7, and ``make pnr`` runs them all, one
+after the other. Every unit shares one flow configuration
+(``syn/pnr/config.mk``) and one constraint file (``syn/pnr/unit.sdc``).
+
+Units
+-----
+
+=========== ======================== ================================================
+unit        wrapper                  contents
+=========== ======================== ================================================
+channel     ``rsl_pnr_channel``      ingress, correction and framer of one channel
+regs        ``rsl_pnr_regs``         register block
+align       ``rsl_pnr_align``        SYSREF capture, alignment FSM with its timebase,
+                                     skew monitor
+stats       ``rsl_pnr_stats``        statistics engine of one group
+cal         ``rsl_pnr_cal``          qualifier, sequencer with its update datapath,
+                                     trim controller of one group
+=========== ======================== ================================================
+
+The channel wrapper builds one ingress with ``NUM_CH`` set to 1, which only
+changes the width of the status vectors it writes. Its framer has no partner
+beat, because the small build has no pair mode.
+
+Constraints
+-----------
+
+Every unit is timed at 1739 ps on ``clk`` and, where it has one, on
+``adc_clk``. Every input has a maximum delay of a quarter period and a minimum
+delay of 20 ps against the clock of its domain, and every output the same
+against ``clk``. Unlike the synthesis constraints, the resets are timed,
+because the flow buffers their trees before the final timing.
+
+The ADC clock is mesochronous to ``clk`` with an unknown phase. Each crossing
+between the two is given a maximum datapath delay of one core period and no
+hold check. That covers the reads of the elastic buffer storage by the core
+domain, which the design allows two core cycles for the data words and one
+for the registered head tag. The divider-reset and trim acknowledges are
+asynchronous by contract and are not timed.
+
+The statistics window's taper table is a 512 x 16 ROM. The flow counts it
+against its RAM limit although Yosys maps it to logic, so the limit is raised
+to 8,192 bits.
+
+Reading the results
+-------------------
+
+``syn/pnr_report.py`` reads the flow's reports for each unit and prints one
+row per unit. The worst slack and total negative slack per corner come from a
+short report that the flow writes after extraction (``syn/pnr/corners.tcl``),
+which also counts the nets left without wires. The router's violation count
+comes from its report and its log, which must agree. A unit passes when every
+net is routed, the router reports no violation, and no setup or hold slack is
+negative at WC or BC. A missing report, a missing corner or an unparsed line
+fails the unit.
+
+Results
+-------
+
+Gate level
+----------
+
+``make gate`` takes the synthesized netlist of the small build from
+``make synth`` with the ASAP7 cell models of the platform.

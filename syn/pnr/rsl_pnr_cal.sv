@@ -1,0 +1,186 @@
+// Layout wrapper: qualifier, calibration sequencer with its update datapath, and
+// trim controller of one group, with flat ports
+module rsl_pnr_cal
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Statistics engine
+    output logic                            stats_enable,
+    output logic                            stats_request,
+    output logic [                     1:0] stats_kind,
+    output logic [                     3:0] stats_window_log2_m10,
+    output logic                            stats_pair_mode,
+    input  logic                            stats_busy,
+    input  logic                            stats_started,
+    input  logic                            stats_done,
+    input  logic                            stats_discarded,
+    output logic                            stats_read_en,
+    output logic [$clog2(2*NUM_LANES)-1:0]  stats_read_subadc,
+    output logic [                     2:0] stats_read_quantity,
+    input  logic [                    53:0] stats_read_data,
+
+    // Coefficient offers to the two corrections
+    output logic [1:0]                               coef_update,
+    output logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0]  coef_offset,
+    output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0]  coef_gain,
+    input  logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0]  coef_active_offset,
+    input  logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0]  coef_active_gain,
+    input  logic [1:0]                               coef_pending,
+    input  logic [1:0]                               coef_swapped,
+
+    // Trim load buses
+    output logic [1:0]                            trim_load,
+    output logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
+    input  logic [1:0]                            trim_ack,
+
+    // Register block
+    input  logic                                  pair_mode,
+    input  cal_cfg_t                              cal_cfg,
+    input  logic        [1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_trim_code,
+    input  logic                                  commit_applied,
+    input  logic                                  frame_boundary,
+    output logic        [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_active,
+    output cal_status_t                           cal_status,
+    output logic        [CAL_IRQ_W-1:0]           evt_cal,
+    output logic                                  evt_window
+);
+
+  localparam int unsigned SUBADC_W = $clog2(2 * NUM_LANES);
+
+  rsl_stats_if #(.NUM_LANES(NUM_LANES)) stats_bus ();
+
+  rsl_trim_if #(.NUM_LANES(NUM_LANES)) trim_bus ();
+
+  rsl_coef_if #(.NUM_LANES(NUM_LANES)) coef_bus[2] ();
+
+  // One group on the small build's register interface
+  rsl_csr_if #(
+      .NUM_CH   (2),
+      .NUM_LANES(NUM_LANES)
+  ) csr ();
+
+  logic                           qual_start;
+  logic                           qual_full;
+  logic                           qual_pair_mode;
+  logic        [           3:0]   qual_window_log2_m10;
+  logic        [          15:0]   qual_ovr_thresh;
+  logic        [          31:0]   qual_power_thresh;
+  logic        [          15:0]   qual_tone_c;
+  logic                           qual_read_en;
+  logic        [  SUBADC_W-1:0]   qual_read_subadc;
+  logic        [           2:0]   qual_read_quantity;
+  logic signed [          53:0]   qual_read_data;
+  logic                           qual_busy;
+  logic                           qual_done;
+  logic        [           1:0][2:0] qual_reasons;
+  logic        [ CAL_IRQ_W-1:0]   seq_evt_cal;
+
+  // Statistics engine side
+  assign stats_enable          = stats_bus.enable;
+  assign stats_request         = stats_bus.request;
+  assign stats_kind            = stats_bus.kind;
+  assign stats_window_log2_m10 = stats_bus.window_log2_m10;
+  assign stats_pair_mode       = stats_bus.pair_mode;
+  assign stats_bus.busy        = stats_busy;
+  assign stats_bus.started     = stats_started;
+  assign stats_bus.done        = stats_done;
+  assign stats_bus.discarded   = stats_discarded;
+  assign stats_read_en         = stats_bus.read_en;
+  assign stats_read_subadc     = stats_bus.read_subadc;
+  assign stats_read_quantity   = stats_bus.read_quantity;
+  assign stats_bus.read_data   = stats_read_data;
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    assign coef_update[side]             = coef_bus[side].update;
+    assign coef_offset[side]             = coef_bus[side].offset;
+    assign coef_gain[side]               = coef_bus[side].gain;
+    assign coef_bus[side].active_offset  = coef_active_offset[side];
+    assign coef_bus[side].active_gain    = coef_active_gain[side];
+    assign coef_bus[side].pending        = coef_pending[side];
+    assign coef_bus[side].swapped        = coef_swapped[side];
+  end
+
+  // Register block side
+  assign csr.cal_cfg[0]     = cal_cfg;
+  assign csr.trim_code      = manual_trim_code;
+  assign csr.commit_applied = commit_applied;
+  assign csr.frame_boundary = frame_boundary;
+  assign trim_active        = csr.trim_active;
+
+  assign evt_cal[CAL_IRQ_CONVERGED]    = seq_evt_cal[CAL_IRQ_CONVERGED];
+  assign evt_cal[CAL_IRQ_FREEZE_ON]    = seq_evt_cal[CAL_IRQ_FREEZE_ON];
+  assign evt_cal[CAL_IRQ_FREEZE_OFF]   = seq_evt_cal[CAL_IRQ_FREEZE_OFF];
+  assign evt_cal[CAL_IRQ_TRIM_RANGE]   = csr.evt_cal[0][CAL_IRQ_TRIM_RANGE];
+  assign evt_cal[CAL_IRQ_TRIM_TIMEOUT] = csr.evt_cal[0][CAL_IRQ_TRIM_TIMEOUT];
+
+  rsl_qualifier #(
+      .NUM_LANES(NUM_LANES)
+  ) u_qualifier (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (qual_start),
+      .full             (qual_full),
+      .pair_mode        (qual_pair_mode),
+      .window_log2_m10  (qual_window_log2_m10),
+      .qual_ovr_thresh  (qual_ovr_thresh),
+      .qual_power_thresh(qual_power_thresh),
+      .qual_tone_c      (qual_tone_c),
+      .read_en          (qual_read_en),
+      .read_subadc      (qual_read_subadc),
+      .read_quantity    (qual_read_quantity),
+      .read_data        (qual_read_data),
+      .busy             (qual_busy),
+      .done             (qual_done),
+      .reasons          (qual_reasons)
+  );
+
+  rsl_cal_sequencer #(
+      .NUM_LANES(NUM_LANES),
+      .GROUP    (0)
+  ) u_cal_sequencer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .stats               (stats_bus.seq),
+      .coef_a              (coef_bus[0].src),
+      .coef_b              (coef_bus[1].src),
+      .trim                (trim_bus.seq),
+      .pair_mode           (pair_mode),
+      .cal_cfg             (cal_cfg),
+      .trim_code           (trim_code),
+      .qual_start          (qual_start),
+      .qual_full           (qual_full),
+      .qual_pair_mode      (qual_pair_mode),
+      .qual_window_log2_m10(qual_window_log2_m10),
+      .qual_ovr_thresh     (qual_ovr_thresh),
+      .qual_power_thresh   (qual_power_thresh),
+      .qual_tone_c         (qual_tone_c),
+      .qual_read_en        (qual_read_en),
+      .qual_read_subadc    (qual_read_subadc),
+      .qual_read_quantity  (qual_read_quantity),
+      .qual_read_data      (qual_read_data),
+      .qual_busy           (qual_busy),
+      .qual_done           (qual_done),
+      .qual_reasons        (qual_reasons),
+      .cal_status          (cal_status),
+      .evt_cal             (seq_evt_cal),
+      .evt_window          (evt_window)
+  );
+
+  rsl_trim_ctrl #(
+      .NUM_LANES(NUM_LANES),
+      .GROUP    (0)
+  ) u_trim_ctrl (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .seq      (trim_bus.ctrl),
+      .csr      (csr.trim),
+      .trim_load(trim_load),
+      .trim_code(trim_code),
+      .trim_ack (trim_ack)
+  );
+
+endmodule
