@@ -95,13 +95,10 @@ pnr:
 build/synth/small/netlist.v:
 	$(MAKE) synth-small
 
-# The netlist's top is renamed so that dv/gate/rsl_top_gate.sv can stand in for rsl_top
 gate: build/synth/small/netlist.v
 	@mkdir -p build/gate
-	sed 's/^module rsl_top(/module rsl_top_netlist(/' $< > build/gate/netlist.v
-	@grep -q "^module rsl_top_netlist(" build/gate/netlist.v || { echo "gate: no rsl_top module in $<"; exit 1; }
-	iverilog -g2012 -o build/gate/reset.vvp -s rsl_gate_reset_tb dv/gate/rsl_gate_reset_tb.sv build/gate/netlist.v $(ASAP7_CELLS) 2> build/gate/iverilog.log
+	iverilog -g2012 -o build/gate/reset.vvp -s rsl_gate_reset_tb dv/gate/rsl_gate_reset_tb.sv $< $(ASAP7_CELLS) 2> build/gate/iverilog.log
 	vvp -n build/gate/reset.vvp > build/gate/reset.log
 	@cat build/gate/reset.log
 	@grep -q "gate reset: PASS" build/gate/reset.log || { echo "gate: reset check failed"; exit 1; }
-	$(PYTHON) dv/gate/run_top.py
+	$(PYTHON) dv/gate/run_top.py --netlist $<

@@ -39,7 +39,7 @@ module rsl_gate_reset_tb;
   logic                            pslverr;
   logic                            irq;
 
-  rsl_top_netlist u_top (
+  rsl_top u_top (
       .clk          (clk),
       .rst_n        (rst_n),
       .adc_clk      (adc_clk),

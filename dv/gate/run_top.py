@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Runs one top-level test on the synthesized small netlist with Verilator."""
+"""Runs one top-level test on the synthesized small netlist in Icarus Verilog."""
 
 import argparse
 import os
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -13,53 +14,46 @@ CELL_LIBRARIES = ("SEQ_RVT_TT_220101", "SIMPLE_RVT_TT_201020", "AO_RVT_TT_201020
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", default=REPO / "build" / "gate" / "netlist.v", type=Path)
-    parser.add_argument("--module", default="test_ramp_lock")
-    parser.add_argument("--test", default="test_ramp_through_lock")
+    parser.add_argument("--netlist", default=REPO / "build" / "synth" / "small" / "netlist.v", type=Path)
+    parser.add_argument("--module", default="test_datapath")
+    parser.add_argument("--test", default="test_ramp")
     parser.add_argument("--seed", default=1, type=int)
-    parser.add_argument("--jobs", default=3, type=int)
     args = parser.parse_args()
 
     from cocotb_tools.runner import get_runner
 
     cell_dir = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
-    cells = [cell_dir / f"asap7sc7p5t_{name}.v" for name in CELL_LIBRARIES]
-    sources = [args.netlist, REPO / "dv" / "gate" / "rsl_top_gate.sv", REPO / "dv" / "harness" / "rsl_chip4_tb.sv", *cells]
+    sources = [args.netlist, REPO / "dv" / "gate" / "rsl_gate_progress.sv"] + [cell_dir / f"asap7sc7p5t_{name}.v" for name in CELL_LIBRARIES]
     missing = [str(path) for path in sources if not path.is_file()]
     if missing:
         print(f"gate top: missing {', '.join(missing)}")
         return 1
 
-    build_dir = REPO / "build" / "gate" / "verilator"
+    build_dir = REPO / "build" / "gate" / "icarus"
     test_dir = build_dir / args.module
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     results.unlink(missing_ok=True)
 
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="rsl_chip4_tb",
-        parameters={"NUM_CH": 2, "NUM_LANES": 4, "PAIR_EN": 0},
-        build_args=["-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN", "-j", str(args.jobs), "--x-assign", "unique", "--x-initial", "unique"],
-        build_dir=build_dir,
-        log_file=build_dir / "build.log",
-    )
+    runner = get_runner("icarus")
+    runner.build(sources=sources, hdl_toplevel="rsl_top", build_args=["-s", "rsl_gate_progress"], timescale=("1ps", "1ps"), build_dir=build_dir, log_file=build_dir / "build.log")
 
-    os.environ["PYTHONPATH"] = os.pathsep.join([str(REPO / "dv" / "tests"), str(REPO / "dv"), str(REPO)])
-    sys.path[:0] = [str(REPO / "dv" / "tests"), str(REPO / "dv"), str(REPO)]
+    search = [str(REPO / "dv" / "tests"), str(REPO / "dv"), str(REPO)]
+    os.environ["PYTHONPATH"] = os.pathsep.join(search)
+    sys.path[:0] = search
+    start = time.monotonic()
     runner.test(
         test_module=args.module,
-        hdl_toplevel="rsl_chip4_tb",
+        hdl_toplevel="rsl_top",
         hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=test_dir,
         results_xml=results,
         seed=args.seed,
         test_filter=args.test,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"],
         extra_env={"RSL_BUILD": "small"},
     )
+    print(f"gate top: {time.monotonic() - start:.0f} s of wall time")
 
     if not results.is_file():
         print(f"gate top: no results from {args.module}")
@@ -67,7 +61,7 @@ def main():
     cases = list(ElementTree.parse(results).getroot().iter("testcase"))
     failed = [case.get("name") for case in cases if case.find("failure") is not None or case.find("error") is not None]
     passed = [case.get("name") for case in cases if case.get("name") not in failed and case.find("skipped") is None]
-    print(f"gate top: {len(passed)} passed, {len(failed)} failed {failed if failed else ''}")
+    print(f"gate top: {len(passed)} passed, {len(failed)} failed {' '.join(failed)}")
     return 0 if passed and not failed else 1
 
 

@@ -32,8 +32,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
+# Floorplan and placement. The register block has about 1,200 ports for 5,000
+# cells and the alignment unit about 450 for 9,000, and at the usual
+# utilization the router cannot reach all their pins.
+ifeq ($(UNIT),regs)
+export CORE_UTILIZATION ?= 12
+else ifeq ($(UNIT),align)
+export CORE_UTILIZATION ?= 25
+else
 export CORE_UTILIZATION ?= 45
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
