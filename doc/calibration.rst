@@ -41,19 +41,32 @@ error of about A/sqrt(2N) in every window mean.
 A window starts at a data frame marker, on the marked sample. For sub-ADC k,
 sample n = 0 of the window is its first sample at or after the marker. The
 products also read the one sample of every sub-ADC that follows the window,
-so the engine finishes one beat after the last window sample. Without pair
-mode the two channels start at their own markers, and the group's updates
-wait until both windows have finished.
+so the engine finishes one beat after the last window sample.
+
+Only running reference sets take part in a window. A channel is enabled
+while its bit is set in the CH_ENABLE that the ingress has applied, and it
+runs while it is enabled and its write side runs (STATUS.CH_RUNNING). Without
+pair mode a reference set is enabled or runs with its channel. In pair mode
+the one set is enabled or runs when both channels are or do. The
+sequencer takes the running sets when it requests a window, and they are
+the window's taking sets. Without pair mode each taking channel starts at its
+own marker, and the group's updates wait until every taking channel has
+finished its window or dropped it (see below). A set that does not take part makes no update, and its
+coefficients, trims, gears and counters stay as they are. When no set runs,
+no window is requested until one does.
 
 The next window starts at the first marker at which all of these hold:
 
 1. The previous window, including its following beat, has passed the tap.
-2. Any coefficient set offered after the previous window has been taken by
-   the correction. The window starts at the very marker where the set is
-   taken, so every sample of a window is corrected with one set.
+2. Any coefficient set offered after the previous window to a taking channel
+   has been taken by its correction. The window starts at the very marker
+   where the set is taken, so every sample of a window is corrected with one
+   set.
 3. After a trim load, ``trim_ack`` has fallen (or the load timed out) and 256
    further cycles have passed. The 256 cycles cover the longest path from the
-   sampling instant to the tap allowed by the release latency R.
+   sampling instant to the tap allowed by the release latency R. This holds
+   for every load on the group's trim buses, including the load of the
+   manual trims made by the commit that sets CAL_CTRL.ENABLE.
 4. At the tracking rate, the gap has passed (see Tracking rate).
 
 The results of a window stay in the engine's accumulators until the next
@@ -61,16 +74,26 @@ window starts, so the sequencer reads them before it requests the next
 window. A window therefore starts at the first eligible marker after the
 sequencer's read, which can be one marker later than rule 1 alone allows.
 
-Both channels of a group take part in every window. Without pair mode the
-engine waits for a marker on each channel, so a channel that is disabled in
-ALIGN_CTRL.CH_ENABLE, held in reset or stopped keeps its group from starting
-windows until it runs again.
+A taking channel that misses a beat (a flush, an underflow, a lost channel
+or an alignment restart) or stops running at any time between the request
+and the end of its window drops its set from the window. This includes a stop
+before the channel's own start marker. The dropped set makes no update and
+loses its verdict, its overload flag and its squares window, as on a stop.
+The other set finishes its window and updates as usual. When every taking set
+is dropped, the window is discarded. It makes no update, is not counted in
+CAL_WINDOWS, and the next window is of the same kind. In pair mode a missing
+beat on either channel therefore discards the window. The sequencer reads
+the active calibration registers when a window starts and uses that copy for
+the window and its update.
 
-A window in which a beat is missing (a flush, an underflow, a lost channel or
-an alignment restart) is discarded. It makes no update, is not counted in
-CAL_WINDOWS, and the next window is of the same kind. The sequencer reads the
-active calibration registers when a window starts and uses that copy for the
-window and its update.
+When a set stops running, its verdict, its overload flag and its squares
+window are dropped before the next window is requested, so after it runs
+again it makes no update before its next qualifier window. It keeps its
+state, gears, settle counters, late count and partial skew average. For example, with channel 2g+1 held in ADC reset, the windows
+of group g take channel 2g alone at the rate that channel's own state asks
+for. When the reset ends, channel 2g+1 joins the next window that is
+requested after CH_RUNNING rises and updates again after the next qualifier
+window.
 
 Statistics
 ----------
@@ -86,6 +109,7 @@ kind        quantity     accumulated over n = 0 .. N-1
 all         OVR_k        overrange bits of the window samples
 squares     SUM_k        u_k[n]
 squares     SQ_k         u_k[n] * y_k[n]
+squares     ALT_k        (-1)^n * u_k[n]
 adjacent    SUM_k        u_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
 qualifier   DSQ_k        (y_k[n+1] - y_k[n])^2
@@ -98,7 +122,10 @@ The weighted sample is ``u_k[n] = (a[n] * y_k[n] + 2^15) >>> 16``, where
 sub-ADC. u_k[n] fits in 16 bits. All accumulators are exact. For w = 20,
 SQ_k and ADJ_k need 51 bits signed, DSQ_k 52 bits and SSQ_k 53 bits unsigned
 (SSQ_k reaches 2^52 when every sample is -32768), PS_k 38
-bits and SUM_k 36 bits signed.
+bits, and SUM_k and ALT_k 36 bits signed. ALT_k needs no multiplier,
+because it sums the weighted sample that SUM_k already uses. It is kept in
+the accumulator of ADJ_k, which squares windows leave idle, so each sub-ADC
+only gains a negated copy of the weighted sample and its register.
 
 The squares and adjacent windows use two multipliers per sub-ADC, one for
 u_k[n] and one for the product. The qualifier window uses the same two
@@ -138,61 +165,184 @@ multiplier, because the sum needs the weighted sample anyway.
 Window rotation
 ---------------
 
-Windows run in the rotation qualifier, squares, adjacent. ACQUIRE and every
-return from HOLD start with a qualifier window, so no update is made before
+Windows run in the rotation qualifier, squares, adjacent. ENABLE rising and
+every return from HOLD start with a qualifier window, so no update is made before
 the first verdict of a run. A qualifier window makes no update. Its verdict
 gates the squares and adjacent windows that follow it.
 
-After a qualifier window in which every reference set of the group is frozen,
-the next window is again a qualifier window, at the tracking rate. This way a
-freeze is lifted by the first clean qualifier window.
+After a qualifier window in which every set that finished it is frozen, the next window
+is again a qualifier window, at the tracking rate. This way a freeze is
+lifted by the first clean qualifier window. The rotation is one for the
+group, so a set that starts to run again joins it wherever it stands.
 
 Qualifier
 ---------
 
-The qualifier judges each reference set from its own sums over its sub-ADCs,
-with N = 2^w and c = CAL_QUAL_TONE (Q0.16)::
+The qualifier judges each reference set from its own sums over its sub-ADCs.
+A qualifier window gives the set its verdict, which gates the squares and
+adjacent windows that follow. Overload is also judged in the squares and
+adjacent windows and freezes only its own window. The band test is judged
+in every squares window, and its result holds until the next squares
+window. With N = 2^w and c = CAL_QUAL_TONE (Q0.16), the qualifier window
+gives::
 
     D = sum DSQ_k        S = sum SSQ_k        V = sum (PS_k^2 >> w)
 
-=========== ========================================================================
-reason      freeze when
-=========== ========================================================================
-overload    sum OVR_k > CAL_QUAL_OVR, judged in every window
-power       D + S < CAL_QUAL_POWER << (w + 10 + log2 Lr)
-tone        2^17 * D <= (2^16 - c) * (D + S), or
+and the squares window gives::
+
+    B = sum ALT_k^2      P = ((W10 * sum SQ_k) << (w - 10)) - ((sum SUM_k^2) << 16)
+
+=========== ======================================================= ==============
+reason      freeze when                                             window
+=========== ======================================================= ==============
+overload    sum OVR_k > CAL_QUAL_OVR                                every window
+power       D + S - V < CAL_QUAL_POWER << (w + 10 + log2 Lr)        qualifier
+tone        2^17 * D <= (2^16 - c) * (D + S), or                    qualifier
             2^17 * (S - V) <= (2^16 - c) * (D + S - V)
-=========== ========================================================================
+tone (band) B << 33 > P                                             squares
+=========== ======================================================= ==============
 
 All terms are exact integers. The multiplications run once per window and can
-be done serially. Power and tone come from the qualifier window only. An
-overload in a squares or adjacent window freezes that window alone.
+be done serially. A squares window frozen by overload or by the band test
+makes no update, so the gain and skew updates of its turn are skipped.
 
-Here is why the tone test works. Near k fs/(2M) (M = Lr) each sub-ADC sees an
-almost periodic signal. For even k it sees a slow tone, so the step
-y[n+1] - y[n] is small. For odd k it sees a tone near its own Nyquist
-frequency, so y[n+1] + y[n] is small once the mean is removed. Since
-d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2, (D + S)/4 is the raw power and
-(D + S - V)/4 the mean-removed power, all from the same window. For a tone of
-sub-ADC phase step theta the first test reads cos(theta) >= c and the second
--cos(theta) >= c. With the default c = 65503 (cos(0.01 pi)) the band is
-+-1% of fs/(2M) around every multiple, that is +-0.00125 fs on the small
-build, +-0.000625 fs on the large build and +-0.0003125 fs in pair mode. The
-model puts the edge at 0.00126 to 0.00130 fs on the small build with
-w = 10, for k = 1 to 4 and +-32 LSB offsets.
+A set that fails the band test stays frozen, with the tone bit of
+FREEZE_REASON set, until a squares window passes the test. That squares
+window makes its own updates when the verdict allows. The qualifier and
+adjacent windows of a band-frozen set make no update. The squares windows
+keep running for such a set, because the rotation only stays on qualifier
+windows while every set is frozen by its verdict. While every set is frozen
+by its verdict or by the band test, windows run at the tracking rate. A
+steady signal therefore raises one CAL_IRQ_FREEZE_ON when the band test
+first fails and one CAL_IRQ_FREEZE_OFF when it passes again. ENABLE rising
+and HOLD clearing clear the band result together with the verdict.
 
-The small quantity is measured directly, so a power change only scales the
-threshold. A 1% power step inside the window moves the band edge by less
-than 1% of its width. Comparing lag products with the squares of an earlier
-window instead fails on a 0.1% power change between the two windows. The mean is
-removed only in the odd test, because for even k the tone shows up as a
-per-window DC that must stay in the raw power.
+Power
+   Since d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2, (D + S)/4 is the raw power of the
+   window and (D + S - V)/4 its power with each sub-ADC's own mean removed.
+   We test the mean-removed power, because re-centering leaves the common
+   offset of the sub-ADCs in the output. For example, an idle input with
+   0.5 LSB rms noise and offsets of +30, +25, +12 and +13 LSB keeps 20 LSB of
+   common DC. Its raw power is 405 LSB^2 and passes the default threshold of
+   256, while its mean-removed power is 0.32 LSB^2. In the model, three
+   channels with these offsets that had reached TRACK on a tone at 0.48 fs
+   were given 300 idle windows. With the raw power in the test their gains
+   and trims wandered and the returning tone showed images at -54 to
+   -58 dBc. With the mean-removed power every qualifier window froze and the
+   images stayed at -76.9 dBc or lower (``make test`` repeats one channel
+   pair in ``test_cal_model``). The default threshold freezes a signal below
+   -39 dBFS (16 LSB rms) whatever the offsets. Note that a tone exactly on
+   an even multiple of fs/(2M) is a constant in every sub-ADC, so it fails
+   the power test as well as the tone test.
+
+Tone
+   Near k fs/(2M) (M = Lr) each sub-ADC sees an almost periodic signal. For
+   even k it sees a slow tone, so the step y[n+1] - y[n] is small. For odd k
+   it sees a tone near its own Nyquist frequency, so y[n+1] + y[n] is small
+   once the mean is removed. For a tone of sub-ADC phase step theta the first
+   test reads cos(theta) >= c and the second -cos(theta) >= c. With the
+   default c = 65503 (cos(0.01 pi)) the band is +-1% of fs/(2M) around every
+   multiple, that is +-0.00125 fs on the small build, +-0.000625 fs on the
+   large build and +-0.0003125 fs in pair mode. The model puts the edge at
+   0.00126 to 0.00130 fs on the small build with w = 10, for k = 1 to 4 and
+   +-32 LSB offsets.
+
+   The small quantity is measured directly, so a power change only scales the
+   threshold. A 1% power step inside the window moves the band edge by less
+   than 1% of its width. Comparing lag products with the squares of an
+   earlier window instead fails on a 0.1% power change between the two
+   windows. The mean is removed only in the odd test, because for even k the
+   tone shows up as a per-window DC that must stay in the raw power.
+
+Band
+   The tone test only catches a tone that carries most of the window's power.
+   A weaker tone at an odd multiple still sits at a fixed level in every
+   sub-ADC, so it biases SQ_k and ADJ_k and parks the gains and trims. With a
+   -1 dBFS tone at 0.2 fs, a tone exactly at fs/8 or 3fs/8 at -30 dB below it
+   left images at -65 and -63 dBc after 128 windows in the model, and the
+   images grow by about 20 dB for every 10 dB of the weaker tone. The bias
+   of ADJ_k does not depend on the first tone, but the skew rule turns it
+   into a trim error that grows as 1/sin(2 pi f1/fs), so a given second tone
+   costs 17.6 dB more near 0.02 and 0.48 fs than at 0.2 fs. Near 0.48 fs a
+   tone 42 dB down still gave -67 dBc and one 48 dB down -72 dBc.
+
+   ALT_k is the taper-weighted content of sub-ADC k at its own Nyquist
+   frequency, which is where a tone at an odd multiple of fs/(2M) lands. For
+   a tone at the band centre, B and P/2^16 are both W^2 times its power
+   summed over the sub-ADCs, where W = W10 * 2^(w-26) is the sum of the
+   weights. P is the tapered power with each sub-ADC's weighted mean
+   removed, so B << 16 over P is the share of the window's power that lies
+   at the odd band centres. The test freezes
+   the window when that share exceeds 2^-17 (-51.2 dB). The taper's main lobe
+   spans +-4 sub-ADC bins of 1/N, so the test sees a tone up to about 1/N of
+   the sub-ADC rate off the centre at nearly full weight (3.3 dB less at one
+   bin) and nothing outside the lobe. A tone outside the exclusion band leaks
+   less than -90 dB into ALT_k, so the band test does not freeze it. P is
+   zero or slightly negative only for a window without AC power, which the
+   test freezes and the power test freezes as well.
+
+   The table gives the trade-off measured in the model on the small build
+   with w = 10. The input is a -1 dBFS tone at 0.02, 0.2, 0.3131, 0.4413,
+   0.47 or 0.48 fs and a second tone at fs/8 or 3fs/8, on the multiple or
+   0.5 or 1 sub-ADC bin below it, with F = 1024 and 8192 and two seeds. Each entry is
+   the worst spur of the 48 runs after 128 windows, or "frozen" where every
+   squares window of every run was frozen and the gains and trims kept their
+   starting values. The runs use the closed-loop study of the reference
+   model (``dv/model/cal_study.py`` with a second tone). ``make test`` repeats
+   the 0.2 fs rows at 30, 45 and 56 dB and the TRACK case below
+   (``test_cal_model``).
+
+   ================ ================ ================ ================
+   second tone      on the multiple  0.5 bin off      1 bin off
+   (dB below)       (dBc)            (dBc)            (dBc)
+   ================ ================ ================ ================
+   45               frozen           frozen           frozen
+   50               frozen           frozen           -77.4
+   51.5             -76.1            -78.3            -76.4
+   53               -74.8            -76.9            -76.9
+   56               -77.5            -76.2            -75.1
+   ================ ================ ================ ================
+
+   The worst entries come from the tones at 0.47 and 0.48 fs, whose spurs
+   without a second tone reach -75.7 dBc in the same kind of run. One run at
+   0.48 fs with the second tone 53 dB down missed the -75 dBc target by
+   0.2 dB. With the first tone at 0.2 fs every run that passed ended at
+   -82.3 dBc or lower.
+   When a second tone 30 dB down appears at fs/8 after TRACK is reached,
+   every squares window is frozen and the spurs stay at -83.9 dBc or lower.
+
+   The price is paid by signals with much broadband content. White noise has
+   about 2^-9 of its power within the main lobe of the odd band centres at
+   w = 10, and the share halves with each step of w. In the model a white
+   input froze every squares window up to w = 16 and none at w = 20. One
+   window cannot do better, because the share of a white input varies by
+   about 70% of its 2^-9 from window to window (a chi-square of Lr degrees
+   of freedom), far more than the 2^-17 that a tone 51 dB down adds. A
+   broadband input therefore holds the gains and trims at short windows,
+   and software that expects one should set WINDOW_LOG2 to 10 (w = 20) and
+   take the tone bit of FREEZE_REASON with FROZEN as a sign of it. Thermal
+   noise of 0.5 LSB rms under a tone at the power threshold
+   (-39 dBFS) froze 1 to 3% of the squares windows, and none for a tone 3 dB
+   louder. Multi-tone and band-limited signals with nothing near an odd band
+   centre are not affected.
+
+   Note that the band test does not look at even multiples. A weak tone at an
+   even multiple reads as a per-sub-ADC offset. Exactly on the multiple the
+   offset loop takes it out of the output and the images stay below -86 dBc,
+   but when the tone is 1 or 2 sub-ADC bins off and keeps its phase from one
+   window start to the next, it parks the offsets. With the second tone 30 dB
+   down at fs/4 or fs/2 and F = 8192, the model showed spurs of -33 and
+   -30 dBc 1 bin off fs/4 and fs/2, and -44 and -40 dBc 2 bins off. The
+   error follows the tone level about one for one and depends on F and on
+   the tone's phase, and a second tone 50 dB down still gave -59.6 dBc
+   (2 bins off fs/2, F = 8192). This case is open.
 
 Updates
 -------
 
 Updates are made after squares and adjacent windows, for each reference set
-whose latest verdict is a pass and whose window is not overloaded. Offsets
+whose latest verdict is a pass and whose window is not frozen on its own
+(overload, or the band test in a squares window). Offsets
 update after both kinds. Gains and trims update after the adjacent window,
 from the squares window just before it and the adjacent window itself, so the
 gains and trims are the same in both. When that squares window made no
@@ -254,28 +404,74 @@ Skew
    qualifier passes. The sequencer holds c to 18 bits, and its checker flags a
    window where that limit would bite.
 
-   At gear 3 the sequencer sums e_k over SKEW_AVERAGE adjacent windows and
-   moves the trims on the sign of the sum. The turns in between make no trim
-   change. Near 0.48 fs one adjacent window estimates a skew to about one code
-   rms at 0.5 LSB rms input noise, and the averaging keeps the dither of the
-   trims within a code.
+   At gear 3 the sequencer sums e_k over n = SKEW_AVERAGE adjacent windows
+   (0 acts as 1) and moves the trims once per sum, with a deadband. The turns
+   in between make no trim change. Every window of the sum adds its own share
+   to the band, with p, c and sh of that window::
+
+       a_k = sum of e_k over the n windows
+       B   = sum over the n windows of max((Lr * (p - c) * p << sh) >> 16, 0)
+       s_k = sign(a_k) if |a_k| > B, else 0
+       trim_k += step * s_k
+
+   Near 0.48 fs one adjacent window estimates a skew to about one code rms at
+   0.5 LSB rms input noise. One trim code alternating between neighbours is
+   already -75.2 dBc there on the small build, so without the band the trims
+   spend the spur budget dithering on noise. For a tone at phase step theta
+   per sample, p - c is about p (1 - cos(theta)), so the band is wide only
+   near fs/2. On the small build it is about 0.7 code at 0.48 fs, 0.3 code at
+   0.44 fs and below 0.2 code from 0.02 to 0.4 fs, and on the large build
+   half of that. ``make test`` checks these widths on the reference model
+   (``test_skew_band_width``). An alternating trim error as wide as the band
+   is about -78 dBc at 0.48 fs. A band of fixed size in e_k (p^2 instead of (p - c) * p) would
+   span a dozen codes at 0.02 fs, where the trims could then drift unseen and
+   show up as soon as the signal moves up in frequency. Since each window
+   adds its own share, a change of power within the n windows scales the
+   band and the sum alike.
 
 Re-centering
    Sign-sign updates against a mean leave the common mode unobserved, so after
    each update the mean is pulled back. If the sum of offsets is at least
    Lr * step from zero, every offset moves one step toward zero. If the sum of
    gains minus Lr * 16384 is at least Lr * step from zero, every gain moves one
-   step toward unity. For trims, if the sum of (trim_k + move_k - CENTER) is
-   at least Lr from zero, every move_k changes by one code toward the center.
-   Re-centering acts per reference set, so in pair mode the trim mean is
-   taken over both channels.
+   step toward unity. Re-centering acts per reference set, so in pair mode the
+   trim mean is taken over both channels.
+
+   Trims are re-centered by one code r that is added to every move_k. With
+   C = sum (trim_k + move_k - CENTER), r = -sign(C) when |C| >= Lr and 0
+   otherwise. Here trim_k is the code before the update. A trim sits at MIN
+   when trim_k <= MIN and at MAX when trim_k >= MAX, and then the rules
+   below apply in order:
+
+   1. If a trim sits at MIN and its move_k is negative, r = +1.
+   2. Otherwise, if a trim sits at MAX and its move_k is positive, r = -1.
+   3. r becomes 0 if it points toward a limit that a trim sits at, or if
+      trims sit at both limits.
+
+   The set thus keeps its relative positions and gives up its mean when the
+   spread needs it. Take one channel of the large build with skews of +2 ps
+   on sub-ADC 0 and -2 ps on the other seven. Sub-ADC 0 must sit 160 codes
+   below the others, so centered on 128 it would need -12. With the plain
+   rule it clamps at 0, and at gear 3 the re-centering cancels the upward
+   moves of the others well short of 160. Sub-ADC 0 then stays several codes
+   late for good, and CAL_IRQ_TRIM_RANGE is raised on every update. With the
+   rules above, the move of sub-ADC 0 past MIN becomes a move of the others
+   away from it, so they climb to about 160 while sub-ADC 0 stays at 0
+   without a clamp. ``make test`` runs this case on the reference model, with
+   and without pair mode (``test_trim_spread_near_the_range``).
 
 Limits
    Skew gear steps above 15 codes act as 15.
    No trim moves by more than the present skew step in one update:
    move_k is clamped to +-step after re-centering. A trim that would leave
-   MIN..MAX is clamped there and raises CAL_IRQ_TRIM_RANGE. Offsets are
-   clamped to -512..511 and gains to 0..65535 without an interrupt.
+   MIN..MAX is clamped there and raises CAL_IRQ_TRIM_RANGE. The clamp
+   applies at every skew update to every trim of the set, moved or not, so a
+   trim that software or a change of MIN or MAX left outside the range is
+   brought to the limit, with the interrupt, at the next skew update. Apart
+   from that, the re-centering rules keep the clamp idle unless
+   the spread of the set does not fit the range or a step of more than one
+   code points past a limit. Offsets are clamped to -512..511 and gains to
+   0..65535 without an interrupt.
 
 Gears, reversals and convergence
 --------------------------------
@@ -289,12 +485,13 @@ has at least CAL_REVERSALS.SHIFT settle events, that quantity shifts one gear
 down (to a smaller step) and its counters clear. The new step applies from the
 next update.
 
-A reference set has converged when every enabled quantity is at gear 3 and
-every one of its coefficients has at least CAL_REVERSALS.CONVERGE settle
-events there. When every reference set of the group has converged, the group
-raises CAL_IRQ_CONVERGED and enters TRACK after that window's updates. A
-channel that stays frozen for its whole acquisition therefore keeps the group
-in ACQUIRE.
+Gears shift only while the set is in ACQUIRE. A reference set has converged
+when every enabled quantity is at gear 3 and every one of its coefficients
+has at least CAL_REVERSALS.CONVERGE settle events there. The set then enters
+TRACK after that window's updates and CAL_IRQ_CONVERGED is raised. Each set
+converges on its own, so a channel that stays frozen or stopped never keeps
+its partner in ACQUIRE. When both sets converge in one window the interrupt
+is raised once.
 
 Example. With the default gain table (64, 16, 4, 1) and SHIFT = 4, a sub-ADC
 that is 2% hot needs a gain of 16063, 321 codes below unity. It gets there in
@@ -305,40 +502,80 @@ set, the gain gear moves to steps of 16.
 States
 ------
 
+The group has one control state, and each reference set has its own loop
+state within it.
+
 ======== ==================================================================
 state    operation
 ======== ==================================================================
 IDLE     No window, no update. The correction keeps its coefficients until
          a commit offers the manual set.
-ACQUIRE  Windows back to back under the start rules, gears shifting.
-TRACK    Gear 3 for every quantity, one window per tracking interval.
+RUN      Windows for the running sets under the start rules. Each set is
+         in ACQUIRE or TRACK.
 HOLD     No window and no update. The statistics engine is stopped.
 ======== ==================================================================
 
-CAL_CTRL.ENABLE rising moves the group from IDLE to ACQUIRE. The loops start
-from the correction's active coefficients and the last trims loaded, with
-every gear at 0, every counter clear and no verdict. ENABLE falling returns
-the group to IDLE from any state at once. A window in progress is discarded
-and a trim load in flight completes. CAL_CTRL.HOLD moves ACQUIRE or TRACK to
-HOLD at once, discarding the window in progress. When HOLD clears, the group
-returns to the state it left and starts with a qualifier window. Gears and
-settle counters are kept, and a partial skew average is dropped. HOLD wins
-when both bits are set. CAL_STATUS.CONVERGED is set on entry to TRACK and
-cleared when ENABLE rises again.
+A reference set in ACQUIRE shifts its gears as it settles. A set in TRACK
+stays at gear 3 for every quantity and shifts no gear. A set leaves TRACK only
+when ENABLE rises again or the group restarts after a pair-mode change.
+
+CAL_CTRL.ENABLE rising moves the group from IDLE to RUN with every set in
+ACQUIRE. The loops start from the correction's active coefficients and the
+last trims loaded, with every gear at 0, every counter clear and no verdict.
+ENABLE falling returns the group to IDLE from any state at once. A window in
+progress is discarded and a trim load in flight completes. CAL_CTRL.HOLD
+moves RUN to HOLD at once, discarding the window in progress. When HOLD
+clears, the group returns to RUN with every set in the state it left and
+starts with a qualifier window. Gears and settle counters are kept, and a
+partial skew average is dropped. HOLD wins when both bits are set.
+
+A set in ACQUIRE counts the windows that it finishes. Once it has finished
+512 windows in ACQUIRE since ENABLE rose (or since a pair-mode restart)
+without converging, it is late. A late set stays in ACQUIRE and keeps
+shifting gears, but no longer holds its partner at the back-to-back rate (see
+Tracking rate). A set can fail to converge when a trim sits at its limit and
+its sign never reverses, or when its squares windows keep freezing. Normal
+acquisition takes about 210 windows, so 512 leaves a wide margin.
+
+CAL_STATUS shows the states as follows. SET_TRACK bit s is set while
+reference set s is in TRACK (set 0 is channel 2g, or the pair in pair mode,
+and set 1 is channel 2g+1). SET_RUNNING bit s is set while set s runs, and
+SET_LATE bit s while set s is late. Bit 1 of all three reads 0 in pair mode,
+where set 1 does not exist. STATE reads IDLE or HOLD for those group states.
+In RUN it reads TRACK when every enabled set is in TRACK, and ACQUIRE
+otherwise. A set held in ADC reset but enabled therefore keeps STATE at
+ACQUIRE until it has converged. When no set is enabled, STATE reads TRACK
+when every set is in TRACK. CONVERGED reads the same condition in every group
+state, and the set states are kept in IDLE until ENABLE rises again. The gear
+fields are the lowest gear over the running sets, or over every set when none
+runs. A change of CH_ENABLE can clear CONVERGED without an interrupt, because
+software makes it.
 
 Tracking rate
-   In TRACK, and in ACQUIRE while every reference set is frozen by its
-   verdict, the next window waits until (I - 1) * (2^w + 512) cycles have
-   passed since the update enable fell, where I = max(TRACK_INTERVAL, 16).
-   The statistics enables are high for at most 2^w + 16 cycles per window and
-   the update enable for at most 496 cycles, so the enables are high at most
-   one cycle in I. The flop enables of the multipliers, operand registers and
-   accumulators, and the update logic's enable, are low in the gap.
+   The next window waits until (I - 1) * (2^w + 512) cycles have passed since
+   the update enable fell, where I = max(TRACK_INTERVAL, 16), when every set
+   that finished the window just done is in TRACK, late or frozen by its
+   verdict or by the band test. A set counts as frozen here when its latest
+   verdict has a reason set or its latest squares window failed the band
+   test. Sets that did not take part or were dropped are left out, so a
+   stopped, idle or stuck channel never keeps its partner at the back-to-back
+   rate for long. For example, with channel 2g in TRACK and channel 2g+1
+   frozen for low power in ACQUIRE, every window waits the gap. A stuck
+   channel holds its partner at the back-to-back rate for at most 512
+   windows. The statistics enables are high for
+   at most 2^w + 16 cycles per window and the update enable for at most 496
+   cycles, so the enables are high at most one cycle in I. The flop enables
+   of the multipliers, operand registers and accumulators, and the update
+   logic's enable, are low in the gap. A set that runs again after a stop,
+   with no verdict yet, is not frozen, so the windows run back to back until
+   its qualifier window.
 
 Freeze
-   A reference set is frozen while its latest verdict has a reason set, and
-   for a squares or adjacent window that was overloaded. A frozen set makes
-   no update. The group's FROZEN status is set while any set is frozen.
+   A reference set is frozen while its latest verdict has a reason set or
+   its latest squares window failed the band test, and for a squares or
+   adjacent window that was overloaded. A frozen set makes
+   no update. The group's FROZEN status is set while any running set is
+   frozen.
    CAL_IRQ_FREEZE_ON is raised when FROZEN rises and CAL_IRQ_FREEZE_OFF when
    it falls, both judged after each window.
 
@@ -377,12 +614,12 @@ CAL_GEAR_GAIN       gain steps, Q2.14 LSB (64, 16, 4, 1)
 CAL_GEAR_SKEW       trim steps, codes (8, 4, 2, 1)
 CAL_REVERSALS       SHIFT (4) and CONVERGE (8) settle events, SKEW_AVERAGE (4)
 CAL_QUAL_OVR        overrange count per window and reference set (16)
-CAL_QUAL_POWER      mean square in LSB^2 (256)
+CAL_QUAL_POWER      mean-removed mean square in LSB^2 (256)
 CAL_QUAL_TONE       c in Q0.16 (65503)
 CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller
-CAL_STATUS          state, lowest gear of each quantity over the group's reference
-                    sets, FROZEN, FREEZE_REASON (OR over the sets, bit 0 overload,
-                    bit 1 power, bit 2 tone), CONVERGED
+CAL_STATUS          state, lowest gear of each quantity, FROZEN, FREEZE_REASON (OR
+                    over the running sets, bit 0 overload, bit 1 power, bit 2 tone),
+                    CONVERGED, SET_TRACK, SET_RUNNING and SET_LATE (see States)
 CAL_WINDOWS         windows completed, including qualifier and frozen windows
 =================== ===================================================================
 
@@ -403,13 +640,18 @@ commit clears ENABLE while an offered set is    the set is still taken at the ne
 pending
 update due while a trim load is in flight       cannot happen, the next window waits for the
                                                 load to finish
-freeze and convergence in one window            both interrupts are raised, and the group
+freeze and convergence in one window            both interrupts are raised, and the set
                                                 enters TRACK
 CAL_IRQ_FREEZE_OFF and FREEZE_ON in one window  cannot happen, FROZEN changes once per window
 trim clamp in several sub-ADCs in one update    one CAL_IRQ_TRIM_RANGE
 CAL_WINDOWS cleared as a window completes       reads 1 afterwards
-alignment restart or pair-mode change           window discarded, the group restarts ACQUIRE
-                                                after a pair-mode change
+alignment restart or pair-mode change           window discarded, every set restarts in
+                                                ACQUIRE after a pair-mode change
+taking channel stops or misses a beat between   its set is dropped from the window, the
+the request and the end of its window           other set finishes and updates; with no set
+                                                left the window is discarded
+channel starts running during a window          it takes part from the next request
+both sets converge in one window                one CAL_IRQ_CONVERGED
 HOLD set after a window's results are in        that window's updates and offers complete
 ENABLE cleared while a window is processed      the window is dropped with no offer, trim
                                                 move, event or CAL_WINDOWS count
@@ -452,6 +694,11 @@ late come to -75 dBc. With twice the noise one run in 36 missed the target
 (0.47 fs, -74.6 dBc). The offsets reach gear 3 after about 30 windows, the
 gains after about 50 and the trims after about 80 (up to 120 at 0.02 fs, where
 skew hardly matters). TRACK is entered after about 210 windows.
+
+Runs like those of the first row (17 tones, F = 1024 and 8192, three seeds,
+read after 128 and 144 windows) were repeated with the band test and the
+mean-removed power test in the model and without them. No window froze, and
+both gave the same worst spur (-75.7 dBc) and median (-83.2 dBc).
 
 The taper removes the error of frame-locked tones. Over F = 1024, 4096, 8192 and 12288 and two seeds,
 the worst spur after 128 windows was:

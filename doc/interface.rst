@@ -593,19 +593,55 @@ offset name             type  fields
                               per trim move at gear 3 (4, 0 acts as 1)
 0x14   CAL_QUAL_OVR     RWS   [15:0] overrange count per window and reference
                               set above which the window is frozen (16)
-0x18   CAL_QUAL_POWER   RWS   [31:0] mean square in LSB squared below which the
-                              window is frozen (256)
+0x18   CAL_QUAL_POWER   RWS   [31:0] mean square in LSB squared, each
+                              sub-ADC's mean removed, below which the
+                              qualifier freezes (256)
 0x1C   CAL_QUAL_TONE    RWS   [15:0] c in Q0.16 (65503, cos(0.01 pi))
 0x20   CAL_TRIM_CTRL    RWS   [7:0] CENTER (128), [15:8] MIN (0), [23:16] MAX
                               (255), [31:24] ACK_TIMEOUT in 16-cycle units (16)
-0x24   CAL_STATUS       RO    [1:0] STATE, [3:2] GEAR_OFFSET, [5:4] GEAR_GAIN,
+0x24   CAL_STATUS       RO    [1:0] STATE (0 IDLE, 1 ACQUIRE, 2 TRACK,
+                              3 HOLD), [3:2] GEAR_OFFSET, [5:4] GEAR_GAIN,
                               [7:6] GEAR_SKEW (each the coarsest gear over
-                              the group's reference sets), [8] FROZEN, [11:9]
-                              FREEZE_REASON (bit 9 overload, 10 power,
-                              11 tone), [12] CONVERGED
+                              the running reference sets), [8] FROZEN,
+                              [11:9] FREEZE_REASON (bit 9 overload, 10 power,
+                              11 tone or band), [12] CONVERGED, [14:13] SET_TRACK,
+                              [17:16] SET_RUNNING, [21:20] SET_LATE
 0x28   CAL_WINDOWS      RC    windows completed, qualifier and frozen
                               windows included, discarded ones not
 ====== ================ ===== ===================================================
+
+Calibration status
+   Each reference set of a group (set 0 is channel 2g, or the pair in pair
+   mode, set 1 is channel 2g+1) has its own loop state, ACQUIRE or TRACK.
+   SET_TRACK bit s is set while set s is in TRACK, SET_RUNNING bit s while
+   set s takes part in windows (its channels are enabled in the applied
+   CH_ENABLE and their write sides run), and SET_LATE bit s while set s has
+   finished 512 windows in ACQUIRE without converging. Bit 1 of these fields
+   reads 0 in pair mode. In IDLE and HOLD, STATE reads that state. Otherwise
+   it reads TRACK when every enabled set is in TRACK (every set when none is
+   enabled) and ACQUIRE when not. CONVERGED is set under the same condition in
+   every group state. The set states are kept in IDLE and HOLD, and ENABLE
+   rising puts every set in ACQUIRE. The gear fields, FROZEN and
+   FREEZE_REASON are taken over the running sets. CAL_IRQ_CONVERGED is raised
+   each time a set enters TRACK, once when both sets enter in one window. For
+   example, with channel 2g converged and channel 2g+1 frozen on low power,
+   CAL_STATUS reads STATE 1, CONVERGED 0, SET_TRACK 01 and SET_RUNNING 11,
+   and the interrupt has been raised once. With channel 2g+1 held in ADC
+   reset instead, it reads STATE 1, CONVERGED 0, SET_TRACK 01 and
+   SET_RUNNING 01, and with channel 2g+1 disabled in CH_ENABLE, STATE 2,
+   CONVERGED 1, SET_TRACK 01 and SET_RUNNING 01.
+
+Window count
+   A window is counted once its updates are done, in the same cycle in which
+   its CAL_IRQ_CONVERGED, CAL_IRQ_FREEZE_ON and CAL_IRQ_FREEZE_OFF events
+   fire. Let n be the first cycle in which CAL_WINDOWS reads the new count.
+   CAL_IRQ_STATUS shows the window's events from cycle n as well, and ``irq``
+   rises in cycle n+1 when one of them is enabled. A read returns the values
+   of its first access cycle (the one with PREADY low). A read whose first
+   access cycle is n therefore returns the new count and the new status bits,
+   and one whose first access cycle is n-1 returns the old ones. A
+   CAL_IRQ_TRIM_RANGE caused by the window's skew update is set in a later
+   cycle, when the trim controller applies the moves.
 
 Interrupts
    IRQ_STATUS bits: 0 COMMIT_DONE, 1 LOCKED, 2 ALIGN_ERROR, 3 PHASE_MOVE,
@@ -648,6 +684,9 @@ pending commit                            cycle and the new one stays pending
                                           two COMMIT_DONE)
 W1C write in the cycle its event fires    the bit stays set
 counter write in the cycle it increments  the counter reads 1 afterwards
+CAL_WINDOWS or CAL_IRQ_STATUS read as a   new count and new status bits
+window is counted                         together, or neither (see Window
+                                          count)
 manual COEF write and commit while the    the manual active set is updated but
 group's calibration runs                  not offered to the correction; the
                                           calibration owns it until IDLE

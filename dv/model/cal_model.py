@@ -9,6 +9,7 @@ OFFSET_MIN = -512
 OFFSET_MAX = 511
 GAIN_MAX = 65535
 SKEW_STEP_MAX = 15  # skew gear steps above this act as this
+SKEW_BAND_SHIFT = 16  # gear-3 skew deadband, about 0.7 code at 0.48 fs of the small build
 GAIN_UNITY = 16384
 OUT_MIN = -32768
 OUT_MAX = 32767
@@ -31,6 +32,9 @@ ACQUIRE = 1
 TRACK = 2
 HOLD = 3
 
+# Group control state while windows run
+RUN = 4
+
 # Freeze reasons, as in CAL_STATUS.FREEZE_REASON
 FREEZE_OVERLOAD = 1
 FREEZE_POWER = 2
@@ -45,6 +49,10 @@ IRQ_TRIM_TIMEOUT = 4
 
 QUANTITIES = ("offset", "gain", "skew")
 LAST_GEAR = 3
+LATE_WINDOWS = 512  # windows finished in ACQUIRE after which a set is late
+
+# In-band level that freezes a squares window, 2^-17 of its tapered power
+BAND_LOG2 = 17
 
 
 def taper_table():
@@ -94,6 +102,7 @@ class WindowStats:
     ovr: list
     total: list = field(default_factory=list)  # taper-weighted sum, squares and adjacent windows
     product: list = field(default_factory=list)  # weighted square or weighted adjacent product
+    alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
     pair_sum: list = field(default_factory=list)
@@ -134,6 +143,9 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     other = block if kind == SQUARES else following
     stats.total = [int(v) for v in weighted.sum(axis=0)]
     stats.product = [int(v) for v in (weighted * other).sum(axis=0)]
+    if kind == SQUARES:
+        alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
+        stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
     return stats
 
 
@@ -146,16 +158,23 @@ def qualify(stats, lanes, config):
     diff = sum(stats.diff_sq)
     pair = sum(stats.sum_sq)
     power = diff + pair
-    if power < config.qual_power << (stats.log2n + 10 + (lanes.bit_length() - 1)):
+    dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
+    if power - dc < config.qual_power << (stats.log2n + 10 + (lanes.bit_length() - 1)):
         reasons |= FREEZE_POWER
 
-    dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
     margin = (1 << 16) - config.qual_tone_c
     even = (diff << 17) <= margin * power
     odd = ((pair - dc) << 17) <= margin * (power - dc)
     if even or odd:
         reasons |= FREEZE_TONE
     return reasons
+
+
+def band_content(stats):
+    """True when a squares window holds more than 2^-17 of its power near an odd band centre."""
+    band = sum(a * a for a in stats.alternating)
+    power = (taper_sum(TAPER_BITS) * sum(stats.product) << (stats.log2n - TAPER_BITS)) - (sum(t * t for t in stats.total) << 16)
+    return band << (16 + BAND_LOG2) > power
 
 
 @dataclass
@@ -195,18 +214,41 @@ class ReferenceSet:
         self.restart()
 
     def restart(self):
+        self.tracking = False
+        self.acquire_windows = 0
         self.gear = {q: 0 for q in QUANTITIES}
         self.last_sign = {q: [0] * self.lanes for q in QUANTITIES}
         self.reversals = {q: [0] * self.lanes for q in QUANTITIES}
         self.verdict = None
         self.overloaded = False
+        self.in_band = False
         self.squares = None
         self.skew_sum = [0] * self.lanes
         self.skew_count = 0
+        self.skew_band = 0
 
     @property
     def frozen(self):
-        return bool(self.verdict) or self.overloaded
+        return bool(self.verdict) or self.overloaded or self.in_band
+
+    @property
+    def window_reasons(self):
+        return (FREEZE_OVERLOAD if self.overloaded else 0) | (FREEZE_TONE if self.in_band else 0)
+
+    @property
+    def held(self):
+        """Frozen by the verdict or by the band test, as the tracking rate counts it."""
+        return bool(self.verdict) or self.in_band
+
+    @property
+    def late(self):
+        return not self.tracking and self.acquire_windows >= LATE_WINDOWS
+
+    def stop(self):
+        """The set stops running: its verdict, overload flag and squares window go, the rest stays."""
+        self.verdict = None
+        self.overloaded = False
+        self.squares = None
 
     def converged(self, config):
         for quantity in QUANTITIES:
@@ -252,9 +294,8 @@ class ReferenceSet:
         self.gain = [min(max(g, 0), GAIN_MAX) for g in value]
         self._count("gain", signs, config, shifting)
 
-    def update_skew(self, stats, squares, config, shifting):
-        """Returns True when a trim was clamped to the programmed range."""
-        step = min(config.gear_skew[self.gear["skew"]], SKEW_STEP_MAX)
+    def skew_errors(self, stats, squares):
+        """Position errors e_k of one adjacent window and the window's share of the gear-3 band."""
         corr = stats.product
         power = squares.product
         n = self.lanes
@@ -267,19 +308,44 @@ class ReferenceSet:
         for k in range(1, n):
             position[k] = position[k - 1] + n * spacing[k - 1] - total
         mean = sum(position)
-        signs = [sign(n * e - mean) for e in position]
-        if self.gear["skew"] == LAST_GEAR and config.skew_average > 1:
-            self.skew_sum = [a + n * e - mean for a, e in zip(self.skew_sum, position)]
-            self.skew_count += 1
-            if self.skew_count < config.skew_average:
-                return False
-            signs = [sign(a) for a in self.skew_sum]
-            self.skew_sum = [0] * n
-            self.skew_count = 0
+        error = [n * e - mean for e in position]
+        band = max((n * (p - c) * p << shift) >> SKEW_BAND_SHIFT, 0)
+        return error, band
+
+    def update_skew(self, stats, squares, config, shifting):
+        """Returns True when a trim was clamped to the programmed range."""
+        step = min(config.gear_skew[self.gear["skew"]], SKEW_STEP_MAX)
+        n = self.lanes
+        error, band = self.skew_errors(stats, squares)
+        signs = [sign(e) for e in error]
+        if self.gear["skew"] == LAST_GEAR:
+            if config.skew_average > 1:
+                # A sum starts afresh whenever the count is zero, after a release as well
+                if self.skew_count == 0:
+                    self.skew_band = 0
+                self.skew_sum = [a + e for a, e in zip(self.skew_sum, error)]
+                self.skew_band += band
+                self.skew_count += 1
+                if self.skew_count < config.skew_average:
+                    return False
+                error, band = self.skew_sum, self.skew_band
+                self.skew_sum = [0] * n
+                self.skew_count = 0
+            signs = [deadband_sign(e, band) for e in error]
         move = [step * s for s in signs]
+
+        # Re-centering, turned away from a limit that a trim sits at
         common = sum(t + m - config.trim_center for t, m in zip(self.trim, move))
-        if abs(common) >= self.lanes:
-            move = [m - sign(common) for m in move]
+        at_min = min(self.trim) <= config.trim_min
+        at_max = max(self.trim) >= config.trim_max
+        recenter = -sign(common) if abs(common) >= n else 0
+        if any(t <= config.trim_min and m < 0 for t, m in zip(self.trim, move)):
+            recenter = 1
+        elif any(t >= config.trim_max and m > 0 for t, m in zip(self.trim, move)):
+            recenter = -1
+        if at_min and at_max or recenter < 0 and at_min or recenter > 0 and at_max:
+            recenter = 0
+        move = [m + recenter for m in move]
         move = [min(max(m, -step), step) for m in move]
         clamped = False
         for k in range(self.lanes):
@@ -305,7 +371,10 @@ class CalSequencer:
     """One group's sequencer, qualifier and trim arithmetic, advanced one window at a time.
 
     sets lists the reference sets of the group: two channels of L sub-ADCs without pair mode, one
-    pair of 2L sub-ADCs with it. Coefficients and trims start from the given active values.
+    pair of 2L sub-ADCs with it. Coefficients and trims start from the given active values. Each set
+    is in ACQUIRE or TRACK on its own. A set that is not running takes part in no window, and step()
+    gets None in its place. A set dropped from a window (a missing beat or a stop on its channel) also
+    gets None and is named in dropped.
     """
 
     def __init__(self, config, lanes, sets=2, offsets=None, gains=None, trims=None):
@@ -321,69 +390,123 @@ class CalSequencer:
                     trims[r] if trims is not None else [config.trim_center] * lanes,
                 )
             )
-        self.state = IDLE
-        self.resume = ACQUIRE
+        self.running = [True] * sets
+        self.enabled = [True] * sets
+        self.control = IDLE
         self.slot = 0
         self.windows = 0
         self.frozen = False
-        self.converged = False
+        self.taking = [True] * sets
 
     def enable(self):
-        """ENABLE rises: ACQUIRE from the present coefficients, gears at 0."""
-        self.state = ACQUIRE
+        """ENABLE rises: every set in ACQUIRE from the present coefficients, gears at 0."""
+        self.control = RUN
         self.slot = 0
-        self.converged = False
         for ref in self.sets:
             ref.restart()
 
     def disable(self):
-        self.state = IDLE
+        self.control = IDLE
 
     def hold(self):
-        if self.state in (ACQUIRE, TRACK):
-            self.resume = self.state
-            self.state = HOLD
+        if self.control == RUN:
+            self.control = HOLD
 
     def release(self):
-        """HOLD clears: back to the state before it, with a fresh qualifier verdict."""
-        if self.state == HOLD:
-            self.state = self.resume
+        """HOLD clears: back to RUN with a fresh qualifier verdict, every set keeping its state."""
+        if self.control == HOLD:
+            self.control = RUN
             self.slot = 0
             for ref in self.sets:
                 ref.verdict = None
                 ref.overloaded = False
+                ref.in_band = False
                 ref.squares = None
                 ref.skew_sum = [0] * ref.lanes
                 ref.skew_count = 0
 
+    def set_running(self, index, running, enabled=True):
+        """A set starts or stops running, as its channels' CH_ENABLE and CH_RUNNING say."""
+        if self.running[index] and not running:
+            self.sets[index].stop()
+        self.running[index] = running
+        self.enabled[index] = enabled or running
+
+    def drop(self, index):
+        """A running set loses the window in progress, as on a stop. Call before step(), or alone when
+        every taking set is dropped and the window is discarded."""
+        self.sets[index].stop()
+
     def next_kind(self):
         return ROTATION[self.slot]
 
-    def tracking_rate(self):
-        """True when the next window waits the tracking interval."""
-        return self.state == TRACK or all(ref.verdict for ref in self.sets)
+    def may_request(self):
+        return self.control == RUN and any(self.running)
 
-    def step(self, stats):
-        """Take one window's statistics (one WindowStats per reference set) and make its updates."""
-        if self.state not in (ACQUIRE, TRACK):
-            raise RuntimeError("no window runs outside ACQUIRE and TRACK")
+    def tracking_rate(self):
+        """True when the next window waits the tracking interval.
+
+        Decided over the sets that finished the window just done: each must be in TRACK, late, or
+        frozen by its verdict or the band test.
+        """
+        taking = [ref for ref, took in zip(self.sets, self.taking) if took]
+        return bool(taking) and all(ref.tracking or ref.late or ref.held for ref in taking)
+
+    @property
+    def converged(self):
+        """CAL_STATUS.CONVERGED: every enabled set in TRACK, or every set when none is enabled."""
+        chosen = [ref for ref, enabled in zip(self.sets, self.enabled) if enabled] or self.sets
+        return all(ref.tracking for ref in chosen)
+
+    @property
+    def state(self):
+        """CAL_STATUS.STATE."""
+        if self.control != RUN:
+            return self.control
+        return TRACK if self.converged else ACQUIRE
+
+    def step(self, stats, dropped=()):
+        """Take one window's statistics (one WindowStats per reference set, None for a set that did
+        not take part or was dropped) and make its updates."""
+        if self.control != RUN:
+            raise RuntimeError("no window runs outside RUN")
         kind = ROTATION[self.slot]
         config = self.config
-        shifting = self.state == ACQUIRE
         events = set()
         updated, reasons, trims_changed, coefs_changed = [], [], [], []
+        self.taking = [window is not None for window in stats]
+        if not any(self.taking):
+            raise ValueError("a window needs at least one taking set")
 
-        for ref, window in zip(self.sets, stats):
+        for index in dropped:
+            if stats[index] is not None or not self.running[index]:
+                raise ValueError(f"set {index} is dropped but has statistics or does not run")
+            self.drop(index)
+
+        for index, (ref, window) in enumerate(zip(self.sets, stats)):
+            if window is None:
+                if self.running[index] and index not in dropped:
+                    raise ValueError(f"set {index} runs but took no part in the window")
+                updated.append(False)
+                reasons.append(0)
+                coefs_changed.append(False)
+                trims_changed.append(False)
+                continue
+            if not self.running[index]:
+                raise ValueError(f"set {index} is stopped but took part in the window")
             if window.kind != kind:
                 raise ValueError(f"expected a {kind} window")
+            shifting = not ref.tracking
             before = (list(ref.offset), list(ref.gain), list(ref.trim))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
+            if kind == SQUARES:
+                ref.in_band = band_content(window)
             done = False
             if kind == QUAL:
                 ref.verdict = qualify(window, ref.lanes, config)
                 ref.overloaded = False
                 ref.squares = None
-            elif ref.verdict == 0 and not ref.overloaded:
+            elif ref.verdict == 0 and not ref.window_reasons:
                 done = True
                 if config.offset_en:
                     ref.update_offset(window, config, shifting)
@@ -395,26 +518,28 @@ class CalSequencer:
                     if config.skew_en and ref.update_skew(window, ref.squares, config, shifting):
                         events.add(IRQ_TRIM_RANGE)
             updated.append(done)
-            reasons.append((ref.verdict or 0) | (FREEZE_OVERLOAD if ref.overloaded else 0))
+            reasons.append((ref.verdict or 0) | ref.window_reasons)
             coefs_changed.append((ref.offset, ref.gain) != before[:2])
             trims_changed.append(ref.trim != before[2])
 
-        # Freeze status
-        frozen = any(ref.frozen for ref in self.sets)
+            # Convergence of this set
+            if not ref.tracking:
+                ref.acquire_windows += 1
+                if ref.converged(config):
+                    ref.tracking = True
+                    events.add(IRQ_CONVERGED)
+
+        # Freeze status over the running sets
+        frozen = any(ref.frozen for ref, run in zip(self.sets, self.running) if run)
         if frozen and not self.frozen:
             events.add(IRQ_FREEZE_ON)
         if self.frozen and not frozen:
             events.add(IRQ_FREEZE_OFF)
         self.frozen = frozen
 
-        # Convergence
-        if self.state == ACQUIRE and all(ref.converged(config) for ref in self.sets):
-            self.state = TRACK
-            self.converged = True
-            events.add(IRQ_CONVERGED)
-
-        # Rotation, held on the qualifier while every set is frozen by its verdict
-        if kind == QUAL and all(ref.verdict for ref in self.sets):
+        # Rotation, held on the qualifier while every set that finished is frozen by its verdict
+        taking = [ref for ref, took in zip(self.sets, self.taking) if took]
+        if kind == QUAL and all(ref.verdict for ref in taking):
             self.slot = 0
         else:
             self.slot = (self.slot + 1) % len(ROTATION)
@@ -423,16 +548,20 @@ class CalSequencer:
 
     def status(self):
         """CAL_STATUS fields of the group."""
+        chosen = [ref for ref, run in zip(self.sets, self.running) if run] or self.sets
         reasons = 0
-        for ref in self.sets:
-            reasons |= ref.verdict or 0
-            reasons |= FREEZE_OVERLOAD if ref.overloaded else 0
+        for ref, run in zip(self.sets, self.running):
+            if run:
+                reasons |= (ref.verdict or 0) | ref.window_reasons
         return {
             "state": self.state,
-            "gear_offset": min(ref.gear["offset"] for ref in self.sets),
-            "gear_gain": min(ref.gear["gain"] for ref in self.sets),
-            "gear_skew": min(ref.gear["skew"] for ref in self.sets),
+            "gear_offset": min(ref.gear["offset"] for ref in chosen),
+            "gear_gain": min(ref.gear["gain"] for ref in chosen),
+            "gear_skew": min(ref.gear["skew"] for ref in chosen),
             "frozen": int(self.frozen),
             "freeze_reason": reasons,
             "converged": int(self.converged),
+            "set_track": sum(int(ref.tracking) << r for r, ref in enumerate(self.sets)),
+            "set_running": sum(int(run) << r for r, run in enumerate(self.running)),
+            "set_late": sum(int(ref.late) << r for r, ref in enumerate(self.sets)),
         }

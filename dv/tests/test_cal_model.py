@@ -80,7 +80,7 @@ def test_window_stats_against_loops(kind):
     weight = cm.taper_weights(log2n)
 
     for k in range(LANES):
-        ovr_count = total = product = diff_sq = sum_sq = pair_sum = 0
+        ovr_count = total = product = alternating = diff_sq = sum_sq = pair_sum = 0
         for t in range(start, start + count * LANES):
             if t % LANES != k:
                 continue
@@ -88,6 +88,7 @@ def test_window_stats_against_loops(kind):
             ovr_count += int(ovr[t])
             u = (int(weight[n]) * int(y[t]) + 32768) >> 16
             total += u
+            alternating += -u if n % 2 else u
             if kind == cm.SQUARES:
                 product += u * int(y[t])
             if kind == cm.ADJACENT:
@@ -102,6 +103,8 @@ def test_window_stats_against_loops(kind):
             assert (got.diff_sq[k], got.sum_sq[k], got.pair_sum[k]) == (diff_sq, sum_sq, pair_sum)
         else:
             assert (got.total[k], got.product[k]) == (total, product)
+        if kind == cm.SQUARES:
+            assert got.alternating[k] == alternating
 
 
 # LMS update signs
@@ -183,6 +186,72 @@ def test_trim_step_limit_and_clamp():
     assert clamped
 
 
+def spacing_stats(d, power=1 << 30):
+    """Squares and adjacent results whose skew errors are [-16pd, -16pd, 16pd, 16pd], with p = 2^15 and c = 0."""
+    squares = stats_of(cm.SQUARES, product=[power] * LANES)
+    adjacent = stats_of(cm.ADJACENT, product=[0, d, 0, -d])
+    return squares, adjacent
+
+
+@pytest.mark.parametrize("average", [1, 2])
+def test_skew_deadband_at_gear_3(average):
+    # Four equal powers of 2^30 give sh = 17 and p = 2^15, and c = 0, so each window adds
+    # (4 * p * p << 17) >> 16 = 8 p^2 to the band and 16 p d to |e_k|
+    p = 1 << 15
+    config = cm.CalConfig(skew_average=average)
+    for d, expected in ((p // 2, [128] * LANES), (p // 2 + 1, [127, 127, 129, 129])):
+        ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
+        ref.gear["skew"] = cm.LAST_GEAR
+        for _ in range(average):
+            ref.update_skew(*reversed(spacing_stats(d)), config, False)
+        assert ref.trim == expected, (d, ref.trim)
+
+    # Below gear 3 there is no band
+    ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
+    ref.gear["skew"] = 2
+    ref.update_skew(*reversed(spacing_stats(1)), config, False)
+    assert ref.trim == [126, 126, 130, 130]
+
+
+def test_skew_band_sums_the_windows():
+    # A loud window (band 32 p^2) with an error of 0.6 of its band, then a quiet one (band
+    # 8 p^2) without error. The sum 19.2 p^2 stays inside the summed band of 40 p^2.
+    p = 1 << 15
+    ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
+    ref.gear["skew"] = cm.LAST_GEAR
+    config = cm.CalConfig(skew_average=2)
+    ref.update_skew(*reversed(spacing_stats(6 * p // 5, power=1 << 32)), config, False)
+    ref.update_skew(*reversed(spacing_stats(0)), config, False)
+    assert ref.trim == [128] * LANES
+
+
+def test_recentering_yields_at_a_limit():
+    config = cm.CalConfig(skew_average=1)
+    p = 1 << 15
+
+    def update(trims, d, **changes):
+        ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, trims)
+        ref.gear["skew"] = cm.LAST_GEAR
+        for name, value in changes.items():
+            setattr(config, name, value)
+        clamped = ref.update_skew(*reversed(spacing_stats(d)), config, False)
+        return ref.trim, clamped
+
+    # Moves -1, -1, +1, +1 with the mean far above the center. Sub-ADC 0 sits at MIN and
+    # points below it, so the set moves up instead of re-centering down.
+    assert update([0, 200, 200, 200], 2 * p) == ([0, 200, 201, 201], False)
+    # Sub-ADC 0 at MIN moving up: no re-centering toward MIN
+    assert update([0, 200, 200, 200], -2 * p) == ([1, 201, 199, 199], False)
+    # Away from the limits the plain rule holds
+    assert update([100, 200, 200, 200], 2 * p) == ([99, 199, 200, 200], False)
+    # The mirror case at MAX
+    assert update([255, 60, 60, 60], -2 * p) == ([255, 60, 59, 59], False)
+    # Trims at both limits: no re-centering, the clamp acts and is reported
+    assert update([0, 255, 100, 100], 2 * p) == ([0, 254, 101, 101], True)
+    # A trim left below MIN is brought to it at the next update, moved or not
+    assert update([20, 128, 128, 128], 0, trim_min=32) == ([32, 129, 129, 129], True)
+
+
 # Gears and convergence
 
 def test_gears_shift_and_converge():
@@ -260,6 +329,82 @@ def test_qualifier_power_and_overload():
     assert qualifier_reasons(0.2 * FS, amplitude=15.0) & cm.FREEZE_POWER
     assert qualifier_reasons(0.2 * FS, amplitude=40.0) == 0
     assert qualifier_reasons(0.2 * FS, amplitude=2300.0) & cm.FREEZE_OVERLOAD
+
+
+def test_power_ignores_common_offset():
+    # Idle input whose offsets leave 20 LSB of common DC after re-centering
+    count = 1 << 10
+    codes, over = tone_codes(0.2 * FS, count * LANES + LANES, amplitude=0.0, offsets=[30.0, 25.0, 12.0, 13.0])
+    window = cm.window_stats(unity(codes), over, 0, 10, LANES, cm.QUAL)
+    raw = sum(window.diff_sq) + sum(window.sum_sq)
+    assert raw >= cm.CalConfig().qual_power << (10 + 10 + 2)
+    assert cm.qualify(window, LANES, cm.CalConfig()) & cm.FREEZE_POWER
+
+    # A -38 dBFS tone on large offsets still passes
+    assert qualifier_reasons(0.2 * FS, amplitude=30.0, offsets=[120.0, 100.0, 110.0, 90.0]) == 0
+
+
+def squares_window(tones, count=1 << 10, noise=0.5, seed=3, log2n=10):
+    adc = analog.TiAdc(LANES, FS, [analog.Tone(a, f, p) for a, f, p in tones], offsets=[20.0, -12.0, 5.0, 30.0], noise=noise, seed=seed)
+    codes, over = adc.words(count + 1)
+    return cm.window_stats(unity(codes.reshape(-1)), over.reshape(-1), 0, log2n, LANES, cm.SQUARES)
+
+
+def band_share(window):
+    # Share of the tapered power at the odd band centres, in dB
+    band = sum(a * a for a in window.alternating)
+    power = (cm.taper_sum(window.log2n) * sum(window.product)) - (sum(t * t for t in window.total) << 16)
+    return 10 * np.log10((band << 16) / power + 1e-30)
+
+
+@pytest.mark.parametrize("k", [1, 3])
+def test_band_test_finds_weak_odd_tones(k):
+    loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
+    for below, frozen in ((30, True), (49, True), (54, False), (60, False)):
+        weak = (cs.TONE_AMPLITUDE * 10 ** (-below / 20), k * FS / 8, 1.3)
+        window = squares_window((loud, weak))
+        assert cm.band_content(window) == frozen, (below, band_share(window))
+        assert abs(band_share(window) + below) < 1.5
+
+    # A lone tone, the band edges one band width outside, and a multi-tone signal pass
+    assert not cm.band_content(squares_window((loud,)))
+    for frequency in (k * FS / 8 - 0.0026 * FS, k * FS / 8 + 0.0026 * FS, (k + 1) * FS / 8 - 0.0026 * FS):
+        assert not cm.band_content(squares_window(((cs.TONE_AMPLITUDE, frequency, 0.4),)))
+    multi = ((600.0, 0.07 * FS, 0.1), (500.0, 0.2 * FS, 0.9), (400.0, 0.31 * FS, 2.0), (300.0, 0.44 * FS, 3.0))
+    assert not cm.band_content(squares_window(multi))
+
+
+def test_band_test_freezes_white_input_at_short_windows():
+    assert cm.band_content(squares_window((), noise=300.0))
+    assert not cm.band_content(squares_window((), count=1 << 20, noise=300.0, log2n=20))
+
+
+def test_band_freeze_holds_until_a_clean_squares_window():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES, sets=1)
+    seq.enable()
+    seq.step([passing_qual()])
+    loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
+    weak = (cs.TONE_AMPLITUDE * 10 ** (-30 / 20), FS / 8, 1.3)
+    adjacent = stats_of(cm.ADJACENT, total=[200000, 0, 0, 0], product=[1 << 30] * LANES)
+    before = (list(seq.sets[0].offset), list(seq.sets[0].gain), list(seq.sets[0].trim))
+
+    # Band test fails, the set stays frozen through the adjacent and qualifier windows
+    result = seq.step([squares_window((loud, weak))])
+    assert result.reasons == [cm.FREEZE_TONE] and result.updated == [False]
+    assert cm.IRQ_FREEZE_ON in result.events and seq.status()["freeze_reason"] == cm.FREEZE_TONE
+    assert seq.tracking_rate()
+    for window in (adjacent, passing_qual()):
+        result = seq.step([window])
+        assert result.reasons == [cm.FREEZE_TONE] and result.updated == [False] and not result.events
+    assert seq.next_kind() == cm.SQUARES
+    assert (seq.sets[0].offset, seq.sets[0].gain, seq.sets[0].trim) == before
+
+    # A clean squares window lifts it and makes its own update
+    result = seq.step([squares_window((loud,))])
+    assert result.reasons == [0] and result.updated == [True]
+    assert cm.IRQ_FREEZE_OFF in result.events and not seq.tracking_rate()
+    result = seq.step([adjacent])
+    assert result.updated == [True] and seq.sets[0].offset != before[0]
 
 
 def test_channels_qualified_apart():
@@ -349,6 +494,55 @@ def test_clipping_during_acquisition(tone):
     assert run.worst() <= SPUR_TARGET
 
 
+def test_idle_input_with_offsets_freezes_on_power():
+    run = cs.LoopRun(cs.Scenario(frequency=0.48 * FS, seed=2, windows=0))
+    for adc in run.adcs:
+        adc.offsets = np.array([30.0, 25.0, 12.0, 13.0])
+    for _ in range(260):
+        run.run_window()
+    assert run.seq.state == cm.TRACK
+    run.scenario.amplitude = 0.0
+    results = [run.run_window() for _ in range(120)]
+    qual = [r for r in results if r.kind == cm.QUAL]
+    assert all(all(v & cm.FREEZE_POWER for v in r.reasons) for r in qual)
+    assert not any(any(r.updated) for r in results[1:])
+    run.scenario.amplitude = cs.TONE_AMPLITUDE
+    assert run.worst() <= SPUR_TARGET
+
+
+def worst_beside(run, frequency):
+    # Spurs of the first tone, leaving out the bins of the second
+    levels = [v for level in run.measure() for f, v in level.items() if abs(f - frequency) > 16 * FS / 65536]
+    return max(levels)
+
+
+@pytest.mark.parametrize("k", [1, 3])
+def test_weak_odd_tone_in_acquire(k):
+    weak = k * FS / 8
+    for below, seed in ((30, 1), (45, 1), (56, 2)):
+        extra = ((cs.TONE_AMPLITUDE * 10 ** (-below / 20), weak, 0.1),)
+        run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=seed, extra_tones=extra))
+        squares = [h[3] for h in run.history if h[1] == cm.SQUARES]
+        frozen = [all(v & cm.FREEZE_TONE for v in r.reasons) for r in squares]
+        if below < 50:
+            assert all(frozen)
+            assert all(ref.gain == [cm.GAIN_UNITY] * LANES for ref in run.seq.sets)
+        else:
+            assert not any(frozen)
+            assert worst_beside(run, weak) <= SPUR_TARGET
+
+
+def test_weak_odd_tone_in_track():
+    extra = ((0.0, FS / 8, 0.1),)
+    run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=3, windows=240, extra_tones=extra))
+    assert run.seq.state == cm.TRACK
+    for adc in run.adcs:
+        adc.tones[1].amplitude = cs.TONE_AMPLITUDE * 10 ** (-30 / 20)
+    results = [run.run_window() for _ in range(60)]
+    assert all(all(v & cm.FREEZE_TONE for v in r.reasons) for r in results if r.kind == cm.SQUARES)
+    assert worst_beside(run, FS / 8) <= SPUR_TARGET
+
+
 @pytest.mark.parametrize("tone", [0.2087, 0.48])
 def test_tracking_with_skew_drift(tone):
     scenario = cs.Scenario(frequency=tone * FS, seed=4, windows=240, drift=5e-11, track_windows=240)
@@ -356,3 +550,266 @@ def test_tracking_with_skew_drift(tone):
     assert run.seq.state == cm.TRACK
     assert max(worst) <= TRACK_TARGET, worst
     assert run.duty() <= 1 / 16
+
+
+# Reference sets on their own
+
+def frozen_qual():
+    # No power at all, so the qualifier freezes the set
+    return cm.WindowStats(kind=cm.QUAL, log2n=10, ovr=[0] * LANES, diff_sq=[0] * LANES, sum_sq=[0] * LANES, pair_sum=[0] * LANES)
+
+
+def test_stopped_set_takes_no_part():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES)
+    seq.enable()
+    seq.step([passing_qual(), passing_qual()])
+    high = 256 * cm.taper_sum(10) >> 16
+    squares = stats_of(cm.SQUARES, total=[0, 0, high, 0], product=[1 << 40] * LANES)
+
+    # Set 1 stops: its verdict goes, set 0 keeps updating alone
+    seq.set_running(1, False)
+    assert seq.sets[1].verdict is None
+    with pytest.raises(ValueError):
+        seq.step([squares, squares])
+    result = seq.step([squares, None])
+    assert result.updated == [True, False]
+    assert seq.sets[1].offset == [0] * LANES
+    assert seq.status()["set_running"] == 1
+
+    # Back again, it updates only after its next qualifier window
+    seq.set_running(1, True)
+    result = seq.step([stats_of(cm.ADJACENT, product=[1 << 40] * LANES), stats_of(cm.ADJACENT, product=[1 << 40] * LANES)])
+    assert result.updated == [True, False]
+    assert seq.next_kind() == cm.QUAL
+    seq.step([passing_qual(), passing_qual()])
+    result = seq.step([squares, squares])
+    assert result.updated == [True, True]
+
+
+def test_tracking_rate_over_taking_sets():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES)
+    seq.enable()
+    seq.sets[0].tracking = True
+    seq.step([passing_qual(), frozen_qual()])
+    assert seq.tracking_rate() and seq.next_kind() == cm.SQUARES
+    assert seq.status()["state"] == cm.ACQUIRE and seq.status()["set_track"] == 1
+
+    # A stopped partner is left out of the decision, and of the state only once it is disabled
+    seq.set_running(1, False)
+    seq.step([stats_of(cm.SQUARES, product=[1 << 40] * LANES), None])
+    assert seq.tracking_rate()
+    assert seq.status()["state"] == cm.ACQUIRE and seq.status()["converged"] == 0
+    seq.set_running(1, False, enabled=False)
+    assert seq.status()["state"] == cm.TRACK and seq.status()["converged"] == 1
+    seq.sets[0].tracking = False
+    seq.step([stats_of(cm.ADJACENT, product=[1 << 40] * LANES), None])
+    assert not seq.tracking_rate()
+
+
+def test_sets_converge_apart():
+    config = cm.CalConfig(gain_en=False, skew_en=False, rev_shift=2, rev_converge=3)
+    seq = cm.CalSequencer(config, LANES)
+    seq.enable()
+    band = cm.taper_sum(10) >> 15
+    converged = []
+    for n in range(80):
+        kind = seq.next_kind()
+        if kind == cm.QUAL:
+            result = seq.step([passing_qual(), frozen_qual()])
+        else:
+            sign = 1 if n % 2 else -1
+            total = [sign * 40 * band * (1 if k % 2 else -1) for k in range(LANES)]
+            result = seq.step([stats_of(kind, total=total, product=[1 << 40] * LANES), stats_of(kind, total=total, product=[1 << 40] * LANES)])
+        if cm.IRQ_CONVERGED in result.events:
+            converged.append(n)
+    assert len(converged) == 1
+    assert seq.sets[0].tracking and not seq.sets[1].tracking
+    assert seq.sets[1].gear["offset"] == 0
+    status = seq.status()
+    assert (status["state"], status["converged"], status["set_track"], status["set_running"]) == (cm.ACQUIRE, 0, 1, 3)
+
+
+def test_idle_partner_does_not_hold_back_track():
+    """Channel 1 idle and frozen on low power: channel 0 reaches TRACK and the windows slow to the tracking rate."""
+    run = cs.LoopRun(cs.Scenario(frequency=0.3131 * FS, seed=1, idle_channels=(1,)))
+    events = []
+    entered = None
+    for number in range(400):
+        result = run.run_window()
+        events += [number for event in result.events if event == cm.IRQ_CONVERGED]
+        if entered is None and run.seq.sets[0].tracking:
+            entered = (run.busy, run.cycle)
+    assert entered is not None, "channel 0 never reached TRACK"
+    assert len(events) == 1
+    status = run.seq.status()
+    assert (status["state"], status["converged"], status["set_track"]) == (cm.ACQUIRE, 0, 1)
+    assert status["frozen"] and status["freeze_reason"] & cm.FREEZE_POWER
+    duty = (run.busy - entered[0]) / (run.cycle - entered[1])
+    assert duty <= 1 / 16, duty
+    assert run.worst(channels=(0,)) <= SPUR_TARGET
+
+
+@pytest.mark.parametrize("stop_window,enabled", [(0, True), (0, False), (260, True)])
+def test_stopped_partner_keeps_tracking(stop_window, enabled):
+    """Channel 1 in reset or disabled, from the start or after TRACK: channel 0 follows a 0.05 ps/ms drift for 10 ms."""
+    scenario = cs.Scenario(
+        frequency=0.3131 * FS, seed=4, stopped_channels=(1,), stop_window=stop_window, stopped_enabled=enabled, drift=5e-11
+    )
+    run = cs.LoopRun(scenario)
+    while run.seq.windows < 300 and not (run.seq.sets[0].tracking and run.seq.windows > stop_window):
+        run.run_window()
+    assert run.seq.sets[0].tracking
+    partner_done = stop_window > 0
+    assert run.seq.state == (cm.TRACK if partner_done or not enabled else cm.ACQUIRE)
+    frozen_trims = list(run.seq.sets[1].trim)
+    start_busy, start_cycle = run.busy, run.cycle
+    worst = []
+    while run.cycle - start_cycle < 10e-3 * 575e6:
+        run.run_window()
+        if run.seq.windows % 50 == 0:
+            worst.append(run.worst(channels=(0,)))
+    worst.append(run.worst(channels=(0,)))
+    assert max(worst) <= TRACK_TARGET, worst
+    assert (run.busy - start_busy) / (run.cycle - start_cycle) <= 1 / 16
+    assert run.seq.sets[1].trim == frozen_trims
+    assert run.seq.status()["set_running"] == 1
+
+
+def test_dropped_set_keeps_partner_updating():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES)
+    seq.enable()
+    seq.step([passing_qual(), passing_qual()])
+    high = 256 * cm.taper_sum(10) >> 16
+    squares = stats_of(cm.SQUARES, total=[0, 0, high, 0], product=[1 << 40] * LANES)
+    result = seq.step([squares, None], dropped=(1,))
+    assert result.updated == [True, False] and seq.sets[1].verdict is None
+    assert seq.windows == 2 and seq.next_kind() == cm.ADJACENT
+
+    # Every taking set dropped: the window is discarded and the kind stays
+    seq.drop(0)
+    seq.drop(1)
+    assert seq.windows == 2 and seq.next_kind() == cm.ADJACENT and seq.sets[0].verdict is None
+
+
+def test_late_set_releases_its_partner():
+    """A set that never settles is late after 512 windows and no longer holds the back-to-back rate."""
+    seq = cm.CalSequencer(cm.CalConfig(gain_en=False, skew_en=False, rev_shift=1, rev_converge=1), LANES)
+    seq.enable()
+    band = cm.taper_sum(10) >> 15
+    rates = []
+    for n in range(700):
+        kind = seq.next_kind()
+        if kind == cm.QUAL:
+            seq.step([passing_qual(), passing_qual()])
+        else:
+            # Set 0 sits inside its deadband, set 1 reads high on sub-ADC 0 every time
+            stuck = [3 * 40 * band, -40 * band, -40 * band, -40 * band]
+            seq.step([stats_of(kind, product=[1 << 40] * LANES), stats_of(kind, total=stuck, product=[1 << 40] * LANES)])
+        rates.append(seq.tracking_rate())
+    assert seq.sets[0].tracking and not seq.sets[1].tracking
+    assert seq.sets[1].late and seq.status()["set_late"] == 2
+    assert not any(rates[: cm.LATE_WINDOWS - 1]) and all(rates[cm.LATE_WINDOWS :])
+
+
+# Gear-3 dither and trims at their limits
+
+@pytest.mark.parametrize("tone", [0.02, 0.48])
+def test_gear_3_dither_over_consecutive_windows(tone):
+    """Worst spur over 16 consecutive windows with 1 LSB rms noise, in ACQUIRE and in TRACK."""
+    for seed in (1, 2, 3, 4):
+        run = cs.acquire(cs.Scenario(frequency=tone * FS, seed=seed, noise=1.0))
+        worst, states = cs.steady(run)
+        assert set(states) == {cm.ACQUIRE}
+        assert worst <= SPUR_TARGET, (seed, worst)
+        while run.seq.state != cm.TRACK and run.seq.windows < 600:
+            run.run_window()
+        assert run.seq.state == cm.TRACK
+        worst, states = cs.steady(run)
+        assert set(states) == {cm.TRACK}
+        assert worst <= TRACK_TARGET, (seed, worst)
+
+
+def test_gear_3_dither_in_acquire_over_seeds():
+    """ACQUIRE part of the case above at 0.48 fs over twelve seeds."""
+    worst = {}
+    for seed in range(1, 13):
+        run = cs.acquire(cs.Scenario(frequency=0.48 * FS, seed=seed, noise=1.0))
+        worst[seed] = cs.steady(run)[0]
+    assert max(worst.values()) <= SPUR_TARGET, worst
+
+
+def relative_spread(run):
+    """Largest difference in codes between the residual instants of the sub-ADCs of a set."""
+    spread = []
+    for adc, ref in zip(run.adcs, run.seq.sets):
+        residual = adc.skews / analog.TRIM_STEP + np.array(ref.trim)
+        spread.append(residual.max() - residual.min())
+    return max(spread)
+
+
+PS = 1e-12
+
+
+@pytest.mark.parametrize("pair", [False, True])
+@pytest.mark.parametrize("mirror", [1, -1])
+def test_trim_spread_near_the_range(pair, mirror):
+    """Large build, one sub-ADC 4 ps away from the rest: the others move, the limit is not held."""
+    first = [mirror * 2 * PS] + [-mirror * 2 * PS] * (cs.LARGE_LANES - 1)
+    if pair:
+        other = [-mirror * 2 * PS] * cs.LARGE_LANES
+        skews = ([v for both in zip(first, other) for v in both],)
+    else:
+        skews = (first, [0.0] * cs.LARGE_LANES)
+    scenario = cs.Scenario(frequency=0.48 * cs.LARGE_RATE, lanes=cs.LARGE_LANES, rate=cs.LARGE_RATE, pair=pair, skews=skews)
+    run = cs.LoopRun(scenario)
+    for _ in range(1000):
+        run.run_window()
+    clamps = 0
+    for _ in range(200):
+        clamps += cm.IRQ_TRIM_RANGE in run.run_window().events
+    assert clamps == 0
+    # Within one code of the ideal relative positions
+    assert relative_spread(run) <= 2.0, relative_spread(run)
+
+
+@pytest.mark.parametrize("pair", [False, True])
+def test_random_skews_on_the_large_build(pair):
+    for seed in (1, 2):
+        scenario = cs.Scenario(frequency=0.2087 * cs.LARGE_RATE, seed=seed, lanes=cs.LARGE_LANES, rate=cs.LARGE_RATE, pair=pair)
+        run = cs.LoopRun(scenario)
+        clamps = 0
+        for window in range(600):
+            clamps += cm.IRQ_TRIM_RANGE in run.run_window().events
+        assert clamps == 0
+        # Within one code of the ideal positions, plus one code for rounding the trims
+        assert relative_spread(run) <= 3.0, (seed, relative_spread(run))
+
+
+def test_drift_at_a_low_tone_then_a_step_up():
+    """Skew drift of +-11 codes over 240 windows in TRACK at 0.02 fs, then the tone moves to 0.48 fs."""
+    for seed in (1, 2):
+        run = cs.acquire(cs.Scenario(frequency=0.02 * FS, seed=seed))
+        while run.seq.state != cm.TRACK and run.seq.windows < 700:
+            run.run_window()
+        assert run.seq.state == cm.TRACK
+        base = [skews.copy() for skews in run.base_skews]
+        for window in range(240):
+            drift = np.zeros(LANES)
+            drift[1] = 11 * analog.TRIM_STEP * (window + 1) / 240
+            drift[3] = -drift[1]
+            run.base_skews = [skews + drift for skews in base]
+            run.run_window()
+        run.scenario.frequency = 0.48 * FS
+        for adc in run.adcs:
+            adc.tones[0].frequency = run.scenario.frequency
+        assert run.worst() <= TRACK_TARGET, (seed, run.worst())
+
+
+def test_skew_band_width():
+    """Width of the gear-3 band in trim codes, as given under Updates."""
+    small = {f: cs.band_in_codes(f * FS) for f in (0.02, 0.05, 0.2087, 0.3131, 0.4, 0.44, 0.48)}
+    assert 0.6 <= small[0.48] <= 0.8, small
+    assert small[0.44] <= 0.35, small
+    assert all(small[f] <= 0.2 for f in (0.02, 0.05, 0.2087, 0.3131, 0.4)), small
+    large = cs.band_in_codes(0.48 * cs.LARGE_RATE, cs.LARGE_LANES, cs.LARGE_RATE)
+    assert large <= 0.55 * small[0.48], large

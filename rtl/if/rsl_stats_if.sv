@@ -17,7 +17,7 @@ interface rsl_stats_if #(
 
   // Result quantities. SQ keeps the value of the latest squares window until the
   // next qualifier or squares window starts, so it is still valid after the
-  // adjacent window that follows.
+  // adjacent window that follows. ALT is read after a squares window only.
   localparam int unsigned QUANTITY_W = 3;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SUM = 3'd0;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SQ = 3'd1;
@@ -26,6 +26,7 @@ interface rsl_stats_if #(
   localparam logic [QUANTITY_W-1:0] QUANTITY_SSQ = 3'd4;
   localparam logic [QUANTITY_W-1:0] QUANTITY_PS = 3'd5;
   localparam logic [QUANTITY_W-1:0] QUANTITY_OVR = 3'd6;
+  localparam logic [QUANTITY_W-1:0] QUANTITY_ALT = 3'd7;
 
   // Window control. The engine takes a request while it is idle and captures kind,
   // window_log2_m10 and pair_mode with it. A request seen in the cycle of started or
@@ -37,13 +38,23 @@ interface rsl_stats_if #(
   logic        [           3:0] window_log2_m10;
   logic                         pair_mode;
 
+  // Channels that take part, index 0 is channel 2g (the pair in pair mode). The
+  // engine captures take with the request. A bit that falls while the window runs
+  // drops that channel from it.
+  logic        [           1:0] take;
+
   // Window status. Started pulses at the marker that opens the window (the first of the
   // two channels without pair mode) and clears done. Done stays high with the results
-  // of the whole group until the next started. Discarded pulses when a beat is missing.
+  // of the whole group until the next started.
   logic                         busy;
   logic                         started;
   logic                         done;
   logic                         discarded;
+
+  // Channels whose window finished, valid with done. A taking channel that missed
+  // a beat or lost its take bit is not among them. Discarded pulses only when
+  // every taking channel has dropped out.
+  logic        [           1:0] finished;
 
   // Result bank, registered read with one cycle of latency
   logic                         read_en;
@@ -57,10 +68,12 @@ interface rsl_stats_if #(
       input kind,
       input window_log2_m10,
       input pair_mode,
+      input take,
       output busy,
       output started,
       output done,
       output discarded,
+      output finished,
       input read_en,
       input read_subadc,
       input read_quantity,
@@ -73,10 +86,12 @@ interface rsl_stats_if #(
       output kind,
       output window_log2_m10,
       output pair_mode,
+      output take,
       input busy,
       input started,
       input done,
       input discarded,
+      input finished,
       output read_en,
       output read_subadc,
       output read_quantity,

@@ -59,7 +59,7 @@ module rsl_cal_tb
   rsl_trim_if #(.NUM_LANES(NUM_LANES)) trim ();
 
   // Qualifier wiring
-  logic qual_start, qual_full, qual_pair_mode, qual_read_en, qual_busy, qual_done;
+  logic qual_start, qual_full, qual_band, qual_pair_mode, qual_read_en, qual_busy, qual_done;
   logic [3:0] qual_window_log2_m10;
   logic [15:0] qual_ovr_thresh, qual_tone_c;
   logic [31:0] qual_power_thresh;
@@ -81,8 +81,11 @@ module rsl_cal_tb
       .pair_mode           (pair_mode),
       .cal_cfg             (cal_cfg),
       .trim_code           (trim_code),
+      .ch_enabled          (2'b11),
+      .ch_running          (2'b11),
       .qual_start          (qual_start),
       .qual_full           (qual_full),
+      .qual_band           (qual_band),
       .qual_pair_mode      (qual_pair_mode),
       .qual_window_log2_m10(qual_window_log2_m10),
       .qual_ovr_thresh     (qual_ovr_thresh),
@@ -107,6 +110,7 @@ module rsl_cal_tb
       .rst_n            (rst_n),
       .start            (qual_start),
       .full             (qual_full),
+      .band             (qual_band),
       .pair_mode        (qual_pair_mode),
       .window_log2_m10  (qual_window_log2_m10),
       .qual_ovr_thresh  (qual_ovr_thresh),
@@ -142,6 +146,7 @@ module rsl_cal_tb
   assign stats.started = stats_started;
   assign stats.done = stats_done;
   assign stats.discarded = stats_discarded;
+  assign stats.finished = 2'b11;
 
   // Corrections: an offer becomes active a few cycles later
   logic [1:0][7:0] swap_timer_q;

@@ -30,7 +30,7 @@ SAMPLE_W = 16
 RESULT_W = 54
 
 KIND_CODE = {cal_model.QUAL: 0, cal_model.SQUARES: 1, cal_model.ADJACENT: 2}
-QUANTITY = {"SUM": 0, "SQ": 1, "ADJ": 2, "DSQ": 3, "SSQ": 4, "PS": 5, "OVR": 6}
+QUANTITY = {"SUM": 0, "SQ": 1, "ADJ": 2, "DSQ": 3, "SSQ": 4, "PS": 5, "OVR": 6, "ALT": 7}
 
 # Beats between the request and the first marker the engine may use. The engine
 # needs about five, and no test puts a marker closer than this to a request.
@@ -91,7 +91,7 @@ def expected_values(stats, previous_squares=None):
     if stats.kind == cal_model.QUAL:
         values.update(DSQ=stats.diff_sq, SSQ=stats.sum_sq, PS=stats.pair_sum)
     elif stats.kind == cal_model.SQUARES:
-        values.update(SUM=stats.total, SQ=stats.product)
+        values.update(SUM=stats.total, SQ=stats.product, ALT=stats.alternating)
     else:
         values.update(SUM=stats.total, ADJ=stats.product)
         if previous_squares is not None:
@@ -142,6 +142,7 @@ class Bench:
         d.kind.value = 0
         d.window_log2_m10.value = 0
         d.pair_mode.value = 0
+        d.take.value = 0b11
         d.read_en.value = 0
         d.read_subadc.value = 0
         d.read_quantity.value = 0
@@ -223,10 +224,12 @@ class Bench:
         await self.tick()
         return signed(int(d.read_data.value), RESULT_W)
 
-    async def check(self, expected, label):
+    async def check(self, expected, label, only=None):
         errors = []
         for quantity, values in expected.items():
             for i, value in enumerate(values):
+                if only is not None and i not in only:
+                    continue
                 got = await self.read(i, quantity)
                 if got != int(value):
                     errors.append(f"{label} {quantity}[{i}]: got {got}, expected {int(value)}")
@@ -250,16 +253,21 @@ def start_beats(bench, request_beat, pair):
     return start_a, start_b
 
 
-async def run_and_check(bench, kind, log2n, pair=False, previous=None, label=""):
+async def run_and_check(bench, kind, log2n, pair=False, previous=None, label="", finished=0b11):
     # Request only where no marker falls within the guard
     while any(bench.cycle <= m < bench.cycle + ARM_GUARD for ch in bench.channels for m in ch.marks):
         await bench.tick()
     request_beat = await bench.window(kind, log2n, pair)
+    got = int(bench.dut.finished.value)
+    want = finished & (0b01 if pair else 0b11)
+    assert got == want, f"{label or kind}: finished 0b{got:02b}, expected 0b{want:02b}"
     starts = start_beats(bench, request_beat, pair)
     expected, sets = model_window(*bench.channels, starts, log2n, kind, pair)
     if kind == cal_model.ADJACENT and previous is not None:
         expected["SQ"] = previous
-    await bench.check(expected, label or f"{kind} w={log2n}")
+    lanes = bench.channels[0].lanes
+    only = None if pair else [c * lanes + k for c in range(2) if (finished >> c) & 1 for k in range(lanes)]
+    await bench.check(expected, label or f"{kind} w={log2n}", only)
     return expected, sets
 
 
@@ -337,7 +345,7 @@ async def test_pair_mode(dut):
 
 @cocotb.test()
 async def test_missing_beat(dut):
-    """A missing beat on either channel, or on the following beat, discards the window."""
+    """A missing beat on one channel, or on its following beat, drops that channel alone, and in pair mode discards the window."""
     bench, rng = await setup(dut, 33)
     lanes = len(dut.a_ovr)
     length = 1 << 10
@@ -355,27 +363,83 @@ async def test_missing_beat(dut):
     b.valid[20 + 6 * spacing + 700] = False
     bench.load(a, b)
 
+    # Outcome per window: the channels that finish, or None for a discard
     plan = [
-        (cal_model.SQUARES, False, True),
-        (cal_model.SQUARES, False, False),
-        (cal_model.ADJACENT, False, True),
-        (cal_model.ADJACENT, False, False),
-        (cal_model.QUAL, False, True),
-        (cal_model.QUAL, False, False),
-        (cal_model.ADJACENT, True, True),
+        (cal_model.SQUARES, False, 0b10),
+        (cal_model.SQUARES, False, 0b11),
+        (cal_model.ADJACENT, False, 0b01),
+        (cal_model.ADJACENT, False, 0b11),
+        (cal_model.QUAL, False, 0b10),
+        (cal_model.QUAL, False, 0b11),
+        (cal_model.ADJACENT, True, None),
     ]
     squares = None
-    for n, (kind, pair, discard) in enumerate(plan):
+    for n, (kind, pair, finished) in enumerate(plan):
         await bench.until(lambda: bench.cycle >= n * spacing + 5, spacing * 2)
-        if discard:
+        if finished is None:
             dones = len(bench.done_at)
             await bench.window(kind, 10, pair, expect_discard=True)
             assert len(bench.done_at) == dones, "done after a discarded window"
             assert not bench.dut.done.value
         else:
-            expected, _ = await run_and_check(bench, kind, 10, pair, previous=squares, label=f"after discard {kind}")
-            if kind == cal_model.SQUARES:
+            expected, _ = await run_and_check(bench, kind, 10, pair, previous=squares, label=f"window {n} {kind}", finished=finished)
+            if kind == cal_model.SQUARES and finished == 0b11:
                 squares = expected["SQ"]
+
+
+@cocotb.test()
+async def test_take_bits(dut):
+    """A channel without its take bit is not armed, one that loses it before its marker drops out, and none left discards."""
+    bench, rng = await setup(dut, 55)
+    lanes = len(dut.a_ovr)
+    length = 1 << 10
+    spacing = length + 800
+    beats = 4 * spacing
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    # Channel 2g+1 marks 300 beats after channel 2g in every period
+    place_marks(a, rng, 40, spacing, 3)
+    place_marks(b, rng, 340, spacing, 3)
+    bench.load(a, b)
+    d = bench.dut
+
+    # Channel 2g+1 loses its take bit after channel 2g has started, before its own marker
+    await bench.until(lambda: bench.cycle >= 5, 10)
+    request_beat = bench.cycle
+    d.kind.value = KIND_CODE[cal_model.SQUARES]
+    d.window_log2_m10.value = 0
+    d.request.value = 1
+    starts = len(bench.started_at)
+    await bench.until(lambda: len(bench.started_at) > starts, 2 * spacing)
+    d.request.value = 0
+    d.take.value = 0b01
+    dones = len(bench.done_at)
+    await bench.until(lambda: len(bench.done_at) > dones or bench.discarded_at, 3 * spacing)
+    assert not bench.discarded_at, "window discarded with channel 2g still taking"
+    assert int(d.finished.value) == 0b01, f"finished 0b{int(d.finished.value):02b}, expected 0b01"
+    expected, _ = model_window(a, b, start_beats(bench, request_beat, False), 10, cal_model.SQUARES, False)
+    await bench.check(expected, "take falls", only=range(lanes))
+
+    # Only channel 2g+1 takes part
+    await bench.until(lambda: bench.cycle >= spacing + 5, spacing)
+    d.take.value = 0b10
+    request_beat = await bench.window(cal_model.ADJACENT, 10)
+    assert int(d.finished.value) == 0b10, f"finished 0b{int(d.finished.value):02b}, expected 0b10"
+    expected, _ = model_window(a, b, start_beats(bench, request_beat, False), 10, cal_model.ADJACENT, False)
+    await bench.check({"SUM": expected["SUM"], "ADJ": expected["ADJ"]}, "channel 2g+1 alone", only=range(lanes, 2 * lanes))
+
+    # Both take bits fall before any marker: the window is discarded
+    await bench.until(lambda: bench.cycle >= 2 * spacing + 5, spacing)
+    d.take.value = 0b11
+    d.kind.value = KIND_CODE[cal_model.QUAL]
+    d.request.value = 1
+    await bench.ticks(3)
+    d.take.value = 0b00
+    discards = len(bench.discarded_at)
+    await bench.until(lambda: len(bench.discarded_at) > discards, 100)
+    d.request.value = 0
+    assert len(bench.started_at) == starts + 2, "a window started with no channel taking"
+    d.take.value = 0b11
 
 
 @cocotb.test()
