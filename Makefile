@@ -72,7 +72,7 @@ clean:
 	rm -rf build
 
 # Layout unit by unit, and the gate-level checks, outside CI
-PNR_UNITS := channel regs align stats cal
+PNR_UNITS := channel regs align stats qual seq
 UNIT ?= $(PNR_UNITS)
 NUM_CORES ?= 3
 

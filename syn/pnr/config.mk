@@ -3,11 +3,19 @@ UNIT ?= channel
 PROJECT_DIR := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = rsl_pnr_$(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^//' $(PROJECT_DIR)/rtl/rsl_sources.f)) \
-  $(PROJECT_DIR)/syn/pnr/rsl_pnr_$(UNIT).sv
+# The qualifier has flat ports and needs no wrapper
+ifeq ($(UNIT),qual)
+export DESIGN_NAME = rsl_qualifier
+export VERILOG_TOP_PARAMS = NUM_LANES 4
+WRAPPER :=
+else
+export DESIGN_NAME = rsl_pnr_$(UNIT)
+WRAPPER := $(PROJECT_DIR)/syn/pnr/rsl_pnr_$(UNIT).sv
+endif
+
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^//' $(PROJECT_DIR)/rtl/rsl_sources.f)) $(WRAPPER)
 
 # One group's statistics engine is about 58,000 cells at four lanes, past what
 # routes here, so it is laid out at two lanes per channel

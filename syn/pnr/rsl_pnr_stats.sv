@@ -26,10 +26,12 @@ module rsl_pnr_stats
     input  logic [                     1:0] kind,
     input  logic [                     3:0] window_log2_m10,
     input  logic                            pair_mode,
+    input  logic [                     1:0] take,
     output logic                            busy,
     output logic                            started,
     output logic                            done,
     output logic                            discarded,
+    output logic [                     1:0] finished,
     input  logic                            read_en,
     input  logic [$clog2(2*NUM_LANES)-1:0]  read_subadc,
     input  logic [                     2:0] read_quantity,
@@ -71,10 +73,12 @@ module rsl_pnr_stats
   assign stats_bus.kind            = kind;
   assign stats_bus.window_log2_m10 = window_log2_m10;
   assign stats_bus.pair_mode       = pair_mode;
+  assign stats_bus.take            = take;
   assign busy                      = stats_bus.busy;
   assign started                   = stats_bus.started;
   assign done                      = stats_bus.done;
   assign discarded                 = stats_bus.discarded;
+  assign finished                  = stats_bus.finished;
   assign stats_bus.read_en         = read_en;
   assign stats_bus.read_subadc     = read_subadc;
   assign stats_bus.read_quantity   = read_quantity;

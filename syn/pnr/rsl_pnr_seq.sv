@@ -1,6 +1,6 @@
-// Layout wrapper: qualifier, calibration sequencer with its update datapath, and
-// trim controller of one group, with flat ports
-module rsl_pnr_cal
+// Layout wrapper: calibration sequencer with its update datapath, and trim
+// controller of one group, with flat ports
+module rsl_pnr_seq
   import rsl_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 4
@@ -14,14 +14,33 @@ module rsl_pnr_cal
     output logic [                     1:0] stats_kind,
     output logic [                     3:0] stats_window_log2_m10,
     output logic                            stats_pair_mode,
+    output logic [                     1:0] stats_take,
     input  logic                            stats_busy,
     input  logic                            stats_started,
     input  logic                            stats_done,
     input  logic                            stats_discarded,
+    input  logic [                     1:0] stats_finished,
     output logic                            stats_read_en,
     output logic [$clog2(2*NUM_LANES)-1:0]  stats_read_subadc,
     output logic [                     2:0] stats_read_quantity,
     input  logic [                    53:0] stats_read_data,
+
+    // Qualifier
+    output logic                            qual_start,
+    output logic                            qual_full,
+    output logic                            qual_band,
+    output logic                            qual_pair_mode,
+    output logic [                     3:0] qual_window_log2_m10,
+    output logic [                    15:0] qual_ovr_thresh,
+    output logic [                    31:0] qual_power_thresh,
+    output logic [                    15:0] qual_tone_c,
+    input  logic                            qual_read_en,
+    input  logic [$clog2(2*NUM_LANES)-1:0]  qual_read_subadc,
+    input  logic [                     2:0] qual_read_quantity,
+    output logic [                    53:0] qual_read_data,
+    input  logic                            qual_busy,
+    input  logic                            qual_done,
+    input  logic [                1:0][2:0] qual_reasons,
 
     // Coefficient offers to the two corrections
     output logic [1:0]                               coef_update,
@@ -39,6 +58,8 @@ module rsl_pnr_cal
 
     // Register block
     input  logic                                  pair_mode,
+    input  logic        [1:0]                     ch_enabled,
+    input  logic        [1:0]                     ch_running,
     input  cal_cfg_t                              cal_cfg,
     input  logic        [1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_trim_code,
     input  logic                                  commit_applied,
@@ -48,8 +69,6 @@ module rsl_pnr_cal
     output logic        [CAL_IRQ_W-1:0]           evt_cal,
     output logic                                  evt_window
 );
-
-  localparam int unsigned SUBADC_W = $clog2(2 * NUM_LANES);
 
   rsl_stats_if #(.NUM_LANES(NUM_LANES)) stats_bus ();
 
@@ -63,20 +82,6 @@ module rsl_pnr_cal
       .NUM_LANES(NUM_LANES)
   ) csr ();
 
-  logic                           qual_start;
-  logic                           qual_full;
-  logic                           qual_pair_mode;
-  logic        [           3:0]   qual_window_log2_m10;
-  logic        [          15:0]   qual_ovr_thresh;
-  logic        [          31:0]   qual_power_thresh;
-  logic        [          15:0]   qual_tone_c;
-  logic                           qual_read_en;
-  logic        [  SUBADC_W-1:0]   qual_read_subadc;
-  logic        [           2:0]   qual_read_quantity;
-  logic signed [          53:0]   qual_read_data;
-  logic                           qual_busy;
-  logic                           qual_done;
-  logic        [           1:0][2:0] qual_reasons;
   logic        [ CAL_IRQ_W-1:0]   seq_evt_cal;
 
   // Statistics engine side
@@ -85,10 +90,12 @@ module rsl_pnr_cal
   assign stats_kind            = stats_bus.kind;
   assign stats_window_log2_m10 = stats_bus.window_log2_m10;
   assign stats_pair_mode       = stats_bus.pair_mode;
+  assign stats_take            = stats_bus.take;
   assign stats_bus.busy        = stats_busy;
   assign stats_bus.started     = stats_started;
   assign stats_bus.done        = stats_done;
   assign stats_bus.discarded   = stats_discarded;
+  assign stats_bus.finished    = stats_finished;
   assign stats_read_en         = stats_bus.read_en;
   assign stats_read_subadc     = stats_bus.read_subadc;
   assign stats_read_quantity   = stats_bus.read_quantity;
@@ -117,27 +124,6 @@ module rsl_pnr_cal
   assign evt_cal[CAL_IRQ_TRIM_RANGE]   = csr.evt_cal[0][CAL_IRQ_TRIM_RANGE];
   assign evt_cal[CAL_IRQ_TRIM_TIMEOUT] = csr.evt_cal[0][CAL_IRQ_TRIM_TIMEOUT];
 
-  rsl_qualifier #(
-      .NUM_LANES(NUM_LANES)
-  ) u_qualifier (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (qual_start),
-      .full             (qual_full),
-      .pair_mode        (qual_pair_mode),
-      .window_log2_m10  (qual_window_log2_m10),
-      .qual_ovr_thresh  (qual_ovr_thresh),
-      .qual_power_thresh(qual_power_thresh),
-      .qual_tone_c      (qual_tone_c),
-      .read_en          (qual_read_en),
-      .read_subadc      (qual_read_subadc),
-      .read_quantity    (qual_read_quantity),
-      .read_data        (qual_read_data),
-      .busy             (qual_busy),
-      .done             (qual_done),
-      .reasons          (qual_reasons)
-  );
-
   rsl_cal_sequencer #(
       .NUM_LANES(NUM_LANES),
       .GROUP    (0)
@@ -151,8 +137,11 @@ module rsl_pnr_cal
       .pair_mode           (pair_mode),
       .cal_cfg             (cal_cfg),
       .trim_code           (trim_code),
+      .ch_enabled          (ch_enabled),
+      .ch_running          (ch_running),
       .qual_start          (qual_start),
       .qual_full           (qual_full),
+      .qual_band           (qual_band),
       .qual_pair_mode      (qual_pair_mode),
       .qual_window_log2_m10(qual_window_log2_m10),
       .qual_ovr_thresh     (qual_ovr_thresh),
