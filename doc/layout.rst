@@ -14,20 +14,35 @@ Units
 -----
 
 =========== ======================== ================================================
-unit        wrapper                  contents
+unit        top                      contents
 =========== ======================== ================================================
 channel     ``rsl_pnr_channel``      ingress, correction and framer of one channel
 regs        ``rsl_pnr_regs``         register block
 align       ``rsl_pnr_align``        SYSREF capture, alignment FSM with its timebase,
                                      skew monitor
-stats       ``rsl_pnr_stats``        statistics engine of one group
-cal         ``rsl_pnr_cal``          qualifier, sequencer with its update datapath,
-                                     trim controller of one group
+stats       ``rsl_pnr_stats``        statistics engine of one group, two lanes per
+                                     channel
+qual        ``rsl_qualifier``        qualifier of one group
+seq         ``rsl_pnr_seq``          sequencer with its update datapath, trim
+                                     controller of one group
 =========== ======================== ================================================
 
 The channel wrapper builds one ingress with ``NUM_CH`` set to 1, which only
 changes the width of the status vectors it writes. Its framer has no partner
-beat, because the small build has no pair mode.
+beat, because the small build has no pair mode. The qualifier has flat ports
+of its own and is laid out without a wrapper.
+
+One group's statistics engine maps to about 58,000 cells at four lanes per
+channel, more than routes here in an hour, so it is laid out at two lanes per
+channel. Note that this halves the fanout of the window settings that fail
+timing in synthesis (see the synthesis document), so its slack is better than
+that of the full engine would be. The calibration logic of one group maps to
+about 60,000 cells, so the qualifier and the sequencer are separate units.
+
+The register block has about 1,200 ports for 5,000 cells and the alignment
+unit about 430 for 9,000. At the usual 45% utilization the router could not
+reach all their pins (2,577 violations left on the register block after the
+first pass), so their dies are sized for the pins at 12% and 25%.
 
 Constraints
 -----------
