@@ -79,8 +79,46 @@ fails the unit.
 Results
 -------
 
+These figures come from the runs of this flow on the units above, with
+``syn/pnr_report.py``. Slack is in picoseconds, and a cell count includes tap
+cells and the buffers that layout added but not the fillers. Every unit listed
+has every net routed and no violation left in the router.
+
+=========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC setup BC hold  BC hold
+                    (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
+=========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+channel     20,033  2,540      65.1     0        46.3     0        728.9    0        21.5     0
+regs        11,456  1,371      417.5    0        52.9     0        647.9    0        22.7     0
+=========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+
+The worst setup path of the channel runs from the ``frame_len_m1`` port to
+the write side's marker counter in the ADC clock domain, one of the
+quasi-static settings that cross under the one-period datapath limit. The
+register block has many tap cells because its die is large for its logic.
+
 Gate level
 ----------
 
 ``make gate`` takes the synthesized netlist of the small build from
-``make synth`` with the ASAP7 cell models of the platform.
+``make synth`` (it runs the synthesis first if the netlist is missing) and
+simulates it in Icarus Verilog with the ASAP7 cell models of the platform.
+
+The reset check (``dv/gate/rsl_gate_reset_tb.sv``) starts every flop at X,
+holds ``rst_n`` and both ``adc_rst_n`` low for eight cycles with all inputs
+idle, and then checks that ``div_reset_req``, ``trim_load``,
+``afe_pair_mode``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` are
+known in each of the 256 cycles after the reset ends. It fails if any of them
+is X or Z in any of those cycles.
+
+The top-level test (``dv/gate/run_top.py``) runs one cocotb test on the
+netlist as the top level, by default ``test_ramp`` of the data path tests
+(ramp data through the ingress, correction and framer of both channels with
+TREADY drops, then a flush and a second ramp). The tests that align use the
+four-chip testbench, which Icarus cannot read (it uses a localparam in its
+port list before declaring it). Verilator could read it, but ran out of memory
+at 15 GB while elaborating four copies of the netlist with every signal
+public, as the cocotb runner builds it, so no test through
+alignment has run at gate level. The netlist simulates at about 15 ns of
+simulated time per second in Icarus, about nine core cycles a second, so
+``test_ramp`` (10.2 us) takes about 12 minutes.
