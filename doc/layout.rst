@@ -1,7 +1,7 @@
 Layout
 ======
 
-The small build is about 144,000 cells, more than the OpenROAD flow routes
+The small build is about 150,000 cells, more than the OpenROAD flow routes
 in a reasonable time on one machine, so we lay it out unit by unit. Each unit
 is a thin wrapper in ``syn/pnr`` that instantiates the RTL units with flat
 ports in place of the interfaces, at the small build's parameters (two
@@ -40,9 +40,11 @@ that of the full engine would be. The calibration logic of one group maps to
 about 60,000 cells, so the qualifier and the sequencer are separate units.
 
 The register block has about 1,200 ports for 5,000 cells and the alignment
-unit about 430 for 9,000. At the usual 45% utilization the router could not
-reach all their pins (2,577 violations left on the register block after the
-first pass), so their dies are sized for the pins at 12% and 25%.
+unit about 430 for 9,000, so their dies are sized for the pins at 12% and 25%
+utilization instead of 45%. The first run of the register block at 45% was
+stopped with 2,577 router violations after the first pass. The channel later
+cleared a similar count in three more passes, so the smaller utilization may
+not be needed.
 
 Constraints
 -----------
