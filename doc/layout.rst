@@ -92,7 +92,13 @@ unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC s
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 channel     20,033  2,540      65.1     0        46.3     0        728.9    0        21.5     0
 regs        11,456  1,371      417.5    0        52.9     0        647.9    0        22.7     0
+align       12,891  1,565      181.2    0        42.0     0        811.3    0        21.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+
+The statistics engine at two lanes (32,296 cells after synthesis), the
+qualifier (18,605 cells) and the sequencer unit have not completed layout. The
+sequencer with its update datapath and the trim controller maps to about
+46,000 cells, more than the size the flow handles here.
 
 The worst setup path of the channel runs from the ``frame_len_m1`` port to
 the write side's marker counter in the ADC clock domain, one of the
