@@ -97,8 +97,10 @@ align       12,891  1,565      181.2    0        42.0     0        811.3    0   
 
 The statistics engine at two lanes (32,296 cells after synthesis), the
 qualifier (18,605 cells) and the sequencer unit have not completed layout. The
-sequencer with its update datapath and the trim controller maps to about
-46,000 cells, more than the size the flow handles here.
+sequencer with its update datapath and the trim controller has not been run.
+A generic Yosys synthesis gives it about 34,000 cells, which is about 46,000
+after mapping at the ratio seen on the other calibration units, more than
+the flow handles here in an hour.
 
 The worst setup path of the channel runs from the ``frame_len_m1`` port to
 the write side's marker counter in the ADC clock domain, one of the
