@@ -96,3 +96,35 @@ formal-task-%:
 
 clean:
 	rm -rf build
+
+# Layout unit by unit, and the gate-level checks, outside CI
+PNR_UNITS := channel regs align stats qual seq
+UNIT ?= $(PNR_UNITS)
+NUM_CORES ?= 3
+
+.PHONY: pnr gate
+
+ASAP7_CELLS := $(foreach name,SEQ_RVT_TT_220101 SIMPLE_RVT_TT_201020 AO_RVT_TT_201020 OA_RVT_TT_201020 INVBUF_RVT_TT_201020,\
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_$(name).v)
+
+pnr:
+	@mkdir -p build/pnr
+	@failed=""; \
+	for unit in $(UNIT); do \
+	  echo "pnr $$unit: running, log in build/pnr/$$unit.log"; \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk UNIT=$$unit \
+	    WORK_HOME=$(CURDIR)/build/pnr NUM_CORES=$(NUM_CORES) > build/pnr/$$unit.log 2>&1 || failed="$$failed $$unit"; \
+	done; \
+	$(PYTHON) syn/pnr_report.py build/pnr $(UNIT) || failed="$$failed report"; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+build/synth/small/netlist.v:
+	$(MAKE) synth-small
+
+gate: build/synth/small/netlist.v
+	@mkdir -p build/gate
+	iverilog -g2012 -o build/gate/reset.vvp -s rsl_gate_reset_tb dv/gate/rsl_gate_reset_tb.sv $< $(ASAP7_CELLS) 2> build/gate/iverilog.log
+	vvp -n build/gate/reset.vvp > build/gate/reset.log
+	@cat build/gate/reset.log
+	@grep -q "gate reset: PASS" build/gate/reset.log || { echo "gate: reset check failed"; exit 1; }
+	$(PYTHON) dv/gate/run_top.py --netlist $<

@@ -1,0 +1,134 @@
+Layout
+======
+
+The small build is about 150,000 cells, more than the OpenROAD flow routes
+in a reasonable time on one machine, so we lay it out unit by unit. Each unit
+is a thin wrapper in ``syn/pnr`` that instantiates the RTL units with flat
+ports in place of the interfaces, at the small build's parameters (two
+channels of four lanes, no pair mode). ``make pnr UNIT=channel`` runs one
+unit through the stock flow on ASAP7, and ``make pnr`` runs them all, one
+after the other. Every unit shares one flow configuration
+(``syn/pnr/config.mk``) and one constraint file (``syn/pnr/unit.sdc``).
+
+Units
+-----
+
+=========== ======================== ================================================
+unit        top                      contents
+=========== ======================== ================================================
+channel     ``rsl_pnr_channel``      ingress, correction and framer of one channel
+regs        ``rsl_pnr_regs``         register block
+align       ``rsl_pnr_align``        SYSREF capture, alignment FSM with its timebase,
+                                     skew monitor
+stats       ``rsl_pnr_stats``        statistics engine of one group, two lanes per
+                                     channel
+qual        ``rsl_qualifier``        qualifier of one group
+seq         ``rsl_pnr_seq``          sequencer with its update datapath, trim
+                                     controller of one group
+=========== ======================== ================================================
+
+The channel wrapper builds one ingress with ``NUM_CH`` set to 1, which only
+changes the width of the status vectors it writes. Its framer has no partner
+beat, because the small build has no pair mode. The qualifier has flat ports
+of its own and is laid out without a wrapper.
+
+One group's statistics engine maps to about 58,000 cells at four lanes per
+channel, more than routes here in an hour, so it is laid out at two lanes per
+channel. Note that this halves the fanout of the window settings that fail
+timing in synthesis (see the synthesis document), so its slack is better than
+that of the full engine would be. The calibration logic of one group maps to
+about 60,000 cells, so the qualifier and the sequencer are separate units.
+
+The register block has about 1,200 ports for 5,000 cells and the alignment
+unit about 430 for 9,000, so their dies are sized for the pins at 12% and 25%
+utilization instead of 45%. The first run of the register block at 45% was
+stopped with 2,577 router violations after the first pass. The channel later
+cleared a similar count in three more passes, so the smaller utilization may
+not be needed.
+
+Constraints
+-----------
+
+Every unit is timed at 1739 ps on ``clk`` and, where it has one, on
+``adc_clk``. Every input has a maximum delay of a quarter period and a minimum
+delay of 20 ps against the clock of its domain, and every output the same
+against ``clk``. Unlike the synthesis constraints, the resets are timed,
+because the flow buffers their trees before the final timing.
+
+The ADC clock is mesochronous to ``clk`` with an unknown phase. Each crossing
+between the two is given a maximum datapath delay of one core period and no
+hold check. That covers the reads of the elastic buffer storage by the core
+domain, which the design allows two core cycles for the data words and one
+for the registered head tag. The divider-reset and trim acknowledges are
+asynchronous by contract and are not timed.
+
+The statistics window's taper table is a 512 x 16 ROM. The flow counts it
+against its RAM limit although Yosys maps it to logic, so the limit is raised
+to 8,192 bits.
+
+Reading the results
+-------------------
+
+``syn/pnr_report.py`` reads the flow's reports for each unit and prints one
+row per unit. The worst slack and total negative slack per corner come from a
+short report that the flow writes after extraction (``syn/pnr/corners.tcl``),
+which also counts the nets left without wires. The router's violation count
+comes from its report and its log, which must agree. A unit passes when every
+net is routed, the router reports no violation, and no setup or hold slack is
+negative at WC or BC. A missing report, a missing corner or an unparsed line
+fails the unit.
+
+Results
+-------
+
+These figures come from the runs of this flow on the units above, with
+``syn/pnr_report.py``. Slack is in picoseconds, and a cell count includes tap
+cells and the buffers that layout added but not the fillers. Every unit listed
+has every net routed and no violation left in the router.
+
+=========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC setup BC hold  BC hold
+                    (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
+=========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+channel     20,033  2,540      65.1     0        46.3     0        728.9    0        21.5     0
+regs        11,456  1,371      417.5    0        52.9     0        647.9    0        22.7     0
+align       12,891  1,565      181.2    0        42.0     0        811.3    0        21.0     0
+=========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+
+The statistics engine at two lanes (32,296 cells after synthesis), the
+qualifier (18,605 cells) and the sequencer unit have not completed layout. The
+sequencer with its update datapath and the trim controller has not been run.
+A generic Yosys synthesis gives it about 34,000 cells, which is about 46,000
+after mapping at the ratio seen on the other calibration units, more than
+the flow handles here in an hour.
+
+The worst setup path of the channel runs from the ``frame_len_m1`` port to
+the write side's marker counter in the ADC clock domain, one of the
+quasi-static settings that cross under the one-period datapath limit. The
+register block has many tap cells because its die is large for its logic.
+
+Gate level
+----------
+
+``make gate`` takes the synthesized netlist of the small build from
+``make synth`` (it runs the synthesis first if the netlist is missing) and
+simulates it in Icarus Verilog with the ASAP7 cell models of the platform.
+
+The reset check (``dv/gate/rsl_gate_reset_tb.sv``) starts every flop at X,
+holds ``rst_n`` and both ``adc_rst_n`` low for eight cycles with all inputs
+idle, and then checks that ``div_reset_req``, ``trim_load``,
+``afe_pair_mode``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and ``irq`` are
+known in each of the 256 cycles after the reset ends. It fails if any of them
+is X or Z in any of those cycles.
+
+The top-level test (``dv/gate/run_top.py``) runs one cocotb test on the
+netlist as the top level, by default ``test_ramp`` of the data path tests
+(ramp data through the ingress, correction and framer of both channels with
+TREADY drops, then a flush and a second ramp). The tests that align use the
+four-chip testbench, which Icarus cannot read (it uses a localparam in its
+port list before declaring it). Verilator could read it, but ran out of memory
+at 15 GB while elaborating four copies of the netlist with every signal
+public, as the cocotb runner builds it, so no test through
+alignment has run at gate level. The netlist simulates at about 15 ns of
+simulated time per second in Icarus, about nine core cycles a second, so
+``test_ramp`` (10.2 us) takes about 12 minutes.
