@@ -34,9 +34,9 @@ of its own and is laid out without a wrapper.
 
 One group's statistics engine maps to about 58,000 cells at four lanes per
 channel, more than routes here in an hour, so it is laid out at two lanes per
-channel. Note that this halves the fanout of the window settings that fail
-timing in synthesis (see the synthesis document), so its slack is better than
-that of the full engine would be. The calibration logic of one group maps to
+channel. Note that this halves the fanout of the window settings, which are
+the critical paths of the full engine in synthesis (see the synthesis
+document), so its slack is better than that of the full engine would be. The calibration logic of one group maps to
 about 60,000 cells, so the qualifier and the sequencer are separate units.
 
 The register block has about 1,200 ports for 5,000 cells and the alignment
@@ -95,8 +95,9 @@ regs        11,456  1,371      417.5    0        52.9     0        647.9    0   
 align       12,891  1,565      181.2    0        42.0     0        811.3    0        21.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 
-The statistics engine at two lanes (32,296 cells after synthesis), the
-qualifier (18,605 cells) and the sequencer unit have not completed layout. The
+The statistics engine at two lanes (32,296 cells after synthesis) and the
+qualifier (18,605 cells) were started but stopped in detailed routing before
+they finished, so they have no result. The
 sequencer with its update datapath and the trim controller has not been run.
 A generic Yosys synthesis gives it about 34,000 cells, which is about 46,000
 after mapping at the ratio seen on the other calibration units, more than
