@@ -19,8 +19,8 @@ every clock domain crossing of the build (see below).
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      144,028   19,605       +60.7 ps        +655.5 ps       +539.7 ps
-large      462,518   62,616       +17.1 ps        +574.7 ps       +524.4 ps
+small      149,828   20,435       +88.2 ps        +598.8 ps       +516.4 ps
+large      478,235   64,593       +21.8 ps        +613.0 ps       +539.9 ps
 ========== ========= ============ =============== =============== ==============
 
 The clk margins are thin, and abc moves them by some tens of picoseconds from

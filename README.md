@@ -41,17 +41,23 @@ calibration in `doc/calibration.rst`. The design review table is in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, checkers included |
 | `make test` | cocotb unit and top-level tests on Verilator, both builds, from random initial state |
+| `make test COVERAGE=1` | the same runs on models built with line and user coverage, keeping the data |
+| `make coverage RERUN=0` | line, branch and cover-point report of each build from that data, with reasoned exclusions |
 | `make elab` | Yosys elaboration, fails on latches, loops, undriven or multiply driven nets |
-| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, before placement (not in CI) |
-| `make coverage` | line and branch coverage of the suite, with reasoned exclusions (not in CI) |
-| `make formal` | SymbiYosys proofs of the framer, the elastic buffer and the divider handshake (not in CI) |
+| `make formal` | SymbiYosys proofs (framer, elastic buffer, divider handshake, pair merge, coefficient swap, trim bus, coefficient offers) |
 | `make mutants-ci` | the mutant table's rows, each applied to a copy and run against its test |
+| `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, before placement (not in CI) |
+| `make units` | cells and area of each unit, both builds (not in CI) |
+| `make pnr` | the OpenROAD flow unit by unit, `UNIT=name` for one (not in CI) |
+| `make gate` | the reset-from-X check and one top-level test on the small build's netlist in Icarus (not in CI) |
 
-CI runs `bash .ci/run`, which installs the Python packages it uses into a
-virtual environment and runs `make lint test elab` on both builds and then
-`make mutants-ci`. The test
-command is `make test`. Tests listed in `dv/known_issues.txt` run and are
-reported but do not fail the run.
+CI runs `bash .ci/run`. It installs the Python packages it uses into a
+virtual environment, runs `make lint`, runs `make test COVERAGE=1` on both
+builds with `make formal` beside it, then `make elab`,
+`make coverage RERUN=0` and `make mutants-ci`. The test command is
+`make test`. Tests listed in `dv/known_issues.txt` run and are reported but do
+not fail the run. Both builds read the design sources from
+`rtl/rsl_sources.f` through their own lists.
 
 ## Features
 
@@ -80,10 +86,13 @@ Everything below is in both builds unless marked, and is exercised by
 - APB4 register block with shadow registers committed at a local frame
   boundary, W1C interrupts, counters, and the C header `sw/rsl_regs.h`.
 - Calibration per channel pair: statistics engine (4L pipelined multipliers
-  per group, Blackman-Harris tapered windows of 2^10 to 2^20 samples),
-  qualifier (overload, low power, tone near k fs/(2M)), sign-sign LMS
-  sequencer with gears, convergence, re-centering and duty-cycled TRACK, and
-  the trim controller with step limit, clamp and the four-phase trim bus.
+  per group, Blackman-Harris tapered windows of 2^10 to 2^20 samples, only
+  the running channels taking part), qualifier (overload, mean-removed low
+  power, tone near k fs/(2M) and a band test for weak tones at odd
+  multiples), sign-sign LMS sequencer with gears, a gear-3 skew band,
+  re-centering that yields at a trim limit, per-channel ACQUIRE and TRACK
+  states and duty-cycled TRACK, and the trim controller with step limit,
+  clamp and the four-phase trim bus driven from flops.
 
 ## Measured results
 
