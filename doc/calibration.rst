@@ -667,7 +667,11 @@ uniform random offsets of +-32 LSB, gains of +-2% and skews of +-2 ps, with
 k fs/4 +- fin are read from a Blackman-Harris windowed FFT of 65,536 corrected
 samples per channel, as the power within six bins of each spur against that
 of the tone. The defaults of the register map were used, with
-SKEW_AVERAGE = 4.
+SKEW_AVERAGE = 4. These sweeps were run before the gear-3 skew band, the band
+test, the mean-removed power test and the per-set states were added, and have
+not been repeated over every case since. The figures measured with those
+rules are given with the sections that introduced them and, for the RTL, in
+the README.
 
 =============================================== ==================== ==========
 case                                            worst spur (dBc)     target
