@@ -97,57 +97,97 @@ Everything below is in both builds unless marked, and is exercised by
 ## Measured results
 
 All figures are from runs of the stated target on the stated build. Spur
-figures are the worst interleave spur over both channels, read from a
-windowed FFT of 65,536 corrected samples per channel after 128 windows of 1024
-samples per sub-ADC in ACQUIRE.
+figures are the worst interleave spur over the channels, read from a windowed
+FFT of 65,536 corrected samples per channel after 128 windows of 1024 samples
+per sub-ADC in ACQUIRE, unless the row says otherwise.
 
 | figure | target | measured | how |
 |---|---|---|---|
-| worst interleave spur, tone 0.02 / 5fs/24 / 0.48 fs, small build | -75 dBc | -83.9 / -85.1 / -80.5 dBc | `make test` (`test_cal_spurs.test_spur_target`) |
-| worst spur with clipping during acquisition, small build | -75 dBc | -85.6 dBc | `make test` (`test_cal_spurs.test_spur_clipping`) |
-| calibration bit-exact against the reference model, small build | exact | 128 windows, 2048 register reads equal | `make test` (`test_cal_spurs.test_loop_bit_exact`) |
-| spur just outside an exclusion band (k = 1), small build | -75 dBc | -87.1 dBc | `make test` (`test_cal_qualifier`) |
-| worst spur, large build without pair mode, 5fs/24 | -75 dBc | -82.5 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
-| tracking: statistics and update enables high, small build | at most 1 cycle in 16 (6.25%) | 4.86% | `make test` (`test_cal_track.test_track_power`) |
-| tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -81.5 dBc | `make test` (`test_cal_track.test_track_power`) |
+| worst interleave spur, tone 0.02 / 5fs/24 / 0.48 fs, small build | -75 dBc | -85.1 / -84.7 / -85.0 dBc | `make test` (`test_cal_spurs.test_spur_target`) |
+| worst spur with clipping during acquisition, small build | -75 dBc | -86.2 dBc | `make test` (`test_cal_spurs.test_spur_clipping`) |
+| calibration bit-exact against the reference model, small build | exact | 128 windows replayed, every register read equal | `make test` (`test_cal_spurs.test_loop_bit_exact`) |
+| spur just outside an exclusion band, k = 1 / 2 / 3, small build | -75 dBc | -89.8 / -85.6 / -83.2 dBc | `make test` (`test_cal_bands.test_band_edge_spurs`) |
+| qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
+| worst spur, large build without pair mode, 5fs/24 | -75 dBc | -82.7 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
+| worst spur over 16 windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -78.1 / -84.1 dBc ACQUIRE, -75.9 / -84.6 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
+| worst merged spur in pair mode, tone 0.02 / 5/24 / 0.48 of 9.2 GS/s, large build | -75 dBc | -82.2 / -82.6 / -77.0 dBc | `make test` (`test_pair_cal.test_pair_spur_target`) |
+| tracking: statistics and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.08% | `make test` (`test_cal_track.test_track_power`) |
+| tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -83.3 dBc | `make test` (`test_cal_track.test_track_power`) |
+| enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.17% in reset (large) | `make test` (`test_cal_sets`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib, small build | 90% | 98.8% / 97.2% | `make coverage BUILD=small` (before the last ingress change) |
-| mutants killed | 30 of 30 (at most two waived) | 30 of 30 | `make mutants-ci` |
-| framer hold-and-drop proofs | proven | unbounded (k-induction), pass | `make formal` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.2% / 97.6%, large 99.2% / 97.4% | `make coverage` |
+| test-plan cover points | all hit | small 85 of 85, large 103 of 103 | `make coverage` |
+| mutants killed | 30 of 30 (at most two waived) | 30 of 30, none waived | `make mutants-ci` |
+| framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
 | divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
+| pair-mode merge order, nothing lost or duplicated, index modulo 2P for every legal P | proven | unbounded (k-induction, depth 6), eight lanes, pass | `make formal` |
+| coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
+| trim bus contract (codes held while loading) and timeout bound | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, pass | `make formal` |
+| sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +88.2 / +21.8 ps | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +598.8 / +613.0 ps, crossings +516.4 / +539.9 ps | `make synth` |
+| layout of channel / register block / SYSREF and alignment units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
+| gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 43 minutes (2,576 s): suite with coverage 35 min, formal 36 min beside it, mutants 6 min; a synthesis ran on the same machine for part of it | `bash .ci/run` |
 
-Synthesis before placement (`make synth`, ASAP7 slow corner, 1739 ps on
-every clock, ideal clocks) is in `doc/synthesis.rst`.
+Cells and area by build and by unit, and the crossing constraints, are in
+`doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
+small build unit by unit: one channel's ingress, correction and framer, the
+register block, and SYSREF capture with alignment, each at production size.
+The test plan and its cover points are in `doc/verification.rst`.
 
 ## Known issues
 
 Open items, each with its reason. Tests that fail and may land are listed in
-`dv/known_issues.txt` (empty at present).
+`dv/known_issues.txt`.
 
-- Pair-mode calibration of the merged 16-way stream is built and unit tested
-  against the model, but no top-level run has measured its spurs yet.
+- The calibration units have not been laid out. The statistics engine of one
+  group (about 58,000 cells) only fits at two lanes per channel, and that run
+  and the qualifier's were stopped in detailed routing. The sequencer with its
+  update datapath and trim controller (about 46,000 cells) needs a reduced
+  size or a further split. Hold and the fast corner of these units are
+  therefore unmeasured.
+- No test through alignment has run at gate level. The four-chip testbench
+  does not read in Icarus, and Verilator ran out of memory building four
+  copies of the netlist.
+- Pair mode near the top of the merged band: the top-level test at 0.48 of
+  9.2 GS/s passes on its seed (-77.0 dBc), but a model study made before the
+  gear-3 skew band missed -75 dBc in 24 of 36 seeds at 0.48 (-67.7 dBc
+  worst). It traced the miss to gear-3 trim dither and to noise in the skew
+  estimate's power term, which comes from the squares window rather than the
+  adjacent window itself. Taking that term from the adjacent window (one more
+  multiplier per sub-ADC) with a gear-3 stop reached -77.9 dBc worst over 36
+  seeds in the model. That change is not built, and the current rules have
+  not been swept over seeds in pair mode.
+- At 0.48 fs with 1 LSB rms noise, 3 of 40 model seeds reach only -74.6 dBc
+  over windows 129 to 144 in ACQUIRE (`test_cal_model`).
+- A skew drift under a tone at 0.02 fs is corrected only once it is 5 to 11
+  codes, because the estimate is about 17 times less sensitive there. When
+  the tone then moves to 0.48 fs the spurs are -59 to -69 dBc until the trims
+  catch up (`test_cal_model`).
+- The band test looks at odd multiples of fs/(2M) only. A weak tone one or two
+  sub-ADC bins from fs/4 or fs/2 pulls the offsets (model: -33 dBc with the
+  tone 30 dB down, -59.6 dBc at 50 dB down).
+- A broadband input fails the band test in nearly every squares window up
+  to w = 16 and in some at w = 18 (model), so gains and trims hold at the
+  default w = 10. One window cannot tell a broadband floor from a tone 51 dB
+  down.
+- The interface specification does not say what a channel disabled in
+  ALIGN_CTRL.CH_ENABLE outputs. After an alignment with channel 1 disabled,
+  its stream and CH_RUNNING stay active. The calibration treats it as stopped
+  only through the applied CH_ENABLE.
 - The long pair-mode run that shows the 25-bit index at P = 2^24
-  (`RSL_LONG=1`) takes about an hour and has not completed.
-- `make synth` misses 1739 ps before placement by 38.6 ps on the small build
-  and 100.4 ps on the large build. The window settings of the statistics
-  engine drive every lane through a chain of buffers. One attempt (a
-  registered copy per lane) was merged back by synthesis and not kept. See
-  `doc/synthesis.rst`.
-- The constraints declare each ADC clock asynchronous to `clk`, so the paths
-  from the elastic buffer storage into the core domain (two cycles by design,
-  one for the registered head tag) are not timed. Layout needs explicit
-  maximum delays there.
-- `make pnr` (layout) has not been run.
-- `trim_load` is a flop compare in the timebase, a gate and the port, not a
-  flop output.
-- The manual trim load made by the commit that sets CAL_CTRL.ENABLE is not
-  followed by the 256-cycle wait that the calibration specification asks
-  before the first window. It loads the codes already on the DAC in the tests.
-- CAL_WINDOWS timing relative to the end of a window is not specified.
-- The ingress proof (`make formal`) is bounded (depth 32 with resets, 52
-  without); unbounded induction did not converge within 16 minutes.
-- Coverage and formal are not yet run by CI; CI runs `make lint test elab`
-  and the mutant rows. With every unit at the top level, the next step is to
-  add them.
+  (`RSL_LONG=1`) takes about an hour and has not completed. The formal proof
+  of the merge covers every legal P.
+- The coefficient-offer select in `rsl_top` is in neither a proof nor an
+  assertion, and the proof of the sequencer's offers cuts the update datapath.
+- The elastic buffer proof is bounded (depth 32 with resets, 52 without);
+  unbounded induction did not converge.
+- Calibration is about two thirds of the area of each build. The update
+  unit's 96-bit sums and the qualifier's wide adder and multiplier look larger
+  than a once-per-window job needs, and have not been reduced.
+- `make units` uses the experimental `--keep-hierarchy` option of
+  `read_slang`, and its total is about 2% above the flat netlist.
