@@ -342,13 +342,18 @@ class Chip:
 
 
 class Bench:
-    """The four chips of rsl_chip4_tb. Chips left out of `active` keep their clocks stopped."""
+    """The chips of rsl_chip4_tb. Chips left out of `active` keep their clocks stopped."""
 
     def __init__(self, dut, channels, lanes, pair_en, active=range(CHIPS), seed=0):
         self.dut = dut
         self.seed = seed
         self.random = random.Random(seed)
-        self.chips = [Chip(dut, number, channels, lanes, pair_en, seed) for number in range(CHIPS)]
+
+        # A netlist build of the testbench has chip 0 only
+        present = [number for number in range(CHIPS) if hasattr(dut, f"c{number}_clk")]
+        missing = sorted(set(active) - set(present))
+        assert not missing, f"chips {missing} are not in this build of the testbench"
+        self.chips = [Chip(dut, number, channels, lanes, pair_en, seed) for number in present]
         self.active = [self.chips[number] for number in active]
         self.grid = self.chips[0].grid
 

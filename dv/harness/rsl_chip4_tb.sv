@@ -102,20 +102,30 @@
   assign c``X``_chk_bad_fs = chk_bad_fs[X]; \
   assign c``X``_chk_bad_key = chk_bad_key[X]
 
+// A netlist is synthesized for one parameter set, and four copies of it do not fit in memory,
+// so RSL_NETLIST keeps chip 0 only and instantiates rsl_top without parameters.
 module rsl_chip4_tb #(
   parameter int unsigned NUM_CH    = 2,
   parameter int unsigned NUM_LANES = 4,
-  parameter int unsigned PAIR_EN   = 0
+  parameter int unsigned PAIR_EN   = 0,
+  localparam int unsigned GROUPS   = NUM_CH / 2
 ) (
+`ifdef RSL_NETLIST
+  `RSL_CHIP_PORTS(0)
+`else
   `RSL_CHIP_PORTS(0),
   `RSL_CHIP_PORTS(1),
   `RSL_CHIP_PORTS(2),
   `RSL_CHIP_PORTS(3)
+`endif
 );
   timeunit 1fs; timeprecision 1fs;
 
+`ifdef RSL_NETLIST
+  localparam int unsigned CHIPS = 1;
+`else
   localparam int unsigned CHIPS = 4;
-  localparam int unsigned GROUPS = NUM_CH / 2;
+`endif
   localparam int unsigned TDATA_W = NUM_LANES * 16;
   localparam longint CORE_FS = 1_739_000;
   localparam longint SAMPLE_FS = CORE_FS / NUM_LANES;
@@ -174,9 +184,11 @@ module rsl_chip4_tb #(
   logic [CHIPS-1:0][NUM_CH-1:0][31:0] chk_bad_key;
 
   `RSL_CHIP_BIND(0);
+`ifndef RSL_NETLIST
   `RSL_CHIP_BIND(1);
   `RSL_CHIP_BIND(2);
   `RSL_CHIP_BIND(3);
+`endif
 
   function automatic longint floor_div(longint numerator, longint denominator);
     longint quotient;
@@ -195,11 +207,15 @@ module rsl_chip4_tb #(
     logic [NUM_CH-1:0] adc_valid;
     logic [NUM_CH*NUM_LANES*12-1:0] adc_data;
 
-    rsl_top #(
+    rsl_top
+`ifndef RSL_NETLIST
+    #(
       .NUM_CH   (NUM_CH),
       .NUM_LANES(NUM_LANES),
       .PAIR_EN  (PAIR_EN)
-    ) u_top (
+    )
+`endif
+    u_top (
       .clk          (clk[chip]),
       .rst_n        (rst_n[chip]),
       .adc_clk      (adc_clk[chip]),
