@@ -127,4 +127,5 @@ gate: build/synth/small/netlist.v
 	vvp -n build/gate/reset.vvp > build/gate/reset.log
 	@cat build/gate/reset.log
 	@grep -q "gate reset: PASS" build/gate/reset.log || { echo "gate: reset check failed"; exit 1; }
-	$(PYTHON) dv/gate/run_top.py --netlist $<
+	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_datapath --test test_ramp
+	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_ramp_lock --test test_ramp_through_lock
