@@ -114,6 +114,8 @@ Gate level
 ``make gate`` takes the synthesized netlist of the small build from
 ``make synth`` (it runs the synthesis first if the netlist is missing) and
 simulates it in Icarus Verilog with the ASAP7 cell models of the platform.
+The cell models run without delays and no SDF is annotated, so these runs
+check function and reset behaviour, not timing.
 
 The reset check (``dv/gate/rsl_gate_reset_tb.sv``) starts every flop at X,
 holds ``rst_n`` and both ``adc_rst_n`` low for eight cycles with all inputs
@@ -122,14 +124,61 @@ idle, and then checks that ``div_reset_req``, ``trim_load``,
 known in each of the 256 cycles after the reset ends. It fails if any of them
 is X or Z in any of those cycles.
 
-The top-level test (``dv/gate/run_top.py``) runs one cocotb test on the
-netlist as the top level, by default ``test_ramp`` of the data path tests
-(ramp data through the ingress, correction and framer of both channels with
-TREADY drops, then a flush and a second ramp). The tests that align use the
-four-chip testbench, which Icarus cannot read (it uses a localparam in its
-port list before declaring it). Verilator could read it, but ran out of memory
-at 15 GB while elaborating four copies of the netlist with every signal
-public, as the cocotb runner builds it, so no test through
-alignment has run at gate level. The netlist simulates at about 15 ns of
-simulated time per second in Icarus, about nine core cycles a second, so
-``test_ramp`` (10.2 us) takes about 12 minutes.
+Two cocotb tests then run on the netlist, one after the other, through
+``dv/gate/run_top.py``. It builds the test module's own top level and
+testbench sources around the netlist in place of the RTL, and it fails when
+a source is missing or the test leaves no result.
+
+``test_datapath.test_ramp`` has the netlist itself as the top level. It sends
+ramp data through the ingress, correction and framer of both channels with
+TREADY drops, then flushes and sends a second ramp.
+
+``test_ramp_lock.test_ramp_through_lock`` runs in the four-chip testbench
+(``dv/harness/rsl_chip4_tb.sv``) built with ``RSL_NETLIST`` defined. In that
+build the testbench holds chip 0 only and instantiates ``rsl_top`` without
+parameter overrides, because the netlist has the small build's parameters
+fixed. The chip starts in ramp test mode and then aligns three times, the
+second and third time after ``CMD.RELOCK``. Each alignment goes through
+SEARCH, the divider-reset handshake with the testbench's divider responder,
+SETTLE, START and RELEASE into LOCKED. After each lock the test checks
+IRQ_LOCKED, ALIGN_STATUS.STATE, LOCK_REF of both channels and at least three
+multiframes of beats per channel from the head beat on (lane values, ramp and
+INDEX steps, TUSER.ALIGN, SOF and LANE). The head beat's value, INDEX and
+cycle and the LOCK_REF bounds come from the testbench's alignment model. We
+also clear LOCK_COUNT in the cycle of the second entry into LOCKED and expect
+the counts 1, 1 and 2.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+These runs used Icarus Verilog 13.0 and cocotb 2.1 with seed 1, on a machine
+shared with a layout run. A wall time covers the simulation alone, without
+the Icarus build of 15 to 30 seconds before it.
+
+============================================ ====== ========== ===========
+check                                        result simulated  wall time
+============================================ ====== ========== ===========
+reset from X, seven control outputs          pass   256 cycles 32 s
+``test_datapath.test_ramp``                  pass   10.2 us    397 s
+``test_ramp_lock.test_ramp_through_lock``    pass   3.34 us    142 s
+============================================ ====== ========== ===========
+
+The whole of ``make gate``, with the netlist already built, took 10 minutes
+38 seconds and at most 1.7 GB of memory. Both tests simulate the netlist at
+about 27 ns of simulated time per second, or about 15 core cycles a second,
+and this rate drops when the machine is busy.
+
+To make sure the lock test looks at the netlist's outputs, we tied one output
+flop of channel 0 (``m_axis_tdata[20]``, bit 0 of lane 1) low in a copy of
+the netlist. The test then failed on the ramp lanes of every lock.
+
+The following has not been run at gate level:
+
+* the large build's netlist,
+* more than one chip, so no alignment of several netlists to one SYSREF (with
+  four copies Verilator ran out of memory at 15 GB, and the testbench's
+  netlist build holds one chip),
+* the other alignment tests (search timeout, acknowledge timeout, errors,
+  phase moves, ADC reset hold), calibration and pair mode,
+* any simulation with annotated delays,
+* any seed other than 1.

@@ -49,7 +49,7 @@ calibration in `doc/calibration.rst`. The design review table is in
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, before placement (not in CI) |
 | `make units` | cells and area of each unit, both builds (not in CI) |
 | `make pnr` | the OpenROAD flow unit by unit, `UNIT=name` for one (not in CI) |
-| `make gate` | the reset-from-X check and one top-level test on the small build's netlist in Icarus (not in CI) |
+| `make gate` | the reset-from-X check and two top-level tests, one through alignment, on the small build's netlist in Icarus (not in CI) |
 
 CI runs `bash .ci/run`. It installs the Python packages it uses into a
 virtual environment, runs `make lint`, runs `make test COVERAGE=1` on both
@@ -131,6 +131,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | layout of channel / register block / SYSREF and alignment units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
+| gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | `.ci/run` wall time, 8 cores | about 30 minutes | 43 minutes (2,576 s): suite with coverage 35 min, formal 36 min beside it, mutants 6 min; a synthesis ran on the same machine for part of it | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
@@ -150,9 +151,10 @@ Open items, each with its reason. Tests that fail and may land are listed in
   update datapath and trim controller (about 46,000 cells) needs a reduced
   size or a further split. Hold and the fast corner of these units are
   therefore unmeasured.
-- No test through alignment has run at gate level. The four-chip testbench
-  does not read in Icarus, and Verilator ran out of memory building four
-  copies of the netlist.
+- Gate level covers one chip of the small build, on one seed and without
+  delays. Alignment runs there only in `test_ramp_through_lock`. The large
+  build's netlist, several netlists aligning to one SYSREF, and the error
+  and timeout paths of alignment have not been simulated at gate level.
 - Pair mode near the top of the merged band: the top-level test at 0.48 of
   9.2 GS/s passes on its seed (-77.0 dBc), but a model study made before the
   gear-3 skew band missed -75 dBc in 24 of 36 seeds at 0.48 (-67.7 dBc
