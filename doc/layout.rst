@@ -168,6 +168,10 @@ The whole of ``make gate``, with the netlist already built, took 10 minutes
 about 27 ns of simulated time per second, or about 15 core cycles a second,
 and this rate drops when the machine is busy.
 
+Outside ``make gate`` we also ran ``test_ramp_through_lock`` on the netlist
+with seeds 2 and 3, which draw other clock phases and SYSREF timing. Both
+passed, in 138 s and 132 s.
+
 To make sure the lock test looks at the netlist's outputs, we tied one output
 flop of channel 0 (``m_axis_tdata[20]``, bit 0 of lane 1) low in a copy of
 the netlist. The test then failed on the ramp lanes of every lock.
@@ -181,4 +185,5 @@ The following has not been run at gate level:
 * the other alignment tests (search timeout, acknowledge timeout, errors,
   phase moves, ADC reset hold), calibration and pair mode,
 * any simulation with annotated delays,
-* any seed other than 1.
+* ``test_ramp`` with any seed other than 1, and the lock test with seeds
+  other than 1 to 3.
