@@ -151,8 +151,8 @@ Open items, each with its reason. Tests that fail and may land are listed in
   update datapath and trim controller (about 46,000 cells) needs a reduced
   size or a further split. Hold and the fast corner of these units are
   therefore unmeasured.
-- Gate level covers one chip of the small build, on one seed and without
-  delays. Alignment runs there only in `test_ramp_through_lock`. The large
+- Gate level covers one chip of the small build, without delays and on few
+  seeds. Alignment runs there only in `test_ramp_through_lock`. The large
   build's netlist, several netlists aligning to one SYSREF, and the error
   and timeout paths of alignment have not been simulated at gate level.
 - Pair mode near the top of the merged band: the top-level test at 0.48 of
