@@ -301,6 +301,19 @@ module rsl_cal_sequencer
     end
   end
 
+  // Sets that lose their verdict and squares window. A set that stopped is cleared
+  // between windows, even when it ran again in the meantime. A taking set is
+  // cleared when its window is discarded or ends without it.
+  logic between_windows;
+  logic window_dropped;
+  logic [1:0] forget;
+
+  assign between_windows = window_q == W_OFF || window_q == W_WAIT;
+  assign window_dropped = (window_q == W_REQUEST || window_q == W_RUN) && running &&
+      stats.discarded;
+  assign forget = ({2{between_windows}} & (stopped_q | ~set_running)) |
+      ({2{window_dropped}} & taking_q) | ({2{qual_start}} & taking_q & ~stats.finished);
+
   // Sequencing
   logic [1:0] coef_offer_q;
   logic trim_update_q;
@@ -360,19 +373,15 @@ module rsl_cal_sequencer
         end
       end
 
-      // A set that stops loses its verdict and squares window before the next
-      // request, even when it ran again in the meantime
+      // Sets that stopped since the last window
       stopped_q <= stopped_q | (set_used & ~set_running);
-      if (window_q == W_OFF || window_q == W_WAIT) begin
-        for (int s = 0; s < 2; s++) begin
-          if (stopped_q[s] || !set_running[s]) begin
-            verdict_valid_q[s] <= 1'b0;
-            overloaded_q[s]    <= 1'b0;
-            squares_valid_q[s] <= 1'b0;
-          end
-        end
+      if (between_windows) begin
         stopped_q <= '0;
       end
+
+      verdict_valid_q <= verdict_valid_q & ~forget;
+      overloaded_q    <= overloaded_q & ~forget;
+      squares_valid_q <= squares_valid_q & ~forget;
 
       case (window_q)
         W_OFF: begin
@@ -395,31 +404,16 @@ module rsl_cal_sequencer
           end
         end
 
-        // Sets dropped from a window lose their verdict and squares window
         W_REQUEST, W_RUN: begin
           if (!running) begin
             window_q <= W_OFF;
           end else if (stats.discarded) begin
-            for (int s = 0; s < 2; s++) begin
-              if (taking_q[s]) begin
-                verdict_valid_q[s] <= 1'b0;
-                overloaded_q[s]    <= 1'b0;
-                squares_valid_q[s] <= 1'b0;
-              end
-            end
             window_q <= W_WAIT;
           end else if (window_q == W_REQUEST && stats.started) begin
             window_q <= W_RUN;
           end else if (window_q == W_RUN && stats.done) begin
             finished_q <= stats.finished & set_used;
-            for (int s = 0; s < 2; s++) begin
-              if (taking_q[s] && !stats.finished[s]) begin
-                verdict_valid_q[s] <= 1'b0;
-                overloaded_q[s]    <= 1'b0;
-                squares_valid_q[s] <= 1'b0;
-              end
-            end
-            window_q <= W_QUALIFY;
+            window_q   <= W_QUALIFY;
           end
         end
 
