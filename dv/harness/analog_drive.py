@@ -152,6 +152,7 @@ class AnalogDrive:
             adc_clk.value = 0
         dut.adc_rst_n.value = ones
         adc_valid.value = ones
+        valid = True
 
         cycle = env.cycle()
         flags = None
@@ -159,16 +160,27 @@ class AnalogDrive:
             await fall
             adc_clk.value = ones
             if self.capturing:
-                valid = int(tvalid.value)
-                if valid:
+                beat = int(tvalid.value)
+                if beat:
                     self.beat_cycles.append(cycle)
-                    self.beat_valid.append(valid)
+                    self.beat_valid.append(beat)
                     self.beat_data.append(int(tdata.value))
                     self.beat_user.append(int(tuser.value))
 
             await rise
             cycle += 1
             adc_clk.value = 0
+
+            # Valid gap
+            if self._divider_restart(cycle):
+                if valid:
+                    adc_valid.value = 0
+                    valid = False
+                continue
+            if not valid:
+                adc_valid.value = ones
+                valid = True
+
             n = self.next_word
             if n >= self.filled:
                 self._compute(self.filled, self.frame_words)
@@ -177,6 +189,10 @@ class AnalogDrive:
                 flags = self.ovr_words[n]
                 adc_ovr.value = flags
             self.next_word = n + 1
+
+    def _divider_restart(self, cycle):
+        """Called before each word. True holds adc_valid low and presents no word in that cycle."""
+        return False
 
     # Trim DACs
 

@@ -142,62 +142,18 @@ class PairDrive(AnalogDrive):
             adc.tones = self.own_tones[c - 1] if paired else self.own_tones[c]
         self.recompute()
 
-    # Word playback with the valid gap of a divider reset
+    # Valid gap of a divider reset
 
-    async def _play(self, adc_reset_cycles):
-        dut, env = self.dut, self.env
-        rise, fall = RisingEdge(dut.clk), FallingEdge(dut.clk)
-        adc_clk, adc_data, adc_ovr, adc_valid = dut.adc_clk, dut.adc_data, dut.adc_ovr, dut.adc_valid
-        tvalid, tdata, tuser = dut.m_axis_tvalid, dut.m_axis_tdata, dut.m_axis_tuser
-        ones = self.all_channels
-
-        # ADC resets
-        for _ in range(adc_reset_cycles):
-            await fall
-            adc_clk.value = ones
-            await rise
-            adc_clk.value = 0
-        dut.adc_rst_n.value = ones
-        adc_valid.value = ones
-        valid = True
-
-        cycle = env.cycle()
-        flags = None
-        while True:
-            await fall
-            adc_clk.value = ones
-            if self.capturing:
-                beat = int(tvalid.value)
-                if beat:
-                    self.beat_cycles.append(cycle)
-                    self.beat_valid.append(beat)
-                    self.beat_data.append(int(tdata.value))
-                    self.beat_user.append(int(tuser.value))
-
-            await rise
-            cycle += 1
-            adc_clk.value = 0
-            restart = self.restart
-            if restart is not None and cycle >= restart["hold"]:
-                if cycle < restart["cycle"]:
-                    if valid:
-                        adc_valid.value = 0
-                        valid = False
-                    continue
-                self._restart_words(restart)
-                restart["record"]["restart"] = cycle
-                self.restart = None
-            if not valid:
-                adc_valid.value = ones
-                valid = True
-            n = self.next_word
-            if n >= self.filled:
-                self._compute(self.filled, self.frame_words)
-            adc_data.value = self.data_words[n]
-            if self.ovr_words[n] != flags:
-                flags = self.ovr_words[n]
-                adc_ovr.value = flags
-            self.next_word = n + 1
+    def _divider_restart(self, cycle):
+        restart = self.restart
+        if restart is None or cycle < restart["hold"]:
+            return False
+        if cycle < restart["cycle"]:
+            return True
+        self._restart_words(restart)
+        restart["record"]["restart"] = cycle
+        self.restart = None
+        return False
 
     # Merged stream
 
