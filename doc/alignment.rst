@@ -260,6 +260,17 @@ each request, first or repeated     every channel enabled in the new or the
 ALIGN_STOP                          every built channel
 =================================== ==========================================
 
+A channel that is disabled in both configurations is not flushed by a
+request, but the analog block still holds its ``adc_valid`` low until the
+restart word. In periodic and gapped mode the request rises about half a
+multiframe (P/(2L) cycles, 16 or more) before the divider edge, so the gap
+outlasts the 8 or 9 words that a free-running buffer holds. The read side
+then underflows once per request (CH_IRQ_UNDERFLOW), flushes itself and
+releases again at 8 words with INDEX 0. In one-shot mode a pulse that follows
+the request within a few cycles can leave the buffer short of empty, and the
+channel then streams on with a jump in its samples and no event. The FSM
+ignores the underflow, because the channel is not enabled.
+
 A flush starts in the cycle the request rises, or in cycle t + 1 for
 ALIGN_STOP. The ingress takes the new F, P and CH_ENABLE once every flushed
 channel reports its write side flushed or not running. After that, each

@@ -372,6 +372,29 @@ Deterministic index
    phase, the ADC clock phase, the core clock phase or on which edge a chip
    locked to.
 
+Disabled channels
+   A channel whose bit is clear in the CH_ENABLE taken by the FSM is left out
+   of the alignment but keeps streaming. Its read side is never released by
+   the FSM, so it runs in free mode in every state: it releases itself at 8
+   words, its head beat has INDEX 0 with the frame start on lane 0, and its
+   index and frame starts follow the applied F and P. TUSER.ALIGN is clear on
+   every one of its beats, because its index is not tied to the reference.
+   STATUS.CH_RUNNING still shows its write side. Its slips, overflows,
+   underflows and losses raise its CH_IRQ bits as usual, but they are not lock
+   losses, and the FSM does not wait for its write side. Once the ingress has
+   applied the new CH_ENABLE, the calibration leaves its reference set out
+   (SET_RUNNING clear).
+
+   The divider reset holds ``adc_valid`` low on every channel, so a disabled
+   channel also loses its words from each request until the restart word. If
+   the request flushes it (it was enabled in the previous configuration),
+   TVALID falls without an event. If not, the buffer runs empty and the
+   channel raises CH_IRQ_UNDERFLOW (see Ingress flush in Alignment timing).
+   Either way it releases itself again after the restart word and starts over
+   at INDEX 0. For example, take ALIGN_START from reset with CH_ENABLE =
+   0b01. Channel 1 is flushed by the first request and raises nothing. A later
+   RELOCK underflows it once, and channel 0 stays locked throughout.
+
 Ingress
 -------
 
@@ -736,4 +759,11 @@ pending set was taken
 commit while a channel is stopped         the channel takes the last offered
                                           set at its first marker after it
                                           restarts
+divider reset request with a channel      the channel is not flushed; in
+disabled in the previous and the new      periodic and gapped mode it underflows
+CH_ENABLE                                 once (CH_IRQ_UNDERFLOW) and restarts
+                                          in free mode at INDEX 0; no lock loss
+ADC reset of a disabled channel while     CH_IRQ_LOST of that channel only; the
+LOCKED                                    FSM stays in LOCKED and the enabled
+                                          channels keep TUSER.ALIGN
 ========================================= =====================================

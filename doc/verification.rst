@@ -104,6 +104,11 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_latency.test_latency_four_chips``
      - ``cg_align`` (every cause the FSM records), ``cg_irq`` bins ``locked``,
        ``align_error``, ``phase_move``, ``config_error``, ``lock_lost``
+   * - Channel disabled in CH_ENABLE: free-mode stream, events, CH_RUNNING
+       and SET_RUNNING through an alignment, a relock and its own ADC reset
+     - ``test_align_corners.test_disabled_channel``,
+       ``test_align_corners.test_disabled_channel_align_flag``
+     - ``cg_irq`` bins ``underflow``, ``lost``
    * - Lock monitoring: gap and period mismatch after lock under each policy
      - ``test_align.test_gap_and_period_error_after_lock``,
        ``test_align.test_phase_move_alarm``, ``test_align.test_phase_move_relock``

@@ -467,10 +467,12 @@ class Alignment:
         guard = 4 * self.chip.grid.core_fs
         return [edge for edge in self.plan.edges(self.config.margin_side) if edge.rise_fs > self.start_fs + guard]
 
-    def check_head(self):
+    def check_head(self, channels=None):
         """First beat of every enabled channel against the prediction."""
         chip, prediction, config = self.chip, self.prediction, self.config
         for channel, entry in enumerate(chip.checks()):
+            if channels is not None and channel not in channels:
+                continue
             pair = bool(self.pair_mode >> (channel // 2) & 1)
             second = pair and channel % 2 == 1
             if pair:
