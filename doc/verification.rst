@@ -206,6 +206,9 @@ Corner cases of the requirements
      - ``cg_cal_state``, ``cg_freeze.x_reason_on``
      - ``test_cal_corners.test_states_and_trim_limits``, ``test_cal_spurs``,
        ``test_cal_track``, ``test_cal_qualifier``
+   * - CAL_CTRL.ENABLE applied while a correction still holds an offered set
+     - ``c_enable_change_offer_pending``
+     - ``test_cal_corners.test_enable_with_offer_pending``
    * - A trim at each range limit, and a trim acknowledge timeout
      - ``c_load_at_min``, ``c_load_at_max``, ``c_ack_timeout``
      - ``test_cal_corners.test_states_and_trim_limits``,
@@ -284,7 +287,13 @@ against the controller's internals. The frame-boundary rule of that contract
 is checked in simulation only, by ``a_rise_on_boundary``. The offer proof
 replaces every net of the update datapath by a free value, so it holds for any
 update result. The top-level select of ``rsl_top`` that passes the owner's
-offer is not in a proof.
+offer is not in a proof. It is checked in simulation by ``rsl_top_chk``, whose
+``a_offer_from_sequencer`` and ``a_offer_from_registers`` require every offer
+that reaches a correction to come from the sequencer while its group's
+ENABLE is applied and from the commit otherwise, in every cycle, and whose
+``a_enable_applied_at_offer`` places each change of the applied ENABLE in the
+cycle of its commit's offer. A commit that clears ENABLE therefore offers the
+manual set, and the manual set of one that sets it is not offered.
 
 The concurrent forms are ``a_pair_merge_order`` and ``a_pair_index_wraps`` for
 the merge, ``a_active_at_marker`` and ``a_swap_from_marker_lane`` for the
@@ -315,7 +324,4 @@ A few cover points are reached only by a unit testbench:
   one-code range, which raises CAL_IRQ_TRIM_RANGE but leaves the codes as
   they were, so no load follows.
 
-The top-level select of the coefficient offers in ``rsl_top`` is neither in a
-proof nor in an assertion, because a checker bound to ``rsl_top`` cannot reach
-into the generate block of each group. The figures of the last run are in the
-Coverage document.
+The figures of the last run are in the Coverage document.

@@ -1,4 +1,4 @@
-"""Calibration state changes and trim range limits at the top level."""
+"""Calibration state changes, trim range limits and offer ownership at the top level."""
 
 import cocotb
 
@@ -87,6 +87,50 @@ async def test_states_and_trim_limits(dut):
         await wait_state(bench, STATE_HOLD, 64)
         await bench.commit(cal_ctrl())
         await wait_state(bench, STATE_TRACK, 64)
+        await bench.commit(cal_ctrl(enable=False))
+        await wait_state(bench, STATE_IDLE, 64)
+        assert not errors, "\n".join(errors)
+    finally:
+        drive.stop()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_enable_with_offer_pending(dut):
+    """CAL_CTRL.ENABLE rises while a stopped channel still holds the manual set offered to it."""
+    num_ch = len(dut.adc_rst_n)
+    lanes = len(dut.adc_ovr) // num_ch
+    channels = tone_channels(num_ch, lanes, TONES[lanes] * CORE_RATE * lanes, 12)
+    env = Env(dut, 12, analog=channels)
+    drive = AnalogDrive(env, channels)
+    await drive.start()
+    try:
+        bench = CalBench(env, drive)
+        await bench.wait_stream()
+        stopped = bench.channels[1]
+        every = (1 << num_ch) - 1
+
+        # The manual set goes to the stopped channel's correction and waits there for a marker
+        dut.adc_rst_n.value = every & ~(1 << stopped)
+        await env.cycles(64)
+        manual = [((37 * k + 5) & 0x3FF, rm.GAIN_UNITY - 64 * (k + 1)) for k in range(lanes)]
+        for k, (offset, gain) in enumerate(manual):
+            await env.write(rm.coef_addr(rm.REG_COEF, stopped, k), gain << 16 | offset)
+        await bench.commit(cal_ctrl(enable=False))
+
+        # The commit that sets ENABLE hands the offers to the sequencer, so its own manual set is
+        # not offered. HOLD keeps the sequencer quiet, so the restart must take the first set.
+        for k, (offset, gain) in enumerate(manual):
+            await env.write(rm.coef_addr(rm.REG_COEF, stopped, k), (gain + 1) << 16 | offset ^ 1)
+        await bench.commit(cal_ctrl(hold=True))
+        await wait_state(bench, STATE_HOLD, 64)
+        dut.adc_rst_n.value = every
+        await env.cycles(256)
+        errors = []
+        for k, expected in enumerate(manual):
+            word = await env.read(rm.coef_addr(rm.REG_COEF_ACTIVE, stopped, k))
+            got = (word & 0x3FF, word >> 16)
+            if got != expected:
+                errors.append(f"COEF_ACTIVE[{stopped}][{k}] (offset, gain) {got}, expected the set offered before ENABLE {expected}")
         await bench.commit(cal_ctrl(enable=False))
         await wait_state(bench, STATE_IDLE, 64)
         assert not errors, "\n".join(errors)

@@ -1,6 +1,7 @@
 // Attach the top-level cover points
 bind rsl_top rsl_top_chk #(
-    .NUM_CH(NUM_CH)
+    .NUM_CH   (NUM_CH),
+    .NUM_LANES(NUM_LANES)
 ) u_top_chk (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -21,5 +22,8 @@ bind rsl_top rsl_top_chk #(
     .early_at_lane (u_sysref.early_at_lane),
     .late_at_lane  (u_sysref.late_at_lane),
     .margin_side   (sysref_bus.margin_side),
-    .cal_status    (csr.cal_status)
+    .cal_status    (csr.cal_status),
+    .cal_cfg       (csr.cal_cfg),
+    .manual_offset (csr.coef_offset),
+    .manual_gain   (csr.coef_gain)
 );

@@ -2,7 +2,8 @@
 module rsl_top_chk
   import rsl_pkg::*;
 #(
-    parameter int unsigned NUM_CH = 4
+    parameter int unsigned NUM_CH = 4,
+    parameter int unsigned NUM_LANES = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,12 @@ module rsl_top_chk
     input margin_side_e margin_side,
 
     // Calibration
-    input cal_status_t [NUM_CH/2-1:0] cal_status
+    input cal_status_t [NUM_CH/2-1:0] cal_status,
+
+    // Coefficient offers: applied CAL_CTRL and the active manual set
+    input cal_cfg_t [NUM_CH/2-1:0]                               cal_cfg,
+    input logic     [  NUM_CH-1:0][NUM_LANES-1:0][OFFSET_W-1:0] manual_offset,
+    input logic     [  NUM_CH-1:0][NUM_LANES-1:0][  GAIN_W-1:0] manual_gain
 );
 
   localparam int unsigned NUM_GROUPS = NUM_CH / 2;
@@ -277,5 +283,65 @@ module rsl_top_chk
 
   /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Coefficient offer ownership
+  // The manual set is offered in the cycle after the copy cycle, which is
+  // also the first cycle in which a committed ENABLE is applied.
+  logic                            manual_offer_q;
+  logic [NUM_CH-1:0]               enable_changed;
+  logic [NUM_CH-1:0]               offer_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) manual_offer_q <= 1'b0;
+    else manual_offer_q <= commit_applied;
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_offer
+    localparam int unsigned GROUP = c / 2;
+    localparam int unsigned SIDE = c % 2;
+
+    logic                                owned;
+    logic                                owned_q;
+    logic                                cal_update;
+    logic [NUM_LANES-1:0][OFFSET_W-1:0] cal_offset;
+    logic [NUM_LANES-1:0][  GAIN_W-1:0] cal_gain;
+    logic                                update;
+    logic [NUM_LANES-1:0][OFFSET_W-1:0] offset;
+    logic [NUM_LANES-1:0][  GAIN_W-1:0] gain;
+
+    // The sequencer's offers live in the generate block of each group, which a
+    // bind port list cannot index, so they are taken by name from the top.
+    assign owned      = cal_cfg[GROUP].enable;
+    assign cal_update = rsl_top.g_group[GROUP].seq_coef[SIDE].update;
+    assign cal_offset = rsl_top.g_group[GROUP].seq_coef[SIDE].offset;
+    assign cal_gain   = rsl_top.g_group[GROUP].seq_coef[SIDE].gain;
+    assign update     = rsl_top.coef_bus[c].update;
+    assign offset     = rsl_top.coef_bus[c].offset;
+    assign gain       = rsl_top.coef_bus[c].gain;
+
+    always_ff @(posedge clk) owned_q <= owned;
+
+    assign enable_changed[c] = past_valid && rst_n && owned != owned_q;
+    assign offer_pending[c]  = rsl_top.coef_bus[c].pending;
+
+    a_offer_from_sequencer :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+        owned |-> update == cal_update && (!update || (offset == cal_offset && gain == cal_gain)));
+
+    a_offer_from_registers :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+        !owned |-> update == manual_offer_q
+        && (!update || (offset == manual_offset[c] && gain == manual_gain[c])));
+
+    // A commit that clears ENABLE therefore offers the manual set, and one
+    // that sets it leaves the offers to the sequencer from that cycle on.
+    a_enable_applied_at_offer :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+        enable_changed[c] |-> manual_offer_q);
+  end
+
+  c_enable_change_offer_pending :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      |(enable_changed & offer_pending));
 
 endmodule

@@ -182,8 +182,9 @@ Open items, each with its reason. Tests that fail and may land are listed in
 - The long pair-mode run that shows the 25-bit index at P = 2^24
   (`RSL_LONG=1`) takes about an hour and has not completed. The formal proof
   of the merge covers every legal P.
-- The coefficient-offer select in `rsl_top` is in neither a proof nor an
-  assertion, and the proof of the sequencer's offers cuts the update datapath.
+- The coefficient-offer select in `rsl_top` is checked by assertions in
+  simulation only, not in a proof, and the proof of the sequencer's offers
+  cuts the update datapath.
 - The elastic buffer proof is bounded (depth 32 with resets, 52 without);
   unbounded induction did not converge.
 - Calibration is about two thirds of the area of each build. The update
