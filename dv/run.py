@@ -4,15 +4,17 @@
 import argparse
 import ast
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -20,10 +22,16 @@ REPO = Path(__file__).resolve().parents[1]
 BUILDS = ("small", "large")
 CHECK_LIST = REPO / "rtl" / "rsl_check.f"
 KNOWN_ISSUES = REPO / "dv" / "known_issues.txt"
+TIMES = REPO / "dv" / "test_times.txt"
 SIM_ROOT = REPO / "build" / "sim"
 COVERAGE_ROOT = REPO / "build" / "coverage"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 MODULE_KEYS = ("TOPLEVEL", "SOURCES", "PARAMETERS", "BUILDS", "EXTRA_SOURCES", "TIMEOUT")
+
+# Scheduling estimates in seconds
+BUILD_SECONDS = 120.0
+UNKNOWN_SECONDS = 20.0
+SPLIT_SECONDS = 30.0
 
 
 @dataclass
@@ -239,6 +247,72 @@ def status(result, entries):
     return "KNOWN" if known else "FAIL"
 
 
+# Test times of an earlier run, for the order of the runs
+
+
+def read_times(path=TIMES):
+    tests, modules = {}, {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split(None, 2)
+            if len(fields) < 3 or line.startswith("#"):
+                continue
+            seconds, label, name = float(fields[0]), fields[1], fields[2]
+            tests[(label, name)] = seconds
+            module = name.split(".", 1)[0]
+            modules[(label, module)] = modules.get((label, module), 0.0) + seconds
+    return tests, modules
+
+
+def write_times(results, path):
+    lines = [f"{result.seconds:.1f} {result.run.label} {result.run.name}.{result.test}" for result in results if not result.skipped]
+    path.write_text("".join(f"{line}\n" for line in sorted(lines, key=lambda line: -float(line.split()[0]))))
+
+
+class Scheduler:
+    """Worker threads that take the ready task with the highest priority. A task may add tasks."""
+
+    def __init__(self, workers):
+        self.workers = workers
+        self.ready = []
+        self.order = itertools.count()
+        self.pending = 0
+        self.errors = []
+        self.condition = threading.Condition()
+
+    def add(self, priority, task):
+        with self.condition:
+            heapq.heappush(self.ready, (-priority, next(self.order), task))
+            self.pending += 1
+            self.condition.notify()
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.ready and self.pending:
+                    self.condition.wait()
+                if not self.ready:
+                    return
+                _, _, task = heapq.heappop(self.ready)
+            try:
+                task()
+            except Exception as error:
+                self.errors.append(error)
+            finally:
+                with self.condition:
+                    self.pending -= 1
+                    self.condition.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        if self.errors:
+            raise self.errors[0]
+
+
 # Build and run
 
 
@@ -273,6 +347,19 @@ def build_model(run, jobs, coverage=False):
     return ""
 
 
+def list_child(module_name):
+    """Prints the tests of a module as cocotb would find them, with their skip flags."""
+    import importlib
+
+    from cocotb.regression import Test, TestGenerator
+
+    module = importlib.import_module(module_name)
+    for item in vars(module).values():
+        tests = [item] if isinstance(item, Test) else item.generate_tests() if isinstance(item, TestGenerator) else []
+        for test in tests:
+            print("test " + json.dumps([test.fullname, bool(test.skip)]))
+
+
 def child(spec):
     """Runs inside its own process so that a hung simulator can be killed."""
     from cocotb_tools import runner as cocotb_runner
@@ -280,6 +367,8 @@ def child(spec):
     for path in (str(REPO), str(REPO / "dv"), spec["module_dir"]):
         if path not in sys.path:
             sys.path.insert(0, path)
+    if spec.get("list"):
+        return list_child(spec["module"])
     simulator = cocotb_runner.get_runner("verilator")
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{spec['seed']}"]
     if spec.get("coverage"):
@@ -323,30 +412,60 @@ def parse_results(path, run):
     return results
 
 
-def run_module(run, seed, test_filter, coverage=False):
-    test_dir = SIM_ROOT / run.key / run.module.stem
+def test_dir_of(run, test=""):
+    if not test:
+        return SIM_ROOT / run.key / run.module.stem
+    return SIM_ROOT / run.key / re.sub(r"[^\w=.-]", "_", test)
+
+
+def cocotb_spec(run, seed, test_dir, test_filter):
+    return {
+        "module": run.module.stem,
+        "module_dir": str(run.module.parent),
+        "toplevel": run.toplevel,
+        "build_dir": str(SIM_ROOT / run.key),
+        "test_dir": str(test_dir),
+        "results": str(test_dir / "results.xml"),
+        "seed": seed,
+        "test_filter": test_filter or None,
+        "build": run.builds[0],
+    }
+
+
+def module_env(run):
+    return dict(os.environ, RSL_BUILD=run.builds[0], PYTHONPATH=os.pathsep.join([str(run.module.parent), str(REPO / "dv"), str(REPO)]))
+
+
+def list_tests(run, seed):
+    """Full names and skip flags of the tests in a cocotb module, or None when they cannot be listed."""
+    test_dir = SIM_ROOT / run.key / (run.module.stem + ".list")
     test_dir.mkdir(parents=True, exist_ok=True)
+    spec = dict(cocotb_spec(run, seed, test_dir, ""), list=True)
+    command = [sys.executable, str(Path(__file__).resolve()), "--child", json.dumps(spec)]
+    if execute(command, 300, test_dir / "list.log", module_env(run)) != 0:
+        return None
+    lines = (test_dir / "list.log").read_text(errors="replace").splitlines()
+    tests = [tuple(json.loads(line[5:])) for line in lines if line.startswith("test ")]
+    return tests or None
+
+
+def run_module(run, seed, test_filter, coverage=False, test=""):
+    """Runs a module, or only its test with the full name test, in a test directory of its own."""
+    test_dir = test_dir_of(run, test)
+    test_dir.mkdir(parents=True, exist_ok=True)
+    if test:
+        test_filter = "^" + re.escape(test) + "$"
     results_path = test_dir / "results.xml"
     results_path.unlink(missing_ok=True)
     log_path = test_dir / "run.log"
-    env = dict(os.environ, RSL_BUILD=run.builds[0], PYTHONPATH=os.pathsep.join([str(run.module.parent), str(REPO / "dv"), str(REPO)]))
+    env = module_env(run)
 
     if run.kind == "pytest":
         command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", f"--junitxml={results_path}", str(run.module)]
         if test_filter:
             command += ["-k", test_filter]
     else:
-        spec = {
-            "module": run.module.stem,
-            "module_dir": str(run.module.parent),
-            "toplevel": run.toplevel,
-            "build_dir": str(SIM_ROOT / run.key),
-            "test_dir": str(test_dir),
-            "results": str(results_path),
-            "seed": seed,
-            "test_filter": test_filter or None,
-            "build": run.builds[0],
-        }
+        spec = cocotb_spec(run, seed, test_dir, test_filter)
         if coverage:
             spec["coverage"] = str(test_dir / "coverage.dat")
             (test_dir / "coverage.dat").unlink(missing_ok=True)
@@ -397,7 +516,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the runs without building")
     cores = len(os.sched_getaffinity(0))
     parser.add_argument("--jobs", type=int, default=min(cores, 4), help="compile jobs per model")
-    parser.add_argument("--parallel", type=int, default=max(1, cores // 4), help="models built and run at once")
+    parser.add_argument("--parallel", type=int, default=cores, help="builds and test processes at once")
     parser.add_argument("--seed", default="1", help="seed for cocotb and for the initial state of the model")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per module in seconds")
     parser.add_argument("--long", action="store_true", help="set RSL_LONG=1 for the long variants that CI leaves out")
@@ -437,34 +556,76 @@ def main():
     groups = {}
     for run in runs:
         groups.setdefault(run.key, []).append(run)
+    test_times, module_times = read_times()
+    order = {id(run): index for index, run in enumerate(runs)}
+    outcomes, data_files = [], []
+    scheduler = Scheduler(args.parallel)
+    began = time.monotonic()
 
-    def run_group(group):
-        # Modules that share a model run one after another, once it is built
-        first = group[0]
-        error = ""
-        if first.kind == "cocotb":
-            print(f"build  {first.key}  {first.toplevel} {dict(first.parameters)}", flush=True)
-            error = build_model(first, args.jobs, args.coverage)
-        outcome = []
+    def module_seconds(run):
+        return module_times.get((run.label, run.name), UNKNOWN_SECONDS)
+
+    def finish(run, part, outcome, seconds):
+        outcomes.append(((order[id(run)], part), outcome))
+        name = str(run.module.relative_to(REPO)) + (f"::{outcome[0].test}" if part[1] else "")
+        print(f"done   {run.label:11} {name}  {seconds:.0f} s", flush=True)
+
+    def run_part(run, part=(0, "")):
+        start = time.monotonic()
+        data_files.append((run, test_dir_of(run, part[1]) / "coverage.dat"))
+        finish(run, part, run_module(run, args.seed, test_filter, args.coverage, part[1]), time.monotonic() - start)
+
+    def run_split(run):
+        # Each test in a process of its own, so that one long module does not hold up the end of the run.
+        # A filter makes cocotb run a test that is marked skip, so the skip is honoured here instead.
+        tests = [(name, skip) for name, skip in list_tests(run, args.seed) or () if re.search(test_filter, name)]
+        if not tests:
+            return run_part(run)
+        for index, (name, skip) in enumerate(tests):
+            short = name.split(".", 1)[1]
+            if skip:
+                finish(run, (index, name), [Result(run, short, True, skipped=True)], 0.0)
+                continue
+            seconds = test_times.get((run.label, f"{run.name}.{short}"), UNKNOWN_SECONDS)
+            scheduler.add(seconds, lambda run=run, part=(index, name): run_part(run, part))
+
+    def start_runs(group):
         for run in group:
-            if error:
-                outcome.append(Result(run, "build", False, 0.0, error))
+            if run.kind == "cocotb" and module_seconds(run) >= SPLIT_SECONDS:
+                scheduler.add(module_seconds(run), lambda run=run: run_split(run))
             else:
-                print(f"run    {run.label:11} {run.module.relative_to(REPO)}", flush=True)
-                outcome += run_module(run, args.seed, test_filter, args.coverage)
-        return outcome
+                scheduler.add(module_seconds(run), lambda run=run: run_part(run))
 
-    with ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        outcomes = list(pool.map(run_group, groups.values()))
-    results = [result for outcome in outcomes for result in outcome]
+    def build_group(group):
+        first = group[0]
+        start = time.monotonic()
+        print(f"build  {first.key}  {first.toplevel} {dict(first.parameters)}", flush=True)
+        error = build_model(first, args.jobs, args.coverage)
+        print(f"built  {first.key}  {time.monotonic() - start:.0f} s{'  failed' if error else ''}", flush=True)
+        if not error:
+            return start_runs(group)
+        for run in group:
+            data_files.append((run, test_dir_of(run) / "coverage.dat"))
+            outcomes.append(((order[id(run)], (0, "")), [Result(run, "build", False, 0.0, error)]))
+
+    # Longest first: a model's build goes ahead of the runs shorter than its build and its longest run
+    for group in groups.values():
+        if group[0].kind == "cocotb":
+            scheduler.add(BUILD_SECONDS + max(map(module_seconds, group)), lambda group=group: build_group(group))
+        else:
+            start_runs(group)
+    scheduler.run()
+    print(f"\nsuite wall time {time.monotonic() - began:.0f} s")
+    results = [result for _, outcome in sorted(outcomes, key=lambda item: item[0]) for result in outcome]
 
     write_junit(results, SIM_ROOT / "results.xml")
+    write_times(results, SIM_ROOT / "test_times.txt")
     if args.coverage:
         # One list of data files per build, for a report per build. A filtered run adds to the list,
         # so that one module can be run again without the others.
         for build in args.build or BUILDS:
             manifest = SIM_ROOT / f"coverage_files_{build}.txt"
-            expected = [str((SIM_ROOT / run.key / run.module.stem / "coverage.dat").relative_to(REPO)) for run in runs if run.kind == "cocotb" and build in run.builds]
+            expected = sorted(str(path.relative_to(REPO)) for run, path in data_files if run.kind == "cocotb" and build in run.builds)
             if args.filter and manifest.exists():
                 expected = sorted(set(manifest.read_text().split()) | set(expected))
             manifest.write_text("".join(f"{path}\n" for path in expected))
