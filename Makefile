@@ -72,11 +72,11 @@ mutants-ci:
 	PYTHON=$(PYTHON) dv/mutants/run.sh --ci
 
 # Formal proofs. Every task runs, and any failed or undecided one fails the target.
-FORMAL_TASKS ?= framer:single framer:pair_lower framer:pair_upper framer:cover \
-	ingress:bmc ingress:bmc_no_midrun_reset ingress:cover \
-	align:bmc align:cover \
-	pair:prove pair:cover correction:prove correction:cover \
-	trim:bmc trim:cover offer:prove offer:cover
+# The list is longest first, so that the long proofs do not start last.
+FORMAL_TASKS ?= align:bmc ingress:bmc_no_midrun_reset ingress:cover trim:bmc align:cover \
+	offer:prove offer:cover ingress:bmc pair:prove correction:prove trim:cover \
+	framer:single framer:pair_lower framer:pair_upper framer:cover \
+	pair:cover correction:cover
 
 # FORMAL_PARALLEL tasks run at once, each on one core.
 FORMAL_PARALLEL ?= 1

@@ -10,7 +10,9 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc yices
+# Bitwuzla finishes the depth-54 check in about half the time yices takes
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -G ACK_TIMEOUT=2 --top rsl_align_formal rsl_pkg.sv rsl_sync.sv rsl_align_if.sv rsl_sysref_if.sv rsl_csr_if.sv rsl_align_setup.sv rsl_timebase.sv rsl_align_fsm.sv rsl_align_formal.sv
