@@ -521,6 +521,7 @@ def main():
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per module in seconds")
     parser.add_argument("--long", action="store_true", help="set RSL_LONG=1 for the long variants that CI leaves out")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage into build/coverage, pytest modules still run")
+    parser.add_argument("--no-split", action="store_true", help="run every module in one process, which stops at the first failed assertion")
     parser.add_argument("--child", help=argparse.SUPPRESS)
     args = parser.parse_args()
 
@@ -591,7 +592,7 @@ def main():
 
     def start_runs(group):
         for run in group:
-            if run.kind == "cocotb" and module_seconds(run) >= SPLIT_SECONDS:
+            if run.kind == "cocotb" and module_seconds(run) >= SPLIT_SECONDS and not args.no_split:
                 scheduler.add(module_seconds(run), lambda run=run: run_split(run))
             else:
                 scheduler.add(module_seconds(run), lambda run=run: run_part(run))

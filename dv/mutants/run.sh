@@ -55,10 +55,11 @@ for id in "${ids[@]}"; do
   MUTANT_TEXT=$new awk -v target="$line" 'NR == target { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["MUTANT_TEXT"]; next } { print }' \
     "$file" > "$copy/$file"
 
-  # Test column: run.py filter, optionally prefixed by a build (small:test_ingress::test_overflow)
+  # Test column: run.py filter, optionally prefixed by a build (small:test_ingress::test_overflow).
+  # The module runs in one process, so that a killed mutant stops at its first failed assertion.
   case $test in
-    small:* | large:*) arguments=(--build "${test%%:*}" --filter "${test#*:}") ;;
-    *) arguments=(--filter "$test") ;;
+    small:* | large:*) arguments=(--no-split --build "${test%%:*}" --filter "${test#*:}") ;;
+    *) arguments=(--no-split --filter "$test") ;;
   esac
   (cd "$copy" && timeout --kill-after=10 "$limit" "$python" dv/run.py "${arguments[@]}" > mutant.log 2>&1)
   code=$?
