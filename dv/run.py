@@ -28,10 +28,11 @@ COVERAGE_ROOT = REPO / "build" / "coverage"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 MODULE_KEYS = ("TOPLEVEL", "SOURCES", "PARAMETERS", "BUILDS", "EXTRA_SOURCES", "TIMEOUT")
 
-# Scheduling estimates in seconds
+# Scheduling estimates in seconds, and the cores that one model build keeps busy on average
 BUILD_SECONDS = 120.0
 UNKNOWN_SECONDS = 20.0
 SPLIT_SECONDS = 30.0
+BUILD_CORES = 2
 
 
 @dataclass
@@ -270,41 +271,53 @@ def write_times(results, path):
 
 
 class Scheduler:
-    """Worker threads that take the ready task with the highest priority. A task may add tasks."""
+    """Worker threads that take the ready task with the highest priority that fits the free cores.
+    A task may add tasks."""
 
-    def __init__(self, workers):
-        self.workers = workers
+    def __init__(self, cores):
+        self.cores = self.free = cores
         self.ready = []
         self.order = itertools.count()
         self.pending = 0
         self.errors = []
         self.condition = threading.Condition()
 
-    def add(self, priority, task):
+    def add(self, priority, task, weight=1):
         with self.condition:
-            heapq.heappush(self.ready, (-priority, next(self.order), task))
+            heapq.heappush(self.ready, (-priority, next(self.order), min(weight, self.cores), task))
             self.pending += 1
-            self.condition.notify()
+            self.condition.notify_all()
+
+    def take(self):
+        for item in sorted(self.ready):
+            if item[2] <= self.free:
+                self.ready.remove(item)
+                heapq.heapify(self.ready)
+                self.free -= item[2]
+                return item
+        return None
 
     def work(self):
         while True:
             with self.condition:
-                while not self.ready and self.pending:
+                item = self.take()
+                while item is None and self.pending:
                     self.condition.wait()
-                if not self.ready:
+                    item = self.take()
+                if item is None:
                     return
-                _, _, task = heapq.heappop(self.ready)
             try:
-                task()
+                item[3]()
             except Exception as error:
                 self.errors.append(error)
             finally:
                 with self.condition:
+                    self.free += item[2]
                     self.pending -= 1
                     self.condition.notify_all()
 
     def run(self):
-        threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        threads = [threading.Thread(target=self.work) for _ in range(self.cores)]
         for thread in threads:
             thread.start()
         for thread in threads:
@@ -516,7 +529,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the runs without building")
     cores = len(os.sched_getaffinity(0))
     parser.add_argument("--jobs", type=int, default=min(cores, 4), help="compile jobs per model")
-    parser.add_argument("--parallel", type=int, default=cores, help="builds and test processes at once")
+    parser.add_argument("--parallel", type=int, default=cores, help="cores for builds and test processes")
     parser.add_argument("--seed", default="1", help="seed for cocotb and for the initial state of the model")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per module in seconds")
     parser.add_argument("--long", action="store_true", help="set RSL_LONG=1 for the long variants that CI leaves out")
@@ -590,9 +603,12 @@ def main():
             seconds = test_times.get((run.label, f"{run.name}.{short}"), UNKNOWN_SECONDS)
             scheduler.add(seconds, lambda run=run, part=(index, name): run_part(run, part))
 
+    def split(run):
+        return run.kind == "cocotb" and module_seconds(run) >= SPLIT_SECONDS and not args.no_split
+
     def start_runs(group):
         for run in group:
-            if run.kind == "cocotb" and module_seconds(run) >= SPLIT_SECONDS and not args.no_split:
+            if split(run):
                 scheduler.add(module_seconds(run), lambda run=run: run_split(run))
             else:
                 scheduler.add(module_seconds(run), lambda run=run: run_part(run))
@@ -609,10 +625,16 @@ def main():
             data_files.append((run, test_dir_of(run) / "coverage.dat"))
             outcomes.append(((order[id(run)], (0, "")), [Result(run, "build", False, 0.0, error)]))
 
-    # Longest first: a model's build goes ahead of the runs shorter than its build and its longest run
+    def longest(run):
+        if not split(run):
+            return module_seconds(run)
+        return max((seconds for (label, name), seconds in test_times.items() if label == run.label and name.startswith(run.name + ".")), default=UNKNOWN_SECONDS)
+
+    # Longest path first: a build goes ahead of the runs shorter than itself and the longest run it leads to.
+    # Compiler jobs would otherwise outnumber the cores several times over in the first minutes.
     for group in groups.values():
         if group[0].kind == "cocotb":
-            scheduler.add(BUILD_SECONDS + max(map(module_seconds, group)), lambda group=group: build_group(group))
+            scheduler.add(BUILD_SECONDS + max(map(longest, group)), lambda group=group: build_group(group), BUILD_CORES)
         else:
             start_runs(group)
     scheduler.run()
