@@ -78,7 +78,8 @@ FORMAL_TASKS ?= align:bmc ingress:bmc_no_midrun_reset ingress:cover trim:bmc ali
 	framer:single framer:pair_lower framer:pair_upper framer:cover \
 	pair:cover correction:cover
 
-# FORMAL_PARALLEL tasks run at once, each on one core.
+# FORMAL_PARALLEL tasks run at once, each on one core. Each task gets a session of its own, because
+# the kernel shares the cores between sessions and every test process of make test has its own.
 FORMAL_PARALLEL ?= 1
 
 formal:
@@ -89,7 +90,7 @@ formal:
 formal-task-%:
 	@job='$*'; unit=$${job%%@*}; task=$${job#*@}; log=build/formal/$${unit}_$${task}.log; \
 	start=$$(date +%s); \
-	sby -f -d build/formal/$${unit}_$${task} dv/formal/$${unit}.sby $${task} > $$log 2>&1; \
+	setsid -w sby -f -d build/formal/$${unit}_$${task} dv/formal/$${unit}.sby $${task} > $$log 2>&1; \
 	result=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-); \
 	echo "formal $${unit}:$${task}: $${result:-no result} ($$(( $$(date +%s) - start )) s)"; \
 	grep -q 'DONE (PASS' $$log

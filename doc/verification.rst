@@ -24,7 +24,7 @@ command                                    what it does
 =========================================  ====================================================
 ``make test``                              the suites of both builds, without coverage
 ``make test COVERAGE=1``                   the same runs on models built with line and user
-                                           coverage, keeping one data file per test module
+                                           coverage, keeping one data file per test process
 ``make coverage RERUN=0``                  one report per build from the data that
                                            ``make test COVERAGE=1`` left
 ``make coverage``                          runs the suites with coverage first, then reports
@@ -34,6 +34,20 @@ command                                    what it does
 CI runs ``make test COVERAGE=1`` and then ``make coverage RERUN=0``, so the
 suite runs once. A failing test still fails ``make test``. The coverage flow,
 its exclusions and its failure rules are in the Coverage document.
+
+``dv/run.py`` builds each model once and keeps every core busy with builds and
+test processes, taking the longest first. A build counts as two cores, which is
+what a Verilator build at ``-j 4`` uses on average. The order comes from
+``dv/test_times.txt``, the test times of an earlier full run. A module that
+took 30 s or more in that run is split, and each of its tests runs in a
+process of its own, so a long module cannot hold up the end of the suite. A
+test that is marked skip for the build is reported as skipped without a
+process, because cocotb runs a skipped test when it is selected by name. A
+module that the table does not know runs whole. Every run writes its own
+``test_times.txt`` beside its results, and copying that file over
+``dv/test_times.txt`` refreshes the order. ``make mutants-ci`` keeps each
+module in one process, so a killed mutant stops at its first failed
+assertion.
 
 ``make coverage`` fails for a build when any of these holds:
 

@@ -330,6 +330,32 @@ class Scheduler:
 
 
 def build_model(run, jobs, coverage=False):
+    """Builds in a session of its own, like the test processes. The kernel shares the cores between
+    sessions, so a build left in the session of this script would get one test's share at most."""
+    build_dir = SIM_ROOT / run.key
+    build_dir.mkdir(parents=True, exist_ok=True)
+    spec = {"toplevel": run.toplevel, "sources": run.sources, "parameters": run.parameters, "jobs": jobs, "coverage": coverage, "sim_root": str(SIM_ROOT)}
+    command = [sys.executable, str(Path(__file__).resolve()), "--build-child", json.dumps(spec)]
+    error_path = build_dir / "build_error.txt"
+    error_path.unlink(missing_ok=True)
+    if execute(command, None, build_dir / "build_child.log") == 0:
+        return ""
+    if error_path.exists():
+        return error_path.read_text(errors="replace").strip()
+    return "\n".join(["the build stopped without a message"] + (build_dir / "build_child.log").read_text(errors="replace").splitlines()[-15:])
+
+
+def build_child(spec):
+    global SIM_ROOT
+    SIM_ROOT = Path(spec["sim_root"])
+    run = Run(REPO, "cocotb", spec["toplevel"], tuple(spec["sources"]), tuple(map(tuple, spec["parameters"])))
+    error = build_in_process(run, spec["jobs"], spec["coverage"])
+    if error:
+        (SIM_ROOT / run.key / "build_error.txt").write_text(error)
+    return 1 if error else 0
+
+
+def build_in_process(run, jobs, coverage=False):
     try:
         from cocotb_tools import runner as cocotb_runner
     except ImportError as error:
@@ -536,11 +562,14 @@ def main():
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage into build/coverage, pytest modules still run")
     parser.add_argument("--no-split", action="store_true", help="run every module in one process, which stops at the first failed assertion")
     parser.add_argument("--child", help=argparse.SUPPRESS)
+    parser.add_argument("--build-child", help=argparse.SUPPRESS)
     args = parser.parse_args()
 
     if args.child:
         child(json.loads(args.child))
         return 0
+    if args.build_child:
+        return build_child(json.loads(args.build_child))
     if args.long:
         os.environ["RSL_LONG"] = "1"
 
