@@ -349,6 +349,10 @@ def build_child(spec):
     global SIM_ROOT
     SIM_ROOT = Path(spec["sim_root"])
     run = Run(REPO, "cocotb", spec["toplevel"], tuple(spec["sources"]), tuple(map(tuple, spec["parameters"])))
+
+    # Verilator compiles the models at -Os, which spends more than ten minutes of one core on a single file
+    # of the large coverage model. At -O1 that file takes seconds and the tests run about 5% slower.
+    os.environ["MAKEFLAGS"] = (os.environ.get("MAKEFLAGS", "") + " OPT_FAST=-O1").strip()
     error = build_in_process(run, spec["jobs"], spec["coverage"])
     if error:
         (SIM_ROOT / run.key / "build_error.txt").write_text(error)
