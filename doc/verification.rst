@@ -49,6 +49,15 @@ module that the table does not know runs whole. Every run writes its own
 module in one process, so a killed mutant stops at its first failed
 assertion.
 
+Every model build, test process and proof runs in a session of its own.
+With autogroup scheduling, which most distributions turn on, Linux shares the
+cores between sessions before it shares them between processes, so a build or
+a proof left in the session of ``make`` would get no more than one test's
+share while eight tests run. The models are compiled at
+``-O1`` instead of Verilator's ``-Os``. At ``-Os`` one file of the large
+coverage model takes more than ten minutes of one core, while the tests run
+only about 5% faster than at ``-O1``.
+
 ``make coverage`` fails for a build when any of these holds:
 
 - lines or branches of ``rtl/core`` and ``rtl/lib`` are below 90%,
