@@ -51,9 +51,9 @@ calibration in `doc/calibration.rst`. The design review table is in
 | `make pnr` | the OpenROAD flow unit by unit, `UNIT=name` for one (not in CI) |
 | `make gate` | the reset-from-X check and one top-level test on the small build's netlist in Icarus (not in CI) |
 
-CI runs `bash .ci/run`. It installs the Python packages it uses into a
-virtual environment, runs `make lint`, runs `make test COVERAGE=1` on both
-builds with `make formal` beside it, then `make elab`,
+CI runs `bash .ci/run`. It starts `make formal`, installs the Python
+packages it uses into a virtual environment while the proofs run, runs
+`make lint` and `make test COVERAGE=1` on both builds, then `make elab`,
 `make coverage RERUN=0` and `make mutants-ci`. The test command is
 `make test`. Tests listed in `dv/known_issues.txt` run and are reported but do
 not fail the run. Both builds read the design sources from
@@ -131,7 +131,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | layout of channel / register block / SYSREF and alignment units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 43 minutes (2,576 s): suite with coverage 35 min, formal 36 min beside it, mutants 6 min; a synthesis ran on the same machine for part of it | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 28 minutes (1,677 s): suite with coverage 16 min, formal 4 min beside it, mutants 10 min. Layout, synthesis and other simulations ran on the same machine throughout, at a load average of 20 to 30 | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
