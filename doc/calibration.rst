@@ -89,7 +89,7 @@ the window and its update.
 When a set stops running, its verdict, its overload flag and its squares
 window are dropped before the next window is requested, so after it runs
 again it makes no update before its next qualifier window. It keeps its
-state, gears, settle counters, late count and partial skew average. For example, with channel 2g+1 held in ADC reset, the windows
+state, gears, settle counters, late count, trim stop state and partial skew average. For example, with channel 2g+1 held in ADC reset, the windows
 of group g take channel 2g alone at the rate that channel's own state asks
 for. When the reset ends, channel 2g+1 joins the next window that is
 requested after CH_RUNNING rises and updates again after the next qualifier
@@ -111,6 +111,7 @@ squares     SUM_k        u_k[n]
 squares     SQ_k         u_k[n] * y_k[n]
 squares     ALT_k        (-1)^n * u_k[n]
 adjacent    SUM_k        u_k[n]
+adjacent    SQ_k         u_k[n] * y_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
 qualifier   DSQ_k        (y_k[n+1] - y_k[n])^2
 qualifier   SSQ_k        (y_k[n+1] + y_k[n])^2
@@ -127,9 +128,12 @@ because it sums the weighted sample that SUM_k already uses. It is kept in
 the accumulator of ADJ_k, which squares windows leave idle, so each sub-ADC
 only gains a negated copy of the weighted sample and its register.
 
-The squares and adjacent windows use two multipliers per sub-ADC, one for
-u_k[n] and one for the product. The qualifier window uses the same two
+The squares window uses two multipliers per sub-ADC, one for u_k[n] and one
+for SQ_k. The adjacent window uses a third for its second product, so SQ_k
+and ADJ_k come from the same samples. The qualifier window uses the first two
 multipliers for its two squares. All multipliers are 17 x 17 bits signed.
+Every window clears the accumulators it uses when it starts, so the SQ_k that
+an update reads always belongs to the window just finished.
 
 Taper
 ~~~~~
@@ -156,10 +160,10 @@ squares and products, because in each sub-ADC's own spectrum the tone and its
 double then lie more than five window bins from DC. The measured figures are
 under Results.
 
-The taper costs one extra 17 x 17 multiplier per sub-ADC (4L per group
-instead of 2L, so 16 instead of 8 on the small build and 64 instead of 32 on
-the large build), the 512 x 16-bit table, and a 16-bit weight register per
-group. Weighting the product instead of the sample would need a third
+The taper costs one extra 17 x 17 multiplier per sub-ADC, the 512 x 16-bit
+table, and a 16-bit weight register per group. With the adjacent window's
+SQ_k, a group has 6L multipliers (24 on the small build, 96 on the large
+build). Weighting the product instead of the sample would need a third
 multiplier, because the sum needs the weighted sample anyway.
 
 Window rotation
@@ -344,10 +348,17 @@ Updates are made after squares and adjacent windows, for each reference set
 whose latest verdict is a pass and whose window is not frozen on its own
 (overload, or the band test in a squares window). Offsets
 update after both kinds. Gains and trims update after the adjacent window,
-from the squares window just before it and the adjacent window itself, so the
-gains and trims are the same in both. When that squares window made no
+from its own SQ_k and ADJ_k. When the squares window just before it made no
 update (frozen or overloaded), the gain and skew updates are skipped for the
-turn. Each update uses the present gear step of its quantity.
+turn, because the band test of that squares window has not passed. Each
+update uses the present gear step of its quantity.
+
+The gain and skew rules both take SQ_k from the adjacent window. The skew
+rule needs the powers and the products of the same samples, because the
+input noise in a power taken from another window does not cancel against
+the products. In pair mode near 0.48 of the merged rate that noise alone
+left the trims about 0.45 code rms from their targets, where one code is
+worth about -80 dBc.
 
 In every update sign(x) is -1, 0 or +1, and a sign within a deadband is 0.
 
@@ -375,8 +386,9 @@ Gain
 
 Skew
    The adjacent products measure the spacing between neighbours. We first
-   remove the gain mismatch from them with the powers of the squares window,
-   then turn spacings into positions, so every trim sees its own error::
+   remove the gain mismatch from them with the powers SQ_k of the same
+   window, then turn spacings into positions, so every trim sees its own
+   error::
 
        sh  = max(bitlength(sum SQ_j) - 16, 0)
        p   = (sum SQ_j) >> sh
@@ -405,29 +417,50 @@ Skew
    window where that limit would bite.
 
    At gear 3 the sequencer sums e_k over n = SKEW_AVERAGE adjacent windows
-   (0 acts as 1) and moves the trims once per sum, with a deadband. The turns
-   in between make no trim change. Every window of the sum adds its own share
-   to the band, with p, c and sh of that window::
+   (0 acts as 1) and moves the trims once per sum. The turns in between make
+   no trim change. A plain sign of the sum would keep every trim whose target
+   lies between two codes stepping back and forth between them, and near
+   0.48 fs one code alternating between neighbours is already -75.2 dBc on
+   the small build. So each trim stops on the nearer of the two codes around
+   its target, judged by comparing the size of the sum on either side. With
+   a_k the sum, s = sign(a_k) and m = lead8(|a_k|), where lead8(x) clears
+   every bit of x below its eight leading bits (x itself when x < 256), each
+   sub-ADC keeps the direction d_k of its last move (-1, 0 or +1), the size
+   l_k of the sum that made it, and a hold size h_k (0 when not held)::
 
-       a_k = sum of e_k over the n windows
-       B   = sum over the n windows of max((Lr * (p - c) * p << sh) >> 16, 0)
-       s_k = sign(a_k) if |a_k| > B, else 0
+       if s == 0:                 s_k = 0
+       elif h_k != 0:             if m > h_k:  s_k = s,  h_k = 0,  d_k = s,  l_k = m
+                                  else:        s_k = 0
+       elif s == -d_k:            if m > l_k:  s_k = s,  h_k = m
+                                  else:        s_k = 0,  h_k = l_k
+       else:                      s_k = s,  d_k = s,  l_k = m
        trim_k += step * s_k
 
-   Near 0.48 fs one adjacent window estimates a skew to about one code rms at
-   0.5 LSB rms input noise. One trim code alternating between neighbours is
-   already -75.2 dBc there on the small build, so without the band the trims
-   spend the spur budget dithering on noise. For a tone at phase step theta
-   per sample, p - c is about p (1 - cos(theta)), so the band is wide only
-   near fs/2. On the small build it is about 0.7 code at 0.48 fs, 0.3 code at
-   0.44 fs and below 0.2 code from 0.02 to 0.4 fs, and on the large build
-   half of that. ``make test`` checks these widths on the reference model
-   (``test_skew_band_width``). An alternating trim error as wide as the band
-   is about -78 dBc at 0.48 fs. A band of fixed size in e_k (p^2 instead of (p - c) * p) would
-   span a dozen codes at 0.02 fs, where the trims could then drift unseen and
-   show up as soon as the signal moves up in frequency. Since each window
-   adds its own share, a change of power within the n windows scales the
-   band and the sum alike.
+   A trim that is told to step back to the code it just left does so only
+   when the sum here is larger than it was there, and in both cases it is
+   then held on the code with the smaller sum. It moves again only when a
+   sum exceeds the one it was held against, which happens when the target
+   moves, for example under drift. Only the sign and the first eight
+   significant bits of a sum take part, so the state is 2 + 2 x 15 bits per
+   sub-ADC (eight leading bits and a 7-bit bit length for each size).
+
+   Take a trim whose target is 0.3 code above code 100. At code 100 the
+   sum reads +0.3 units and the trim moves up (d = +1, l = 0.3). At 101 it
+   reads -0.7, larger than 0.3, so the trim steps back to 100 and is held
+   against 0.7. Back at 100 the sum reads +0.3 again, not above 0.7, so the
+   trim stays. Noise of a fraction of a code changes the sums but rarely
+   lifts one above the size it is held against.
+
+   The stop state of every sub-ADC clears when its set restarts in ACQUIRE
+   and at every skew update made below gear 3. A stop sign of 0 counts as a
+   settle event. Re-centering and the limits below apply to the moves as
+   they come out of the rule, and a move changed by them does not change d,
+   l or h.
+
+   Note that the sizes scale with the input power and with the estimator's
+   sensitivity, which falls toward 0.02 fs. A change of input level or
+   frequency can therefore release a held trim or hold it longer. The trim
+   then settles again within a few updates.
 
 Re-centering
    Sign-sign updates against a mean leave the common mode unobserved, so after
@@ -612,7 +645,7 @@ CAL_CTRL            ENABLE and HOLD act at once. WINDOW_LOG2, TRACK_INTERVAL and
 CAL_GEAR_OFFSET     offset steps of gears 0 to 3, quarter LSB (16, 4, 2, 1)
 CAL_GEAR_GAIN       gain steps, Q2.14 LSB (64, 16, 4, 1)
 CAL_GEAR_SKEW       trim steps, codes (8, 4, 2, 1)
-CAL_REVERSALS       SHIFT (4) and CONVERGE (8) settle events, SKEW_AVERAGE (4)
+CAL_REVERSALS       SHIFT (4) and CONVERGE (8) settle events, SKEW_AVERAGE (2)
 CAL_QUAL_OVR        overrange count per window and reference set (16)
 CAL_QUAL_POWER      mean-removed mean square in LSB^2 (256)
 CAL_QUAL_TONE       c in Q0.16 (65503)

@@ -619,7 +619,7 @@ offset name             type  fields
 0x10   CAL_REVERSALS    RWS   [7:0] reversals per gear shift (4),
                               [15:8] reversals at gear 3 for convergence (8),
                               [19:16] SKEW_AVERAGE, adjacent windows summed
-                              per trim move at gear 3 (4, 0 acts as 1)
+                              per trim move at gear 3 (2, 0 acts as 1)
 0x14   CAL_QUAL_OVR     RWS   [15:0] overrange count per window and reference
                               set above which the window is frozen (16)
 0x18   CAL_QUAL_POWER   RWS   [31:0] mean square in LSB squared, each
