@@ -9,7 +9,7 @@ OFFSET_MIN = -512
 OFFSET_MAX = 511
 GAIN_MAX = 65535
 SKEW_STEP_MAX = 15  # skew gear steps above this act as this
-SKEW_BAND_SHIFT = 16  # gear-3 skew deadband, about 0.7 code at 0.48 fs of the small build
+STOP_BITS = 8  # leading bits of a gear-3 sum that the trim stop compares
 GAIN_UNITY = 16384
 OUT_MIN = -32768
 OUT_MAX = 32767
@@ -88,6 +88,12 @@ def sign(value):
     return (value > 0) - (value < 0)
 
 
+def leading(value):
+    """value with every bit below its STOP_BITS leading bits cleared."""
+    drop = max(value.bit_length() - STOP_BITS, 0)
+    return value >> drop << drop
+
+
 def deadband_sign(value, band):
     """Sign of value, zero when |value| <= band."""
     return sign(value) if abs(value) > band else 0
@@ -102,6 +108,7 @@ class WindowStats:
     ovr: list
     total: list = field(default_factory=list)  # taper-weighted sum, squares and adjacent windows
     product: list = field(default_factory=list)  # weighted square or weighted adjacent product
+    square: list = field(default_factory=list)  # weighted square of the adjacent window
     alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
@@ -143,6 +150,8 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     other = block if kind == SQUARES else following
     stats.total = [int(v) for v in weighted.sum(axis=0)]
     stats.product = [int(v) for v in (weighted * other).sum(axis=0)]
+    if kind == ADJACENT:
+        stats.square = [int(v) for v in (weighted * block).sum(axis=0)]
     if kind == SQUARES:
         alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
         stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
@@ -191,7 +200,7 @@ class CalConfig:
     gear_skew: tuple = (8, 4, 2, 1)
     rev_shift: int = 4
     rev_converge: int = 8
-    skew_average: int = 4
+    skew_average: int = 2
     qual_ovr: int = 16
     qual_power: int = 256
     qual_tone_c: int = 65503
@@ -225,7 +234,12 @@ class ReferenceSet:
         self.squares = None
         self.skew_sum = [0] * self.lanes
         self.skew_count = 0
-        self.skew_band = 0
+        self.clear_stop()
+
+    def clear_stop(self):
+        self.stop_direction = [0] * self.lanes
+        self.stop_left = [0] * self.lanes
+        self.stop_hold = [0] * self.lanes
 
     @property
     def frozen(self):
@@ -282,11 +296,11 @@ class ReferenceSet:
         self.offset = [min(max(o, OFFSET_MIN), OFFSET_MAX) for o in value]
         self._count("offset", signs, config, shifting)
 
-    def update_gain(self, stats, config, shifting):
+    def update_gain(self, powers, config, shifting):
         step = config.gear_gain[self.gear["gain"]]
-        total = sum(stats.product)
+        total = sum(powers)
         band = (step * total) >> 14
-        signs = [deadband_sign(self.lanes * p - total, band) for p in stats.product]
+        signs = [deadband_sign(self.lanes * p - total, band) for p in powers]
         value = [g - step * s for g, s in zip(self.gain, signs)]
         common = sum(value) - self.lanes * GAIN_UNITY
         if abs(common) >= self.lanes * step:
@@ -294,10 +308,10 @@ class ReferenceSet:
         self.gain = [min(max(g, 0), GAIN_MAX) for g in value]
         self._count("gain", signs, config, shifting)
 
-    def skew_errors(self, stats, squares):
-        """Position errors e_k of one adjacent window and the window's share of the gear-3 band."""
+    def skew_errors(self, stats):
+        """Position errors e_k of one adjacent window, from its own products and squares."""
         corr = stats.product
-        power = squares.product
+        power = stats.square
         n = self.lanes
         shift = max(sum(power).bit_length() - 16, 0)
         p = sum(power) >> shift
@@ -308,30 +322,52 @@ class ReferenceSet:
         for k in range(1, n):
             position[k] = position[k - 1] + n * spacing[k - 1] - total
         mean = sum(position)
-        error = [n * e - mean for e in position]
-        band = max((n * (p - c) * p << shift) >> SKEW_BAND_SHIFT, 0)
-        return error, band
+        return [n * e - mean for e in position]
 
-    def update_skew(self, stats, squares, config, shifting):
+    def stop_signs(self, sums):
+        """Gear-3 signs that stop every trim on the nearer of the two codes around its target."""
+        signs = []
+        for k, total in enumerate(sums):
+            s, size = sign(total), leading(abs(total))
+            if s == 0:
+                signs.append(0)
+            elif self.stop_hold[k]:
+                if size > self.stop_hold[k]:
+                    self.stop_hold[k] = 0
+                    self.stop_direction[k], self.stop_left[k] = s, size
+                    signs.append(s)
+                else:
+                    signs.append(0)
+            elif s == -self.stop_direction[k]:
+                if size > self.stop_left[k]:
+                    self.stop_hold[k] = size
+                    signs.append(s)
+                else:
+                    self.stop_hold[k] = self.stop_left[k]
+                    signs.append(0)
+            else:
+                self.stop_direction[k], self.stop_left[k] = s, size
+                signs.append(s)
+        return signs
+
+    def update_skew(self, stats, config, shifting):
         """Returns True when a trim was clamped to the programmed range."""
         step = min(config.gear_skew[self.gear["skew"]], SKEW_STEP_MAX)
         n = self.lanes
-        error, band = self.skew_errors(stats, squares)
-        signs = [sign(e) for e in error]
+        error = self.skew_errors(stats)
         if self.gear["skew"] == LAST_GEAR:
             if config.skew_average > 1:
-                # A sum starts afresh whenever the count is zero, after a release as well
-                if self.skew_count == 0:
-                    self.skew_band = 0
                 self.skew_sum = [a + e for a, e in zip(self.skew_sum, error)]
-                self.skew_band += band
                 self.skew_count += 1
                 if self.skew_count < config.skew_average:
                     return False
-                error, band = self.skew_sum, self.skew_band
+                error = self.skew_sum
                 self.skew_sum = [0] * n
                 self.skew_count = 0
-            signs = [deadband_sign(e, band) for e in error]
+            signs = self.stop_signs(error)
+        else:
+            self.clear_stop()
+            signs = [sign(e) for e in error]
         move = [step * s for s in signs]
 
         # Re-centering, turned away from a limit that a trim sits at
@@ -514,8 +550,8 @@ class CalSequencer:
                     ref.squares = window
                 elif ref.squares is not None:
                     if config.gain_en:
-                        ref.update_gain(ref.squares, config, shifting)
-                    if config.skew_en and ref.update_skew(window, ref.squares, config, shifting):
+                        ref.update_gain(window.square, config, shifting)
+                    if config.skew_en and ref.update_skew(window, config, shifting):
                         events.add(IRQ_TRIM_RANGE)
             updated.append(done)
             reasons.append((ref.verdict or 0) | ref.window_reasons)

@@ -233,6 +233,7 @@ def untapered_stats(y, over, log2n, lanes, kind):
         ovr=[int(v) for v in np.asarray(over[:span]).reshape(count, lanes).sum(axis=0)],
         total=[int(v) for v in block.sum(axis=0)],
         product=[int(v) for v in (block * other).sum(axis=0)],
+        square=[int(v) for v in (block * block).sum(axis=0)] if kind == cal_model.ADJACENT else [],
     )
 
 
@@ -266,26 +267,3 @@ def steady(run, windows=16):
     return max(worst), states
 
 
-def band_in_codes(frequency, lanes=SMALL_LANES, rate=SMALL_RATE, moved=8):
-    """Gear-3 skew band of one window in trim codes, for a noise-free -1 dBFS tone.
-
-    One code is measured as the change of e_1 when sub-ADC 1 alone moves by moved codes.
-    """
-    count = 1 << 10
-
-    def errors(skews):
-        adc = analog.TiAdc(lanes, rate, [analog.Tone(TONE_AMPLITUDE, frequency, 0.7)], skews=skews)
-        codes, over = adc.words(count + 1)
-        y = cal_model.correct(codes.reshape(-1), 0, cal_model.GAIN_UNITY)
-        over = over.reshape(-1)
-        squares = cal_model.window_stats(y, over, 0, 10, lanes, cal_model.SQUARES)
-        adjacent = cal_model.window_stats(y, over, 0, 10, lanes, cal_model.ADJACENT)
-        ref = cal_model.ReferenceSet(lanes, [0] * lanes, [cal_model.GAIN_UNITY] * lanes, [0] * lanes)
-        return ref.skew_errors(adjacent, squares)
-
-    shifted = np.zeros(lanes)
-    shifted[1] = moved * analog.TRIM_STEP
-    error, band = errors(shifted)
-    still, _ = errors(np.zeros(lanes))
-    code = abs(error[1] - still[1]) / moved * lanes / (lanes - 1)
-    return band / code

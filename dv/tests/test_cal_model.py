@@ -34,13 +34,14 @@ def unity(codes):
     return cm.correct(codes, 0, cm.GAIN_UNITY)
 
 
-def stats_of(kind, total=None, product=None, log2n=10, ovr=None):
+def stats_of(kind, total=None, product=None, log2n=10, ovr=None, square=None):
     return cm.WindowStats(
         kind=kind,
         log2n=log2n,
         ovr=ovr or [0] * LANES,
         total=total or [0] * LANES,
         product=product or [0] * LANES,
+        square=(square or [1 << 30] * LANES) if kind == cm.ADJACENT else [],
     )
 
 
@@ -169,17 +170,16 @@ def test_recentering_keeps_the_mean():
     assert ref.offset == [40, 24, 24, 24]
 
     gain = cm.ReferenceSet(LANES, [0] * LANES, [16384 + 100] * LANES, [128] * LANES)
-    gain.update_gain(stats_of(cm.SQUARES, product=[1 << 30] * LANES), config, True)
+    gain.update_gain([1 << 30] * LANES, config, True)
     assert gain.gain == [16384 + 36] * LANES
 
 
 def test_trim_step_limit_and_clamp():
     config = cm.CalConfig(trim_min=100, trim_max=150)
     ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [149, 101, 150, 140])
-    squares = stats_of(cm.SQUARES, product=[1 << 30] * LANES)
     corr = [0, 1 << 28, 0, -(1 << 28)]
     before = list(ref.trim)
-    clamped = ref.update_skew(stats_of(cm.ADJACENT, product=corr), squares, config, True)
+    clamped = ref.update_skew(stats_of(cm.ADJACENT, product=corr), config, True)
     for old, new in zip(before, ref.trim):
         assert abs(new - old) <= config.gear_skew[0]
         assert config.trim_min <= new <= config.trim_max
@@ -187,42 +187,77 @@ def test_trim_step_limit_and_clamp():
 
 
 def spacing_stats(d, power=1 << 30):
-    """Squares and adjacent results whose skew errors are [-16pd, -16pd, 16pd, 16pd], with p = 2^15 and c = 0."""
-    squares = stats_of(cm.SQUARES, product=[power] * LANES)
-    adjacent = stats_of(cm.ADJACENT, product=[0, d, 0, -d])
-    return squares, adjacent
+    """Adjacent results whose skew errors are [-16pd, -16pd, 16pd, 16pd], with p = 2^15 and c = 0 at the default power."""
+    return stats_of(cm.ADJACENT, product=[0, d, 0, -d], square=[power] * LANES)
 
 
-@pytest.mark.parametrize("average", [1, 2])
-def test_skew_deadband_at_gear_3(average):
-    # Four equal powers of 2^30 give sh = 17 and p = 2^15, and c = 0, so each window adds
-    # (4 * p * p << 17) >> 16 = 8 p^2 to the band and 16 p d to |e_k|
+def stop_run(sizes, average=1, trims=None):
+    """Trim of sub-ADC 2 after each adjacent window whose d is the given multiple of p / 10, at gear 3."""
     p = 1 << 15
     config = cm.CalConfig(skew_average=average)
-    for d, expected in ((p // 2, [128] * LANES), (p // 2 + 1, [127, 127, 129, 129])):
-        ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
-        ref.gear["skew"] = cm.LAST_GEAR
-        for _ in range(average):
-            ref.update_skew(*reversed(spacing_stats(d)), config, False)
-        assert ref.trim == expected, (d, ref.trim)
-
-    # Below gear 3 there is no band
-    ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
-    ref.gear["skew"] = 2
-    ref.update_skew(*reversed(spacing_stats(1)), config, False)
-    assert ref.trim == [126, 126, 130, 130]
+    ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, trims or [128] * LANES)
+    ref.gear["skew"] = cm.LAST_GEAR
+    codes = []
+    for size in sizes:
+        ref.update_skew(spacing_stats(size * p // 10), config, False)
+        codes.append(ref.trim[2])
+    return codes, ref
 
 
-def test_skew_band_sums_the_windows():
-    # A loud window (band 32 p^2) with an error of 0.6 of its band, then a quiet one (band
-    # 8 p^2) without error. The sum 19.2 p^2 stays inside the summed band of 40 p^2.
+def test_stop_rule_holds_the_nearer_code():
+    # A target 0.3 code above 128 reads +3 at 128 and -7 at 129, so the trim steps up, steps
+    # back and is held at 128 against 7 until a sum of 8 releases it, as under drift
+    codes, _ = stop_run((3, -7, 3, 3, 6, 8))
+    assert codes == [129, 128, 128, 128, 128, 129]
+
+    # 0.7 code above 128 reads +7 at 128 and -3 at 129, so it stays at 129
+    codes, _ = stop_run((7, -3, -3, -3))
+    assert codes == [129, 129, 129, 129]
+
+
+def test_stop_rule_compares_eight_leading_bits():
+    assert cm.leading(0) == 0 and cm.leading(255) == 255 and cm.leading(256) == 256
+    assert cm.leading(257) == 256 and cm.leading(0x1FF) == 0x1FE and cm.leading((1 << 90) + 12345) == 1 << 90
+
+    # Sums that differ only below their eight leading bits count as equal, so the trim holds
     p = 1 << 15
+    config = cm.CalConfig(skew_average=1)
     ref = cm.ReferenceSet(LANES, [0] * LANES, [cm.GAIN_UNITY] * LANES, [128] * LANES)
     ref.gear["skew"] = cm.LAST_GEAR
-    config = cm.CalConfig(skew_average=2)
-    ref.update_skew(*reversed(spacing_stats(6 * p // 5, power=1 << 32)), config, False)
-    ref.update_skew(*reversed(spacing_stats(0)), config, False)
-    assert ref.trim == [128] * LANES
+    ref.update_skew(spacing_stats(p), config, False)
+    ref.update_skew(spacing_stats(-(p + 1)), config, False)
+    assert ref.trim[2] == 129 and ref.stop_hold[2] == ref.stop_left[2] != 0
+
+
+@pytest.mark.parametrize("average", [0, 1, 2, 3])
+def test_stop_rule_over_summed_windows(average):
+    # Only every n-th window moves a trim, from the sum of n windows
+    count = max(average, 1)
+    codes, _ = stop_run([4] * (2 * count), average)
+    assert codes == [128] * (count - 1) + [129] * count + [130]
+
+
+def test_stop_state_clears_below_gear_3_and_on_restart():
+    _, ref = stop_run((10, -5))
+    assert ref.stop_hold[2] != 0 and ref.trim[2] == 129
+    ref.gear["skew"] = 2
+    ref.update_skew(spacing_stats(0), cm.CalConfig(skew_average=1), False)
+    assert ref.stop_hold == [0] * LANES and ref.stop_direction == [0] * LANES and ref.stop_left == [0] * LANES
+    _, ref = stop_run((10,))
+    assert ref.stop_direction[2] == 1
+    ref.restart()
+    assert ref.stop_direction == [0] * LANES and ref.stop_left == [0] * LANES
+
+
+def test_gain_power_comes_from_the_adjacent_window():
+    # Sub-ADC 1 reads hot in the adjacent window, not in the squares window
+    seq = cm.CalSequencer(cm.CalConfig(offset_en=False, skew_en=False), LANES, sets=1)
+    seq.enable()
+    seq.step([passing_qual()])
+    seq.step([stats_of(cm.SQUARES, product=[1 << 30] * LANES)])
+    seq.step([stats_of(cm.ADJACENT, square=[1 << 30, (1 << 30) + (1 << 24), 1 << 30, 1 << 30])])
+    # e_1 = 3 * 2^24 is past the band of about 2^24, the others (-2^24) are just inside it
+    assert seq.sets[0].gain == [cm.GAIN_UNITY, cm.GAIN_UNITY - 64, cm.GAIN_UNITY, cm.GAIN_UNITY]
 
 
 def test_recentering_yields_at_a_limit():
@@ -234,7 +269,7 @@ def test_recentering_yields_at_a_limit():
         ref.gear["skew"] = cm.LAST_GEAR
         for name, value in changes.items():
             setattr(config, name, value)
-        clamped = ref.update_skew(*reversed(spacing_stats(d)), config, False)
+        clamped = ref.update_skew(spacing_stats(d), config, False)
         return ref.trim, clamped
 
     # Moves -1, -1, +1, +1 with the mean far above the center. Sub-ADC 0 sits at MIN and
@@ -717,9 +752,9 @@ def test_late_set_releases_its_partner():
 def test_gear_3_dither_over_consecutive_windows(tone):
     """Worst spur over 16 consecutive windows with 1 LSB rms noise, in ACQUIRE and in TRACK."""
     for seed in (1, 2, 3, 4):
+        # Windows 129 to 144 are held to the ACQUIRE target even when a set has converged by then
         run = cs.acquire(cs.Scenario(frequency=tone * FS, seed=seed, noise=1.0))
-        worst, states = cs.steady(run)
-        assert set(states) == {cm.ACQUIRE}
+        worst, _ = cs.steady(run)
         assert worst <= SPUR_TARGET, (seed, worst)
         while run.seq.state != cm.TRACK and run.seq.windows < 600:
             run.run_window()
@@ -805,11 +840,13 @@ def test_drift_at_a_low_tone_then_a_step_up():
         assert run.worst() <= TRACK_TARGET, (seed, run.worst())
 
 
-def test_skew_band_width():
-    """Width of the gear-3 band in trim codes, as given under Updates."""
-    small = {f: cs.band_in_codes(f * FS) for f in (0.02, 0.05, 0.2087, 0.3131, 0.4, 0.44, 0.48)}
-    assert 0.6 <= small[0.48] <= 0.8, small
-    assert small[0.44] <= 0.35, small
-    assert all(small[f] <= 0.2 for f in (0.02, 0.05, 0.2087, 0.3131, 0.4)), small
-    large = cs.band_in_codes(0.48 * cs.LARGE_RATE, cs.LARGE_LANES, cs.LARGE_RATE)
-    assert large <= 0.55 * small[0.48], large
+@pytest.mark.parametrize("pair", [False, True])
+@pytest.mark.parametrize("tone", [0.46, 0.47, 0.48])
+def test_large_build_spurs_over_seeds(tone, pair):
+    """Spur target on the large build near the top of the band, alone and in pair mode, over twelve seeds."""
+    rate = cs.LARGE_RATE * (2 if pair else 1)
+    worst = {}
+    for seed in range(1, 13):
+        scenario = cs.Scenario(frequency=tone * rate, seed=seed, lanes=cs.LARGE_LANES, rate=cs.LARGE_RATE, pair=pair)
+        worst[seed] = round(cs.acquire(scenario).worst(), 1)
+    assert max(worst.values()) <= SPUR_TARGET, worst
