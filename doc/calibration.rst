@@ -162,9 +162,10 @@ under Results.
 
 The taper costs one extra 17 x 17 multiplier per sub-ADC, the 512 x 16-bit
 table, and a 16-bit weight register per group. With the adjacent window's
-SQ_k, a group has 6L multipliers (24 on the small build, 96 on the large
-build). Weighting the product instead of the sample would need a third
-multiplier, because the sum needs the weighted sample anyway.
+SQ_k, a group has 6L multipliers, so 24 on the small build and 48 per group
+(96 in all) on the large build. We weight the sample rather than each
+product because the sum needs the weighted sample anyway, and one weighted
+sample then serves both products of the adjacent window.
 
 Window rotation
 ---------------
@@ -350,8 +351,7 @@ whose latest verdict is a pass and whose window is not frozen on its own
 update after both kinds. Gains and trims update after the adjacent window,
 from its own SQ_k and ADJ_k. When the squares window just before it made no
 update (frozen or overloaded), the gain and skew updates are skipped for the
-turn, because the band test of that squares window has not passed. Each
-update uses the present gear step of its quantity.
+turn. Each update uses the present gear step of its quantity.
 
 The gain and skew rules both take SQ_k from the adjacent window. The skew
 rule needs the powers and the products of the same samples, because the
@@ -426,14 +426,17 @@ Skew
    a_k the sum, s = sign(a_k) and m = lead8(|a_k|), where lead8(x) clears
    every bit of x below its eight leading bits (x itself when x < 256), each
    sub-ADC keeps the direction d_k of its last move (-1, 0 or +1), the size
-   l_k of the sum that made it, and a hold size h_k (0 when not held)::
+   l_k of the sum that made it, a hold size h_k (0 when not held) and a hold
+   count c_k::
 
-       if s == 0:                 s_k = 0
-       elif h_k != 0:             if m > h_k:  s_k = s,  h_k = 0,  d_k = s,  l_k = m
-                                  else:        s_k = 0
-       elif s == -d_k:            if m > l_k:  s_k = s,  h_k = m
-                                  else:        s_k = 0,  h_k = l_k
-       else:                      s_k = s,  d_k = s,  l_k = m
+       if s == 0:          s_k = 0
+       elif h_k != 0:      if m > h_k:  s_k = s,  h_k = 0,  d_k = s,  l_k = m
+                           else:        s_k = 0,  c_k += 1
+                                        if c_k == 16:  d_k = 0,  l_k = 0,  h_k = 0,  c_k = 0
+       elif s == -d_k:     c_k = 0
+                           if m > l_k:  s_k = s,  h_k = m
+                           else:        s_k = 0,  h_k = l_k
+       else:               s_k = s,  d_k = s,  l_k = m
        trim_k += step * s_k
 
    A trim that is told to step back to the code it just left does so only
@@ -441,8 +444,9 @@ Skew
    then held on the code with the smaller sum. It moves again only when a
    sum exceeds the one it was held against, which happens when the target
    moves, for example under drift. Only the sign and the first eight
-   significant bits of a sum take part, so the state is 2 + 2 x 15 bits per
-   sub-ADC (eight leading bits and a 7-bit bit length for each size).
+   significant bits of a sum take part, so the state is 2 + 2 x 15 + 4 bits
+   per sub-ADC (eight leading bits and a 7-bit bit length for each size, and
+   the count).
 
    Take a trim whose target is 0.3 code above code 100. At code 100 the
    sum reads +0.3 units and the trim moves up (d = +1, l = 0.3). At 101 it
@@ -451,16 +455,25 @@ Skew
    trim stays. Noise of a fraction of a code changes the sums but rarely
    lifts one above the size it is held against.
 
-   The stop state of every sub-ADC clears when its set restarts in ACQUIRE
-   and at every skew update made below gear 3. A stop sign of 0 counts as a
-   settle event. Re-centering and the limits below apply to the moves as
-   they come out of the rule, and a move changed by them does not change d,
-   l or h.
+   The sizes carry the scale of the sums, which grows with the window
+   length, the number of windows summed and the input power, and with the
+   estimator's sensitivity, which falls toward 0.02 fs. A size kept from
+   another scale could hold a trim for good after the input drops by 10 dB
+   or moves down in frequency. Three rules keep the state fresh:
 
-   Note that the sizes scale with the input power and with the estimator's
-   sensitivity, which falls toward 0.02 fs. A change of input level or
-   frequency can therefore release a held trim or hold it longer. The trim
-   then settles again within a few updates.
+   1. A held trim counts the gear-3 updates that leave it held. At the
+      16th its state clears, so its next update moves it with the plain
+      sign and measures a new size.
+   2. Each set remembers w and n of its last skew update. A skew update
+      with another w or n first drops the set's partial sum and clears its
+      stop state.
+   3. The stop state clears, with the partial sum, when HOLD clears, and
+      for a set when it restarts in ACQUIRE. It also clears at every skew
+      update made below gear 3.
+
+   The state follows s_k alone. Re-centering and the limits below act on
+   the move after the rule and never change d, l, h or the count. Settle
+   events count s_k once per sum, so the turns in between count nothing.
 
 Re-centering
    Sign-sign updates against a mean leave the common mode unobserved, so after
@@ -560,7 +573,7 @@ progress is discarded and a trim load in flight completes. CAL_CTRL.HOLD
 moves RUN to HOLD at once, discarding the window in progress. When HOLD
 clears, the group returns to RUN with every set in the state it left and
 starts with a qualifier window. Gears and settle counters are kept, and a
-partial skew average is dropped. HOLD wins when both bits are set.
+partial skew average and the trim stop state are dropped. HOLD wins when both bits are set.
 
 A set in ACQUIRE counts the windows that it finishes. Once it has finished
 512 windows in ACQUIRE since ENABLE rose (or since a pair-mode restart)

@@ -10,6 +10,7 @@ OFFSET_MAX = 511
 GAIN_MAX = 65535
 SKEW_STEP_MAX = 15  # skew gear steps above this act as this
 STOP_BITS = 8  # leading bits of a gear-3 sum that the trim stop compares
+STOP_HOLD_LIMIT = 16  # gear-3 updates a trim stays held before its stop state clears
 GAIN_UNITY = 16384
 OUT_MIN = -32768
 OUT_MAX = 32767
@@ -234,12 +235,14 @@ class ReferenceSet:
         self.squares = None
         self.skew_sum = [0] * self.lanes
         self.skew_count = 0
+        self.skew_scale = None
         self.clear_stop()
 
     def clear_stop(self):
         self.stop_direction = [0] * self.lanes
         self.stop_left = [0] * self.lanes
         self.stop_hold = [0] * self.lanes
+        self.stop_count = [0] * self.lanes
 
     @property
     def frozen(self):
@@ -337,8 +340,13 @@ class ReferenceSet:
                     self.stop_direction[k], self.stop_left[k] = s, size
                     signs.append(s)
                 else:
+                    # A hold that lasts forgets its sizes, which may belong to another input level
+                    self.stop_count[k] += 1
+                    if self.stop_count[k] == STOP_HOLD_LIMIT:
+                        self.stop_direction[k], self.stop_left[k], self.stop_hold[k], self.stop_count[k] = 0, 0, 0, 0
                     signs.append(0)
             elif s == -self.stop_direction[k]:
+                self.stop_count[k] = 0
                 if size > self.stop_left[k]:
                     self.stop_hold[k] = size
                     signs.append(s)
@@ -355,6 +363,14 @@ class ReferenceSet:
         step = min(config.gear_skew[self.gear["skew"]], SKEW_STEP_MAX)
         n = self.lanes
         error = self.skew_errors(stats)
+
+        # Sums and sizes of another window length or average count are dropped
+        scale = (stats.log2n, max(config.skew_average, 1))
+        if self.skew_scale is not None and scale != self.skew_scale:
+            self.clear_stop()
+            self.skew_sum = [0] * n
+            self.skew_count = 0
+        self.skew_scale = scale
         if self.gear["skew"] == LAST_GEAR:
             if config.skew_average > 1:
                 self.skew_sum = [a + e for a, e in zip(self.skew_sum, error)]
@@ -460,6 +476,7 @@ class CalSequencer:
                 ref.squares = None
                 ref.skew_sum = [0] * ref.lanes
                 ref.skew_count = 0
+                ref.clear_stop()
 
     def set_running(self, index, running, enabled=True):
         """A set starts or stops running, as its channels' CH_ENABLE and CH_RUNNING say."""

@@ -249,6 +249,39 @@ def test_stop_state_clears_below_gear_3_and_on_restart():
     assert ref.stop_direction == [0] * LANES and ref.stop_left == [0] * LANES
 
 
+def test_stop_state_clears_after_sixteen_held_updates():
+    codes, ref = stop_run((3, -7) + (3,) * 16 + (3, -7))
+    assert codes == [129, 128] + [128] * 16 + [129, 128]
+    assert ref.stop_hold[2] != 0 and ref.stop_count[2] == 0
+
+
+def test_stop_state_clears_on_a_new_window_length_or_average():
+    p = 1 << 15
+    _, ref = stop_run((3, -7))
+    assert ref.trim[2] == 128 and ref.stop_hold[2] != 0
+
+    # +3 would stay held against 7, but at w = 11 the state is gone and the trim moves
+    longer = stats_of(cm.ADJACENT, product=[0, 3 * p // 10, 0, -3 * p // 10], log2n=11)
+    ref.update_skew(longer, cm.CalConfig(skew_average=1), False)
+    assert ref.trim[2] == 129
+
+    # A new SKEW_AVERAGE drops the partial sum as well
+    _, ref = stop_run((3,), average=2)
+    assert ref.skew_count == 1
+    ref.update_skew(spacing_stats(3 * p // 10), cm.CalConfig(skew_average=3), False)
+    assert ref.skew_count == 1 and ref.trim[2] == 128
+
+
+def test_release_from_hold_clears_the_stop_state():
+    seq = cm.CalSequencer(cm.CalConfig(), LANES, sets=1)
+    ref = seq.sets[0]
+    seq.enable()
+    ref.stop_direction[1], ref.stop_left[1], ref.stop_hold[1], ref.stop_count[1] = 1, 256, 512, 3
+    seq.hold()
+    seq.release()
+    assert (ref.stop_direction, ref.stop_left, ref.stop_hold, ref.stop_count) == ([0] * LANES,) * 4
+
+
 def test_gain_power_comes_from_the_adjacent_window():
     # Sub-ADC 1 reads hot in the adjacent window, not in the squares window
     seq = cm.CalSequencer(cm.CalConfig(offset_en=False, skew_en=False), LANES, sets=1)

@@ -527,6 +527,7 @@ def state_key(seq):
         parts += [tuple(ref.offset), tuple(ref.gain), tuple(ref.trim), tuple(ref.gear.values()), ref.verdict, ref.overloaded]
         parts += [tuple(tuple(v) for v in ref.last_sign.values()), tuple(tuple(v) for v in ref.reversals.values())]
         parts += [tuple(ref.skew_sum), ref.skew_count]
+        parts += [tuple(ref.stop_direction), tuple(ref.stop_left), tuple(ref.stop_hold)]
         parts += [None if ref.squares is None else (tuple(ref.squares.total), tuple(ref.squares.product))]
     return tuple(parts)
 

@@ -90,8 +90,8 @@ def decision_terms(ref, window, config):
     if window.kind != cm.ADJACENT or ref.squares is None:
         return result
 
-    # Gain
-    power = ref.squares.product
+    # Gain, from the squares of the adjacent window itself
+    power = window.square
     step = config.gear_gain[ref.gear["gain"]]
     band = (step * sum(power)) >> 14
     errors = [lanes * v - sum(power) for v in power]
