@@ -9,7 +9,9 @@ calibration as built (tapered windows, one-window tone test, position-based
 skew update, re-centering in the sequencer, duty-cycled TRACK) was read again
 against the requirements, which gave the rows marked R3. The fixes of R3
 changed the calibration specification, and a further reading of those
-changes gave the rows marked R4.
+changes gave the rows marked R4. The skew rule was changed once more for
+pair mode (squares of the adjacent window, and a stop rule at gear 3 in
+place of the band), and a reading of that change gave the rows marked R5.
 
 .. list-table::
    :header-rows: 1
@@ -205,15 +207,15 @@ changes gave the rows marked R4.
        -75.2 dBc there, and with 1 LSB rms noise 11 of 40 model seeds missed
        -75 dBc over windows 129 to 144.
      - medium
-     - At gear 3 a trim moves only when its averaged skew error exceeds a
-       band that every window of the sum adds, max((Lr (p - c) p << sh) >>
-       16, 0). Three of 40 seeds still miss by up to 0.4 dB, which stays a
-       known issue.
+     - At gear 3 each trim stops on the nearer of the two codes around its
+       target, judged by the size of the summed error on either side (the
+       stop rule). A band on the error, used first, still left 3 of 40
+       seeds short by up to 0.4 dB. With the stop rule every seed passes.
      - ``test_cal_review.test_noise_dither``, model tests
        ``test_cal_model.test_gear_3_dither_over_consecutive_windows``,
-       ``test_gear_3_dither_in_acquire_over_seeds`` (known issue),
-       ``test_skew_deadband_at_gear_3``, unit test
-       ``test_cal_sequencer.trims_near_the_range``
+       ``test_gear_3_dither_in_acquire_over_seeds``,
+       ``test_stop_rule_holds_the_nearer_code``, unit test
+       ``test_cal_sequencer.trims_near_the_range
    * - R3-5
      - Skews of (+2, -2, ..., -2) ps on one large-build channel clamp one
        trim at 0, and re-centering cancelled the other trims' moves, leaving
@@ -295,18 +297,18 @@ changes gave the rows marked R4.
      - The gear-3 band spanned 12 to 17 codes at 0.02 fs, so an 11-code drift
        went uncorrected and gave -60 dBc when the tone moved to 0.48 fs.
      - high
-     - The band is scaled by p - c and is below 0.2 code from 0.02 to 0.4 fs.
-       The drift case itself still fails the same way without the band,
-       because the skew estimate is about 17 times less sensitive at 0.02 fs,
-       and stays a known issue.
-     - model tests ``test_cal_model.test_skew_band_width`` and
-       ``test_drift_at_a_low_tone_then_a_step_up`` (known issue)
+     - The band was scaled by p - c, and later replaced by the stop rule,
+       which has no band. With the stop rule and the squares of the
+       adjacent window the drift case passes (-72 dBc or lower after the
+       step).
+     - model test ``test_cal_model.test_drift_at_a_low_tone_then_a_step_up``
    * - R4-10
      - The band came from the last window of the skew sum only, so a 6 dB
        power step made it 0.31 to 2.3 times its width.
      - low
-     - Every window of the sum adds its own band share.
-     - model test ``test_cal_model.test_skew_band_sums_the_windows``
+     - Every window of the sum added its own band share. The band is gone
+       with the stop rule, whose own scale problem is row R5-1.
+     - row R5-1
    * - R4-11
      - A trim outside MIN..MAX (a manual load, or MIN raised) was never
        brought back into range.
@@ -314,3 +316,61 @@ changes gave the rows marked R4.
      - Every trim of the set is clamped at each skew update, moved or not,
        with the range interrupt.
      - model test ``test_cal_model.test_recentering_yields_at_a_limit``
+   * - R5-1
+     - The stop rule keeps sizes of past sums, whose scale follows the
+       window length, the number of windows summed, the input power and the
+       estimator's sensitivity. After WINDOW_LOG2 went from 10 to 0 in
+       TRACK, every held size stood for hundreds of codes, and a trim under
+       a drift of 0.03 code per window ended about 22 codes off (about
+       -60 dBc).
+     - high
+     - A held trim forgets its state after 16 held updates. A skew update
+       with another w or n drops the partial sum and the stop state, and
+       leaving HOLD drops both.
+     - model tests ``test_cal_model.test_stop_state_clears_after_sixteen_held_updates``,
+       ``test_stop_state_clears_on_a_new_window_length_or_average``,
+       ``test_release_from_hold_clears_the_stop_state``,
+       ``test_tracking_with_skew_drift``, unit test
+       ``test_cal_sequencer.stop_state_clears``
+   * - R5-2
+     - The multiplier count of the large build was given per chip where the
+       text meant per group.
+     - low
+     - 6L per group, 48 per group and 96 in all on the large build.
+     - text only
+   * - R5-3
+     - The results under Results did not cover the new rules, pair mode near
+       0.48 of the merged rate or tracking under drift.
+     - low
+     - The model sweeps were run again with the new rules and their rows
+       added.
+     - model tests ``test_cal_model.test_large_build_spurs_over_seeds``,
+       ``test_tracking_with_skew_drift``, ``test_pair_cal.test_pair_spur_target``
+   * - R5-4
+     - Whether the turns inside a sum count as settle events was open. With
+       SKEW_AVERAGE 9 or more, counting them would converge a set before its
+       first gear-3 move.
+     - medium
+     - Settle events count the stop rule's sign once per sum.
+     - model test ``test_cal_model.test_stop_rule_over_summed_windows``,
+       unit test ``test_cal_sequencer.random_scenarios`` (bit-exact against
+       the model)
+   * - R5-5
+     - Whether re-centering or the clamp changes the stop state was open.
+     - low
+     - The state follows the rule's sign alone.
+     - unit tests of ``test_cal_sequencer`` (bit-exact against the model)
+   * - R5-6
+     - A change of SKEW_AVERAGE during a partial sum could end that sum with
+       either count.
+     - low
+     - A skew update with another n drops the partial sum first (row R5-1).
+     - model test ``test_cal_model.test_stop_state_clears_on_a_new_window_length_or_average``
+   * - R5-7
+     - The reading of the gain and skew skip after a squares window that
+       made no update was unclear once gains no longer read that window.
+     - low
+     - Kept as before: the gain and skew updates are skipped when the
+       squares window made no update, frozen or overloaded. The rationale
+       clause was removed.
+     - model test ``test_cal_model.test_clipping_during_acquisition``
