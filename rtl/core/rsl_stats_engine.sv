@@ -107,6 +107,8 @@ module rsl_stats_engine
   logic        [           1:0]                           window_waiting;
   logic        [NUM_SUBADC-1:0]                           lane_update;
   logic        [NUM_SUBADC-1:0]                           lane_active;
+  logic        [NUM_SUBADC-1:0]                           lane_square_update;
+  logic        [NUM_SUBADC-1:0]                           lane_square_active;
   // verilator lint_on UNUSEDSIGNAL
 
   // Read port
@@ -361,14 +363,14 @@ module rsl_stats_engine
           .successor    (tap_sample[c][k]),
           .overrange    (hold_ovr_q[c][k]),
           .weight       (weight),
-          .clear_sq     (lane_clear[INDEX] && kind_q != stats.KIND_ADJACENT),
-          .clear_adj    (lane_clear[INDEX]),
-          .clear_sum    (lane_clear[INDEX]),
+          .clear        (lane_clear[INDEX]),
           .acc_sq       (lane_sq[INDEX]),
           .acc_adj      (lane_adj[INDEX]),
           .acc_sum      (lane_sum[INDEX]),
           .acc_ovr      (lane_ovr[INDEX]),
           .acc_update   (lane_update[INDEX]),
+          .square_update(lane_square_update[INDEX]),
+          .square_active(lane_square_active[INDEX]),
           .active       (lane_active[INDEX])
       );
     end

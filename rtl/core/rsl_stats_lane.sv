@@ -1,10 +1,11 @@
-// Window statistics of one sub-ADC: weighting, two 17x17 multipliers and the accumulators.
+// Window statistics of one sub-ADC: weighting, three 17x17 multipliers and the accumulators.
 // Squares and adjacent windows weight the sample with the taper in the first multiplier and
-// multiply the rounded result by the sample or its follower in the second. A qualifier
-// window squares the difference and the sum of two consecutive samples instead, one in
-// each multiplier. A squares window also sums the weighted sample with alternating sign
-// in the adjacent accumulator, which is idle then. Every stage register is enabled by
-// the valid bit travelling with it.
+// multiply the rounded result by the sample or its follower in the second. An adjacent
+// window also multiplies the weighted sample by the sample in the third, so its SQ and ADJ
+// come from the same samples. A qualifier window squares the difference and the sum of two
+// consecutive samples in the first two multipliers. A squares window also sums the weighted
+// sample with alternating sign in the adjacent accumulator, which is idle then. Every stage
+// register is enabled by the valid bit travelling with it.
 module rsl_stats_lane #(
     parameter int unsigned SAMPLE_W = 16,
     parameter int unsigned WEIGHT_W = 16,
@@ -24,14 +25,14 @@ module rsl_stats_lane #(
     input  logic [SAMPLE_W-1:0] successor,
     input  logic                overrange,
     input  logic [WEIGHT_W-1:0] weight,
-    input  logic                clear_sq,
-    input  logic                clear_adj,
-    input  logic                clear_sum,
+    input  logic                clear,
     output logic [    SQ_W-1:0] acc_sq,
     output logic [   ADJ_W-1:0] acc_adj,
     output logic [   SUM_W-1:0] acc_sum,
     output logic [   OVR_W-1:0] acc_ovr,
     output logic                acc_update,
+    output logic                square_update,
+    output logic                square_active,
     output logic                active
 );
 
@@ -56,6 +57,10 @@ module rsl_stats_lane #(
   logic signed [OPERAND_W-1:0] first_multiplicand;
   logic signed [PRODUCT_W-1:0] first_product;
   logic signed [PRODUCT_W-1:0] second_product;
+  logic        [    DEPTH-1:0] square_valid;
+  logic signed [OPERAND_W-1:0] square_delay_q     [3];
+  logic signed [OPERAND_W-1:0] square_weighted_q;
+  logic signed [PRODUCT_W-1:0] square_product;
   logic signed [OPERAND_W-1:0] weighted;
   logic signed [OPERAND_W-1:0] weighted_q;
   logic signed [OPERAND_W-1:0] weighted_negated;
@@ -162,7 +167,7 @@ module rsl_stats_lane #(
 
   // Sample parity within the window
   always_ff @(posedge clk) begin
-    if (!rst_n || clear_adj) begin
+    if (!rst_n || clear) begin
       odd_q <= 1'b0;
     end else if (valid_q[STAGE_FIRST_PRODUCT]) begin
       odd_q <= !odd_q;
@@ -181,11 +186,41 @@ module rsl_stats_lane #(
       .product     (second_product)
   );
 
+  // Third multiplier, weighted sample times sample, adjacent windows only. It has its
+  // own copies of both operands, which keeps the fanout of the second multiplier's
+  // operands as it was, and every register on its path is enabled only in an
+  // adjacent window.
+  assign square_valid = valid_q & {DEPTH{adjacent_mode_q}};
+
+  always_ff @(posedge clk) begin
+    if (square_valid[0]) begin
+      square_delay_q[0] <= first_q;
+    end
+    if (square_valid[1]) begin
+      square_delay_q[1] <= square_delay_q[0];
+    end
+    if (square_valid[STAGE_FIRST_PRODUCT]) begin
+      square_delay_q[2] <= square_delay_q[1];
+      square_weighted_q <= weighted;
+    end
+  end
+
+  rsl_mult #(
+      .A_W(OPERAND_W),
+      .B_W(OPERAND_W)
+  ) u_third_mult (
+      .clk         (clk),
+      .stage_enable(square_valid[STAGE_WEIGHTED+:2]),
+      .multiplicand(square_weighted_q),
+      .multiplier  (square_delay_q[2]),
+      .product     (square_product)
+  );
+
   // Accumulators. SQ and DSQ share one, ADJ, SSQ and ALT the other, SUM and PS the
-  // third, so SQ survives the adjacent window that follows its squares window.
-  assign sq_enable = qual_mode_q ? valid_q[STAGE_FIRST_PRODUCT] :
-      squares_mode & valid_q[STAGE_SECOND_PRODUCT];
-  assign sq_addend = qual_mode_q ? first_product : second_product;
+  // third. The SQ addend is one AND-OR level of selects that hold still in a window.
+  assign sq_enable = qual_mode_q ? valid_q[STAGE_FIRST_PRODUCT] : valid_q[STAGE_SECOND_PRODUCT];
+  assign sq_addend = ({PRODUCT_W{qual_mode_q}} & first_product) |
+      ({PRODUCT_W{squares_mode}} & second_product) | ({PRODUCT_W{adjacent_mode_q}} & square_product);
   assign adj_enable = squares_mode ? valid_q[STAGE_WEIGHTED] : valid_q[STAGE_SECOND_PRODUCT];
   assign adj_addend = squares_mode ? PRODUCT_W'(alternated_q) : second_product;
   assign sum_enable = valid_q[STAGE_WEIGHTED];
@@ -197,7 +232,7 @@ module rsl_stats_lane #(
   ) u_acc_sq (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (clear_sq),
+      .clear        (clear),
       .flush        (flush),
       .enable       (sq_enable),
       .addend       (sq_addend),
@@ -211,7 +246,7 @@ module rsl_stats_lane #(
   ) u_acc_adj (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (clear_adj),
+      .clear        (clear),
       .flush        (flush),
       .enable       (adj_enable),
       .addend       (adj_addend),
@@ -225,7 +260,7 @@ module rsl_stats_lane #(
   ) u_acc_sum (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (clear_sum),
+      .clear        (clear),
       .flush        (flush),
       .enable       (sum_enable),
       .addend       (weighted_q),
@@ -234,7 +269,7 @@ module rsl_stats_lane #(
   );
 
   always_ff @(posedge clk) begin
-    if (clear_sum) begin
+    if (clear) begin
       acc_ovr <= '0;
     end else if (ovr_enable) begin
       acc_ovr <= acc_ovr + 1'b1;
@@ -244,5 +279,9 @@ module rsl_stats_lane #(
   assign acc_update = sq_enable | adj_enable | sum_enable | ovr_enable | sq_carry | adj_carry |
       sum_carry;
   assign active = take | (|valid_q) | acc_update;
+
+  // Seen by the bound checker
+  assign square_update = !qual_mode_q & valid_q[STAGE_SECOND_PRODUCT];
+  assign square_active = |square_valid[STAGE_SECOND_PRODUCT-1:0];
 
 endmodule

@@ -15,9 +15,9 @@ interface rsl_stats_if #(
   localparam logic [KIND_W-1:0] KIND_SQUARES = 2'd1;
   localparam logic [KIND_W-1:0] KIND_ADJACENT = 2'd2;
 
-  // Result quantities. SQ keeps the value of the latest squares window until the
-  // next qualifier or squares window starts, so it is still valid after the
-  // adjacent window that follows. ALT is read after a squares window only.
+  // Result quantities. SQ belongs to the last squares or adjacent window, because
+  // every window clears its accumulators when it starts. ALT is read after a
+  // squares window only.
   localparam int unsigned QUANTITY_W = 3;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SUM = 3'd0;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SQ = 3'd1;
