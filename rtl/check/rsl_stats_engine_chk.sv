@@ -17,12 +17,16 @@ module rsl_stats_engine_chk #(
     input logic [            1:0]            finished,
     input logic                              pair_mode,
     input logic [            3:0]            window_log2_m10,
+    input logic                              squares_kind,
+    input logic                              adjacent_kind,
     input logic [            1:0]            window_consume,
     input logic [            1:0]            window_capture,
     input logic [2*NUM_LANES-1:0]            lane_take,
     input logic [2*NUM_LANES-1:0]            lane_clear,
     input logic [2*NUM_LANES-1:0]            lane_update,
     input logic [2*NUM_LANES-1:0]            lane_active,
+    input logic [2*NUM_LANES-1:0]            lane_square_update,
+    input logic [2*NUM_LANES-1:0]            lane_square_active,
     input logic [2*NUM_LANES-1:0][ SQ_W-1:0] lane_sq,
     input logic [2*NUM_LANES-1:0][ADJ_W-1:0] lane_adj,
     input logic [2*NUM_LANES-1:0][SUM_W-1:0] lane_sum,
@@ -82,6 +86,27 @@ module rsl_stats_engine_chk #(
   a_idle_between_windows :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !busy |->
       lane_active == '0 && window_consume == '0 && window_capture == '0);
+
+  // SQ takes products only in squares and adjacent windows, and the third
+  // multiplier runs only in adjacent windows
+  a_square_kind :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lane_square_update != '0 |->
+      busy && (squares_kind || adjacent_kind));
+
+  a_third_mult_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lane_square_active != '0 |->
+      busy && adjacent_kind);
+
+  c_adjacent_square :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) adjacent_kind && lane_square_update != '0);
+
+  // Every window starts from empty accumulators, SQ included
+  for (genvar i = 0; i < NUM_SUBADC; i++) begin : g_clear
+    a_cleared_at_start :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lane_clear[i] |=>
+        lane_sq[i] == '0 && lane_adj[i] == '0 && lane_sum[i] == '0 && lane_ovr[i] == '0)
+    else $error("group %0d sub-ADC %0d not cleared at window start", GROUP, i);
+  end
 
   // Nothing in flight when the window ends, since the end flushes the lanes
   a_drained_at_done :
