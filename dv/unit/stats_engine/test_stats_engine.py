@@ -85,7 +85,7 @@ def merged(a, b, field):
     return np.stack([x, y], axis=2).reshape(-1)
 
 
-def expected_values(stats, previous_squares=None):
+def expected_values(stats):
     """Quantity name to per sub-ADC values, in the set's sub-ADC order."""
     values = {"OVR": stats.ovr}
     if stats.kind == cal_model.QUAL:
@@ -93,9 +93,7 @@ def expected_values(stats, previous_squares=None):
     elif stats.kind == cal_model.SQUARES:
         values.update(SUM=stats.total, SQ=stats.product, ALT=stats.alternating)
     else:
-        values.update(SUM=stats.total, ADJ=stats.product)
-        if previous_squares is not None:
-            values["SQ"] = previous_squares.product
+        values.update(SUM=stats.total, SQ=stats.square, ADJ=stats.product)
     return values
 
 
@@ -253,7 +251,7 @@ def start_beats(bench, request_beat, pair):
     return start_a, start_b
 
 
-async def run_and_check(bench, kind, log2n, pair=False, previous=None, label="", finished=0b11):
+async def run_and_check(bench, kind, log2n, pair=False, label="", finished=0b11):
     # Request only where no marker falls within the guard
     while any(bench.cycle <= m < bench.cycle + ARM_GUARD for ch in bench.channels for m in ch.marks):
         await bench.tick()
@@ -263,8 +261,6 @@ async def run_and_check(bench, kind, log2n, pair=False, previous=None, label="",
     assert got == want, f"{label or kind}: finished 0b{got:02b}, expected 0b{want:02b}"
     starts = start_beats(bench, request_beat, pair)
     expected, sets = model_window(*bench.channels, starts, log2n, kind, pair)
-    if kind == cal_model.ADJACENT and previous is not None:
-        expected["SQ"] = previous
     lanes = bench.channels[0].lanes
     only = None if pair else [c * lanes + k for c in range(2) if (finished >> c) & 1 for k in range(lanes)]
     await bench.check(expected, label or f"{kind} w={log2n}", only)
@@ -289,11 +285,8 @@ async def test_kinds_random(dut):
         place_marks(a, rng, 30, length // 2 + 37, 9)
         place_marks(b, rng, 45, length // 2 + 53, 9)
         bench.load(a, b)
-        squares = None
         for kind in cal_model.ROTATION:
-            expected, _ = await run_and_check(bench, kind, log2n, previous=squares)
-            if kind == cal_model.SQUARES:
-                squares = expected["SQ"]
+            await run_and_check(bench, kind, log2n)
             await bench.ticks(int(rng.integers(1, 20)))
 
 
@@ -310,12 +303,9 @@ async def test_marker_every_lane(dut):
     place_marks(a, rng, 20, spacing, lanes + 1, lanes=list(range(lanes)))
     place_marks(b, rng, 25, spacing, lanes + 1, lanes=list(reversed(range(lanes))))
     bench.load(a, b)
-    squares = None
     for n in range(lanes):
         kind = cal_model.ROTATION[n % 3]
-        expected, _ = await run_and_check(bench, kind, 10, previous=squares, label=f"lane {n} {kind}")
-        if kind == cal_model.SQUARES:
-            squares = expected["SQ"]
+        await run_and_check(bench, kind, 10, label=f"lane {n} {kind}")
         await bench.until(lambda: bench.cycle % spacing == 10, spacing)
 
 
@@ -333,13 +323,8 @@ async def test_pair_mode(dut):
     # Channel 2g+1 carries markers elsewhere, which pair mode ignores
     place_marks(b, rng, 33, spacing, 5)
     bench.load(a, b)
-    squares = None
     for kind in (cal_model.SQUARES, cal_model.ADJACENT, cal_model.QUAL, cal_model.ADJACENT):
-        expected, _ = await run_and_check(bench, kind, 10, pair=True, previous=squares, label=f"pair {kind}")
-        if kind == cal_model.SQUARES:
-            squares = expected["SQ"]
-        elif kind == cal_model.QUAL:
-            squares = None
+        await run_and_check(bench, kind, 10, pair=True, label=f"pair {kind}")
         await bench.until(lambda: bench.cycle % spacing == 10, spacing)
 
 
@@ -373,7 +358,6 @@ async def test_missing_beat(dut):
         (cal_model.QUAL, False, 0b11),
         (cal_model.ADJACENT, True, None),
     ]
-    squares = None
     for n, (kind, pair, finished) in enumerate(plan):
         await bench.until(lambda: bench.cycle >= n * spacing + 5, spacing * 2)
         if finished is None:
@@ -382,9 +366,7 @@ async def test_missing_beat(dut):
             assert len(bench.done_at) == dones, "done after a discarded window"
             assert not bench.dut.done.value
         else:
-            expected, _ = await run_and_check(bench, kind, 10, pair, previous=squares, label=f"window {n} {kind}", finished=finished)
-            if kind == cal_model.SQUARES and finished == 0b11:
-                squares = expected["SQ"]
+            await run_and_check(bench, kind, 10, pair, label=f"window {n} {kind}", finished=finished)
 
 
 @cocotb.test()
@@ -426,7 +408,7 @@ async def test_take_bits(dut):
     request_beat = await bench.window(cal_model.ADJACENT, 10)
     assert int(d.finished.value) == 0b10, f"finished 0b{int(d.finished.value):02b}, expected 0b10"
     expected, _ = model_window(a, b, start_beats(bench, request_beat, False), 10, cal_model.ADJACENT, False)
-    await bench.check({"SUM": expected["SUM"], "ADJ": expected["ADJ"]}, "channel 2g+1 alone", only=range(lanes, 2 * lanes))
+    await bench.check({q: expected[q] for q in ("SUM", "SQ", "ADJ")}, "channel 2g+1 alone", only=range(lanes, 2 * lanes))
 
     # Both take bits fall before any marker: the window is discarded
     await bench.until(lambda: bench.cycle >= 2 * spacing + 5, spacing)
@@ -455,12 +437,9 @@ async def test_back_to_back(dut):
     place_marks(a, rng, 16, spacing, beats // spacing - 2)
     place_marks(b, rng, 23, spacing, beats // spacing - 2)
     bench.load(a, b)
-    squares = None
     for n in range(6):
         kind = cal_model.ROTATION[n % 3]
-        expected, _ = await run_and_check(bench, kind, 10, previous=squares, label=f"back to back {n}")
-        if kind == cal_model.SQUARES:
-            squares = expected["SQ"]
+        await run_and_check(bench, kind, 10, label=f"back to back {n}")
 
 
 @cocotb.test()
@@ -532,8 +511,9 @@ async def deposit_window(bench, kind, targets):
     d.request.value = 0
     start_pair = start_beats(bench, request_beat, False)
     expected, _ = model_window(*bench.channels, start_pair, 10, kind, False)
-    # Channel 2g+1 starts on its own marker, so wait for it before presetting
-    while bench.cycle < start_pair[1] + 2:
+    # Channel 2g+1 starts on its own marker, so wait until both have cleared before
+    # presetting. The checker expects empty accumulators in the cycle after a clear.
+    while bench.cycle < start_pair[1] + 8:
         await bench.tick()
     accumulator = {"SQ": "u_acc_sq", "DSQ": "u_acc_sq", "ADJ": "u_acc_adj", "SSQ": "u_acc_adj",
                    "SUM": "u_acc_sum", "PS": "u_acc_sum"}
@@ -599,11 +579,11 @@ async def test_accumulator_range(dut):
     await bench.check(expected, "squares range")
 
     await bench.until(lambda: bench.cycle >= 2400 + 5, 1300)
-    expected_adj = await deposit_window(bench, cal_model.ADJACENT, {
+    expected = await deposit_window(bench, cal_model.ADJACENT, {
         "ADJ": lambda i, v: align(adj_low)(-(1 << 50) if v < 0 else (1 << 50) - 1, v),
+        "SQ": lambda i, v: align(sq_low)((1 << 50) - 1, v),
     })
-    expected_adj["SQ"] = expected["SQ"]
-    await bench.check(expected_adj, "adjacent range")
+    await bench.check(expected, "adjacent range")
 
 
 @cocotb.test()
