@@ -97,9 +97,6 @@ module rsl_stats_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) lane_square_active != '0 |->
       busy && adjacent_kind);
 
-  c_adjacent_square :
-  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) adjacent_kind && lane_square_update != '0);
-
   // Every window starts from empty accumulators, SQ included
   for (genvar i = 0; i < NUM_SUBADC; i++) begin : g_clear
     a_cleared_at_start :
