@@ -19,8 +19,8 @@ every clock domain crossing of the build (see below).
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      149,828   20,435       +88.2 ps        +598.8 ps       +516.4 ps
-large      478,235   64,593       +21.8 ps        +613.0 ps       +539.9 ps
+small      166,961   22,638       +79.7 ps        +647.5 ps       +551.1 ps
+large      545,053   73,322       +24.5 ps        +598.3 ps       +532.7 ps
 ========== ========= ============ =============== =============== ==============
 
 The clk margins are thin, and abc moves them by some tens of picoseconds from
@@ -89,7 +89,7 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-above (19,956 um^2 against 19,605 um^2 on the small build). The target uses
+above (23,045 um^2 against 22,638 um^2 on the small build). The target uses
 the hierarchy mode of ``read_slang``, which is marked experimental and warns
 about interface fields that two units drive in part. The figures are per
 instance, taken from the first instance where instances differ by a few
@@ -99,22 +99,22 @@ cells. ``make units`` is not part of CI.
 unit                               instances small build      large build
                                              cells / um^2     cells / um^2
 ================================== ========= ================ ================
-ingress                            per       6,703 / 998      10,862 / 1,639
+ingress                            per       6,757 / 1,001    10,862 / 1,639
                                    channel
-correction                         per       8,418 / 1,121    16,422 / 2,166
+correction                         per       8,374 / 1,118    16,422 / 2,166
                                    channel
 framer (even / odd channel)        per       331 / 58         836 / 117,
-                                   channel                    1,244 / 172
-SYSREF capture                     one       1,153 / 167      1,290 / 186
-alignment FSM with timebase        one       6,629 / 921      6,786 / 939
-skew monitor                       one       1,373 / 198      2,611 / 378
-register block                     one       6,264 / 1,013    15,748 / 2,570
-statistics engine                  per group 50,417 / 6,568   98,035 / 12,736
-qualifier                          per group 13,175 / 1,758   13,404 / 1,787
-sequencer with update              per group 34,220 / 4,644   47,058 / 6,541
+                                   channel                    1,242 / 172
+SYSREF capture                     one       1,162 / 168      1,296 / 186
+alignment FSM with timebase        one       6,659 / 921      6,714 / 930
+skew monitor                       one       1,373 / 198      2,619 / 375
+register block                     one       6,348 / 1,022    15,863 / 2,577
+statistics engine                  per group 69,284 / 8,959   135,283 / 17,507
+qualifier                          per group 15,091 / 2,040   15,088 / 2,042
+sequencer with update              per group 37,219 / 5,048   50,094 / 6,913
 trim controller                    per group 2,186 / 292      4,024 / 541
 top-level wiring                   one       469 / 41         1,860 / 160
-sum                                          146,797 / 19,956 467,145 / 63,280
+sum                                          170,728 / 23,045 550,131 / 74,018
 ================================== ========= ================ ================
 
 Per channel, with each group's units split over its two channels and the
@@ -123,22 +123,26 @@ shared units over every channel, the area comes to:
 ======================================== ============ ============
 share per channel (um^2)                 small build  large build
 ======================================== ============ ============
-data path (ingress, correction, framer)  2,177        3,945
-calibration                              6,631        10,817
-shared units                             1,170        1,058
+data path (ingress, correction, framer)  2,178        3,947
+calibration                              8,170        13,500
+shared units                             1,175        1,057
 ======================================== ============ ============
 
-The calibration takes about two thirds of the area on both builds, about three
-times the data path of the channels it serves. The reasons follow.
+The calibration takes nearly three quarters of the area on both builds, about
+three and a half times the data path of the channels it serves. The reasons
+follow.
 
 Statistics engine
-   Each sub-ADC has a lane with two 17-bit multipliers in two stages, one for
-   the taper weight and one for the product, and 167 accumulator bits, because
-   a window runs up to 2^20 tapered samples at full precision and takes every
-   beat. On the small build a lane takes about 730 um^2. In TRACK the lanes
-   work for at most one window time in 16, and every register has a flop
-   enable, so the engine's share of switching power is far below its share of
-   area. Its leakage scales with area.
+   Each sub-ADC has a lane with three 17-bit multipliers in two stages, one
+   for the taper weight and one for each product, and 167 accumulator bits,
+   because a window runs up to 2^20 tapered samples at full precision and
+   takes every beat. The third multiplier works in adjacent windows only,
+   where SQ_k and ADJ_k need two products of the same weighted sample. On the
+   small build the engine takes about 1,120 um^2 per sub-ADC, its window
+   control included. In TRACK the lanes work for at most one window time in
+   16, and every register has a flop enable, so the engine's share of
+   switching power is far below its share of area. Its leakage scales with
+   area.
 
 Calibration sequencer
    The update unit works on 96-bit two's complement values in 24-bit limbs,

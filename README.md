@@ -85,7 +85,7 @@ Everything below is in both builds unless marked, and is exercised by
   alarms.
 - APB4 register block with shadow registers committed at a local frame
   boundary, W1C interrupts, counters, and the C header `sw/rsl_regs.h`.
-- Calibration per channel pair: statistics engine (4L pipelined multipliers
+- Calibration per channel pair: statistics engine (6L pipelined multipliers
   per group, Blackman-Harris tapered windows of 2^10 to 2^20 samples, only
   the running channels taking part), qualifier (overload, mean-removed low
   power, tone near k fs/(2M) and a band test for weak tones at odd
@@ -126,8 +126,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
 | trim bus contract (codes held while loading) and timeout bound | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +88.2 / +21.8 ps | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +598.8 / +613.0 ps, crossings +516.4 / +539.9 ps | `make synth` |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +79.7 / +24.5 ps | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +647.5 / +598.3 ps, crossings +551.1 / +532.7 ps | `make synth` |
 | layout of channel / register block / SYSREF and alignment units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
@@ -186,8 +186,8 @@ Open items, each with its reason. Tests that fail and may land are listed in
   assertion, and the proof of the sequencer's offers cuts the update datapath.
 - The elastic buffer proof is bounded (depth 32 with resets, 52 without);
   unbounded induction did not converge.
-- Calibration is about two thirds of the area of each build. The update
+- Calibration is nearly three quarters of the area of each build. The update
   unit's 96-bit sums and the qualifier's wide adder and multiplier look larger
   than a once-per-window job needs, and have not been reduced.
 - `make units` uses the experimental `--keep-hierarchy` option of
-  `read_slang`, and its total is about 2% above the flat netlist.
+  `read_slang`, and its total is 1 to 2% above the flat netlist.
