@@ -160,7 +160,7 @@ def register_map(num_ch, num_lanes, pair_en):
         ("CAL_GEAR_OFFSET", 0x04, "RWS", 0x01020410, 0xFFFFFFFF),
         ("CAL_GEAR_GAIN", 0x08, "RWS", 0x01041040, 0xFFFFFFFF),
         ("CAL_GEAR_SKEW", 0x0C, "RWS", 0x01020408, 0xFFFFFFFF),
-        ("CAL_REVERSALS", 0x10, "RWS", 0x040804, 0x0FFFFF),
+        ("CAL_REVERSALS", 0x10, "RWS", 0x020804, 0x0FFFFF),
         ("CAL_QUAL_OVR", 0x14, "RWS", 16, 0xFFFF),
         ("CAL_QUAL_POWER", 0x18, "RWS", 256, 0xFFFFFFFF),
         ("CAL_QUAL_TONE", 0x1C, "RWS", 65503, 0xFFFF),

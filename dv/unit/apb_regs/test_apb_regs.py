@@ -481,7 +481,7 @@ async def commit_copies_on_boundary(dut):
     await tb.write(tb.addr(f"CAL_QUAL_POWER{tb.groups - 1}"), 0xDEADBEEF)
     await tb.write(tb.addr(f"CAL_REVERSALS{tb.groups - 1}"), 0xFFF9_0305)
     assert int(dut.coef_gain.value) & 0xFFFF == 16384
-    assert tb.cal_cfg(tb.groups - 1)["skew_average"] == 4
+    assert tb.cal_cfg(tb.groups - 1)["skew_average"] == 2
     assert await tb.reg("STATUS") & 1 == 0
 
     done = await tb.write(tb.addr("CMD"), COMMIT)
@@ -534,7 +534,7 @@ async def committed_defaults(dut):
         assert (cal["enable"], cal["hold"], cal["window_log2_m10"], cal["track_interval"]) == (0, 0, 0, 16)
         assert (cal["offset_en"], cal["gain_en"], cal["skew_en"]) == (1, 1, 1)
         assert (cal["gear_offset"], cal["gear_gain"], cal["gear_skew"]) == (0x01020410, 0x01041040, 0x01020408)
-        assert (cal["reversals_shift"], cal["reversals_converge"], cal["skew_average"]) == (4, 8, 4)
+        assert (cal["reversals_shift"], cal["reversals_converge"], cal["skew_average"]) == (4, 8, 2)
         assert (cal["qual_ovr_thresh"], cal["qual_power_thresh"], cal["qual_tone_c"]) == (16, 256, 65503)
         assert (cal["trim_center"], cal["trim_min"], cal["trim_max"], cal["trim_ack_timeout"]) == (128, 0, 255, 16)
 
