@@ -18,6 +18,7 @@ rtl/check/rsl_stats_engine_chk.sv
 rtl/check/rsl_stats_engine_bind.sv
 rtl/check/rsl_cal_chk.sv
 rtl/check/rsl_cal_skew_chk.sv
+rtl/check/rsl_cal_stop_chk.sv
 rtl/check/rsl_cal_apply_chk.sv
 rtl/check/rsl_cal_bind.sv
 rtl/check/rsl_qualifier_chk.sv

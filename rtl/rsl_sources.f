@@ -37,6 +37,7 @@ rtl/core/rsl_cal_mult.sv
 rtl/core/rsl_cal_wide.sv
 rtl/core/rsl_cal_gears.sv
 rtl/core/rsl_cal_skew.sv
+rtl/core/rsl_cal_stop.sv
 rtl/core/rsl_cal_update.sv
 rtl/core/rsl_cal_apply.sv
 rtl/core/rsl_cal_sequencer.sv

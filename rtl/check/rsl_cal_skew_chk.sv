@@ -1,16 +1,9 @@
 // Assertions for the skew estimate of the calibration update
-module rsl_cal_skew_chk #(
-    parameter int unsigned COUNT_W = 7,
-    parameter int unsigned WIDE_W  = 96
-) (
+module rsl_cal_skew_chk (
     input logic clk,
     input logic rst_n,
 
-    input logic               cross_saturated,
-    input logic               signs,
-    input logic [COUNT_W-1:0] count,
-    input logic               last_gear,
-    input logic [ WIDE_W-1:0] band
+    input logic cross_saturated
 );
 
   // Checks start one edge after a reset at a real clock edge, as in the sequencer checker
@@ -26,10 +19,5 @@ module rsl_cal_skew_chk #(
 
   a_cross_term_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !cross_saturated);
-
-  // Below the last gear every nonzero error moves its trim
-  a_band_only_at_last_gear :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) signs && count != '0 && !last_gear |->
-      band == '0);
 
 endmodule

@@ -1,8 +1,7 @@
 // Skew estimate of the calibration update. From the squares and adjacent
 // results of one reference set it forms the gain-corrected spacings, turns them
 // into positions and gives the update sequence one signed error per sub-ADC,
-// summed over SKEW_AVERAGE windows at the last gear, with the deadband that the
-// signs are judged against. The passes share the wide adder and the multiplier
+// summed over SKEW_AVERAGE windows at the last gear. The passes share the wide adder and the multiplier
 // of the update, and add a second multiplier for the high chunks of the
 // spacing products.
 module rsl_cal_skew #(
@@ -30,7 +29,6 @@ module rsl_cal_skew #(
   localparam int unsigned PRODUCT_W = MULT_A_W + MULT_B_W;
   localparam int unsigned CHUNK_W = 26;
   localparam int unsigned POWER_BITS = 16;
-  localparam int unsigned BAND_SHIFT = 16;
   localparam int unsigned CROSS_MAX = 2 ** (MULT_A_W - 1) - 1;
 
   typedef logic [WIDE_W-1:0] wide_t;
@@ -73,10 +71,6 @@ module rsl_cal_skew #(
   logic [3:0] skew_count_q[2];
   logic [MULT_A_W-1:0] twice_power_q;
   logic signed [MULT_A_W-1:0] cross_q;
-
-  // Deadband: this window's share, the running sum of each set, and the band in use
-  wide_t band_window_q, band_q;
-  wide_t band_sum_q[2];
 
   // Spacing pass: three reads per sub-ADC, each multiplied in two chunks at once
   logic [COUNT_W-1:0] spacing_member_q;
@@ -150,20 +144,6 @@ module rsl_cal_skew #(
       bus.wide_operate = count < members;
       bus.wide_load = count == '0;
       bus.wide_x = spacing_q[SUBADC_W'(count)];
-    end
-
-    // Band share p * (p - c) during the X sum, added to the set's running band
-    // in the free slot after the E sum
-    if (bus.xsum && count == '0) begin
-      bus.mult_a = $signed({1'b0, twice_power_q[MULT_A_W-1:1]});
-      bus.mult_b = MULT_B_W'($signed({1'b0, twice_power_q[MULT_A_W-1:1]})) - MULT_B_W'(cross_q);
-    end
-
-    if (bus.esum && count == members) begin
-      bus.wide_operate = 1'b1;
-      bus.wide_load = 1'b1;
-      bus.wide_base = bus.averaging && skew_count_q[bus.set] != '0 ? band_sum_q[bus.set] : '0;
-      bus.wide_x = band_window_q;
     end
 
     if (bus.position) begin
@@ -273,30 +253,6 @@ module rsl_cal_skew #(
     end
   end
 
-  // Deadband registers. The share is (Lr * p * (p - c) << sh) >> 16, and zero
-  // when c exceeds p.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      band_window_q <= '0;
-      band_q        <= '0;
-      band_sum_q[0] <= '0;
-      band_sum_q[1] <= '0;
-    end else begin
-      if (bus.xsum && count == COUNT_W'(MULT_LATENCY)) begin
-        band_window_q <= bus.product < 0 ? '0 :
-            (WIDE_W'(bus.product) << (norm_shift_q + 7'(bus.set_bits))) >> BAND_SHIFT;
-      end
-      if (bus.signs && count == '0) begin
-        band_q <= bus.last_gear ? bus.wide_result : '0;
-        if (bus.averaging) begin
-          band_sum_q[bus.set] <= bus.average_final ? '0 : bus.wide_result;
-        end
-      end
-    end
-  end
-
-  assign bus.band = band_q;
-
   // Working registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -339,7 +295,16 @@ module rsl_cal_skew #(
     end
   end
 
-  // Skew sums across windows
+  // Skew sums across windows. A new window length or SKEW_AVERAGE drops the
+  // partial sum of the set in hand.
+  logic [NUM_SUBADC-1:0] in_set;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SUBADC; i++) begin
+      in_set[i] = bus.pair || ((i >= NUM_LANES) == bus.set);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       skew_sum_q <= '0;
@@ -349,13 +314,20 @@ module rsl_cal_skew #(
       skew_sum_q <= '0;
       skew_count_q[0] <= '0;
       skew_count_q[1] <= '0;
+    end else if (bus.rescale) begin
+      for (int i = 0; i < NUM_SUBADC; i++) begin
+        if (in_set[i]) begin
+          skew_sum_q[i] <= '0;
+        end
+      end
+      skew_count_q[bus.set] <= '0;
     end else if (bus.signs && bus.averaging) begin
       if (count >= COUNT_W'(WIDE_LATENCY) && count < members + COUNT_W'(WIDE_LATENCY)) begin
         skew_sum_q[storage(SUBADC_W'(count-COUNT_W'(WIDE_LATENCY)), bus.pair, bus.set)] <=
             bus.average_final ? '0 : bus.wide_result;
       end
       // In the last cycle of the pass, after the last trim move is proposed
-      if (count == members + COUNT_W'(WIDE_LATENCY + 1)) begin
+      if (bus.signs_end) begin
         skew_count_q[bus.set] <= bus.average_final ? '0 : skew_count_q[bus.set] + 1'b1;
       end
     end

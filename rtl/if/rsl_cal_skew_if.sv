@@ -19,6 +19,7 @@ interface rsl_cal_skew_if #(
   logic                               position;
   logic                               esum;
   logic                               signs;
+  logic                               signs_end;
 
   // Reference set in hand and the pass counter
   logic        [         COUNT_W-1:0] count;
@@ -29,6 +30,7 @@ interface rsl_cal_skew_if #(
   logic                               last_gear;
   logic        [                 3:0] skew_average;
   logic                               clear_average;
+  logic                               rescale;
 
   // Power total of the squares window, and the shared arithmetic results. The
   // spacing pass splits a result into two chunks and never needs its top bit.
@@ -52,9 +54,6 @@ interface rsl_cal_skew_if #(
   logic signed [        MULT_A_W-1:0] mult_a;
   logic signed [        MULT_B_W-1:0] mult_b;
 
-  // Deadband of the skew signs, valid from the second cycle of the sign pass
-  logic        [          WIDE_W-1:0] band;
-
   // Pass status
   logic                               spacing_done;
   logic                               averaging;
@@ -69,6 +68,7 @@ interface rsl_cal_skew_if #(
       output position,
       output esum,
       output signs,
+      output signs_end,
       output count,
       output members,
       output set_bits,
@@ -77,6 +77,7 @@ interface rsl_cal_skew_if #(
       output last_gear,
       output skew_average,
       output clear_average,
+      output rescale,
       output power_total,
       output read_valid,
       output read_data,
@@ -94,7 +95,6 @@ interface rsl_cal_skew_if #(
       input wide_negate_y,
       input mult_a,
       input mult_b,
-      input band,
       input spacing_done,
       input averaging,
       input average_final,
@@ -109,6 +109,7 @@ interface rsl_cal_skew_if #(
       input position,
       input esum,
       input signs,
+      input signs_end,
       input count,
       input members,
       input set_bits,
@@ -117,6 +118,7 @@ interface rsl_cal_skew_if #(
       input last_gear,
       input skew_average,
       input clear_average,
+      input rescale,
       input power_total,
       input read_valid,
       input read_data,
@@ -134,7 +136,6 @@ interface rsl_cal_skew_if #(
       output wide_negate_y,
       output mult_a,
       output mult_b,
-      output band,
       output spacing_done,
       output averaging,
       output average_final,
