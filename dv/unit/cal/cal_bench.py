@@ -337,6 +337,9 @@ class Bench:
                     entries += [("sum", window.total[k]), (product, window.product[k])]
                     if window.kind == cal_model.SQUARES:
                         entries.append(("alt", window.alternating[k]))
+                    else:
+                        # The engine's SQ accumulator holds the adjacent window's own squares
+                        entries.append(("sq", window.square[k]))
                 for name, value in entries:
                     dut.bank_write.value = 1
                     dut.bank_address.value = index * 8 + QUANTITY[name]

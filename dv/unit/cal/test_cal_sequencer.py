@@ -19,12 +19,14 @@ SOURCES = [
     "rtl/core/rsl_cal_mult.sv",
     "rtl/core/rsl_cal_gears.sv",
     "rtl/core/rsl_cal_skew.sv",
+    "rtl/core/rsl_cal_stop.sv",
     "rtl/core/rsl_cal_apply.sv",
     "rtl/core/rsl_cal_update.sv",
     "rtl/core/rsl_qualifier.sv",
     "rtl/core/rsl_cal_sequencer.sv",
     "rtl/check/rsl_cal_chk.sv",
     "rtl/check/rsl_cal_skew_chk.sv",
+    "rtl/check/rsl_cal_stop_chk.sv",
     "rtl/check/rsl_cal_apply_chk.sv",
     "rtl/check/rsl_cal_bind.sv",
     "dv/unit/cal/rsl_cal_tb.sv",
@@ -351,28 +353,55 @@ async def register_variants(dut):
     await RisingEdge(dut.clk)
 
 
+class StopCounter:
+    """Counts the model's gear-3 holds, releases, hold-limit clears and scale clears while in use."""
+
+    def __enter__(self):
+        self.stop_signs = cal_model.ReferenceSet.stop_signs
+        self.update_skew = cal_model.ReferenceSet.update_skew
+        self.reset()
+        counter = self
+
+        def stop_signs(ref, sums):
+            held, count = list(ref.stop_hold), list(ref.stop_count)
+            signs = counter.stop_signs(ref, sums)
+            for k, (total, s) in enumerate(zip(sums, signs)):
+                if total == 0:
+                    continue
+                if held[k]:
+                    counter.releases += s != 0
+                    counter.limits += s == 0 and count[k] == cal_model.STOP_HOLD_LIMIT - 1
+                    counter.held += s == 0
+                elif ref.stop_hold[k]:
+                    counter.holds += 1
+                    counter.held += s == 0
+            return signs
+
+        def update_skew(ref, stats, config, shifting):
+            scale = (stats.log2n, max(config.skew_average, 1))
+            if ref.skew_scale is not None and scale != ref.skew_scale:
+                state = (ref.stop_direction, ref.stop_left, ref.stop_hold, ref.stop_count)
+                counter.rescales.append((any(any(values) for values in state), ref.skew_count))
+            return counter.update_skew(ref, stats, config, shifting)
+
+        cal_model.ReferenceSet.stop_signs = stop_signs
+        cal_model.ReferenceSet.update_skew = update_skew
+        return self
+
+    def __exit__(self, *args):
+        cal_model.ReferenceSet.stop_signs = self.stop_signs
+        cal_model.ReferenceSet.update_skew = self.update_skew
+
+    def reset(self):
+        self.holds = self.releases = self.limits = self.held = 0
+        self.rescales = []
+
+
 @cocotb.test()
 async def trims_near_the_range(dut):
-    """Near 0.47 fs, one sub-ADC 80 codes from the rest in a range of 100 codes: the deadband
+    """Near 0.47 fs, one sub-ADC 80 codes from the rest in a range of 100 codes: the stop rule
     holds some trims, the others move away from the limit and the limit is not held."""
-    suppressed = []
-    deadband_sign = cal_model.deadband_sign
-    update_skew = cal_model.ReferenceSet.update_skew
-
-    def counting_sign(value, band):
-        if value != 0 and abs(value) <= band:
-            suppressed.append(value)
-        return deadband_sign(value, band)
-
-    def counting_update(self, *args):
-        cal_model.deadband_sign = counting_sign
-        try:
-            return update_skew(self, *args)
-        finally:
-            cal_model.deadband_sign = deadband_sign
-
-    cal_model.ReferenceSet.update_skew = counting_update
-    try:
+    with StopCounter() as counter:
         for pair in (False, True):
             bench = Bench(dut, pair=pair, config=fast_config(trim_min=100, trim_max=200), frequency=0.47, seed=12)
             for source in bench.sources:
@@ -393,10 +422,56 @@ async def trims_near_the_range(dut):
             assert bench.model.sets[0].gear["skew"] == cal_model.LAST_GEAR
             assert at_limit > 20, f"sub-ADC 0 sat at MIN in {at_limit} windows only"
             assert max(bench.model.sets[0].trim) >= 175
-    finally:
-        cal_model.ReferenceSet.update_skew = update_skew
-    assert suppressed, "no skew error fell inside the deadband"
-    dut._log.info(f"{len(suppressed)} skew signs held by the deadband")
+    assert counter.held, "no skew sign was held by the stop rule"
+    dut._log.info(f"{counter.holds} holds, {counter.held} signs held, {counter.releases} releases")
+
+
+@cocotb.test()
+async def stop_hold_limit_and_rescale(dut):
+    """A trim held for 16 gear-3 updates forgets its stop state, and a new window length or
+    SKEW_AVERAGE clears the stop state and drops the partial sum, in both set layouts."""
+    with StopCounter() as counter:
+        for pair in (False, True):
+            bench = Bench(dut, pair=pair, config=fast_config(skew_average=1), frequency=0.2, seed=14)
+            if pair:
+                dut.rst_n.value = 0
+                await ClockCycles(dut.clk, 3)
+                await bench.restart()
+            else:
+                await bench.start()
+            await bench.enable()
+            counter.reset()
+            for _ in range(300):
+                await bench.window()
+                if counter.limits:
+                    break
+            assert counter.limits, "no trim reached the hold limit"
+
+            # A longer window clears a stop state that is in use
+            bench.change_config(log2n=11)
+            for _ in range(12):
+                await bench.window()
+            assert any(state for state, _ in counter.rescales), "the new window length cleared no stop state"
+
+            # SKEW_AVERAGE 0 acts as 1, so it clears nothing
+            cleared = len(counter.rescales)
+            bench.change_config(skew_average=0)
+            for _ in range(6):
+                await bench.window()
+            assert len(counter.rescales) == cleared
+
+            # A new average in the middle of a sum drops the partial sum
+            bench.change_config(skew_average=3)
+            for _ in range(30):
+                await bench.window()
+                if bench.model.sets[0].skew_count:
+                    break
+            assert bench.model.sets[0].skew_count, "no partial sum to drop"
+            bench.change_config(skew_average=2)
+            for _ in range(6):
+                await bench.window()
+            assert any(partial for _, partial in counter.rescales[cleared:]), "no partial sum was dropped"
+            dut._log.info(f"pair {pair}: {counter.limits} hold-limit clears, {len(counter.rescales)} scale clears")
 
 
 def extreme_stats(rng, kind, lanes, log2n):
