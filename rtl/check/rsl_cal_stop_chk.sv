@@ -77,7 +77,7 @@ module rsl_cal_stop_chk #(
     int length;
     logic [LEAD_BITS-1:0] lead;
     length = int'(size[SIZE_W-1:LEAD_BITS]);
-    lead = size[LEAD_BITS-1:0];
+    lead   = size[LEAD_BITS-1:0];
     if (length == 0) begin
       size_legal = lead == '0;
     end else if (length >= LEAD_BITS) begin

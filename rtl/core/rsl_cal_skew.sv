@@ -1,9 +1,9 @@
 // Skew estimate of the calibration update. From the squares and adjacent
-// results of one reference set it forms the gain-corrected spacings, turns them
-// into positions and gives the update sequence one signed error per sub-ADC,
-// summed over SKEW_AVERAGE windows at the last gear. The passes share the wide adder and the multiplier
-// of the update, and add a second multiplier for the high chunks of the
-// spacing products.
+// products of one adjacent window it forms the gain-corrected spacings, turns
+// them into positions and gives the update sequence one signed error per
+// sub-ADC, summed over SKEW_AVERAGE windows at the last gear. The passes share
+// the wide adder and the multiplier of the update, and add a second multiplier
+// for the high chunks of the spacing products.
 module rsl_cal_skew #(
     parameter int unsigned NUM_LANES = 8
 ) (

@@ -92,9 +92,9 @@ module rsl_cal_stop #(
     for (int distance = 1; distance < WIDE_W; distance = 2 * distance) begin
       prefix = prefix | (prefix << distance);
     end
-    any_below = prefix << 1;
+    any_below  = prefix << 1;
     value_sign = value[WIDE_W-1] ? SIGN_MINUS : (prefix[WIDE_W-1] ? SIGN_PLUS : SIGN_ZERO);
-    magnitude = value[WIDE_W-1] ? value ^ any_below : value;
+    magnitude  = value[WIDE_W-1] ? value ^ any_below : value;
   end
 
   logic first_valid_q, first_stop_q;

@@ -1,10 +1,10 @@
 // Sign-sign LMS update of one calibration group. On each start it updates one
 // reference set from the result bank: offsets, then gains, then trim moves.
-// This module sequences the passes and makes the offset and gain decisions,
-// the skew estimate sits in rsl_cal_skew, the gear-3 trim stop in rsl_cal_stop,
-// and the new values are formed in rsl_cal_apply. The work is serial over the set's sub-ADCs on one wide adder,
-// one comparator and a pair of narrow multipliers, and every flop enable is
-// low outside an update.
+// This module sequences the passes and makes the offset and gain decisions.
+// The skew estimate sits in rsl_cal_skew, the gear-3 trim stop in
+// rsl_cal_stop, and the new values are formed in rsl_cal_apply. The work is
+// serial over the set's sub-ADCs on one wide adder, one comparator and a pair
+// of narrow multipliers, and every flop enable is low outside an update.
 module rsl_cal_update
   import rsl_pkg::*;
 #(
@@ -75,8 +75,11 @@ module rsl_cal_update
   localparam int unsigned MULT_B_W = 27;
   localparam int unsigned PRODUCT_W = MULT_A_W + MULT_B_W;
   localparam int unsigned CHUNK_W = 26;
-  localparam int unsigned STOP_LATENCY = 3;
   localparam logic [1:0] LAST_GEAR = 2'd3;
+
+  // The stop sign of a sum is ready three cycles after its wide result
+  localparam int unsigned STOP_LATENCY = 3;
+  localparam logic [COUNT_W-1:0] MOVE_START = COUNT_W'(WIDE_LATENCY + STOP_LATENCY);
 
   // Band products return in this cycle of the band phase
   localparam logic [COUNT_W-1:0] BAND_PRODUCT = COUNT_W'(MULT_LATENCY);
@@ -244,7 +247,7 @@ module rsl_cal_update
   assign skew.position = phase_q == U_POSITION;
   assign skew.esum = phase_q == U_ESUM;
   assign skew.signs = phase_q == U_SIGN;
-  assign skew.signs_end = phase_q == U_SIGN && count_q == members + COUNT_W'(WIDE_LATENCY + STOP_LATENCY);
+  assign skew.signs_end = phase_q == U_SIGN && count_q == members + MOVE_START;
   assign skew.count = count_q;
   assign skew.members = members;
   assign skew.set_bits = set_bits;
@@ -267,41 +270,6 @@ module rsl_cal_update
       .clk  (clk),
       .rst_n(rst_n),
       .bus  (skew.skew)
-  );
-
-  // Trim stop. Each sum of the sign pass enters it in the cycle of its wide
-  // result, and its sign leaves STOP_LATENCY cycles later.
-  logic stop_take;
-  logic [COUNT_W-1:0] stop_member;
-  logic stop_sign_valid;
-  logic [SUBADC_W-1:0] stop_sign_member;
-  logic [1:0] stop_sign;
-
-  assign stop_member = count_q - COUNT_W'(WIDE_LATENCY);
-  assign stop_take = phase_q == U_SIGN && (!averaging || average_final) &&
-      count_q >= COUNT_W'(WIDE_LATENCY) && stop_member < members;
-
-  rsl_cal_stop #(
-      .NUM_LANES(NUM_LANES)
-  ) u_stop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .clear_all      (init || restart || drop_average),
-      .check          (phase_q == U_NORM && count_q == '0),
-      .set            (set_q),
-      .pair           (pair_q),
-      .last_gear      (skew.last_gear),
-      .window_log2_m10(cfg.window_log2_m10),
-      .skew_average   (cfg.skew_average),
-      .rescale        (skew.rescale),
-      .take           (stop_take),
-      .stop           (skew.last_gear),
-      .member         (SUBADC_W'(stop_member)),
-      .index          (storage(SUBADC_W'(stop_member), pair_q, set_q)),
-      .value          (wide_result),
-      .sign_valid     (stop_sign_valid),
-      .sign_member    (stop_sign_member),
-      .sign           (stop_sign)
   );
 
   // Operands of each phase
@@ -424,11 +392,10 @@ module rsl_cal_update
   logic [ COUNT_W-1:0] move_member;
   logic [SUBADC_W-1:0] propose_member;
 
-  assign move_member = count_q - COUNT_W'(WIDE_LATENCY + STOP_LATENCY + 1);
+  assign move_member = count_q - MOVE_START - 1'b1;
   assign propose_compare = phase_q == U_COMPARE && value_valid;
   assign propose_move = phase_q == U_SIGN && (!averaging || average_final) &&
-      count_q > COUNT_W'(WIDE_LATENCY + STOP_LATENCY) &&
-      count_q <= members + COUNT_W'(WIDE_LATENCY + STOP_LATENCY);
+      count_q > MOVE_START && count_q <= members + MOVE_START;
   assign propose_member = SUBADC_W'(propose_compare ? value_member : move_member);
 
   rsl_cal_apply #(
@@ -592,7 +559,7 @@ module rsl_cal_update
 
         U_SIGN: begin
           count_q <= count_q + 1'b1;
-          if (count_q == members + COUNT_W'(WIDE_LATENCY + STOP_LATENCY)) begin
+          if (count_q == members + MOVE_START) begin
             count_q <= '0;
             phase_q <= (averaging && !average_final) ? U_NEXT : U_APPLY;
           end
@@ -620,6 +587,41 @@ module rsl_cal_update
       read_member_q <= count_q;
     end
   end
+
+  // Trim stop. Each sum of the sign pass enters it in the cycle of its wide
+  // result, and its sign leaves STOP_LATENCY cycles later.
+  logic stop_take;
+  logic [COUNT_W-1:0] stop_member;
+  logic stop_sign_valid;
+  logic [SUBADC_W-1:0] stop_sign_member;
+  logic [1:0] stop_sign;
+
+  assign stop_member = count_q - COUNT_W'(WIDE_LATENCY);
+  assign stop_take = phase_q == U_SIGN && (!averaging || average_final) &&
+      count_q >= COUNT_W'(WIDE_LATENCY) && stop_member < members;
+
+  rsl_cal_stop #(
+      .NUM_LANES(NUM_LANES)
+  ) u_stop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear_all      (init || restart || drop_average),
+      .check          (phase_q == U_NORM && count_q == '0),
+      .set            (set_q),
+      .pair           (pair_q),
+      .last_gear      (skew.last_gear),
+      .window_log2_m10(cfg.window_log2_m10),
+      .skew_average   (cfg.skew_average),
+      .rescale        (skew.rescale),
+      .take           (stop_take),
+      .stop           (skew.last_gear),
+      .member         (SUBADC_W'(stop_member)),
+      .index          (storage(SUBADC_W'(stop_member), pair_q, set_q)),
+      .value          (wide_result),
+      .sign_valid     (stop_sign_valid),
+      .sign_member    (stop_sign_member),
+      .sign           (stop_sign)
+  );
 
   // Working registers
   always_ff @(posedge clk) begin

@@ -32,7 +32,7 @@ interface rsl_cal_skew_if #(
   logic                               clear_average;
   logic                               rescale;
 
-  // Power total of the squares window, and the shared arithmetic results. The
+  // Power total of the adjacent window, and the shared arithmetic results. The
   // spacing pass splits a result into two chunks and never needs its top bit.
   logic        [          WIDE_W-1:0] power_total;
   logic                               read_valid;
