@@ -1,10 +1,10 @@
 // Gear-3 trim stop of the calibration update. Each sub-ADC keeps the direction
 // of its last move, the size of the sum that made it, a hold size and a hold
-// count, and the skew sign pass streams one sum per cycle through a four-stage
-// pipe: magnitude, bit length, eight leading bits, then the rule itself. Below
-// the last gear the pipe passes the plain sign. The unit also keeps the window
-// length and SKEW_AVERAGE of each set's last skew update, and clears the stop
-// state of the set in hand when either changes or when the gear is below 3.
+// count. The skew sign pass streams one sum per cycle through a five-stage
+// pipe (byte flags, magnitude, bit length, eight leading bits, then the rule),
+// and below the last gear the pipe passes the plain sign. The unit also keeps
+// the window length and SKEW_AVERAGE of each set's last skew update, and clears
+// the stop state of the set in hand when either changes or the gear is below 3.
 module rsl_cal_stop #(
     parameter  int unsigned NUM_LANES = 8,
     localparam int unsigned SUBADC_W  = $clog2(2 * NUM_LANES),
@@ -32,7 +32,7 @@ module rsl_cal_stop #(
     input logic [SUBADC_W-1:0] index,
     input logic [  WIDE_W-1:0] value,
 
-    // Sign of each sum, three cycles after it was taken
+    // Sign of each sum, four cycles after it was taken
     output logic                sign_valid,
     output logic [SUBADC_W-1:0] sign_member,
     output logic [         1:0] sign
@@ -47,6 +47,7 @@ module rsl_cal_stop #(
   localparam int unsigned NUM_GROUPS = WIDE_W / GROUP_W;
   localparam int unsigned GROUP_INDEX_W = $clog2(NUM_GROUPS);
   localparam int unsigned SCALE_W = 8;
+  localparam int unsigned NUM_STAGES = 4;
   localparam logic [1:0] SIGN_ZERO = 2'b00;
   localparam logic [1:0] SIGN_PLUS = 2'b01;
   localparam logic [1:0] SIGN_MINUS = 2'b11;
@@ -80,49 +81,85 @@ module rsl_cal_stop #(
     end
   end
 
-  // Stage 1: sign and magnitude. The negation runs on a prefix OR of the
-  // bits below each position, so no 96-bit carry chain is needed.
-  logic [WIDE_W-1:0] any_below;
-  logic [WIDE_W-1:0] magnitude;
-  logic [1:0] value_sign;
+  // Pipe tags
+  typedef struct packed {
+    logic valid;
+    logic stop;
+    logic [SUBADC_W-1:0] member;
+    logic [SUBADC_W-1:0] index;
+  } tag_t;
+
+  tag_t [NUM_STAGES-1:0] tag_q;
+  logic pipe_enable;
 
   always_comb begin
-    logic [WIDE_W-1:0] prefix;
-    prefix = value;
-    for (int distance = 1; distance < WIDE_W; distance = 2 * distance) begin
-      prefix = prefix | (prefix << distance);
+    pipe_enable = take;
+    for (int stage = 0; stage < NUM_STAGES; stage++) begin
+      pipe_enable = pipe_enable || tag_q[stage].valid;
     end
-    any_below  = prefix << 1;
-    value_sign = value[WIDE_W-1] ? SIGN_MINUS : (prefix[WIDE_W-1] ? SIGN_PLUS : SIGN_ZERO);
-    magnitude  = value[WIDE_W-1] ? value ^ any_below : value;
   end
-
-  logic first_valid_q, first_stop_q;
-  logic [SUBADC_W-1:0] first_member_q, first_index_q;
-  logic [1:0] first_sign_q;
-  logic [WIDE_W-1:0] first_magnitude_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      first_valid_q     <= 1'b0;
-      first_stop_q      <= 1'b0;
-      first_member_q    <= '0;
-      first_index_q     <= '0;
-      first_sign_q      <= '0;
-      first_magnitude_q <= '0;
-    end else begin
-      first_valid_q <= take;
-      if (take) begin
-        first_stop_q      <= stop;
-        first_member_q    <= member;
-        first_index_q     <= index;
-        first_sign_q      <= value_sign;
-        first_magnitude_q <= magnitude;
+      tag_q <= '0;
+    end else if (pipe_enable) begin
+      tag_q <= {
+        tag_q[NUM_STAGES-2:0], tag_t'{valid: take, stop: stop, member: member, index: index}
+      };
+    end
+  end
+
+  // Stage 1: the sum and a nonzero flag per byte. The magnitude of a negative
+  // sum flips every bit above its lowest one, and the byte flags keep that
+  // prefix short enough for the next cycle.
+  logic [WIDE_W-1:0] value_q;
+  logic [NUM_GROUPS-1:0] group_any_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      value_q     <= '0;
+      group_any_q <= '0;
+    end else if (pipe_enable) begin
+      value_q <= value;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_any_q[g] <= |value[g*GROUP_W+:GROUP_W];
       end
     end
   end
 
-  // Stage 2: bit length, from the highest nonzero byte and its highest bit
+  // Stage 2: sign and magnitude, |a| = -a for a negative sum
+  logic [WIDE_W-1:0] magnitude;
+  logic [1:0] value_sign;
+
+  always_comb begin
+    logic below;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      below = 1'b0;
+      for (int h = 0; h < g; h++) begin
+        below = below | group_any_q[h];
+      end
+      for (int i = 0; i < GROUP_W; i++) begin
+        magnitude[g*GROUP_W+i] = value_q[WIDE_W-1] && below ? !value_q[g*GROUP_W+i] : value_q[g*GROUP_W+i];
+        below = below | value_q[g*GROUP_W+i];
+      end
+    end
+    value_sign = value_q[WIDE_W-1] ? SIGN_MINUS : (|group_any_q ? SIGN_PLUS : SIGN_ZERO);
+  end
+
+  logic [1:0] magnitude_sign_q;
+  logic [WIDE_W-1:0] magnitude_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      magnitude_sign_q <= '0;
+      magnitude_q      <= '0;
+    end else if (pipe_enable) begin
+      magnitude_sign_q <= value_sign;
+      magnitude_q      <= magnitude;
+    end
+  end
+
+  // Stage 3: bit length, from the highest nonzero byte and its highest bit
   logic [LENGTH_W-1:0] length;
 
   always_comb begin
@@ -132,7 +169,7 @@ module rsl_cal_stop #(
     for (int g = 0; g < NUM_GROUPS; g++) begin
       position[g] = '0;
       for (int i = 0; i < GROUP_W; i++) begin
-        if (first_magnitude_q[g*GROUP_W+i]) begin
+        if (magnitude_q[g*GROUP_W+i]) begin
           position[g] = 3'(i);
         end
       end
@@ -140,7 +177,7 @@ module rsl_cal_stop #(
     group = '0;
     found = 1'b0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (|first_magnitude_q[g*GROUP_W+:GROUP_W]) begin
+      if (|magnitude_q[g*GROUP_W+:GROUP_W]) begin
         group = GROUP_INDEX_W'(g);
         found = 1'b1;
       end
@@ -148,69 +185,50 @@ module rsl_cal_stop #(
     length = found ? {group, position[group]} + 1'b1 : '0;
   end
 
-  logic second_valid_q, second_stop_q;
-  logic [SUBADC_W-1:0] second_member_q, second_index_q;
-  logic [1:0] second_sign_q;
-  logic [LENGTH_W-1:0] second_length_q;
-  logic [WIDE_W-1:0] second_magnitude_q;
+  logic [1:0] length_sign_q;
+  logic [LENGTH_W-1:0] length_q;
+  logic [WIDE_W-1:0] length_magnitude_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      second_valid_q     <= 1'b0;
-      second_stop_q      <= 1'b0;
-      second_member_q    <= '0;
-      second_index_q     <= '0;
-      second_sign_q      <= '0;
-      second_length_q    <= '0;
-      second_magnitude_q <= '0;
-    end else begin
-      second_valid_q <= first_valid_q;
-      if (first_valid_q) begin
-        second_stop_q      <= first_stop_q;
-        second_member_q    <= first_member_q;
-        second_index_q     <= first_index_q;
-        second_sign_q      <= first_sign_q;
-        second_length_q    <= length;
-        second_magnitude_q <= first_magnitude_q;
-      end
+      length_sign_q      <= '0;
+      length_q           <= '0;
+      length_magnitude_q <= '0;
+    end else if (pipe_enable) begin
+      length_sign_q      <= magnitude_sign_q;
+      length_q           <= length;
+      length_magnitude_q <= magnitude_q;
     end
   end
 
-  // Stage 3: the eight leading bits, or the whole value below 256
+  // Stage 4: the eight leading bits, or the whole value below 256
   logic [LEAD_BITS-1:0] leading;
 
   always_comb begin
     logic [LENGTH_W-1:0] drop;
-    drop = second_length_q > LENGTH_W'(LEAD_BITS) ? second_length_q - LENGTH_W'(LEAD_BITS) : '0;
-    leading = LEAD_BITS'(second_magnitude_q >> drop);
+    drop = length_q > LENGTH_W'(LEAD_BITS) ? length_q - LENGTH_W'(LEAD_BITS) : '0;
+    leading = LEAD_BITS'(length_magnitude_q >> drop);
   end
 
-  logic third_valid_q, third_stop_q;
-  logic [SUBADC_W-1:0] third_member_q, third_index_q;
-  logic [1:0] third_sign_q;
-  size_t third_size_q;
+  logic [1:0] size_sign_q;
+  size_t size_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      third_valid_q  <= 1'b0;
-      third_stop_q   <= 1'b0;
-      third_member_q <= '0;
-      third_index_q  <= '0;
-      third_sign_q   <= '0;
-      third_size_q   <= '0;
-    end else begin
-      third_valid_q <= second_valid_q;
-      if (second_valid_q) begin
-        third_stop_q   <= second_stop_q;
-        third_member_q <= second_member_q;
-        third_index_q  <= second_index_q;
-        third_sign_q   <= second_sign_q;
-        third_size_q   <= {second_length_q, leading};
-      end
+      size_sign_q <= '0;
+      size_q      <= '0;
+    end else if (pipe_enable) begin
+      size_sign_q <= length_sign_q;
+      size_q      <= {length_q, leading};
     end
   end
 
-  // Stage 4: the stop rule. A size is its bit length over its leading bits,
+  // Stage 5 reads the tag that left the pipe
+  tag_t rule_tag;
+
+  assign rule_tag = tag_q[NUM_STAGES-1];
+
+  // Stage 5: the stop rule. A size is its bit length over its leading bits,
   // so sizes compare as plain numbers.
   logic [NUM_SUBADC-1:0][1:0] direction_q;
   size_t [NUM_SUBADC-1:0] left_q, hold_q;
@@ -221,10 +239,10 @@ module rsl_cal_stop #(
   logic [HOLD_COUNT_W-1:0] hold_count, hold_count_next;
   logic [1:0] stop_sign;
 
-  assign direction = direction_q[third_index_q];
-  assign left = left_q[third_index_q];
-  assign hold = hold_q[third_index_q];
-  assign hold_count = hold_count_q[third_index_q];
+  assign direction = direction_q[rule_tag.index];
+  assign left = left_q[rule_tag.index];
+  assign hold = hold_q[rule_tag.index];
+  assign hold_count = hold_count_q[rule_tag.index];
 
   always_comb begin
     direction_next = direction;
@@ -233,14 +251,14 @@ module rsl_cal_stop #(
     hold_count_next = hold_count;
     stop_sign = SIGN_ZERO;
 
-    if (third_sign_q == SIGN_ZERO) begin
+    if (size_sign_q == SIGN_ZERO) begin
       stop_sign = SIGN_ZERO;
     end else if (hold != '0) begin
-      if (third_size_q > hold) begin
-        stop_sign = third_sign_q;
+      if (size_q > hold) begin
+        stop_sign = size_sign_q;
         hold_next = '0;
-        direction_next = third_sign_q;
-        left_next = third_size_q;
+        direction_next = size_sign_q;
+        left_next = size_q;
       end else if (hold_count == HOLD_LAST) begin
         // A hold that lasts forgets its sizes, which may belong to another input level
         direction_next = SIGN_ZERO;
@@ -250,18 +268,18 @@ module rsl_cal_stop #(
       end else begin
         hold_count_next = hold_count + 1'b1;
       end
-    end else if (direction != SIGN_ZERO && third_sign_q != direction) begin
+    end else if (direction != SIGN_ZERO && size_sign_q != direction) begin
       hold_count_next = '0;
-      if (third_size_q > left) begin
-        stop_sign = third_sign_q;
-        hold_next = third_size_q;
+      if (size_q > left) begin
+        stop_sign = size_sign_q;
+        hold_next = size_q;
       end else begin
         hold_next = left;
       end
     end else begin
-      stop_sign = third_sign_q;
-      direction_next = third_sign_q;
-      left_next = third_size_q;
+      stop_sign = size_sign_q;
+      direction_next = size_sign_q;
+      left_next = size_q;
     end
   end
 
@@ -280,16 +298,16 @@ module rsl_cal_stop #(
           hold_count_q[i] <= '0;
         end
       end
-    end else if (third_valid_q && third_stop_q) begin
-      direction_q[third_index_q]  <= direction_next;
-      left_q[third_index_q]       <= left_next;
-      hold_q[third_index_q]       <= hold_next;
-      hold_count_q[third_index_q] <= hold_count_next;
+    end else if (rule_tag.valid && rule_tag.stop) begin
+      direction_q[rule_tag.index]  <= direction_next;
+      left_q[rule_tag.index]       <= left_next;
+      hold_q[rule_tag.index]       <= hold_next;
+      hold_count_q[rule_tag.index] <= hold_count_next;
     end
   end
 
-  assign sign_valid  = third_valid_q;
-  assign sign_member = third_member_q;
-  assign sign        = third_stop_q ? stop_sign : third_sign_q;
+  assign sign_valid  = rule_tag.valid;
+  assign sign_member = rule_tag.member;
+  assign sign        = rule_tag.stop ? stop_sign : size_sign_q;
 
 endmodule

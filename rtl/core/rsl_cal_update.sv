@@ -77,8 +77,8 @@ module rsl_cal_update
   localparam int unsigned CHUNK_W = 26;
   localparam logic [1:0] LAST_GEAR = 2'd3;
 
-  // The stop sign of a sum is ready three cycles after its wide result
-  localparam int unsigned STOP_LATENCY = 3;
+  // The stop sign of a sum is ready four cycles after its wide result
+  localparam int unsigned STOP_LATENCY = 4;
   localparam logic [COUNT_W-1:0] MOVE_START = COUNT_W'(WIDE_LATENCY + STOP_LATENCY);
 
   // Band products return in this cycle of the band phase

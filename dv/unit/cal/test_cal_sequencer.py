@@ -489,6 +489,7 @@ def extreme_stats(rng, kind, lanes, log2n):
         stats.product = squares
         stats.alternating = [int(rng.integers(-(1 << 20), 1 << 20)) for _ in range(lanes)]
     else:
+        stats.square = squares
         stats.product = [int(rng.uniform(-0.9, 0.9) * (squares[k] * squares[(k + 1) % lanes]) ** 0.5) for k in range(lanes)]
     assert all(abs(v) < count << 16 for v in stats.pair_sum)
     return stats
@@ -505,16 +506,6 @@ async def longest_window_extremes(dut):
     for _ in range(12):
         kind = bench.model.next_kind()
         stats = [extreme_stats(rng, kind, bench.set_lanes, 20) for _ in range(bench.set_count)]
-        # Squares of the adjacent window come from the squares window before it
-        if kind == cal_model.ADJACENT:
-            for s, window in enumerate(stats):
-                squares = bench.model.sets[s].squares
-                if squares is not None:
-                    lanes = bench.set_lanes
-                    window.product = [
-                        int(rng.uniform(-0.9, 0.9) * (squares.product[k] * squares.product[(k + 1) % lanes]) ** 0.5)
-                        for k in range(lanes)
-                    ]
         await bench.window(stats=stats)
     assert all(ref.verdict == 0 for ref in bench.model.sets), "the extreme windows should pass the qualifier"
     assert sum(unpack(int(dut.offer_count.value), 2, 16)) > 0
