@@ -89,7 +89,7 @@ Everything below is in both builds unless marked, and is exercised by
   per group, Blackman-Harris tapered windows of 2^10 to 2^20 samples, only
   the running channels taking part), qualifier (overload, mean-removed low
   power, tone near k fs/(2M) and a band test for weak tones at odd
-  multiples), sign-sign LMS sequencer with gears, a gear-3 skew band,
+  multiples), sign-sign LMS sequencer with gears, a gear-3 trim stop,
   re-centering that yields at a trim limit, per-channel ACQUIRE and TRACK
   states and duty-cycled TRACK, and the trim controller with step limit,
   clamp and the four-phase trim bus driven from flops.
