@@ -146,6 +146,12 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_corners.test_trim_ack_timeout``
      - ``c_load_at_min``, ``c_load_at_max``, ``c_ack_timeout``,
        ``cg_irq`` bins ``trim_range``, ``trim_timeout``
+   * - Gear-3 trim stop: holds, releases, the hold limit, and the clears on a
+       new window length or SKEW_AVERAGE
+     - ``test_cal_sequencer.trims_near_the_range``,
+       ``test_cal_sequencer.stop_hold_limit_and_rescale`` (both builds,
+       with and without pair mode)
+     - ``c_hold``, ``c_release``, ``c_hold_limit``, ``c_rescale_clear``
 
 Corner cases of the requirements
 --------------------------------
