@@ -135,7 +135,7 @@ def register_map(num_ch, num_lanes, pair_en):
             Register(f"CAL_GEAR_OFFSET{g}", base + 0x04, "RWS", 16 | (4 << 8) | (2 << 16) | (1 << 24), MASK32),
             Register(f"CAL_GEAR_GAIN{g}", base + 0x08, "RWS", 64 | (16 << 8) | (4 << 16) | (1 << 24), MASK32),
             Register(f"CAL_GEAR_SKEW{g}", base + 0x0C, "RWS", 8 | (4 << 8) | (2 << 16) | (1 << 24), MASK32),
-            Register(f"CAL_REVERSALS{g}", base + 0x10, "RWS", 4 | (8 << 8) | (4 << 16), 0xFFFFF),
+            Register(f"CAL_REVERSALS{g}", base + 0x10, "RWS", 4 | (8 << 8) | (2 << 16), 0xFFFFF),
             Register(f"CAL_QUAL_OVR{g}", base + 0x14, "RWS", 16, 0xFFFF),
             Register(f"CAL_QUAL_POWER{g}", base + 0x18, "RWS", 256, MASK32),
             Register(f"CAL_QUAL_TONE{g}", base + 0x1C, "RWS", 65503, 0xFFFF),
