@@ -29,6 +29,7 @@ SOURCES = [
     "rtl/check/rsl_cal_stop_chk.sv",
     "rtl/check/rsl_cal_apply_chk.sv",
     "rtl/check/rsl_cal_bind.sv",
+    "rtl/check/rsl_cal_stop_bind.sv",
     "dv/unit/cal/rsl_cal_tb.sv",
 ]
 PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
