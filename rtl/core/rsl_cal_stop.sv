@@ -130,9 +130,6 @@ module rsl_cal_stop #(
   // Stage 2: sign and magnitude, |a| = -a for a negative sum
   logic [WIDE_W-1:0] magnitude;
   logic [1:0] value_sign;
-  logic negative;
-
-  assign negative = value_q[WIDE_W-1];
 
   always_comb begin
     logic below;
@@ -142,11 +139,11 @@ module rsl_cal_stop #(
         below = below | group_any_q[h];
       end
       for (int i = 0; i < GROUP_W; i++) begin
-        magnitude[g*GROUP_W+i] = value_q[g*GROUP_W+i] ^ (negative && below);
+        magnitude[g*GROUP_W+i] = value_q[WIDE_W-1] && below ? !value_q[g*GROUP_W+i] : value_q[g*GROUP_W+i];
         below = below | value_q[g*GROUP_W+i];
       end
     end
-    value_sign = negative ? SIGN_MINUS : (|group_any_q ? SIGN_PLUS : SIGN_ZERO);
+    value_sign = value_q[WIDE_W-1] ? SIGN_MINUS : (|group_any_q ? SIGN_PLUS : SIGN_ZERO);
   end
 
   logic [1:0] magnitude_sign_q;
@@ -226,12 +223,13 @@ module rsl_cal_stop #(
     end
   end
 
-  // Stage 5: the stop rule. A size is its bit length over its leading bits,
-  // so sizes compare as plain numbers.
+  // Stage 5 reads the tag that left the pipe
   tag_t rule_tag;
 
   assign rule_tag = tag_q[NUM_STAGES-1];
 
+  // Stage 5: the stop rule. A size is its bit length over its leading bits,
+  // so sizes compare as plain numbers.
   logic [NUM_SUBADC-1:0][1:0] direction_q;
   size_t [NUM_SUBADC-1:0] left_q, hold_q;
   logic [NUM_SUBADC-1:0][HOLD_COUNT_W-1:0] hold_count_q;
