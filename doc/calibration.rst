@@ -706,6 +706,35 @@ ENABLE cleared while a window is processed      the window is dropped with no of
 Results
 -------
 
+With the present rules (squares of the adjacent window, the gear-3 trim
+stop and SKEW_AVERAGE = 2) the reference model was run in closed loop on
+the small build, on the large build without pair mode and in pair mode, 36
+seeds per tone, each from uniform random offsets of +-32 LSB, gains of +-2%
+and skews of +-2 ps, with 0.5 LSB rms noise and a -1 dBFS tone, read after
+128 windows in ACQUIRE. In pair mode the tone frequency is a fraction of
+the merged 9.2 GS/s rate. Under the old rules (squares window power and the
+gear-3 band, SKEW_AVERAGE = 4) pair mode missed -75 dBc in 7, 12 and 17 of
+36 seeds at 0.46, 0.47 and 0.48 of the merged rate (-67.3 dBc worst), and
+the large build in 4 of 24 seeds at 0.48 fs (-73.4 dBc worst).
+
+=========== ============================ ===================== ============
+build       tones (fraction of the rate) worst / median (dBc)  misses
+=========== ============================ ===================== ============
+small       0.02, 0.2087, 0.3131, 0.46,  -81.6 / -86.3 at 0.48 0 of 180
+            0.48
+large       0.02, 0.2087, 0.46, 0.48     -80.0 / -84.0 at 0.48 0 of 144
+pair mode   0.02, 0.2087, 0.46, 0.47,    -77.7 / -81.6 at 0.46 0 of 180
+            0.48
+=========== ============================ ===================== ============
+
+Under a skew drift of 0.05 ps/ms in TRACK (the case of the tracking row
+below, eight seeds at 0.2087 and 0.48 fs) the worst spur was -81.1 dBc.
+``make test`` runs the large build and pair mode near 0.48 over twelve
+seeds (``test_cal_model.test_large_build_spurs_over_seeds``).
+
+The sweeps below were made with earlier rules and are kept as they were
+measured.
+
 The reference model was run in closed loop against the analog TI-ADC model
 (``dv/model/cal_study.py``) on the small build. Each channel starts from
 uniform random offsets of +-32 LSB, gains of +-2% and skews of +-2 ps, with

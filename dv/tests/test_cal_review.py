@@ -378,10 +378,15 @@ async def test_trim_limit(dut):
 
         await ce.clear_cal_irq(env)
         await bench.commit(cal_ctrl())
-        for target in (WINDOWS + 16, WINDOWS + 32):
-            await poll_windows(bench, target, target * WINDOW_CYCLES + 2 * TRACK_WINDOW_CYCLES, stall=2 * TRACK_WINDOW_CYCLES)
-            snapshots.append(await ce.stable_snapshot(bench))
-            if target == WINDOWS + 16:
+
+        # Read after 144 and 160 windows, or 8 and 16 windows into TRACK when the group converges
+        # first, since TRACK windows come 16 times slower
+        converged, count = await until_converged(bench, WINDOWS + 16)
+        first = min(count + 8, WINDOWS + 16) if converged else WINDOWS + 16
+        for target in (first, first + 8 if converged else first + 16):
+            await poll_windows(bench, target, target * WINDOW_CYCLES + 16 * TRACK_WINDOW_CYCLES, stall=2 * TRACK_WINDOW_CYCLES)
+            snapshots.append((target, await ce.stable_snapshot(bench)))
+            if target == first:
                 await ce.clear_cal_irq(env)
         irq = await ce.cal_irq(env)
         state = await bench.status()
@@ -390,7 +395,7 @@ async def test_trim_limit(dut):
         drive.stop()
     low, high = (limits >> 8) & 0xFF, (limits >> 16) & 0xFF
     failures, notes = [], []
-    for index, snapshot in enumerate(snapshots):
+    for target, snapshot in snapshots:
         trims = np.array(ce.channel_state(snapshot, 0, LANES)[2])
 
         # Position of each sampling instant in codes; ideally one value for every sub-ADC
@@ -398,13 +403,13 @@ async def test_trim_limit(dut):
         centre = (position.max() + position.min()) / 2
         error = position - centre
         pinned = [k for k in range(LANES) if trims[k] in (low, high) and abs(error[k]) > 1]
-        notes.append(f"after {WINDOWS + 16 * (index + 1)} windows trims {trims.tolist()} errors {np.round(error, 1).tolist()}")
+        notes.append(f"after {target} windows trims {trims.tolist()} errors {np.round(error, 1).tolist()}")
         if np.abs(error).max() > 1:
-            failures.append(f"window {WINDOWS + 16 * (index + 1)}: trims {trims.tolist()} are {np.abs(error).max():.1f} codes from their ideal relative positions")
+            failures.append(f"window {target}: trims {trims.tolist()} are {np.abs(error).max():.1f} codes from their ideal relative positions")
         if pinned:
-            failures.append(f"window {WINDOWS + 16 * (index + 1)}: trims {pinned} held at a range limit off their positions")
+            failures.append(f"window {target}: trims {pinned} held at a range limit off their positions")
     dut._log.info(
-        f"RESULT cal_review trim limit: {'; '.join(notes)}, CAL_IRQ over the last 16 windows 0x{irq:02X}, CAL_STATUS {state} "
+        f"RESULT cal_review trim limit: {'; '.join(notes)}, CAL_IRQ over the last windows 0x{irq:02X}, CAL_STATUS {state} "
         f"({time.monotonic() - started:.0f} s)"
     )
     assert not failures, "; ".join(failures)
