@@ -319,8 +319,10 @@ async def test_noise_dither(dut, case):
     env, drive, (bench,) = await ce.start_bench(dut, channels, seed)
     figures = {"ACQUIRE": [], "TRACK": []}
     try:
+        # A set that converges before window 128 makes the last windows TRACK windows, which
+        # come 16 times slower. Window 128 is then still held to the ACQUIRE target.
         await bench.commit(cal_ctrl())
-        await poll_windows(bench, WINDOWS, WINDOWS * WINDOW_CYCLES)
+        await poll_windows(bench, WINDOWS, WINDOWS * WINDOW_CYCLES + 16 * TRACK_WINDOW_CYCLES, stall=2 * TRACK_WINDOW_CYCLES)
 
         async def record(phase):
             snapshot = await ce.stable_snapshot(bench)
