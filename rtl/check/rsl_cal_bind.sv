@@ -28,11 +28,7 @@ bind rsl_cal_sequencer rsl_cal_chk #(
 bind rsl_cal_skew rsl_cal_skew_chk u_cal_skew_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .cross_saturated(bus.cross_saturated),
-    .signs(bus.signs),
-    .count(bus.count),
-    .last_gear(bus.last_gear),
-    .band(bus.band)
+    .cross_saturated(bus.cross_saturated)
 );
 
 bind rsl_cal_apply rsl_cal_apply_chk u_cal_apply_chk (
