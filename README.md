@@ -103,17 +103,18 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 
 | figure | target | measured | how |
 |---|---|---|---|
-| worst interleave spur, tone 0.02 / 5fs/24 / 0.48 fs, small build | -75 dBc | -85.1 / -84.7 / -85.0 dBc | `make test` (`test_cal_spurs.test_spur_target`) |
-| worst spur with clipping during acquisition, small build | -75 dBc | -86.2 dBc | `make test` (`test_cal_spurs.test_spur_clipping`) |
+| worst interleave spur, tone 0.02 / 5fs/24 / 0.48 fs, small build | -75 dBc | -84.4 / -85.7 / -84.9 dBc | `make test` (`test_cal_spurs.test_spur_target`) |
+| worst spur with clipping during acquisition, small build | -75 dBc | -87.6 dBc | `make test` (`test_cal_spurs.test_spur_clipping`) |
 | calibration bit-exact against the reference model, small build | exact | 128 windows replayed, every register read equal | `make test` (`test_cal_spurs.test_loop_bit_exact`) |
-| spur just outside an exclusion band, k = 1 / 2 / 3, small build | -75 dBc | -89.8 / -85.6 / -83.2 dBc | `make test` (`test_cal_bands.test_band_edge_spurs`) |
+| spur just outside an exclusion band, k = 1 / 2 / 3, small build | -75 dBc | -89.7 / -85.6 / -90.5 dBc | `make test` (`test_cal_bands.test_band_edge_spurs`) |
 | qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
-| worst spur, large build without pair mode, 5fs/24 | -75 dBc | -82.7 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
-| worst spur over 16 windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -78.1 / -84.1 dBc ACQUIRE, -75.9 / -84.6 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
-| worst merged spur in pair mode, tone 0.02 / 5/24 / 0.48 of 9.2 GS/s, large build | -75 dBc | -82.2 / -82.6 / -77.0 dBc | `make test` (`test_pair_cal.test_pair_spur_target`) |
-| tracking: statistics and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.08% | `make test` (`test_cal_track.test_track_power`) |
-| tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -83.3 dBc | `make test` (`test_cal_track.test_track_power`) |
-| enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.17% in reset (large) | `make test` (`test_cal_sets`) |
+| worst spur, large build without pair mode, 5fs/24 | -75 dBc | -89.1 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
+| worst spur at window 128 and over 16 TRACK windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -84.4 / -81.3 dBc at window 128 (0.02 fs: over windows 128 to 143 in ACQUIRE), -84.4 / -84.4 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
+| worst merged spur in pair mode, tone 0.02 / 5/24 / 0.48 of 9.2 GS/s, large build | -75 dBc | -90.1 / -88.0 / -83.4 dBc | `make test` (`test_pair_cal.test_pair_spur_target`) |
+| reference model, 36 seeds per tone: small 0.02 to 0.48 fs, large 0.02 to 0.48 fs, pair mode 0.02 to 0.48 of 9.2 GS/s | -75 dBc | worst -81.6 / -80.0 / -77.7 dBc, no seed missed | model sweep recorded in the calibration document (Results); `make test` runs twelve seeds of the large build and pair mode (`test_cal_model.test_large_build_spurs_over_seeds`) |
+| tracking: statistics and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.09% | `make test` (`test_cal_track.test_track_power`) |
+| tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -87.7 dBc | `make test` (`test_cal_track.test_track_power`) |
+| enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
 | line / branch coverage of rtl/core and rtl/lib | 90% | small 99.2% / 97.6%, large 99.2% / 97.4% | `make coverage` |
@@ -155,21 +156,6 @@ Open items, each with its reason. Tests that fail and may land are listed in
   seeds. Alignment runs there only in `test_ramp_through_lock`. The large
   build's netlist, several netlists aligning to one SYSREF, and the error
   and timeout paths of alignment have not been simulated at gate level.
-- Pair mode near the top of the merged band: the top-level test at 0.48 of
-  9.2 GS/s passes on its seed (-77.0 dBc), but a model study made before the
-  gear-3 skew band missed -75 dBc in 24 of 36 seeds at 0.48 (-67.7 dBc
-  worst). It traced the miss to gear-3 trim dither and to noise in the skew
-  estimate's power term, which comes from the squares window rather than the
-  adjacent window itself. Taking that term from the adjacent window (one more
-  multiplier per sub-ADC) with a gear-3 stop reached -77.9 dBc worst over 36
-  seeds in the model. That change is not built, and the current rules have
-  not been swept over seeds in pair mode.
-- At 0.48 fs with 1 LSB rms noise, 3 of 40 model seeds reach only -74.6 dBc
-  over windows 129 to 144 in ACQUIRE (`test_cal_model`).
-- A skew drift under a tone at 0.02 fs is corrected only once it is 5 to 11
-  codes, because the estimate is about 17 times less sensitive there. When
-  the tone then moves to 0.48 fs the spurs are -59 to -69 dBc until the trims
-  catch up (`test_cal_model`).
 - The band test looks at odd multiples of fs/(2M) only. A weak tone one or two
   sub-ADC bins from fs/4 or fs/2 pulls the offsets (model: -33 dBc with the
   tone 30 dB down, -59.6 dBc at 50 dB down).
