@@ -485,9 +485,12 @@ the next marker after the release starts a new one.
 
 LOCK_REF is the sample of the first marker popped after the FSM enters
 LOCKED. The reference test applies from that marker until the aligned flag
-falls, and again after the next lock. For example, with L = 8, LOCK_REF = 40
-and DRIFT_MAX = 16, a window with MIN = 24 passes and one with MIN = 16 raises
-CH_IRQ_DRIFT. Every SKEW_STAT field reads 0 after a core reset.
+falls, and again after the next lock. A channel that the FSM has not released
+in aligned mode (left out of CH_ENABLE, or running free after an underflow or
+a loss) takes no reference and has no reference test. For example, with
+L = 8, LOCK_REF = 40 and DRIFT_MAX = 16, a window with MIN = 24 passes and one
+with MIN = 16 raises CH_IRQ_DRIFT. Every SKEW_STAT field reads 0 after a core
+reset.
 
 Output stream
 -------------

@@ -74,6 +74,7 @@ module rsl_align_formal
   assign ingress.wr_writing = '0;
   assign ingress.wr_late = wr_late;
   assign ingress.rd_released = '0;
+  assign ingress.rd_aligned = '0;
   assign ingress.rd_head_first = rd_head_first;
   assign ingress.rd_occupancy = rd_occupancy;
   assign ingress.evt_slip = evt_slip;

@@ -16,5 +16,10 @@ bind rsl_ingress rsl_ingress_chk u_ingress_chk (
     .rd_head_first  (rd_head_first),
     .head_word_first(ram_rdata[WORD_W-2]),
     .rd_released    (rd_released),
-    .beat_valid     (beat.valid)
+    .rd_aligned     (rd_aligned),
+    .align_mode     (ctrl.align_mode),
+    .ch_enable      (ctrl.ch_enable[CH]),
+    .aligned        (ctrl.aligned),
+    .beat_valid     (beat.valid),
+    .beat_aligned   (beat.aligned)
 );

@@ -18,7 +18,12 @@ module rsl_ingress_chk
     input logic                rd_head_first,
     input logic                head_word_first,
     input logic                rd_released,
-    input logic                beat_valid
+    input logic                rd_aligned,
+    input logic                align_mode,
+    input logic                ch_enable,
+    input logic                aligned,
+    input logic                beat_valid,
+    input logic                beat_aligned
 );
 
   // Pointer steps
@@ -107,6 +112,13 @@ module rsl_ingress_chk
       rd_pop && (rd_released || rd_release_now)
   ))
   else $error("beat valid without a released pop");
+
+  // TUSER.ALIGN only on beats that the FSM released on an enabled channel
+  a_beat_aligned_released :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) beat_valid && beat_aligned |-> $past(
+      aligned && align_mode && ch_enable && (rd_aligned || rd_release_now)
+  ))
+  else $error("beat marked aligned on a read side not released in aligned mode");
 
   // The reset cycle is registered here instead of using |=>, because the
   // simulator's $past terms start from random values at the first edge.

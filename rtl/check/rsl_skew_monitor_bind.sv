@@ -6,5 +6,6 @@ bind rsl_skew_monitor rsl_skew_monitor_chk #(
     .rst_n      (rst_n),
     .skew_stat  (csr.skew_stat),
     .evt_drift  (csr.evt_drift),
-    .rd_mark_pop(mon.rd_mark_pop)
+    .rd_mark_pop(mon.rd_mark_pop),
+    .rd_aligned (mon.rd_aligned)
 );

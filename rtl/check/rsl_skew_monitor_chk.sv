@@ -8,7 +8,8 @@ module rsl_skew_monitor_chk
     input logic                    rst_n,
     input skew_stat_t [NUM_CH-1:0] skew_stat,
     input logic       [NUM_CH-1:0] evt_drift,
-    input logic       [NUM_CH-1:0] rd_mark_pop
+    input logic       [NUM_CH-1:0] rd_mark_pop,
+    input logic       [NUM_CH-1:0] rd_aligned
 );
 
   // Checks start after a reset at a real clock edge, and those that look back
@@ -40,6 +41,17 @@ module rsl_skew_monitor_chk
         rd_mark_pop[ch], 3
     ))
     else $error("drift alarm without a marker three cycles earlier");
+
+    // A channel left out of CH_ENABLE or latched free never takes a reference
+    a_lock_ref_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid[2]) $past(
+        rst_n
+    ) && !$stable(
+        skew_stat[ch].lock_ref
+    ) |-> $past(
+        rd_aligned[ch], 2
+    ))
+    else $error("LOCK_REF taken on a read side not released in aligned mode");
   end
 
 endmodule

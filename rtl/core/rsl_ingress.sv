@@ -110,6 +110,7 @@ module rsl_ingress
   logic                     wr_writing;
   logic                     wr_late;
   logic                     rd_released;
+  logic                     rd_aligned;
   logic                     rd_head_first;
   logic [        OCC_W-1:0] rd_occupancy;
   logic                     rd_mark_pop;
@@ -156,6 +157,7 @@ module rsl_ingress
       .wr_writing            (wr_writing),
       .wr_late               (wr_late),
       .rd_released           (rd_released),
+      .rd_aligned            (rd_aligned),
       .rd_head_first         (rd_head_first),
       .rd_occupancy          (rd_occupancy),
       .rd_mark_pop           (rd_mark_pop),
@@ -184,6 +186,7 @@ module rsl_ingress
   assign ctrl.wr_writing[CH]     = wr_writing;
   assign ctrl.wr_late[CH]        = wr_late;
   assign ctrl.rd_released[CH]    = rd_released;
+  assign ctrl.rd_aligned[CH]     = rd_aligned;
   assign ctrl.rd_head_first[CH]  = rd_head_first;
   assign ctrl.rd_occupancy[CH]   = rd_occupancy;
   assign ctrl.rd_mark_pop[CH]    = rd_mark_pop;

@@ -47,6 +47,7 @@ module rsl_ingress_rd
     output logic                                   wr_writing,
     output logic                                   wr_late,
     output logic                                   rd_released,
+    output logic                                   rd_aligned,
     output logic                                   rd_head_first,
     output logic [        OCC_W-1:0]               rd_occupancy,
     output logic                                   rd_mark_pop,
@@ -150,6 +151,7 @@ module rsl_ingress_rd
   // the FSM flushes it again, because no release pulse will come for it.
   logic free_latch_q;
   logic mode_aligned;
+  logic release_aligned_q;
 
   assign mode_aligned = align_mode && ch_enable && !free_latch_q;
 
@@ -182,14 +184,23 @@ module rsl_ingress_rd
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q      <= RD_FLUSH;
-      settle_q     <= '0;
-      stale_ack_q  <= 1'b0;
-      rd_ptr_q     <= '0;
-      running_q    <= 1'b0;
-      free_latch_q <= 1'b0;
+      state_q           <= RD_FLUSH;
+      settle_q          <= '0;
+      stale_ack_q       <= 1'b0;
+      rd_ptr_q          <= '0;
+      running_q         <= 1'b0;
+      free_latch_q      <= 1'b0;
+      release_aligned_q <= 1'b0;
     end else begin
       running_q <= running_sync;
+
+      // Only a release by the FSM ties the index to the reference. A channel
+      // left out of CH_ENABLE, or latched free, releases itself.
+      if (rd_release_now) begin
+        release_aligned_q <= release_aligned;
+      end else if (state_q != RD_RUN) begin
+        release_aligned_q <= 1'b0;
+      end
 
       if (flush || !align_mode) begin
         free_latch_q <= 1'b0;
@@ -270,6 +281,7 @@ module rsl_ingress_rd
   assign rd_head_first = head_first_q;
 
   assign rd_released = (state_q == RD_RUN);
+  assign rd_aligned = rd_released && release_aligned_q && mode_aligned;
   assign wr_flushed = (state_q == RD_DRAINED) && flush;
 
   // Flops toward the write side
@@ -399,7 +411,7 @@ module rsl_ingress_rd
       beat_mark_lane <= ram_rdata[LANE_LSB+:3];
       beat_first     <= ram_rdata[FIRST_BIT];
       beat_ramp      <= ram_rdata[RAMP_BIT];
-      beat_aligned   <= aligned;
+      beat_aligned   <= aligned && (rd_release_now ? release_aligned : rd_aligned);
     end
   end
 

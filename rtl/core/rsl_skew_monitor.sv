@@ -3,6 +3,7 @@
 // marker and keeps the minimum and maximum over WINDOW_FRAMES markers. At the
 // end of a window it publishes them and raises a drift alarm if they leave
 // OCC_LOW..OCC_HIGH or, after lock, move more than DRIFT_MAX from LOCK_REF.
+// Only a read side that the FSM released in aligned mode takes a reference.
 module rsl_skew_monitor
   import rsl_pkg::*;
 #(
@@ -58,16 +59,19 @@ module rsl_skew_monitor
     logic sample_valid_q;
     occ_t sample_q;
     logic released_q;
+    logic run_aligned_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         sample_valid_q <= 1'b0;
         sample_q       <= '0;
         released_q     <= 1'b0;
+        run_aligned_q  <= 1'b0;
       end else begin
         sample_valid_q <= mon.rd_mark_pop[ch];
         sample_q       <= mon.rd_occ_samples[ch];
         released_q     <= mon.rd_released[ch];
+        run_aligned_q  <= mon.rd_aligned[ch];
       end
     end
 
@@ -110,11 +114,11 @@ module rsl_skew_monitor
         if (lock_event_q) begin
           lock_armed_q <= 1'b1;
           lock_valid_q <= 1'b0;
-        end else if (lock_armed_q && sample_valid_q && released_q) begin
+        end else if (lock_armed_q && sample_valid_q && run_aligned_q) begin
           lock_armed_q <= 1'b0;
           lock_valid_q <= 1'b1;
           lock_ref_q   <= sample_q;
-        end else if (!aligned_q) begin
+        end else if (!aligned_q || !run_aligned_q) begin
           lock_valid_q <= 1'b0;
         end
       end

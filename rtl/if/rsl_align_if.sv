@@ -28,6 +28,7 @@ interface rsl_align_if #(
 
   // Ingress read side status
   logic [NUM_CH-1:0]           rd_released;
+  logic [NUM_CH-1:0]           rd_aligned;
   logic [NUM_CH-1:0]           rd_head_first;
   logic [NUM_CH-1:0][OCC_W-1:0] rd_occupancy;
   logic [NUM_CH-1:0]           rd_mark_pop;
@@ -82,6 +83,7 @@ interface rsl_align_if #(
     output wr_writing,
     output wr_late,
     output rd_released,
+    output rd_aligned,
     output rd_head_first,
     output rd_occupancy,
     output rd_mark_pop,
@@ -96,6 +98,7 @@ interface rsl_align_if #(
     input lock_event,
     input aligned,
     input rd_released,
+    input rd_aligned,
     input rd_mark_pop,
     input rd_occ_samples
   );

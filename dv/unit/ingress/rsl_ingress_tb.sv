@@ -88,6 +88,7 @@ module rsl_ingress_tb
       assign align_bus.rd_mark_pop[other]    = 1'b0;
       assign align_bus.rd_occ_samples[other] = '0;
       assign align_bus.rd_released[other]    = 1'b0;
+      assign align_bus.rd_aligned[other]     = 1'b0;
     end
   end
 

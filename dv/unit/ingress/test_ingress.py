@@ -363,14 +363,16 @@ async def test_skew_monitor(dut):
     dut.occ_low.value = 7 * h.lanes
     dut.occ_high.value = 9 * h.lanes
     dut.drift_max.value = h.lanes - 1
-    await h.core_cycles(200)
+    await h.core_cycles(40)
+    await aligned_start(h, h.mframe_len, release_words=8)
+    await h.core_cycles(160)
     dut.aligned.value = 1
     await h.pulse("lock_event")
     lock_cycle = h.core_cycle
     await h.core_cycles(1500)
     window, low, high, drift_max = 5, 7 * h.lanes, 9 * h.lanes, h.lanes - 1
-    # Windows count from the release; every pop of a marker is one sample
-    samples = [value for _, value in h.mark_pops]
+    # Windows count from the aligned release; every pop of a marker is one sample
+    samples = [value for cycle, value in h.mark_pops if cycle >= h.release_cycle]
     after_lock = [value for cycle, value in h.mark_pops if cycle > lock_cycle + 1]
     lock_ref = after_lock[0]
     assert int(dut.skew_lock_ref.value) == lock_ref
@@ -405,11 +407,28 @@ async def test_disabled_channel(dut):
     await h.core_cycles(60)
     assert int(dut.rd_released.value) == 1, "disabled channel did not release itself"
     await h.pulse("release_pulse")
+
+    # Neither TUSER.ALIGN nor a lock reference while the FSM is aligned
+    flagged = []
+
+    async def watch_align_flag():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.beat_valid.value) and int(dut.beat_aligned.value):
+                flagged.append(h.core_cycle)
+
+    watcher = cocotb.start_soon(watch_align_flag())
+    dut.aligned.value = 1
+    await h.pulse("lock_event")
     await h.core_cycles(100)
+    watcher.cancel()
     runs = h.runs(since_cycle=flush_from + 2)
     assert len(runs) == 1
     h.check_run(runs[0])
     assert int(dut.wr_restarted.value) == 0
+    assert not flagged, f"beats marked aligned from cycle {flagged[0]} on"
+    assert h.mark_pops, "no marker popped after the lock event"
+    assert int(dut.skew_lock_ref.value) == 0, "LOCK_REF taken on a disabled channel"
 
 
 @cocotb.test()
