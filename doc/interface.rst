@@ -217,9 +217,12 @@ Trim load handshake
    rises on the frame grid in force. A load already on the bus when the
    timebase is re-phased or restarted completes its handshake unchanged.
 
-   A commit while the group's calibration is IDLE loads the active TRIM codes
-   of both channels as written, without clamping, at the first announced local
-   frame boundary at least three cycles after the copy cycle. After a core reset
+   A commit loads the active TRIM codes of both channels of a group as
+   written, without clamping, at the first announced local frame boundary at
+   least three cycles after the copy cycle. Every commit does so except one
+   made with the group's CAL_CTRL.ENABLE set both before and after it. A commit
+   while the calibration is IDLE, the commit that sets ENABLE and the commit
+   that clears it therefore all load the manual trims. After a core reset
    ``trim_code`` and TRIM_ACTIVE read 128 on every lane, but the DAC keeps its
    codes until the next load.
 
@@ -717,8 +720,8 @@ Shadow registers and commit
    cycle after the copy cycle. The correction takes them at the first marker
    beat that reaches it after the offer. Seen at the port, the swap happens
    on the first beat with SOF whose TVALID cycle is at least 7 cycles after
-   the copy cycle, at the SOF lane. The active manual trims are loaded on the
-   trim bus of such channels.
+   the copy cycle, at the SOF lane. The manual trims follow the rule in Trim
+   load handshake.
 
 Collisions
 ----------

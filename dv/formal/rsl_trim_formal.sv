@@ -15,7 +15,6 @@ module rsl_trim_formal
     input logic [                         1:0] update_ch,
     input logic                                pair_mode,
     input logic [1:0][NUM_LANES-1:0][     4:0] step,
-    input logic                                cal_idle,
     input logic                                commit_applied,
     input logic                                frame_boundary,
     input cal_cfg_t                            cal_cfg,
@@ -44,7 +43,6 @@ module rsl_trim_formal
   assign seq.update_ch = update_ch;
   assign seq.pair_mode = pair_mode;
   assign seq.step = step;
-  assign seq.cal_idle = cal_idle;
 
   rsl_trim_ctrl #(
       .NUM_LANES(NUM_LANES),
@@ -60,13 +58,14 @@ module rsl_trim_formal
   );
 
   // Environment
-  // The settings are quasi-static and the manual trims change only at a
-  // commit, as the register block guarantees. The sequencer offers an update
+  // The settings are quasi-static, and ENABLE and the manual trims change only
+  // at a commit, as the register block guarantees. The sequencer offers an update
   // only while the controller is free, with moves of at most 8 codes. The DAC
   // raises its acknowledge only while it sees the load, and drops it only
   // once the load is gone.
   logic     init_q = 1'b1;
   cal_cfg_t cal_cfg_q;
+  cal_cfg_t cal_cfg_kept;
   logic     pair_mode_q;
   logic     commit_q;
   logic [1:0] ack_q;
@@ -84,10 +83,15 @@ module rsl_trim_formal
   end
 
   always_comb begin
+    cal_cfg_kept = cal_cfg;
+    if (commit_q) cal_cfg_kept.enable = cal_cfg_q.enable;
+  end
+
+  always_comb begin
     if (init_q) begin
       assume (!rst_n);
     end else begin
-      assume (cal_cfg == cal_cfg_q);
+      assume (cal_cfg_kept == cal_cfg_q);
       assume (pair_mode == pair_mode_q);
       if (!commit_q) assume (manual_trim == manual_trim_q);
     end

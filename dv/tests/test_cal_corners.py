@@ -136,3 +136,46 @@ async def test_enable_with_offer_pending(dut):
         assert not errors, "\n".join(errors)
     finally:
         drive.stop()
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_manual_trims_by_commit(dut):
+    """Which commits load the manual trims: with ENABLE clear, setting it, keeping it set and clearing it."""
+    num_ch = len(dut.adc_rst_n)
+    lanes = len(dut.adc_ovr) // num_ch
+    channels = tone_channels(num_ch, lanes, TONES[lanes] * CORE_RATE * lanes, 13)
+    env = Env(dut, 13, analog=channels)
+    drive = AnalogDrive(env, channels)
+    await drive.start()
+    try:
+        bench = CalBench(env, drive)
+        await bench.wait_stream()
+        errors = []
+        active = {(c, k): rm.TRIM_CENTER for c in range(num_ch) for k in range(lanes)}
+
+        # HOLD keeps the calibration from moving the trims while ENABLE is set. Groups
+        # other than group 0 stay IDLE, so each commit loads their trims.
+        steps = [
+            ("commit with ENABLE clear", cal_ctrl(enable=False), 60, True),
+            ("commit that sets ENABLE", cal_ctrl(hold=True), 70, True),
+            ("commit with ENABLE set", cal_ctrl(hold=True), 80, False),
+            ("commit that clears ENABLE", cal_ctrl(enable=False), 100, True),
+            ("second commit with ENABLE clear", cal_ctrl(enable=False), 90, True),
+        ]
+        for name, ctrl, base, loads in steps:
+            written = {(c, k): base + 8 * c + k for c in range(num_ch) for k in range(lanes)}
+            for (c, k), code in written.items():
+                await env.write(rm.coef_addr(rm.REG_TRIM, c, k), code)
+            await bench.commit(ctrl)
+            await env.cycles(512)
+            for (c, k), code in written.items():
+                if loads or c not in bench.channels:
+                    active[c, k] = code
+            for (c, k), expected in active.items():
+                got = (await env.read(rm.coef_addr(rm.REG_TRIM_ACTIVE, c, k))) & 0xFF
+                if got != expected:
+                    errors.append(f"{name}: TRIM_ACTIVE[{c}][{k}] {got}, expected {expected}")
+        await wait_state(bench, STATE_IDLE, 64)
+        assert not errors, "\n".join(errors)
+    finally:
+        drive.stop()

@@ -15,5 +15,9 @@ bind rsl_trim_ctrl rsl_trim_ctrl_chk #(
     .step                (seq.step),
     .trim_load           (trim_load),
     .trim_code           (trim_code),
-    .ack_sync            (ack_sync)
+    .ack_sync            (ack_sync),
+    .commit_applied      (csr.commit_applied),
+    .cal_enable          (csr.cal_cfg[GROUP].enable),
+    .manual_code         (csr.trim_code[FIRST_CH+:GROUP_CH]),
+    .take_manual         (take_manual)
 );

@@ -18,7 +18,11 @@ module rsl_trim_ctrl_chk
     input logic [1:0][NUM_LANES-1:0][STEP_W-1:0] step,
     input logic [1:0]                            trim_load,
     input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
-    input logic [1:0]                            ack_sync
+    input logic [1:0]                            ack_sync,
+    input logic                                  commit_applied,
+    input logic                                  cal_enable,
+    input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_code,
+    input logic                                  take_manual
 );
 
   localparam int unsigned COUNT_W = 13;
@@ -189,6 +193,41 @@ module rsl_trim_ctrl_chk
   a_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) update && !busy |-> !step_too_large)
   else $error("update step beyond 8 codes");
+
+  // Manual trims. Every commit owes a load of the manual codes except one made
+  // with ENABLE set before and after it, which leaves the trims to calibration.
+  logic commit_q;
+  logic enable_q;
+  logic manual_owed_now;
+  logic manual_owed_q;
+
+  assign manual_owed_now = commit_q && !(enable_q && cal_enable);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_q      <= 1'b0;
+      enable_q      <= 1'b0;
+      manual_owed_q <= 1'b0;
+    end else begin
+      commit_q      <= commit_applied;
+      enable_q      <= cal_enable;
+      manual_owed_q <= (manual_owed_q || manual_owed_now) && !take_manual;
+    end
+  end
+
+  a_manual_commit_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) manual_owed_now |-> busy)
+  else $error("commit owing a manual trim load left the controller free");
+
+  a_manual_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) take_manual |-> manual_owed_now || manual_owed_q)
+  else $error("manual trims taken without a commit that loads them");
+
+  a_manual_codes :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) take_manual |=> trim_code == $past(
+      manual_code
+  ))
+  else $error("manual load codes differ from the active TRIM registers");
 
   a_pair_together :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) pair_mode |-> $rose(

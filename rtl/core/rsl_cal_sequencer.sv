@@ -568,7 +568,6 @@ module rsl_cal_sequencer
   assign trim.update_ch = skew_updated;
   assign trim.pair_mode = window_pair_q;
   assign trim.step = trim_step;
-  assign trim.cal_idle = state_q == CAL_IDLE;
 
   // Status: TRACK and CONVERGED over the enabled sets, gears and freeze over the
   // running ones, each falling back to every set when none qualifies

@@ -3,9 +3,9 @@
 // limited to the skew step, to the trims of the updated channels and clamps
 // them to MIN..MAX. Every channel whose codes then differ from the codes it last
 // had acknowledged is loaded over its trim bus, and the sequencer gets an
-// applied pulse once every handshake is over. While calibration is idle, a
-// commit loads the manual trims of both channels. The load is decided in the
-// cycle before a frame boundary, so trim_load and trim_code leave flops.
+// applied pulse once every handshake is over. A commit loads the manual trims
+// of both channels unless the group calibrates before and after it. Loads
+// start in the cycle before a frame boundary, so trim_load and trim_code leave flops.
 module rsl_trim_ctrl
   import rsl_pkg::*;
 #(
@@ -94,23 +94,44 @@ module rsl_trim_ctrl
 
   assign ack_busy = sync_fill_q[1] ? ack_sync : 2'b11;
 
+  // Manual offer. A commit that sets or clears ENABLE, or one made with it
+  // clear, loads the manual trims. The copy writes the new ENABLE at the end of
+  // the copy cycle, so we compare the old and new values one cycle later.
+  logic commit_q;
+  logic enable_q;
+  logic manual_offer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+      enable_q <= 1'b0;
+    end else begin
+      commit_q <= csr.commit_applied;
+      enable_q <= csr.cal_cfg[GROUP].enable;
+    end
+  end
+
+  assign manual_offer = commit_q && !(enable_q && csr.cal_cfg[GROUP].enable);
+
   // Requests
   state_e state_q;
   logic   manual_q;
+  logic   manual_due;
   logic accept, take_manual;
 
   // An update that arrives while busy is dropped, so the sequencer waits for
   // applied. Manual codes are taken only with both acknowledges low, and one
   // can still be high here only after a release timeout or a reset.
-  assign seq.busy    = (state_q != S_IDLE) || manual_q;
+  assign manual_due  = manual_q || manual_offer;
+  assign seq.busy    = (state_q != S_IDLE) || manual_due;
   assign accept      = seq.update && !seq.busy;
-  assign take_manual = (state_q == S_IDLE) && manual_q && (ack_busy == '0);
+  assign take_manual = (state_q == S_IDLE) && manual_due && (ack_busy == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       manual_q <= 1'b0;
     end else begin
-      manual_q <= (manual_q && !take_manual) || (csr.commit_applied && seq.cal_idle);
+      manual_q <= manual_due && !take_manual;
     end
   end
 

@@ -12,9 +12,6 @@ interface rsl_trim_if #(
   logic                                  pair_mode;
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] step;
 
-  // Group calibration in IDLE, so manual trims may be loaded
-  logic                                  cal_idle;
-
   // Controller status
   logic                                  busy;
   logic                                  applied;
@@ -24,7 +21,6 @@ interface rsl_trim_if #(
       output update_ch,
       output pair_mode,
       output step,
-      output cal_idle,
       input busy,
       input applied
   );
@@ -34,7 +30,6 @@ interface rsl_trim_if #(
       input update_ch,
       input pair_mode,
       input step,
-      input cal_idle,
       output busy,
       output applied
   );

@@ -12,10 +12,10 @@ module rsl_trim_ctrl_tb
     input  logic [                   1:0] update_ch,
     input  logic                          pair_mode,
     input  logic [2*NUM_LANES*STEP_W-1:0] step,
-    input  logic                          cal_idle,
     output logic                          busy,
     output logic                          applied,
     // Registers
+    input  logic                          cal_enable,
     input  logic [            TRIM_W-1:0] trim_center,
     input  logic [            TRIM_W-1:0] trim_min,
     input  logic [            TRIM_W-1:0] trim_max,
@@ -74,6 +74,7 @@ module rsl_trim_ctrl_tb
   // Register side
   always_comb begin
     csr.cal_cfg = '0;
+    csr.cal_cfg[0].enable = cal_enable;
     csr.cal_cfg[0].trim_center = trim_center;
     csr.cal_cfg[0].trim_min = trim_min;
     csr.cal_cfg[0].trim_max = trim_max;
@@ -92,7 +93,6 @@ module rsl_trim_ctrl_tb
   assign trim_bus.update_ch = update_ch;
   assign trim_bus.pair_mode = pair_mode;
   assign trim_bus.step = step;
-  assign trim_bus.cal_idle = cal_idle;
   assign busy = trim_bus.busy;
   assign applied = trim_bus.applied;
 

@@ -30,16 +30,17 @@ def uniform(lanes, *per_channel):
     return [[value] * lanes for value in per_channel]
 
 
-async def commit(bench, codes, cal_idle=1):
+async def commit(bench, codes, enable=0):
     """Pulses commit_applied in a boundary cycle, with the active manual codes
-    changing in the next cycle as the register block does. Returns the cycle."""
+    and CAL_CTRL.ENABLE changing in the next cycle as the register block does.
+    Returns the cycle."""
     dut = bench.dut
-    dut.cal_idle.value = cal_idle
     cycle = await bench.next_boundary()
     dut.commit_applied.value = 1
     await RisingEdge(dut.clk)
     dut.commit_applied.value = 0
     dut.manual_code.value = pack([value for row in codes for value in row], TRIM_W)
+    dut.cal_enable.value = enable
     return cycle
 
 
@@ -75,12 +76,18 @@ async def manual_load_at_commit(dut):
     assert [codes for _, _, codes in loads] == codes
     assert not bench.events["range"]
 
-    # No load while calibration runs
+    # No load from a commit that leaves calibration running
+    codes = uniform(lanes, 30, 31)
+    await commit(bench, codes, enable=1)
+    bench.model.manual(codes)
+    await bench.wait_idle()
     first = len(bench.loads)
-    await commit(bench, uniform(lanes, 1, 2), cal_idle=0)
+    await commit(bench, uniform(lanes, 1, 2), enable=1)
     await bench.cycles(6 * bench.frame_len)
     assert len(bench.loads) == first, "manual load while calibration ran"
-    dut.cal_idle.value = 1
+    await commit(bench, uniform(lanes, 1, 2))
+    bench.model.manual(uniform(lanes, 1, 2))
+    await bench.wait_idle()
 
     # A second commit during a slow handshake loads the newer codes afterwards
     for dac in bench.dacs:
@@ -94,6 +101,41 @@ async def manual_load_at_commit(dut):
     await bench.wait_idle()
     assert [codes for _, _, codes in bench.loads[first:]] == uniform(lanes, 60, 61) + newest
     bench.check_active()
+
+
+@cocotb.test()
+async def manual_load_by_enable(dut):
+    """Which commits load the manual trims, by CAL_CTRL.ENABLE before and after
+    the commit. Only a commit that keeps calibration enabled leaves them out."""
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+
+    cases = [
+        ("commit with ENABLE clear", 0, 0, True),
+        ("commit that sets ENABLE", 0, 1, True),
+        ("commit with ENABLE set", 1, 1, False),
+        ("commit that clears ENABLE", 1, 0, True),
+    ]
+    for number, (name, before, after, loads_expected) in enumerate(cases):
+        dut.cal_enable.value = before
+        await bench.cycles(2)
+        codes = uniform(lanes, 40 + 2 * number, 41 + 2 * number)
+        first = len(bench.loads)
+        cycle = await commit(bench, codes, enable=after)
+        if loads_expected:
+            bench.model.manual(codes)
+            await bench.wait_idle()
+            loads = bench.loads[first:]
+            expected_cycle = cycle + 3
+            while not is_boundary(expected_cycle, lanes, bench.frame_len):
+                expected_cycle += 1
+            assert [(when, ch) for when, ch, _ in loads] == [(expected_cycle, 0), (expected_cycle, 1)], (name, loads)
+            assert [codes for _, _, codes in loads] == codes, name
+        else:
+            await bench.cycles(6 * bench.frame_len)
+            assert len(bench.loads) == first, f"{name}: manual load {bench.loads[first:]}"
+        bench.check_active()
 
 
 @cocotb.test()

@@ -64,7 +64,7 @@ class Bench:
         dut.update_ch.value = 0
         dut.pair_mode.value = 0
         dut.step.value = 0
-        dut.cal_idle.value = 1
+        dut.cal_enable.value = 0
         dut.trim_center.value = CENTER
         dut.trim_min.value = 0
         dut.trim_max.value = 255
