@@ -217,9 +217,12 @@ Trim load handshake
    rises on the frame grid in force. A load already on the bus when the
    timebase is re-phased or restarted completes its handshake unchanged.
 
-   A commit while the group's calibration is IDLE loads the active TRIM codes
-   of both channels as written, without clamping, at the first announced local
-   frame boundary at least three cycles after the copy cycle. After a core reset
+   A commit loads the active TRIM codes of both channels of a group as
+   written, without clamping, at the first announced local frame boundary at
+   least three cycles after the copy cycle. Every commit does so except one
+   made with the group's CAL_CTRL.ENABLE set both before and after it. A commit
+   while the calibration is IDLE, the commit that sets ENABLE and the commit
+   that clears it therefore all load the manual trims. After a core reset
    ``trim_code`` and TRIM_ACTIVE read 128 on every lane, but the DAC keeps its
    codes until the next load.
 
@@ -485,9 +488,12 @@ the next marker after the release starts a new one.
 
 LOCK_REF is the sample of the first marker popped after the FSM enters
 LOCKED. The reference test applies from that marker until the aligned flag
-falls, and again after the next lock. For example, with L = 8, LOCK_REF = 40
-and DRIFT_MAX = 16, a window with MIN = 24 passes and one with MIN = 16 raises
-CH_IRQ_DRIFT. Every SKEW_STAT field reads 0 after a core reset.
+falls, and again after the next lock. A channel that the FSM has not released
+in aligned mode (left out of CH_ENABLE, or running free after an underflow or
+a loss) takes no reference and has no reference test. For example, with
+L = 8, LOCK_REF = 40 and DRIFT_MAX = 16, a window with MIN = 24 passes and one
+with MIN = 16 raises CH_IRQ_DRIFT. Every SKEW_STAT field reads 0 after a core
+reset.
 
 Output stream
 -------------
@@ -714,8 +720,8 @@ Shadow registers and commit
    cycle after the copy cycle. The correction takes them at the first marker
    beat that reaches it after the offer. Seen at the port, the swap happens
    on the first beat with SOF whose TVALID cycle is at least 7 cycles after
-   the copy cycle, at the SOF lane. The active manual trims are loaded on the
-   trim bus of such channels.
+   the copy cycle, at the SOF lane. The manual trims follow the rule in Trim
+   load handshake.
 
 Collisions
 ----------
