@@ -163,10 +163,6 @@ Open items, each with its reason. Tests that fail and may land are listed in
   to w = 16 and in some at w = 18 (model), so gains and trims hold at the
   default w = 10. One window cannot tell a broadband floor from a tone 51 dB
   down.
-- A channel disabled in ALIGN_CTRL.CH_ENABLE streams in free mode as the
-  interface specification requires, but its beats carry TUSER.ALIGN while the
-  enabled channels are locked, because every read side takes the one aligned
-  flag of the FSM (`test_align_corners.test_disabled_channel_align_flag`).
 - The long pair-mode run that shows the 25-bit index at P = 2^24
   (`RSL_LONG=1`) takes about an hour and has not completed. The formal proof
   of the merge covers every legal P.
