@@ -17,9 +17,10 @@ endif
 
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^//' $(PROJECT_DIR)/rtl/rsl_sources.f)) $(WRAPPER)
 
-# One group's statistics engine is about 58,000 cells at four lanes, past what
-# routes here, so it is laid out at two lanes per channel
-ifeq ($(UNIT),stats)
+# One group's statistics engine is about 58,000 cells at four lanes and the
+# sequencer with its update datapath about 46,000, past what routes here, so
+# both are laid out at two lanes per channel
+ifneq ($(filter $(UNIT),stats seq),)
 export VERILOG_TOP_PARAMS = NUM_LANES 2
 endif
 
