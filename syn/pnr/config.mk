@@ -20,7 +20,7 @@ export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^//' $(PROJE
 # One group's statistics engine is about 58,000 cells at four lanes and the
 # sequencer with its update datapath about 46,000, past what routes here, so
 # both are laid out at two lanes per channel
-ifneq ($(filter $(UNIT),stats seq),)
+ifneq ($(filter stats seq,$(UNIT)),)
 export VERILOG_TOP_PARAMS = NUM_LANES 2
 endif
 
