@@ -393,6 +393,14 @@ async def test_skew_monitor(dut):
     assert 0 < expected_alarms < complete, "the settings give no mix of clean and alarmed windows"
     assert len(h.events["drift"]) == expected_alarms, f"{len(h.events['drift'])} alarms, expected {expected_alarms}"
 
+    # The beats after the release follow the model, and a marker pop comes with every marked beat and no other
+    runs = h.runs(since_cycle=h.release_cycle)
+    assert len(runs) == 1
+    h.check_run(runs[0])
+    marked = [cycle for cycle, beat in h.beats if beat.mark and cycle >= h.release_cycle]
+    pops = [cycle for cycle, _ in h.mark_pops if cycle >= h.release_cycle]
+    assert marked and pops == marked, f"marker pops in cycles {pops[:8]}, marked beats in cycles {marked[:8]}"
+
 
 @cocotb.test()
 async def test_disabled_channel(dut):
