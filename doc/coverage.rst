@@ -104,17 +104,12 @@ elaboration.
 Results
 -------
 
-The figures below come from ``make test COVERAGE=1 BUILD=<build>
-TEST_ARGS="--jobs 2 --parallel 2"`` at seed 1, one build after the other,
-followed by ``make coverage RERUN=0``. The small build ran 20 cocotb modules
-and two pytest modules and merged 20 data files. All 226 tests passed, with
-``test_cal_qualifier.test_large_convergence`` skipped as a large-build case.
-The large build ran 19 cocotb modules. All 163 tests passed, and five were
-skipped by their modules: ``test_pair_mode.test_pair_index_25_bits``, which
-needs ``RSL_LONG=1``, and four ``test_cal_qualifier`` cases that run on the
-small build only. ``test_cal_corners`` was added to the large build after the
-first large run and was run again alone on that build, which adds its data to
-the build's list. Paths are relative to ``rtl/``.
+The figures below come from one run of ``bash .ci/run`` on a fresh clone,
+with an empty HOME, at seed 1: ``make test COVERAGE=1`` on both builds and
+then ``make coverage RERUN=0``. All 505 tests passed and 24 were skipped by
+their modules (tests of the other build, and the ``RSL_LONG=1`` run). The
+small build merged 66 runs and the large build 73. Paths are relative to
+``rtl/``.
 
 ==================================  ============  ======  ============  ======  ============  ======  ============  ======
 file                                small lines   %       branches      %       large lines   %       branches      %
@@ -123,55 +118,50 @@ file                                small lines   %       branches      %       
 ``core/rsl_align_setup.sv``         11/11         100.0   30/30         100.0   11/11         100.0   30/30         100.0
 ``core/rsl_apb_config.sv``          21/21         100.0   34/34         100.0   21/21         100.0   34/34         100.0
 ``core/rsl_apb_regs.sv``            49/49         100.0   36/36         100.0   49/49         100.0   36/36         100.0
-``core/rsl_cal_apply.sv``           19/22         86.4    54/60         90.0    19/22         86.4    54/60         90.0
-``core/rsl_cal_gears.sv``           8/8           100.0   17/18         94.4    8/8           100.0   17/18         94.4
+``core/rsl_cal_apply.sv``           20/23         87.0    60/66         90.9    20/23         87.0    60/66         90.9
+``core/rsl_cal_gears.sv``           8/8           100.0   18/18         100.0   8/8           100.0   17/18         94.4
 ``core/rsl_cal_mult.sv``            3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
-``core/rsl_cal_sequencer.sv``       22/26         84.6    72/80         90.0    23/26         88.5    72/80         90.0
-``core/rsl_cal_update.sv``          68/69         98.6    121/122       99.2    68/69         98.6    121/122       99.2
+``core/rsl_cal_sequencer.sv``       27/29         93.1    88/92         95.7    28/29         96.6    89/92         96.7
+``core/rsl_cal_skew.sv``            19/19         100.0   63/64         98.4    19/19         100.0   63/64         98.4
+``core/rsl_cal_stop.sv``            38/38         100.0   34/34         100.0   38/38         100.0   34/34         100.0
+``core/rsl_cal_update.sv``          47/48         97.9    71/72         98.6    47/48         97.9    71/72         98.6
 ``core/rsl_cal_wide.sv``            12/12         100.0   18/18         100.0   12/12         100.0   18/18         100.0
 ``core/rsl_corr_lane.sv``           10/10         100.0   10/10         100.0   10/10         100.0   10/10         100.0
 ``core/rsl_correction.sv``          8/8           100.0   14/14         100.0   8/8           100.0   14/14         100.0
 ``core/rsl_framer.sv``              4/4           100.0   8/8           100.0   5/5           100.0   20/20         100.0
 ``core/rsl_ingress.sv``             0/0           -       0/0           -       0/0           -       0/0           -
-``core/rsl_ingress_rd.sv``          31/32         96.9    49/50         98.0    31/32         96.9    49/50         98.0
-``core/rsl_ingress_wr.sv``          27/27         100.0   45/46         97.8    27/27         100.0   45/46         97.8
+``core/rsl_ingress_rd.sv``          32/33         97.0    51/52         98.1    32/33         97.0    51/52         98.1
+``core/rsl_ingress_wr.sv``          27/27         100.0   46/46         100.0   27/27         100.0   46/46         100.0
 ``core/rsl_irq_reg.sv``             3/3           100.0   6/6           100.0   3/3           100.0   6/6           100.0
-``core/rsl_qualifier.sv``           31/31         100.0   74/74         100.0   31/31         100.0   74/74         100.0
+``core/rsl_qualifier.sv``           47/47         100.0   100/100       100.0   47/47         100.0   100/100       100.0
 ``core/rsl_reg_counter.sv``         3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
 ``core/rsl_skew_monitor.sv``        8/8           100.0   23/24         95.8    8/8           100.0   23/24         95.8
 ``core/rsl_stats_acc.sv``           4/4           100.0   10/10         100.0   4/4           100.0   10/10         100.0
-``core/rsl_stats_engine.sv``        16/17         94.1    39/40         97.5    16/17         94.1    40/40         100.0
-``core/rsl_stats_lane.sv``          6/6           100.0   26/26         100.0   6/6           100.0   26/26         100.0
+``core/rsl_stats_engine.sv``        27/28         96.4    39/40         97.5    27/28         96.4    40/40         100.0
+``core/rsl_stats_lane.sv``          10/10         100.0   40/40         100.0   10/10         100.0   40/40         100.0
 ``core/rsl_stats_window.sv``        12/13         92.3    18/18         100.0   12/13         92.3    18/18         100.0
 ``core/rsl_sysref_capture.sv``      19/19         100.0   22/22         100.0   19/19         100.0   22/22         100.0
 ``core/rsl_taper_rom.sv``           514/514       100.0   2/2           100.0   514/514       100.0   2/2           100.0
-``core/rsl_timebase.sv``            20/20         100.0   4/4           100.0   20/20         100.0   4/4           100.0
+``core/rsl_timebase.sv``            22/22         100.0   6/6           100.0   22/22         100.0   6/6           100.0
 ``core/rsl_top.sv``                 1/1           100.0   8/8           100.0   1/1           100.0   8/8           100.0
-``core/rsl_trim_ctrl.sv``           28/28         100.0   43/44         97.7    28/28         100.0   43/44         97.7
+``core/rsl_trim_ctrl.sv``           34/34         100.0   43/44         97.7    34/34         100.0   43/44         97.7
 ``lib/rsl_dc_ram.sv``               1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
 ``lib/rsl_mult.sv``                 2/2           100.0   4/4           100.0   2/2           100.0   4/4           100.0
 ``lib/rsl_sync.sv``                 1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
-total                               1015/1026     98.9    901/928       97.1    1017/1027     99.0    914/940       97.2
+total                               1097/1106     99.2    1016/1038     97.9    1099/1107     99.3    1029/1050     98.0
 ==================================  ============  ======  ============  ======  ============  ======  ============  ======
 
-Both builds meet the line and branch goal, with 98.9% and 97.1% on the small
-build and 99.0% and 97.2% on the large build. Note that the generated taper
-table holds half of the line points.
-
-The small build hits all 85 of its cover points, with five pair-mode points
-excluded. The large build hits 87 of 103, so ``make coverage`` fails on it.
-The 16 points it misses are all in the qualifier: ``c_tone_pass_near_even``,
-``c_tone_pass_near_odd``, the ``freeze_on`` and ``freeze_off`` bins of
-``cg_irq`` and every bin of ``cg_freeze``. The qualifier's top-level tests for
-tones in and near a band, low power and clipping run on the small build only,
-and the calibration unit test on eight lanes does not pass a tone that close
-to the threshold.
+Both builds meet the line and branch goal, with 99.2% and 97.9% on the small
+build and 99.3% and 98.0% on the large build. Note that the generated taper
+table holds about half of the line points. The small build hits all 90 of
+its cover points, with the pair-mode points excluded, and the large build
+all 108 of its own.
 
 Open gaps
 ---------
 
-The largest uncovered areas are the same on both builds, and the test that
-would reach each is listed below. Line numbers are those of the run above.
+The largest uncovered areas of the run above are listed below with the test
+that would reach each. Line numbers are those of that run.
 
 .. list-table::
    :header-rows: 1
@@ -180,29 +170,31 @@ would reach each is listed below. Line numbers are those of the run above.
    * - where
      - what is not reached
      - test that would reach it
-   * - ``rsl_cal_sequencer.sv`` 458 to 470
-     - A pair-mode change while calibration is enabled, in HOLD and while a
-       window is requested or running.
-     - Calibration unit test that toggles ``pair_mode`` in ACQUIRE mid-window
-       and in HOLD. At the top this needs the large build.
-   * - ``rsl_cal_sequencer.sv`` 320, 335, 424
-     - Calibration disabled while a window waits, a requested window
-       discarded by the statistics engine, and calibration disabled at W_TRIM.
-     - Clear CAL enable at random points of a window, and an ADC reset right
-       after a window request.
-   * - ``rsl_cal_update.sv`` 549
+   * - ``rsl_cal_sequencer.sv`` 533 to 543 (small build)
+     - A pair-mode change. The small build has no pair mode, so the branch
+       is dead there and is reached on the large build.
+     - None on the small build. It should become an exclusion with that
+       reason.
+   * - ``rsl_cal_sequencer.sv`` 498
+     - A window event while the group is already IDLE.
+     - Clear CAL_CTRL.ENABLE in the cycle a window ends.
+   * - ``rsl_cal_update.sv`` 464 to 466
      - An update round for the skew quantity alone.
-     - Adjacent-correlation window with the offset update disabled.
-   * - ``rsl_ingress_rd.sv`` 223
+     - Adjacent window with the offset and gain updates disabled.
+   * - ``rsl_ingress_rd.sv`` 234 to 236
      - The write side stopping while the read side resumes after a flush.
      - Ingress unit test with an ADC reset at the end of a flush.
    * - ``rsl_stats_window.sv`` 113
-     - A beat missing while a window runs.
-     - Statistics unit test that drops one beat mid-window.
-   * - ``rsl_trim_ctrl.sv`` 61
+     - A beat missing while a window runs, seen by the window unit itself.
+     - Statistics unit test that drops one beat mid-window on that path.
+   * - ``rsl_trim_ctrl.sv`` 63
      - A trim acknowledge timeout of zero.
      - One directed case in the trim unit test.
+   * - ``rsl_align_fsm.sv`` 336 and 569 (large build)
+     - N = 1 in periodic mode, and the state timer at its saturation value.
+     - Alignment with ALIGN_CTRL.N = 1, and a state held past the timer
+       range.
 
-The three ``return`` arms of ``present`` in ``rsl_cal_apply.sv`` (87 to 89)
-and the pair arm of ``storage`` in ``rsl_cal_update.sv`` (131) are reached
-but not counted by Verilator.
+The three ``return`` arms in ``rsl_cal_apply.sv`` (89 to 91) and the pair
+arms of ``storage`` in ``rsl_cal_skew.sv`` (39) and ``rsl_cal_update.sv``
+(135) are reached but not counted by Verilator.

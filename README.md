@@ -117,8 +117,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.2% / 97.6%, large 99.2% / 97.4% | `make coverage` |
-| test-plan cover points | all hit | small 85 of 85, large 103 of 103 | `make coverage` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.2% / 97.9%, large 99.3% / 98.0% | `make coverage` |
+| test-plan cover points | all hit | small 90 of 90, large 108 of 108 | `make coverage` |
 | mutants killed | 30 of 30 (at most two waived) | 30 of 30, none waived | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
