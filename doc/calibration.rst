@@ -423,7 +423,7 @@ Skew
    0.48 fs one code alternating between neighbours is already -75.2 dBc on
    the small build. So each trim stops on the nearer of the two codes around
    its target, judged by comparing the size of the sum on either side. With
-   a_k the sum, s = sign(a_k) and m = lead8(|a_k|), where lead8(x) clears
+   a_k the sum, s = sign(a_k) and m = lead8(abs(a_k)), where lead8(x) clears
    every bit of x below its eight leading bits (x itself when x < 256), each
    sub-ADC keeps the direction d_k of its last move (-1, 0 or +1), the size
    l_k of the sum that made it, a hold size h_k (0 when not held) and a hold
@@ -484,7 +484,7 @@ Re-centering
    trim mean is taken over both channels.
 
    Trims are re-centered by one code r that is added to every move_k. With
-   C = sum (trim_k + move_k - CENTER), r = -sign(C) when |C| >= Lr and 0
+   C = sum (trim_k + move_k - CENTER), r = -sign(C) when abs(C) >= Lr and 0
    otherwise. Here trim_k is the code before the update. A trim sits at MIN
    when trim_k <= MIN and at MAX when trim_k >= MAX, and then the rules
    below apply in order:

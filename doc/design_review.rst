@@ -215,7 +215,7 @@ place of the band), and a reading of that change gave the rows marked R5.
        ``test_cal_model.test_gear_3_dither_over_consecutive_windows``,
        ``test_gear_3_dither_in_acquire_over_seeds``,
        ``test_stop_rule_holds_the_nearer_code``, unit test
-       ``test_cal_sequencer.trims_near_the_range
+       ``test_cal_sequencer.trims_near_the_range``
    * - R3-5
      - Skews of (+2, -2, ..., -2) ps on one large-build channel clamp one
        trim at 0, and re-centering cancelled the other trims' moves, leaving
