@@ -331,7 +331,7 @@ place of the band), and a reading of that change gave the rows marked R5.
        ``test_stop_state_clears_on_a_new_window_length_or_average``,
        ``test_release_from_hold_clears_the_stop_state``,
        ``test_tracking_with_skew_drift``, unit test
-       ``test_cal_sequencer.stop_state_clears``
+       ``test_cal_sequencer.stop_hold_limit_and_rescale``
    * - R5-2
      - The multiplier count of the large build was given per chip where the
        text meant per group.
