@@ -102,6 +102,14 @@ and trim controller at two lanes per channel as well (38,246 cells after
 synthesis, against about 46,000 at four lanes, because most of it is the
 serial update datapath, whose size does not follow the lanes).
 
+Neither of those two has a result yet. The statistics engine with its third
+multiplier per sub-ADC was started and was still in detailed routing, with
+no violation left at that point, when the runs had to stop. The sequencer
+unit was run once, from the design before the gear-3 trim stop, and was
+killed in the first pass of detailed routing (6,244 violations left at 60%)
+when the machine ran out of memory, with a peak of 11.8 GB of its own beside
+another layout, a synthesis and the CI suite.
+
 The worst setup path of the channel runs from the ``frame_len_m1`` port to
 the write side's marker counter in the ADC clock domain, one of the
 quasi-static settings that cross under the one-period datapath limit. The

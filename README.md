@@ -129,7 +129,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +79.7 / +24.5 ps | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +647.5 / +598.3 ps, crossings +551.1 / +532.7 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
+| layout of channel / register block / SYSREF and alignment / qualifier units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 / +168.6 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
@@ -138,7 +138,9 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
 small build unit by unit: one channel's ingress, correction and framer, the
-register block, and SYSREF capture with alignment, each at production size.
+register block, SYSREF capture with alignment, and the qualifier, each at
+production size, and the statistics engine and the sequencer unit at two
+lanes per channel.
 The test plan and its cover points are in `doc/verification.rst`.
 
 ## Known issues
@@ -146,12 +148,13 @@ The test plan and its cover points are in `doc/verification.rst`.
 Open items, each with its reason. Tests that fail and may land are listed in
 `dv/known_issues.txt`.
 
-- The calibration units have not been laid out. The statistics engine of one
-  group (about 58,000 cells) only fits at two lanes per channel, and that run
-  and the qualifier's were stopped in detailed routing. The sequencer with its
-  update datapath and trim controller (about 46,000 cells) needs a reduced
-  size or a further split. Hold and the fast corner of these units are
-  therefore unmeasured.
+- Two calibration units have no layout result. The qualifier is laid out
+  (WC setup +168.6 ps, hold +47.8 ps, no DRC). The statistics engine of one
+  group, at two lanes per channel, was still in detailed routing when the
+  run had to stop, and the sequencer with its update datapath and trim
+  controller, at two lanes per channel, was killed in detailed routing when
+  the machine ran out of memory. Hold and the fast corner of these two units
+  are therefore unmeasured.
 - Gate level covers one chip of the small build, without delays and on few
   seeds. Alignment runs there only in `test_ramp_through_lock`. The large
   build's netlist, several netlists aligning to one SYSREF, and the error
