@@ -302,8 +302,8 @@ module rsl_stats_engine
       logic [WEIGHT_W-1:0] weight;
       logic                control;
       logic                pair_lane_q;
-      logic [         1:0] now_select_q;
-      logic [         1:0] prev_select_q;
+      logic [         1:0] now_select;
+      logic [         1:0] prev_select;
 
       // Pair mode copy of this lane, loaded while the lane is idle as the window kind is
       always_ff @(posedge clk) begin
@@ -325,22 +325,15 @@ module rsl_stats_engine
       assign lane_take[INDEX] = window_take[control][k];
       assign lane_clear[INDEX] = channel_clear[c];
 
-      // Taper weight of the window that runs this lane, zero in a qualifier window.
-      // The selects are registered from the kind, the late lanes and the pair copy,
-      // which hold still while the lane takes, so the multiplier sees one AND-OR
-      // level instead of three muxes in a row.
-      always_ff @(posedge clk) begin
-        for (int w = 0; w < 2; w++) begin
-          now_select_q[w]  <= !qual_mode && 1'(w) == control && !window_late[w][k];
-          prev_select_q[w] <= !qual_mode && 1'(w) == control && window_late[w][k];
-        end
-      end
-
+      // Taper weight of the window that runs this lane. The window gives the weight of
+      // the beat at the tap, and the lane registers it with the sample at the take.
       always_comb begin
         weight = '0;
         for (int w = 0; w < 2; w++) begin
-          weight = weight | ({WEIGHT_W{now_select_q[w]}} & window_weight_now[w]) |
-              ({WEIGHT_W{prev_select_q[w]}} & window_weight_prev[w]);
+          now_select[w]  = 1'(w) == control && !window_late[w][k];
+          prev_select[w] = 1'(w) == control && window_late[w][k];
+          weight = weight | ({WEIGHT_W{now_select[w]}} & window_weight_now[w]) |
+              ({WEIGHT_W{prev_select[w]}} & window_weight_prev[w]);
         end
       end
 

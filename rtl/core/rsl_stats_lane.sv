@@ -54,7 +54,7 @@ module rsl_stats_lane #(
   logic signed [OPERAND_W-1:0] second_q;
   logic signed [OPERAND_W-1:0] second_delay_q     [3];
   logic                        overrange_q;
-  logic signed [OPERAND_W-1:0] first_multiplicand;
+  logic signed [OPERAND_W-1:0] first_multiplicand_q;
   logic signed [PRODUCT_W-1:0] first_product;
   logic signed [PRODUCT_W-1:0] second_product;
   logic        [    DEPTH-1:0] square_valid;
@@ -111,16 +111,17 @@ module rsl_stats_lane #(
       if (qual_mode_q) begin
         first_q  <= successor_wide - sample_wide;
         second_q <= successor_wide + sample_wide;
+        first_multiplicand_q <= successor_wide - sample_wide;
       end else begin
         first_q  <= sample_wide;
         second_q <= adjacent_mode_q ? follower_wide : sample_wide;
+        first_multiplicand_q <= $signed({1'b0, weight});
       end
     end
   end
 
-  // First multiplier, weight times sample or the difference squared. The engine
-  // gives a zero weight in a qualifier window, so an AND-OR picks the operand.
-  assign first_multiplicand = ({OPERAND_W{qual_mode_q}} & first_q) | $signed({1'b0, weight});
+  // First multiplier, weight times sample or the difference squared. Both operands
+  // come straight from registers, because the partial products fill the cycle.
 
   rsl_mult #(
       .A_W(OPERAND_W),
@@ -128,7 +129,7 @@ module rsl_stats_lane #(
   ) u_first_mult (
       .clk         (clk),
       .stage_enable(valid_q[STAGE_OPERAND+:2]),
-      .multiplicand(first_multiplicand),
+      .multiplicand(first_multiplicand_q),
       .multiplier  (first_q),
       .product     (first_product)
   );

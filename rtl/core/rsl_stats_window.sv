@@ -144,14 +144,16 @@ module rsl_stats_window #(
 
   assign late = late_q;
 
-  // Taper weight, mirrored about entry 511.5
-  assign taper_index = TAPER_LOG2'(position_q >> shift_q);
+  // Taper weight, mirrored about entry 511.5. The table is read one beat ahead, at
+  // the start and then for the position after the current one, so that weight_now
+  // belongs to the beat at the tap and the lanes can register it with the sample.
+  assign taper_index = TAPER_LOG2'((start ? POSITION_W'(0) : position_q + 1'b1) >> shift_q);
   assign taper_address = taper_index[TAPER_LOG2-1] ? ~taper_index[TAPER_LOG2-2:0] :
       taper_index[TAPER_LOG2-2:0];
 
   rsl_taper_rom u_taper (
       .clk    (clk),
-      .enable (consume),
+      .enable (start || consume),
       .address(taper_address),
       .weight (weight_now)
   );
