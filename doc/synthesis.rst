@@ -78,10 +78,12 @@ when they are used.
 
 The first multiplier of a lane takes the taper weight of the current or the
 previous beat, from either window in pair mode, or the sample difference in a
-qualifier window. Its partial products alone take about 1.45 ns, so these
-selects are registered from values that hold still during a window, and the
-engine gives a zero weight in a qualifier window. The operand is then one
-AND-OR level of registered selects.
+qualifier window. Its partial products alone take about 1.45 ns, so both
+operands come straight from lane registers. The window reads the taper table
+one beat ahead, which makes its weight belong to the beat at the tap, and the
+lane registers the selected weight with the sample at the take. The fanout of
+the shared weight flop and the selects then fall in the cycle before the
+multiplier, where there is no arithmetic.
 
 Area by unit
 ------------
