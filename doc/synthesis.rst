@@ -19,13 +19,14 @@ every clock domain crossing of the build (see below).
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      166,961   22,638       +79.7 ps        +647.5 ps       +551.1 ps
-large      545,053   73,322       +24.5 ps        +598.3 ps       +532.7 ps
+small      168,526   22,908       +118.3 ps       +603.4 ps       +485.0 ps
+large      552,579   74,521       +91.8 ps        +578.0 ps       +528.0 ps
 ========== ========= ============ =============== =============== ==============
 
-The clk margins are thin, and abc moves them by some tens of picoseconds from
-one run to the next after small RTL changes, so they must be read again after
-every change to the statistics lanes.
+Before the first multiplicand of each statistics lane was registered, the
+large build missed clk by 2.2 ps on that operand path. abc moves these
+margins by some tens of picoseconds after small RTL changes, so they are read
+again after every change to the statistics lanes.
 
 Every flop maps to DFFHQx4, the only flop of the library with a true output,
 so the flop area here is about 8% above what a DFFHQNx1 with an inverter

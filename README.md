@@ -127,8 +127,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
 | trim bus contract (codes held while loading) and timeout bound | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +79.7 / +24.5 ps | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +647.5 / +598.3 ps, crossings +551.1 / +532.7 ps | `make synth` |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +118.3 / +91.8 ps | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +603.4 / +578.0 ps, crossings +485.0 / +528.0 ps | `make synth` |
 | layout of channel / register block / SYSREF and alignment / qualifier units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 / +168.6 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
