@@ -133,7 +133,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 28 minutes (1,677 s): suite with coverage 16 min, formal 4 min beside it, mutants 10 min. Layout, synthesis and other simulations ran on the same machine throughout, at a load average of 20 to 30 | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 25 minutes (1,515 s): suite with coverage 12 min, formal 14 min beside it, mutants 11 min. A layout, two synthesis runs and other simulations shared the machine throughout | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
