@@ -48,6 +48,11 @@ ifeq ($(UNIT),regs)
 export CORE_UTILIZATION ?= 12
 else ifeq ($(UNIT),align)
 export CORE_UTILIZATION ?= 25
+else ifeq ($(UNIT),seq)
+# The update datapath's wide adders and multipliers left about 10,800
+# violations after the router's first pass at 45% and density 0.60
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.45
 else
 export CORE_UTILIZATION ?= 45
 endif
