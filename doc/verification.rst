@@ -96,10 +96,20 @@ reached its case. Test names are ``module.test``. Unit testbenches in
      - ``test_regs.test_irq_and_commands``,
        ``test_regs.test_channel_irqs_and_counters``
      - every bin of ``cg_irq`` (20 sources)
+   * - W1C of CH_IRQ_DROP and IRQ_CONFIG_ERROR in the cycle the event fires
+       and one cycle later, with ``irq``
+     - ``test_collisions.test_w1c_meets_event`` (small build)
+     - none, the test checks the bit and ``irq`` cycle by cycle
    * - Core reset alone in mid-traffic, APB access in the first cycle after it
      - ``test_datapath.test_core_reset_mid_traffic``,
        ``test_regs.test_access_after_core_reset``
      - ``c_core_reset_alone_in_traffic``, ``c_apb_after_core_reset``
+   * - Core reset with ``div_reset_req`` and ``trim_load`` high and a commit
+       pending: TVALID low before the first edge, every status, counter and
+       active register and ``trim_code`` back at reset, no request or load
+       after it, and the next load held by a late ``trim_ack``
+     - ``test_collisions.test_core_reset_in_handshakes`` (small build)
+     - none, the test checks the ports in every reset cycle
    * - ADC reset of one channel alone, APB access in the first cycle after it
      - ``test_corners.test_apb_after_adc_reset``,
        ``test_datapath.test_adc_reset_one_channel``,
@@ -127,6 +137,15 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_latency.test_latency_four_chips``
      - ``cg_align`` (every cause the FSM records), ``cg_irq`` bins ``locked``,
        ``align_error``, ``phase_move``, ``config_error``, ``lock_lost``
+   * - ALIGN_START in SEARCH, ERROR and one-shot DIVRESET: the search and
+       acknowledge timeouts count from the new command, CAUSE is cleared, and
+       an illegal setting drops the request
+     - ``test_collisions.test_align_start_restarts`` (small build)
+     - none, the test checks the cycle of each ERROR entry
+   * - ALIGN_STOP between a commit and its trim load, and while a load is on
+       the bus
+     - ``test_collisions.test_trim_load_meets_align_stop`` (small build)
+     - none, the test checks the load cycles at the port
    * - Channel disabled in CH_ENABLE: free-mode stream, events, CH_RUNNING
        and SET_RUNNING through an alignment, a relock and its own ADC reset
      - ``test_align_corners.test_disabled_channel``,
