@@ -178,7 +178,8 @@ Divider reset handshake
    word after the restart. That word (the restart word) holds, in lane 0, the
    sample taken at the nominal position. After the restart word the analog
    block raises ``div_reset_ack``. The request stays high until the
-   acknowledge is seen or times out. The acknowledge falls after the request
+   acknowledge is seen or times out, or until CMD.ALIGN_START or
+   CMD.ALIGN_STOP drops it. The acknowledge falls after the request
    falls. A request that falls before any edge arrived resets nothing. An
    acknowledge that is still high when a request would rise delays that
    request until it falls.
@@ -354,7 +355,8 @@ the second cycle after the APB write completes holds local sample 0. This is how
 operation.
 CMD.RELOCK enters SEARCH from LOCKED or ERROR and is ignored in every other
 state, so a relock request during DIVRESET, SETTLE, START or RELEASE has no
-effect. CMD.ALIGN_START in any state other than IDLE restarts from SEARCH.
+effect. CMD.ALIGN_START in any state other than IDLE restarts from SEARCH,
+and a request in flight is dropped.
 
 Lock monitoring
    In LOCKED each edge's resolved position is compared with reference + jP.
