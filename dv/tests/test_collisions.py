@@ -3,8 +3,11 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+from harness.analog_drive import cal_ctrl
 from harness.env import Env
+from model import cal_model as cm
 from model import rsl_model as rm
+from test_cal_windows import FIRST_WINDOW_LIMIT, IrqWatch, start_bench
 
 BUILDS = ("small",)
 TIMEOUT = 600
@@ -17,6 +20,8 @@ CAUSE_CONFIG = 1
 CAUSE_SEARCH_TIMEOUT = 2
 CAUSE_ACK_TIMEOUT = 3
 MODE_ONE_SHOT = 2
+CAL_TRIM_CTRL = 0x20
+CAL_IRQ_TRIM_TIMEOUT = 4
 
 # Alignment timing, in cycles after the command cycle t
 SEARCH_COUNT_START = 4
@@ -509,4 +514,301 @@ async def test_trim_load_meets_align_stop(dut):
             errors.append(f"trim_load[{c}] fell in n+{fall - rise} with the ALIGN_STOP in n+10 and trim_ack rising in n+{ack_cycles}, expected n+{ack_cycles + LOAD_FALL_AFTER_ACK}")
         if await read_trim_active(env, c) != [codes[c, k] for k in range(lanes)]:
             errors.append(f"TRIM_ACTIVE[{c}] does not hold the codes of the load that crossed the ALIGN_STOP")
+    assert not errors, "\n".join(errors)
+
+
+def drive_sysref(env, word):
+    env.dut.sysref_phase.value = word
+    env.dut.sysref_early.value = word
+    env.dut.sysref_late.value = word
+
+
+async def sysref_pulse(env, cycle, lane, high_cycles=4):
+    """A clean SYSREF pulse rising at the given lane of the given word cycle."""
+    lanes = env.num_lanes
+    await env.until(cycle)
+    drive_sysref(env, ((1 << lanes) - 1) & ~((1 << lane) - 1))
+    await env.until(cycle + 1)
+    drive_sysref(env, (1 << lanes) - 1)
+    await env.until(cycle + high_cycles)
+    drive_sysref(env, 0)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_search_timeout_meets_last_edge(dut):
+    """The search timeout and the N-th correct edge take effect in one cycle, and one cycle apart."""
+    env = Env(dut, seed=65)
+    await env.start(adc_released=True)
+    log = start_log(env)
+    errors = []
+    lanes = env.num_lanes
+    period = 64 * lanes
+    timeout = 2
+    error_cycle = SEARCH_COUNT_START + timeout * period // lanes
+    await env.write(rm.REG_FRAME_LEN, period // 4 - 1)
+    await env.write(rm.REG_MFRAME_LEN, period - 1)
+    await env.write(rm.REG_SEARCH_TIMEOUT, timeout)
+    await env.write(rm.REG_IRQ_ENABLE, 1 << rm.IRQ_ALIGN_ERROR)
+    await env.cycles(40)
+
+    # The N-th edge (N = 2) ends SEARCH from w + 7, which is t + 132 when lead is 0
+    for lead, state, cause in ((0, ALIGN_ERROR, CAUSE_SEARCH_TIMEOUT), (1, ALIGN_DIVRESET, CAUSE_NONE)):
+        label = f"second edge deciding {lead} cycle(s) ahead of the timeout"
+        await env.write(rm.REG_IRQ_STATUS, 0x1FF)
+        response = await env.write(rm.REG_CMD, rm.CMD_ALIGN_START)
+        t = response.cycle + 1
+        second = t + error_cycle - 7 - lead
+        first = second - period // lanes
+        lane = 1
+        await sysref_pulse(env, first, lane)
+        await sysref_pulse(env, second, lane)
+        await env.until(t + error_cycle + 40)
+        value = await env.read(rm.REG_ALIGN_STATUS)
+        got = (value & 0xF, (value >> 4) & 0xF)
+        if got != (state, cause):
+            errors.append(f"{label}: STATE, CAUSE {got}, expected {(state, cause)}")
+        rises = log.rises("irq", t, env.cycle() - 1)
+        expected = [t + error_cycle + IRQ_AFTER_ERROR] if state == ALIGN_ERROR else []
+        if rises != expected:
+            errors.append(f"{label}: irq rose in t+{[c - t for c in rises]}, expected {[c - t for c in expected]}")
+        if state == ALIGN_ERROR:
+            high = [c - t for c in range(t, env.cycle()) if log.level(c, "req")]
+            if high:
+                errors.append(f"{label}: div_reset_req high in t+{high[0]} after the timeout won")
+        else:
+            # Sample e + P/2 lies P/(2L) cycles after the word of the second edge, on the same lane
+            due = second + period // (2 * lanes) + 1
+            rises = log.rises("req", t, env.cycle() - 1)
+            if rises != [due]:
+                errors.append(f"{label}: div_reset_req rose in t+{[c - t for c in rises]}, expected t+{due - t}")
+        await env.write(rm.REG_CMD, rm.CMD_ALIGN_STOP)
+        await env.cycles(20)
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_request_waits_for_stale_ack(dut):
+    """A divider reset acknowledge still high from an earlier handshake holds back a one-shot request."""
+    env = Env(dut, seed=66)
+    await env.start(adc_released=True)
+    log = start_log(env)
+    errors = []
+    ack_units = 16
+    ctrl = await env.read(rm.REG_ALIGN_CTRL)
+    await env.write(rm.REG_ALIGN_CTRL, (ctrl & ~0x30) | (MODE_ONE_SHOT << 4))
+    await env.write(rm.REG_SETTLE, 16 | (ack_units << 16))
+    await env.write(rm.REG_IRQ_ENABLE, 1 << rm.IRQ_ALIGN_ERROR)
+    await env.cycles(20)
+
+    # The acknowledge is high before the command and falls well after t + 13
+    dut.div_reset_ack.value = 1
+    await env.cycles(10)
+    response = await env.write(rm.REG_CMD, rm.CMD_ALIGN_START)
+    t = response.cycle + 1
+    release = t + 60
+    await env.until(release)
+    await Timer(313, "ps")
+    dut.div_reset_ack.value = 0
+    await env.until(release + 10)
+
+    # Seen through two flops, the acknowledge reads low from release + 2
+    rises = log.rises("req", t, release + 9)
+    if len(rises) != 1 or rises[0] not in (release + 2, release + 3):
+        errors.append(f"div_reset_req rose in t+{[c - t for c in rises]} with div_reset_ack falling in t+{release - t}, expected once in t+{release + 2 - t} or t+{release + 3 - t}")
+    else:
+        dut._log.info(f"div_reset_req rose {rises[0] - release} cycles after div_reset_ack fell")
+    early = [c - t for c in range(t, release + 2) if log.level(c, "req")]
+    if early:
+        errors.append(f"div_reset_req high in t+{early[0]} while div_reset_ack was high")
+    value = await env.read(rm.REG_ALIGN_STATUS)
+    if (value & 0xF, (value >> 4) & 0xF) != (ALIGN_DIVRESET, CAUSE_NONE):
+        errors.append(f"STATE, CAUSE {(value & 0xF, (value >> 4) & 0xF)} after the delayed request, expected DIVRESET and NONE")
+
+    # The acknowledge timer runs from the due cycle t + 1, not from the late rise
+    expected = t + 1 + 16 * ack_units + IRQ_AFTER_ERROR
+    await env.until(expected + 8)
+    irq = log.rises("irq", t, expected + 7)
+    if irq != [expected]:
+        errors.append(f"acknowledge timeout after a delayed one-shot request: irq rose in t+{[c - t for c in irq]}, expected t+{expected - t}")
+    value = await env.read(rm.REG_ALIGN_STATUS)
+    if (value & 0xF, (value >> 4) & 0xF) != (ALIGN_ERROR, CAUSE_ACK_TIMEOUT):
+        errors.append(f"STATE, CAUSE {(value & 0xF, (value >> 4) & 0xF)} after the acknowledge timeout, expected ERROR and ACK_TIMEOUT")
+    await env.write(rm.REG_CMD, rm.CMD_ALIGN_STOP)
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_trim_ack_outlasts_timeout(dut):
+    """A trim acknowledge that comes after the load timed out and stays high raises TRIM_TIMEOUT again and holds the next load."""
+    env = Env(dut, seed=67)
+    await env.start(adc_released=True)
+    log = start_log(env)
+    errors = []
+    lanes = env.num_lanes
+    units = 2
+    window = 16 * units
+    timeout_bit = 1 << CAL_IRQ_TRIM_TIMEOUT
+    channels = (1 << env.num_ch) - 1
+
+    # T = 2, applied by a commit whose manual load the DAC model acknowledges
+    await env.write(rm.REG_CAL + CAL_TRIM_CTRL, (units << 24) | (0xFF << 16) | rm.TRIM_CENTER)
+    copy = await safe_commit(env)
+    await env.until(env.next_boundary(copy + 2) + 30)
+    await env.write(rm.REG_CAL_IRQ_ENABLE, timeout_bit)
+    await env.write(rm.REG_CAL_IRQ_STATUS, 0xFFFFFFFF)
+
+    # A load that no acknowledge answers in time
+    env.trim_ack_delay = 10**7
+    before = {c: await read_trim_active(env, c) for c in range(env.num_ch)}
+    second = trim_set(env, 70)
+    await write_trims(env, second)
+    copy = await safe_commit(env)
+    rise = env.next_boundary(copy + 2)
+    await env.until(rise + 1)
+    while not log.falls("load", rise + 1, env.cycle() - 1, 0) and env.cycle() < rise + window + 4:
+        await env.cycles(1)
+    falls = log.falls("load", rise + 1, env.cycle() - 1, 0)
+    assert log.rises("load", rise, rise, 0) == [rise] and falls, f"test setup: trim_load[0] did not rise in {rise} and fall within {window} cycles"
+    fall = falls[0]
+    if fall - rise > window:
+        errors.append(f"trim_load[0] high for {fall - rise} cycles without an acknowledge, expected at most {window}")
+
+    # The acknowledge comes late and stays up until the next load is due
+    await env.until(fall + 4)
+    if not log.rises("irq", rise, fall + 3):
+        errors.append(f"no irq for the first CAL_IRQ_TRIM_TIMEOUT, load rising in n and falling in n+{fall - rise}")
+    await Timer(313, "ps")
+    dut.trim_ack.value = channels
+    await env.write_in(fall + 8, rm.REG_CAL_IRQ_STATUS, timeout_bit)
+    await env.until(fall + window + 24)
+    rises = log.rises("irq", fall + 10, fall + window + 23)
+    if len(rises) != 1 or not fall + window <= rises[0] <= fall + window + 4:
+        errors.append(f"irq rose in fall+{[c - fall for c in rises]} with trim_ack high from fall+4, expected one rise for a second CAL_IRQ_TRIM_TIMEOUT near fall+{window + 1}")
+    else:
+        dut._log.info(f"second TRIM_TIMEOUT: irq rose {rises[0] - fall} cycles after trim_load fell")
+    status = await env.read(rm.REG_CAL_IRQ_STATUS)
+    if not status & timeout_bit:
+        errors.append(f"CAL_IRQ_STATUS 0x{status:08X} without TRIM_TIMEOUT with trim_ack high {window} cycles after the load fell")
+    for c in range(env.num_ch):
+        active = await read_trim_active(env, c)
+        if active != before[c]:
+            errors.append(f"TRIM_ACTIVE[{c}] {active} after a timed-out load and a late acknowledge, expected the old codes {before[c]}")
+
+    # Cleared once, it stays clear while the acknowledge holds, and a new load waits for the fall
+    cleared = (await env.write(rm.REG_CAL_IRQ_STATUS, timeout_bit)).cycle
+    third = trim_set(env, 150)
+    await write_trims(env, third)
+    copy = await safe_commit(env)
+    held_over = env.next_boundary(copy + 2)
+    release = held_over + 40
+    await env.until(release)
+    await Timer(313, "ps")
+    dut.trim_ack.value = 0
+    env.trim_ack_delay = 5
+    expected = env.next_boundary(release)
+    if expected - release < 8:
+        expected = env.next_boundary(expected)
+    again = log.rises("irq", cleared + 2, release)
+    dut._log.info(f"irq rises from the timed-out load to the acknowledge fall: {[c - fall for c in log.rises('irq', rise, release)]} cycles after trim_load fell in {fall}")
+    if again:
+        errors.append(f"irq rose again in cycle {again[0] - fall} after the load fell, with the same acknowledge still high")
+    await env.until(expected + 30)
+    for c in range(env.num_ch):
+        rises = log.rises("load", held_over - 1, expected + 1, c)
+        if rises != [expected]:
+            errors.append(f"trim_load[{c}] rose in cycles {[r - release for r in rises]} relative to the trim_ack fall, expected {expected - release}, the first boundary after it (a boundary with trim_ack high lay at {held_over - release})")
+            continue
+        check_load(log, c, expected, [third[c, k] for k in range(lanes)], errors, "load after the late acknowledge")
+        if await read_trim_active(env, c) != [third[c, k] for k in range(lanes)]:
+            errors.append(f"TRIM_ACTIVE[{c}] does not hold the codes of the load after the late acknowledge")
+    assert not errors, "\n".join(errors)
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_trim_ack_stuck_after_load(dut):
+    """A trim acknowledge that answers in time but stays high 16T cycles after the load fell raises TRIM_TIMEOUT."""
+    env = Env(dut, seed=68)
+    await env.start(adc_released=True)
+    log = start_log(env)
+    errors = []
+    units = 2
+    window = 16 * units
+    timeout_bit = 1 << CAL_IRQ_TRIM_TIMEOUT
+    channels = (1 << env.num_ch) - 1
+    await env.write(rm.REG_CAL + CAL_TRIM_CTRL, (units << 24) | (0xFF << 16) | rm.TRIM_CENTER)
+    copy = await safe_commit(env)
+    await env.until(env.next_boundary(copy + 2) + 30)
+    await env.write(rm.REG_CAL_IRQ_ENABLE, timeout_bit)
+    await env.write(rm.REG_CAL_IRQ_STATUS, 0xFFFFFFFF)
+
+    # The DAC acknowledges in n+5 and never lowers the acknowledge
+    env.trim_ack_delay = 10**7
+    codes = trim_set(env, 90)
+    await write_trims(env, codes)
+    copy = await safe_commit(env)
+    rise = env.next_boundary(copy + 2)
+    await env.until(rise + 5)
+    await Timer(313, "ps")
+    dut.trim_ack.value = channels
+    fall = rise + 5 + LOAD_FALL_AFTER_ACK
+    await env.until(fall + window + 24)
+    falls = log.falls("load", rise + 1, fall + 1, 0)
+    if falls != [fall]:
+        errors.append(f"test setup: trim_load[0] fell in n+{[c - rise for c in falls]}, expected n+{fall - rise}")
+    for c in range(env.num_ch):
+        if await read_trim_active(env, c) != [codes[c, k] for k in range(env.num_lanes)]:
+            errors.append(f"TRIM_ACTIVE[{c}] does not hold the acknowledged codes")
+    rises = log.rises("irq", rise, fall + window + 23)
+    if len(rises) != 1 or not fall + window <= rises[0] <= fall + window + 4:
+        errors.append(f"irq rose in fall+{[c - fall for c in rises]} with trim_ack high from n+5 on, expected one rise for CAL_IRQ_TRIM_TIMEOUT near fall+{window + 1}")
+    status = await env.read(rm.REG_CAL_IRQ_STATUS)
+    if not status & timeout_bit:
+        errors.append(f"CAL_IRQ_STATUS 0x{status:08X} without TRIM_TIMEOUT with trim_ack still high {window} cycles after the load fell")
+    dut._log.info(f"irq rises after a load falling in {fall}: {[c - fall for c in log.rises('irq', rise, env.cycle() - 1)]}")
+    dut.trim_ack.value = 0
+    assert not errors, "\n".join(errors)
+
+
+async def idle_window_run(dut, w1c_after_enable=None):
+    """From reset to the first window of an idle input, whose FREEZE_ON marks its count cycle n.
+
+    Returns (irq rise, enable copy cycle, FREEZE_ON after the run), with an optional W1C of
+    FREEZE_ON completing the given number of cycles after the copy cycle.
+    """
+    env, drive, bench = await start_bench(dut, 5, amplitude=0.0, offset_range=0.0)
+    try:
+        bit = 1 << cm.IRQ_FREEZE_ON
+        await env.write(rm.REG_CAL_IRQ_ENABLE, bit)
+        watch = IrqWatch(env)
+        task = cocotb.start_soon(watch.run())
+        enabled = await bench.commit(cal_ctrl())
+        if w1c_after_enable is not None:
+            await env.write_in(enabled + w1c_after_enable, rm.REG_CAL_IRQ_STATUS, bit)
+        while watch.rise is None or env.cycle() < watch.rise + 8:
+            assert env.cycle() < enabled + FIRST_WINDOW_LIMIT, f"irq did not rise within {FIRST_WINDOW_LIMIT} cycles of the ENABLE commit"
+            await env.cycles(16)
+        task.cancel()
+        status = (await env.read(rm.REG_CAL_IRQ_STATUS) >> cm.IRQ_FREEZE_ON) & 1
+        return watch.rise, enabled, status
+    finally:
+        drive.stop()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_cal_w1c_meets_window(dut):
+    """A W1C of CAL_IRQ_FREEZE_ON in the cycle the window's event fires leaves it set, one cycle later clears it."""
+    errors = []
+
+    # A first run finds n, the first cycle that shows the count, from irq rising in n + 1
+    rise, enabled, _ = await idle_window_run(dut)
+    shows = rise - 1 - enabled
+
+    # The event fires in n - 1, one cycle before it shows, as a counter increments a cycle before it reads
+    for offset, stays in ((-1, True), (0, False)):
+        again, enabled, status = await idle_window_run(dut, shows + offset)
+        if again - enabled != shows + 1:
+            errors.append(f"test setup: irq rose {again - enabled} cycles after the ENABLE copy, {shows + 1} in the first run")
+            continue
+        if status != int(stays):
+            errors.append(f"CAL_IRQ_FREEZE_ON {status} after a W1C completing in n{offset:+d} of the window counted in n, expected {int(stays)}")
     assert not errors, "\n".join(errors)
