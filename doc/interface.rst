@@ -203,9 +203,10 @@ Trim load handshake
    request falls and CAL_IRQ_TRIM_TIMEOUT is raised. TRIM_ACTIVE keeps the old
    codes. The controller keeps the new ones and loads the channel again after
    the next skew update, because its codes then differ from the acknowledged
-   ones. An acknowledge that is still high 16T cycles after the load fell
-   raises CAL_IRQ_TRIM_TIMEOUT once more, and the channel's next load waits
-   until it falls.
+   ones. An acknowledge that is high 16T cycles after the load fell, whether
+   it answered the load or rose after the timeout, raises
+   CAL_IRQ_TRIM_TIMEOUT once more, and the channel's next load waits until it
+   falls.
 
    The controller starts each load in the cycle before the boundary, when the
    local timebase announces that the next cycle holds one, so that

@@ -314,8 +314,31 @@ module rsl_trim_ctrl
       end
     end
 
-    assign timeout[ch] = timer_q >= timer_limit &&
-        ((handshake_q == H_LOAD && !ack_sync[ch]) || (handshake_q == H_RELEASE && ack_sync[ch]));
+    // Late acknowledge watch. A load that timed out leaves H_RELEASE at once,
+    // so an acknowledge rising after the timeout is timed here from the same
+    // cycle and reported once more if it is still high at the limit.
+    logic watch_q;
+    logic [TIMER_W-1:0] watch_timer_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        watch_q       <= 1'b0;
+        watch_timer_q <= '0;
+      end else if (handshake_q == H_LOAD && !ack_sync[ch] && timer_q >= timer_limit) begin
+        watch_q       <= 1'b1;
+        watch_timer_q <= '0;
+      end else if (watch_q) begin
+        if (watch_timer_q >= timer_limit || load_start[ch]) begin
+          watch_q <= 1'b0;
+        end else begin
+          watch_timer_q <= watch_timer_q + 1'b1;
+        end
+      end
+    end
+
+    assign timeout[ch] = (timer_q >= timer_limit &&
+        ((handshake_q == H_LOAD && !ack_sync[ch]) || (handshake_q == H_RELEASE && ack_sync[ch]))) ||
+        (watch_q && watch_timer_q >= timer_limit && ack_sync[ch]);
 
     assign channel_idle[ch] = handshake_q == H_IDLE;
     assign acknowledged[ch] = handshake_q == H_LOAD && ack_sync[ch];
