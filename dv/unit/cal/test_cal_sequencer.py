@@ -560,3 +560,138 @@ async def reset_mid_update(dut):
     await bench.enable()
     for _ in range(8):
         await bench.window()
+
+
+@cocotb.test()
+async def skew_step_above_fifteen(dut):
+    """Skew gear steps above 15 codes act as 15, in the moves and in the re-centering sum."""
+    config = cal_model.CalConfig(gear_skew=(40, 32, 24, 20))
+    bench = Bench(dut, pair=False, config=config, seed=15)
+    await bench.start()
+    await bench.enable()
+    for _ in range(30):
+        await bench.window()
+
+
+async def play_until_adjacent(bench):
+    """Plays windows until the next one is an adjacent window whose update runs for every set."""
+    for _ in range(30):
+        model = bench.model
+        ready = all(ref.verdict == 0 and not ref.window_reasons and ref.squares is not None for ref in model.sets)
+        if model.next_kind() == cal_model.ADJACENT and ready:
+            return
+        await bench.window()
+    raise AssertionError("no adjacent window with an update for every set")
+
+
+async def results_in(bench):
+    """Requests the next window and hands the sequencer its results. Returns the statistics."""
+    dut = bench.dut
+    await bench.wait_request()
+    stats = bench.make_stats(bench.model.next_kind())
+    await bench.write_bank(stats)
+    await bench.pulse(dut.stats_started)
+    await bench.pulse(dut.stats_done)
+    for _ in range(600):
+        await RisingEdge(dut.clk)
+        if int(dut.u_sequencer.update_active.value):
+            return stats
+    raise AssertionError("no update started")
+
+
+@cocotb.test()
+async def hold_pulse_during_update(dut):
+    """HOLD set and cleared while an adjacent window is processed: the window's updates and offers
+    complete for both sets, and the next window is a qualifier window."""
+    bench = Bench(dut, pair=False, seed=16)
+    await bench.start()
+    await bench.enable()
+    await play_until_adjacent(bench)
+
+    # HOLD comes after the results are in, so the model makes the window's updates first
+    offers_before = unpack(int(dut.offer_count.value), 2, 16)
+    trims_before = int(dut.trim_update_count.value)
+    coefs_before = [bench.channel_arrays([r.offset for r in bench.model.sets]), bench.channel_arrays([r.gain for r in bench.model.sets])]
+    stats = await results_in(bench)
+    result = bench.model.step(stats)
+    await ClockCycles(dut.clk, 5)
+    await bench.set_hold(True)
+    await ClockCycles(dut.clk, 3)
+    await bench.set_hold(False)
+    await cocotb.triggers.First(RisingEdge(dut.evt_window), ClockCycles(dut.clk, 4096))
+    await ClockCycles(dut.clk, 4)
+
+    offsets = bench.channel_arrays([r.offset for r in bench.model.sets])
+    gains = bench.channel_arrays([r.gain for r in bench.model.sets])
+    offers = unpack(int(dut.offer_count.value), 2, 16)
+    offered_offset = unpack(int(dut.offered_offset.value), 2 * bench.lanes, OFFSET_W, signed=True)
+    for ch in range(2):
+        changed = offsets[ch] != coefs_before[0][ch] or gains[ch] != coefs_before[1][ch]
+        assert offers[ch] - offers_before[ch] == int(changed), f"channel {ch}: {offers[ch] - offers_before[ch]} offers, model change {changed}"
+        if changed:
+            lanes = slice(ch * bench.lanes, (ch + 1) * bench.lanes)
+            assert offered_offset[lanes] == offsets[ch], f"channel {ch}: offsets {offered_offset[lanes]}, model {offsets[ch]}"
+    if any(result.trims_changed):
+        for _ in range(200):
+            if int(dut.trim_update_count.value) != trims_before:
+                break
+            await RisingEdge(dut.clk)
+        bench.trim_time = cocotb.utils.get_sim_time(unit="ns")
+        await ClockCycles(dut.clk, 2)
+    bench.check_trims()
+
+    # Back from HOLD the rotation starts again with a qualifier window
+    for _ in range(4):
+        await bench.window()
+
+
+@cocotb.test()
+async def enable_pulse_during_update(dut):
+    """ENABLE cleared and set again while a window is processed: that window is dropped with no
+    offer, trim move or window count, and the loops restart with a qualifier window."""
+    bench = Bench(dut, pair=False, seed=17)
+    await bench.start()
+    await bench.enable()
+    await play_until_adjacent(bench)
+
+    offers = int(dut.offer_count.value)
+    trims = int(dut.trim_update_count.value)
+    await results_in(bench)
+    await ClockCycles(dut.clk, 5)
+    await bench.disable()
+    await ClockCycles(dut.clk, 3)
+    await bench.enable()
+
+    counted = 0
+    for _ in range(1000):
+        await RisingEdge(dut.clk)
+        counted += int(dut.evt_window.value)
+    assert counted == 0, f"the dropped window was counted {counted} times"
+    assert int(dut.offer_count.value) == offers, "the dropped window made an offer"
+    assert int(dut.trim_update_count.value) == trims, "the dropped window moved the trims"
+    for _ in range(4):
+        await bench.window()
+
+
+@cocotb.test()
+async def clamp_only_load_settles(dut):
+    """A skew update that moves no trim but brings one back inside MIN..MAX loads the trims, so the
+    next window waits the settle time as after any other load."""
+    config = cal_model.CalConfig(trim_max=150)
+    bench = Bench(dut, pair=False, config=config, seed=18)
+    lanes = bench.lanes
+    trims = [[128] * lanes for _ in range(2)]
+    trims[0][0], trims[0][1] = 200, 56
+    await bench.start(trims=trims)
+    await bench.enable()
+    await play_until_adjacent(bench)
+
+    # Equal squares and products give every position error 0, so no trim moves
+    stats = bench.make_stats(cal_model.ADJACENT)
+    for window in stats:
+        window.square = [int(np.mean(window.square))] * bench.set_lanes
+        window.product = [int(np.mean(window.product))] * bench.set_lanes
+    result = await bench.window(stats=stats)
+    assert result.trims_changed[0], "the model should clamp sub-ADC 0 of channel 0"
+    assert bench.model.sets[0].trim[0] == 150
+    await bench.window()
