@@ -92,48 +92,54 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-above (23,045 um^2 against 22,638 um^2 on the small build). The target uses
-the hierarchy mode of ``read_slang``, which is marked experimental and warns
-about interface fields that two units drive in part. The figures are per
-instance, taken from the first instance where instances differ by a few
-cells. ``make units`` is not part of CI.
+above (23,293 um^2 against 22,908 um^2 on the small build, 75,179 um^2 against
+74,521 um^2 on the large one). The target uses the hierarchy mode of
+``read_slang``, which is marked experimental and warns about interface fields
+that two units drive in part. The figures are per instance, taken from the
+first instance where instances differ by a few cells. The trim stop sits
+inside the update, so it is counted in the sequencer row.
+
+The table comes from one run each of ``make units-small`` and
+``make units-large`` on the present design. The small run takes about
+3 minutes and 0.6 GB, the large one about 10 minutes and 1.6 GB, on one core.
+``make units`` is not part of CI.
 
 ================================== ========= ================ ================
 unit                               instances small build      large build
                                              cells / um^2     cells / um^2
 ================================== ========= ================ ================
-ingress                            per       6,757 / 1,001    10,862 / 1,639
+ingress                            per       6,787 / 1,004    10,764 / 1,634
                                    channel
 correction                         per       8,374 / 1,118    16,422 / 2,166
                                    channel
 framer (even / odd channel)        per       331 / 58         836 / 117,
                                    channel                    1,242 / 172
-SYSREF capture                     one       1,162 / 168      1,296 / 186
-alignment FSM with timebase        one       6,659 / 921      6,714 / 930
-skew monitor                       one       1,373 / 198      2,619 / 375
-register block                     one       6,348 / 1,022    15,863 / 2,577
-statistics engine                  per group 69,284 / 8,959   135,283 / 17,507
+SYSREF capture                     one       1,157 / 168      1,279 / 185
+alignment FSM with timebase        one       6,598 / 918      6,748 / 937
+skew monitor                       one       1,393 / 200      2,614 / 377
+register block                     one       6,347 / 1,022    15,863 / 2,577
+statistics engine                  per group 69,534 / 9,016   136,137 / 17,646
 qualifier                          per group 15,091 / 2,040   15,088 / 2,042
-sequencer with update              per group 37,219 / 5,048   50,094 / 6,913
-trim controller                    per group 2,186 / 292      4,024 / 541
+sequencer with update              per group 38,073 / 5,238   52,538 / 7,345
+trim controller                    per group 2,207 / 295      4,061 / 544
 top-level wiring                   one       469 / 41         1,860 / 160
-sum                                          170,728 / 23,045 550,131 / 74,018
+sum                                          171,818 / 23,293 556,989 / 75,179
 ================================== ========= ================ ================
 
-Per channel, with each group's units split over its two channels and the
-shared units over every channel, the area comes to:
+Per channel, with every instance counted, each group's units split over its
+two channels and the shared units over every channel, the area comes to:
 
 ======================================== ============ ============
 share per channel (um^2)                 small build  large build
 ======================================== ============ ============
-data path (ingress, correction, framer)  2,178        3,947
-calibration                              8,170        13,500
-shared units                             1,175        1,057
+data path (ingress, correction, framer)  2,178        3,949
+calibration                              8,295        13,787
+shared units                             1,174        1,059
 ======================================== ============ ============
 
-The calibration takes nearly three quarters of the area on both builds, about
-three and a half times the data path of the channels it serves. The reasons
-follow.
+The calibration takes 71% of the area on the small build and 73% on the
+large one, about 3.8 and 3.5 times the data path of the channels it serves.
+The reasons follow.
 
 Statistics engine
    Each sub-ADC has a lane with three 17-bit multipliers in two stages, one
@@ -141,7 +147,7 @@ Statistics engine
    because a window runs up to 2^20 tapered samples at full precision and
    takes every beat. The third multiplier works in adjacent windows only,
    where SQ_k and ADJ_k need two products of the same weighted sample. On the
-   small build the engine takes about 1,120 um^2 per sub-ADC, its window
+   small build the engine takes about 1,130 um^2 per sub-ADC, its window
    control included. In TRACK the lanes work for at most one window time in
    16, and every register has a flop enable, so the engine's share of
    switching power is far below its share of area. Its leakage scales with

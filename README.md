@@ -174,8 +174,9 @@ Open items, each with its reason. Tests that fail and may land are listed in
   cuts the update datapath.
 - The elastic buffer proof is bounded (depth 32 with resets, 52 without);
   unbounded induction did not converge.
-- Calibration is nearly three quarters of the area of each build. The update
-  unit's 96-bit sums and the qualifier's wide adder and multiplier look larger
-  than a once-per-window job needs, and have not been reduced.
+- Calibration is 71% of the area of the small build and 73% of the large.
+  The update unit's 96-bit sums and the qualifier's wide adder and multiplier
+  look larger than a once-per-window job needs, and have not been reduced.
 - `make units` uses the experimental `--keep-hierarchy` option of
-  `read_slang`, and its total is 1 to 2% above the flat netlist.
+  `read_slang`, and its total area is 1.7% (small) and 0.9% (large) above the
+  flat netlist.
