@@ -130,3 +130,5 @@ gate: build/synth/small/netlist.v
 	@grep -q "gate reset: PASS" build/gate/reset.log || { echo "gate: reset check failed"; exit 1; }
 	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_datapath --test test_ramp
 	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_ramp_lock --test test_ramp_through_lock
+	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_align --test test_error_retry_relock
+	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_align --test test_gap_and_period_error_after_lock
