@@ -131,7 +131,7 @@ idle, and then checks that ``div_reset_req``, ``trim_load``,
 known in each of the 256 cycles after the reset ends. It fails if any of them
 is X or Z in any of those cycles.
 
-Two cocotb tests then run on the netlist, one after the other, through
+Four cocotb tests then run on the netlist, one after the other, through
 ``dv/gate/run_top.py``. It builds the test module's own top level and
 testbench sources around the netlist in place of the RTL, and it fails when
 a source is missing or the test leaves no result.
@@ -155,25 +155,56 @@ cycle and the LOCK_REF bounds come from the testbench's alignment model. We
 also clear LOCK_COUNT in the cycle of the second entry into LOCKED and expect
 the counts 1, 1 and 2.
 
+The last two tests take the alignment through its error paths in the same
+one-chip testbench. ``test_align.test_error_retry_relock`` runs under the
+relock policy with ACK_TIMEOUT = 4, and the divider responder leaves the
+first request unanswered. The test expects IRQ_ALIGN_ERROR, and the state
+read just after it must be SEARCH again, or ERROR with cause ACK_TIMEOUT.
+The responder acknowledges the second request. The test then checks the lock
+(the cycle of IRQ_LOCKED from the model, STATE, LOCKED and REF_LANE), the
+head beat and three SYSREF periods of both streams, and that two divider
+resets were requested in all.
+
+``test_align.test_gap_and_period_error_after_lock`` locks under the alarm
+policy and then leaves out one SYSREF edge and, four periods later, delivers
+an edge three samples late. The event interrupts after each of the two are
+compared with the alignment model. With seed 1 these are IRQ_GAP for the
+missing edge, then IRQ_GAP, IRQ_PERIOD_ERROR, IRQ_PHASE_MOVE and
+IRQ_LOCK_LOST for the late one. The chip must then stay in LOCKED with
+ALIGNED clear, and both channels must keep streaming in order with
+TUSER.ALIGN clear on every beat.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 These runs used Icarus Verilog 13.0 and cocotb 2.1 with seed 1, on a machine
-shared with a layout run. A wall time covers the simulation alone, without
+shared with two layout runs and other jobs. A wall time covers the simulation alone, without
 the Icarus build of 15 to 30 seconds before it.
 
-============================================ ====== ========== ===========
-check                                        result simulated  wall time
-============================================ ====== ========== ===========
-reset from X, seven control outputs          pass   256 cycles 32 s
-``test_datapath.test_ramp``                  pass   10.2 us    397 s
-``test_ramp_lock.test_ramp_through_lock``    pass   3.34 us    142 s
-============================================ ====== ========== ===========
+=================================================== ====== ========== =========
+check                                               result simulated  wall time
+=================================================== ====== ========== =========
+reset from X, seven control outputs                 pass   256 cycles 35 s
+``test_datapath.test_ramp``                         pass   10.2 us    384 s
+``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    145 s
+``test_align.test_error_retry_relock``              pass   1.26 us    69 s
+``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    75 s
+=================================================== ====== ========== =========
 
-The whole of ``make gate``, with the netlist already built, took 10 minutes
-38 seconds and at most 1.7 GB of memory. Both tests simulate the netlist at
-about 27 ns of simulated time per second, or about 15 core cycles a second,
-and this rate drops when the machine is busy.
+The whole of ``make gate``, with the netlist already built, took 13 minutes
+and at most 1.9 GB of memory. The synthesis before it took 3 minutes 28
+seconds and 0.8 GB. The tests simulate the netlist at 25 to 28 ns of
+simulated time per second, or about 15 core cycles a second, and this rate
+drops when the machine is busy. A test that starts a new simulation spends
+about 17 s loading the netlist before its first cycle.
+
+Both alignment tests give the same result on the RTL in Verilator, at the
+same simulated time. We also ran a copy of ``test_error_retry_relock`` that
+logs every edge of ``div_reset_req``, ``div_reset_ack`` and ``irq`` after
+power-up, on both models, and the two logs agree cycle for cycle. The
+request falls 64 cycles after it rises, at the timeout, and the chip is back
+in SEARCH with CAUSE = ACK_TIMEOUT when ALIGN_STATUS is read after the
+interrupt.
 
 Outside ``make gate`` we also ran ``test_ramp_through_lock`` on the netlist
 with seeds 2 and 3, which draw other clock phases and SYSREF timing. Both
@@ -189,8 +220,9 @@ The following has not been run at gate level:
 * more than one chip, so no alignment of several netlists to one SYSREF (with
   four copies Verilator ran out of memory at 15 GB, and the testbench's
   netlist build holds one chip),
-* the other alignment tests (search timeout, acknowledge timeout, errors,
-  phase moves, ADC reset hold), calibration and pair mode,
+* the other alignment tests (search timeout, the error cycle of the
+  acknowledge timeout, configuration and occupancy errors, the two
+  phase-move policy tests, ADC reset hold), calibration and pair mode,
 * any simulation with annotated delays,
-* ``test_ramp`` with any seed other than 1, and the lock test with seeds
-  other than 1 to 3.
+* ``test_ramp`` and the two alignment tests with any seed other than 1, and
+  the lock test with seeds other than 1 to 3.

@@ -49,7 +49,7 @@ calibration in `doc/calibration.rst`. The design review table is in
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, before placement (not in CI) |
 | `make units` | cells and area of each unit, both builds (not in CI) |
 | `make pnr` | the OpenROAD flow unit by unit, `UNIT=name` for one (not in CI) |
-| `make gate` | the reset-from-X check and two top-level tests, one through alignment, on the small build's netlist in Icarus (not in CI) |
+| `make gate` | the reset-from-X check and four top-level tests, three through alignment and two of those through its error paths, on the small build's netlist in Icarus (not in CI) |
 
 CI runs `bash .ci/run`. It starts `make formal`, installs the Python
 packages it uses into a virtual environment while the proofs run, runs
@@ -133,6 +133,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
+| gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
+| gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
 | `.ci/run` wall time, 8 cores | about 30 minutes | 25 minutes (1,515 s): suite with coverage 12 min, formal 14 min beside it, mutants 11 min. A layout, two synthesis runs and other simulations shared the machine throughout | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
@@ -156,9 +158,11 @@ Open items, each with its reason. Tests that fail and may land are listed in
   the machine ran out of memory. Hold and the fast corner of these two units
   are therefore unmeasured.
 - Gate level covers one chip of the small build, without delays and on few
-  seeds. Alignment runs there only in `test_ramp_through_lock`. The large
-  build's netlist, several netlists aligning to one SYSREF, and the error
-  and timeout paths of alignment have not been simulated at gate level.
+  seeds. Of the alignment's error paths only an acknowledge timeout with its
+  retry, and a missing and a late SYSREF edge after lock, run there. The
+  large build's netlist, several netlists aligning to one SYSREF, the search
+  timeout, configuration and occupancy errors, relock after a lock loss and
+  ADC reset hold have not been simulated at gate level.
 - The band test looks at odd multiples of fs/(2M) only. A weak tone one or two
   sub-ADC bins from fs/4 or fs/2 pulls the offsets (model: -33 dBc with the
   tone 30 dB down, -59.6 dBc at 50 dB down).
