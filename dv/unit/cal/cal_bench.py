@@ -216,6 +216,15 @@ class Bench:
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         await self.restart(offsets, gains, trims)
 
+    async def begin(self, running):
+        """Start a fresh bench, or reset and restart one whose clock an earlier bench left running."""
+        if running:
+            self.dut.rst_n.value = 0
+            await ClockCycles(self.dut.clk, 3)
+            await self.restart()
+        else:
+            await self.start()
+
     async def restart(self, offsets=None, gains=None, trims=None):
         """Reset, then preset the corrections and trims to random or given values."""
         dut = self.dut

@@ -116,12 +116,7 @@ async def random_scenarios(dut):
         )
         pair = bool(rng.integers(0, 2))
         bench = Bench(dut, pair=pair, config=config, frequency=float(rng.uniform(0.02, 0.48)), seed=30 + run)
-        if run == 0:
-            await bench.start()
-        else:
-            dut.rst_n.value = 0
-            await ClockCycles(dut.clk, 3)
-            await bench.restart()
+        await bench.begin(running=run > 0)
         await bench.enable()
         clip = int(rng.integers(5, 20))
         for window in range(60 if LONG else 30):
@@ -409,12 +404,7 @@ async def trims_near_the_range(dut):
                 skews = np.full(bench.set_lanes, -40 * source.trim_scale)
                 skews[0] = -skews[0]
                 source.adc.skews = skews
-            if pair:
-                dut.rst_n.value = 0
-                await ClockCycles(dut.clk, 3)
-                await bench.restart()
-            else:
-                await bench.start()
+            await bench.begin(running=pair)
             await bench.enable()
             at_limit = 0
             for _ in range(200):
@@ -434,12 +424,7 @@ async def stop_hold_limit_and_rescale(dut):
     with StopCounter() as counter:
         for pair in (False, True):
             bench = Bench(dut, pair=pair, config=fast_config(skew_average=1), frequency=0.2, seed=14)
-            if pair:
-                dut.rst_n.value = 0
-                await ClockCycles(dut.clk, 3)
-                await bench.restart()
-            else:
-                await bench.start()
+            await bench.begin(running=pair)
             await bench.enable()
             counter.reset()
             for _ in range(300):
