@@ -35,6 +35,17 @@ QUICK_REVERSALS = (1 << 16) | (2 << 8) | 1
 WINDOW_LIMIT = 200 * 2600
 
 
+async def start_drive(dut, seed):
+    """Free-running rsl_top with the build's tone on every channel."""
+    num_ch = len(dut.adc_rst_n)
+    lanes = len(dut.adc_ovr) // num_ch
+    channels = tone_channels(num_ch, lanes, TONES[lanes] * CORE_RATE * lanes, seed)
+    env = Env(dut, seed, analog=channels)
+    drive = AnalogDrive(env, channels)
+    await drive.start()
+    return env, drive
+
+
 async def wait_state(bench, state, limit):
     env = bench.env
     start = env.cycle()
@@ -50,12 +61,7 @@ async def wait_state(bench, state, limit):
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_states_and_trim_limits(dut):
     """A clamped skew move at a one-code range, then TRACK, HOLD, TRACK again and IDLE."""
-    num_ch = len(dut.adc_rst_n)
-    lanes = len(dut.adc_ovr) // num_ch
-    channels = tone_channels(num_ch, lanes, TONES[lanes] * CORE_RATE * lanes, 11)
-    env = Env(dut, 11, analog=channels)
-    drive = AnalogDrive(env, channels)
-    await drive.start()
+    env, drive = await start_drive(dut, 11)
     try:
         bench = CalBench(env, drive)
         await bench.wait_stream()
@@ -97,12 +103,8 @@ async def test_states_and_trim_limits(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_enable_with_offer_pending(dut):
     """CAL_CTRL.ENABLE rises while a stopped channel still holds the manual set offered to it."""
-    num_ch = len(dut.adc_rst_n)
-    lanes = len(dut.adc_ovr) // num_ch
-    channels = tone_channels(num_ch, lanes, TONES[lanes] * CORE_RATE * lanes, 12)
-    env = Env(dut, 12, analog=channels)
-    drive = AnalogDrive(env, channels)
-    await drive.start()
+    env, drive = await start_drive(dut, 12)
+    num_ch, lanes = env.num_ch, env.num_lanes
     try:
         bench = CalBench(env, drive)
         await bench.wait_stream()
@@ -141,12 +143,8 @@ async def test_enable_with_offer_pending(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_manual_trims_by_commit(dut):
     """Which commits load the manual trims: with ENABLE clear, setting it, keeping it set and clearing it."""
-    num_ch = len(dut.adc_rst_n)
-    lanes = len(dut.adc_ovr) // num_ch
-    channels = tone_channels(num_ch, lanes, TONES[lanes] * CORE_RATE * lanes, 13)
-    env = Env(dut, 13, analog=channels)
-    drive = AnalogDrive(env, channels)
-    await drive.start()
+    env, drive = await start_drive(dut, 13)
+    num_ch, lanes = env.num_ch, env.num_lanes
     try:
         bench = CalBench(env, drive)
         await bench.wait_stream()
