@@ -129,7 +129,17 @@ def checker_sources(design_sources):
         if all(target in present for target, _ in pairs):
             chosen.append(path)
             wanted.update(checker for _, checker in pairs)
-    keep = [path for path in others if not declared([path], "module") or declared([path], "module") & wanted]
+
+    # Helpers that the bound checkers instantiate, such as the start-up gate
+    modules = {path: declared([path], "module") for path in others}
+    while True:
+        users = "\n".join(re.sub(r"//.*", "", (REPO / path).read_text(errors="replace")) for path in others if modules[path] & wanted)
+        helpers = {name for names in modules.values() for name in names - wanted if re.search(rf"^\s*{name}\b", users, re.M)}
+        if not helpers:
+            break
+        wanted |= helpers
+
+    keep = [path for path in others if not modules[path] or modules[path] & wanted]
     return keep + chosen
 
 

@@ -1,4 +1,5 @@
 // Checker modules and their bind files, for simulation and lint only
+rtl/check/rsl_chk_start.sv
 rtl/check/rsl_apb_regs_chk.sv
 rtl/check/rsl_apb_regs_bind.sv
 rtl/check/rsl_correction_chk.sv

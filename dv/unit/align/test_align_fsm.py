@@ -19,6 +19,7 @@ SOURCES = [
     "rtl/core/rsl_align_setup.sv",
     "rtl/core/rsl_sysref_capture.sv",
     "rtl/core/rsl_align_fsm.sv",
+    "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_align_chk.sv",
     "rtl/check/rsl_sysref_chk.sv",
     "rtl/check/rsl_align_bind.sv",

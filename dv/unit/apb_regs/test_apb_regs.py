@@ -14,6 +14,7 @@ SOURCES = [
     "rtl/core/rsl_irq_reg.sv",
     "rtl/core/rsl_apb_config.sv",
     "rtl/core/rsl_apb_regs.sv",
+    "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_apb_regs_chk.sv",
     "rtl/check/rsl_apb_regs_bind.sv",
     "dv/unit/apb_regs/rsl_apb_regs_tb.sv",

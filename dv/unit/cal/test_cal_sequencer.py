@@ -24,6 +24,7 @@ SOURCES = [
     "rtl/core/rsl_cal_update.sv",
     "rtl/core/rsl_qualifier.sv",
     "rtl/core/rsl_cal_sequencer.sv",
+    "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_cal_chk.sv",
     "rtl/check/rsl_cal_skew_chk.sv",
     "rtl/check/rsl_cal_stop_chk.sv",

@@ -19,6 +19,7 @@ SOURCES = [
     "rtl/core/rsl_stats_lane.sv",
     "rtl/core/rsl_stats_window.sv",
     "rtl/core/rsl_stats_engine.sv",
+    "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_stats_engine_chk.sv",
     "rtl/check/rsl_stats_engine_bind.sv",
     "dv/unit/stats_engine/rsl_stats_engine_tb.sv",

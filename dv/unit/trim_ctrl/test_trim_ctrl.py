@@ -15,6 +15,7 @@ SOURCES = [
     "rtl/if/rsl_trim_if.sv",
     "rtl/lib/rsl_sync.sv",
     "rtl/core/rsl_trim_ctrl.sv",
+    "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_trim_ctrl_chk.sv",
     "rtl/check/rsl_trim_ctrl_bind.sv",
     "dv/unit/trim_ctrl/rsl_trim_ctrl_tb.sv",
