@@ -38,19 +38,22 @@ module rsl_apb_regs_chk
     input logic      [(NUM_CH/2)-1:0][          8:0][31:0] cal_committed
 );
 
-  // Checks start after a reset at a real clock edge, and those that look back
-  // start one edge later. Edges at time zero are skipped, because random
-  // initial values can give single flops a false edge there. A checker is
-  // never synthesized, so it may start from a declared value.
+  // Checks start one edge after a reset at a real clock edge
+  logic past_valid;
+
+  rsl_chk_start u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(past_valid)
+  );
+
+  // Reset in the last cycle, skipping time zero as the start-up gate does.
+  // A checker is never synthesized, so it may start from a declared value.
   /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  logic past_valid = 1'b0;
   logic reset_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
-    if (!rst_n && $time > 0) reset_seen <= 1'b1;
-    past_valid <= reset_seen;
     reset_q <= !rst_n && $time > 0;
   end
 

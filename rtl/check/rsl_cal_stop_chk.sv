@@ -35,16 +35,14 @@ module rsl_cal_stop_chk #(
   localparam logic [1:0] SIGN_ZERO = 2'b00;
   localparam logic [1:0] SIGN_INVALID = 2'b10;
 
-  // Checks start one edge after a reset at a real clock edge, as in the sequencer checker
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  logic past_valid = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Checks start one edge after a reset at a real clock edge
+  logic past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n && $time > 0) reset_seen <= 1'b1;
-    past_valid <= reset_seen;
-  end
+  rsl_chk_start u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(past_valid)
+  );
 
   // State summaries
   logic all_clear, set_clear, consistent;

@@ -39,19 +39,14 @@ module rsl_stats_engine_chk #(
   logic [NUM_SUBADC-1:0][COUNT_W-1:0] take_count_q;
   logic [   COUNT_W-1:0]              window_length;
 
-  // Checks start after a reset at a real clock edge, and those that look back
-  // start one edge later. Edges at time zero are skipped, because random
-  // initial values can give single flops a false edge there. A checker is
-  // never synthesized, so it may start from a declared value.
-  /* verilator lint_off PROCASSINIT */
-  logic                               reset_seen = 1'b0;
-  logic                               past_valid = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Checks start one edge after a reset at a real clock edge
+  logic                               past_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n && $time > 0) reset_seen <= 1'b1;
-    past_valid <= reset_seen;
-  end
+  rsl_chk_start u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(past_valid)
+  );
 
   // Samples taken per sub-ADC since its window started
   always_ff @(posedge clk) begin
