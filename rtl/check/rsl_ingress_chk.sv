@@ -33,28 +33,53 @@ module rsl_ingress_chk
   logic [EB_PTR_W-1:0] rd_gray_change;
 
   // Checks start after each domain has been through a reset at a real clock
-  // edge, and those that look back start one edge later. Edges at time zero
-  // are skipped, because random initial values can give single flops a false
-  // edge there. A checker is never synthesized, so it may start from a
-  // declared value.
+  // edge, and those that look back start one edge later
+  logic wr_reset_seen;
+  logic wr_past_valid;
+  logic rd_reset_seen;
+  logic rd_past_valid;
+
+  rsl_chk_start #(
+      .DELAY(0)
+  ) u_wr_reset_seen (
+      .clk   (adc_clk),
+      .rst_n (adc_rst_n),
+      .active(wr_reset_seen)
+  );
+
+  rsl_chk_start u_wr_past_valid (
+      .clk   (adc_clk),
+      .rst_n (adc_rst_n),
+      .active(wr_past_valid)
+  );
+
+  rsl_chk_start #(
+      .DELAY(0)
+  ) u_rd_reset_seen (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(rd_reset_seen)
+  );
+
+  rsl_chk_start u_rd_past_valid (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(rd_past_valid)
+  );
+
+  // Reset in the last core cycle, skipping time zero as the start-up gate
+  // does. A checker is never synthesized, so it may start from a declared
+  // value.
   /* verilator lint_off PROCASSINIT */
-  logic wr_reset_seen = 1'b0;
-  logic rd_reset_seen = 1'b0;
-  logic wr_past_valid = 1'b0;
-  logic rd_past_valid = 1'b0;
   logic rd_reset_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge adc_clk) begin
     wr_gray_q <= wr_gray;
-    if (!adc_rst_n && $time > 0) wr_reset_seen <= 1'b1;
-    wr_past_valid <= wr_reset_seen;
   end
 
   always_ff @(posedge clk) begin
-    rd_gray_q <= rd_gray;
-    if (!rst_n && $time > 0) rd_reset_seen <= 1'b1;
-    rd_past_valid <= rd_reset_seen;
+    rd_gray_q  <= rd_gray;
     rd_reset_q <= !rst_n && $time > 0;
   end
 

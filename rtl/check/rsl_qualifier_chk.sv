@@ -14,13 +14,16 @@ module rsl_qualifier_chk #(
 
   localparam int unsigned PRODUCT_W = WIDE_W + 18;
 
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Covers start at a reset at a real clock edge
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n && $time > 0) reset_seen <= 1'b1;
-  end
+  rsl_chk_start #(
+      .DELAY(0)
+  ) u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(reset_seen)
+  );
 
   // A tone just outside an exclusion band
   // The window passes the tone test (result below zero) but would have been

@@ -13,18 +13,32 @@ module rsl_skew_monitor_chk
 );
 
   // Checks start after a reset at a real clock edge, and those that look back
-  // start as many edges later. Edges at time zero are skipped, because random
-  // initial values can give single flops a false edge there. A checker is
-  // never synthesized, so it may start from a declared value.
-  /* verilator lint_off PROCASSINIT */
-  logic       reset_seen = 1'b0;
-  logic [2:0] past_valid = '0;
-  /* verilator lint_on PROCASSINIT */
+  // start as many edges later
+  logic reset_seen;
+  logic past_valid;
+  logic past3_valid;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n && $time > 0) reset_seen <= 1'b1;
-    past_valid <= {past_valid[1:0], reset_seen};
-  end
+  rsl_chk_start #(
+      .DELAY(0)
+  ) u_reset_seen (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(reset_seen)
+  );
+
+  rsl_chk_start u_past_valid (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(past_valid)
+  );
+
+  rsl_chk_start #(
+      .DELAY(3)
+  ) u_past3_valid (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(past3_valid)
+  );
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
     a_min_le_max :
@@ -33,18 +47,18 @@ module rsl_skew_monitor_chk
 
     // Markers are at least two beats apart, so one window ends per two cycles at most
     a_drift_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0]) evt_drift[ch] |=> !evt_drift[ch])
+    assert property (@(posedge clk) disable iff (!rst_n || !past_valid) evt_drift[ch] |=> !evt_drift[ch])
     else $error("drift alarm longer than one cycle");
 
     a_drift_after_marker :
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid[2]) evt_drift[ch] |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !past3_valid) evt_drift[ch] |-> $past(
         rd_mark_pop[ch], 3
     ))
     else $error("drift alarm without a marker three cycles earlier");
 
     // A channel left out of CH_ENABLE or latched free never takes a reference
     a_lock_ref_aligned :
-    assert property (@(posedge clk) disable iff (!rst_n || !past_valid[2]) $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !past3_valid) $past(
         rst_n
     ) && !$stable(
         skew_stat[ch].lock_ref

@@ -17,17 +17,16 @@ module rsl_sysref_chk #(
 
   localparam int unsigned LANE_W = $clog2(NUM_LANES);
 
-  // Checks start after a reset at a real clock edge. Edges at time zero are
-  // skipped, because random initial values can give single flops a false edge
-  // there. A checker is never synthesized, so it may start from a declared
-  // value.
-  /* verilator lint_off PROCASSINIT */
-  logic reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Checks start at a reset at a real clock edge, without the usual extra edge
+  logic reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n && $time > 0) reset_seen <= 1'b1;
-  end
+  rsl_chk_start #(
+      .DELAY(0)
+  ) u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(reset_seen)
+  );
 
   default clocking cb @(posedge clk);
   endclocking
