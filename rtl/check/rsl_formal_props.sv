@@ -30,16 +30,34 @@ module rsl_formal_ingress_props
   logic [SEQ_W-1:0] write_seq_q = '0;
   logic [SEQ_W-1:0] expect_seq_q = '0;
   logic             tracking_q = 1'b0;
-  logic             adc_reset_seen_q = 1'b0;
-  logic             core_reset_seen_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
-  logic [SEQ_W-1:0] stored_seq_q             [EB_DEPTH];
+  logic [SEQ_W-1:0] stored_seq_q      [EB_DEPTH];
   logic [SEQ_W-1:0] unread;
+  logic             adc_reset_seen_q;
+  logic             core_reset_seen_q;
+
+  // Start-up gates, time zero included
+  rsl_chk_start #(
+      .DELAY          (0),
+      .COUNT_TIME_ZERO(1'b1)
+  ) u_adc_start (
+      .clk   (adc_clk),
+      .rst_n (adc_rst_n),
+      .active(adc_reset_seen_q)
+  );
+
+  rsl_chk_start #(
+      .DELAY          (0),
+      .COUNT_TIME_ZERO(1'b1)
+  ) u_core_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(core_reset_seen_q)
+  );
 
   assign unread = write_seq_q - expect_seq_q;
 
   always_ff @(posedge adc_clk) begin
-    if (!adc_rst_n) adc_reset_seen_q <= 1'b1;
     if (ram_we) begin
       stored_seq_q[ram_waddr] <= write_seq_q;
       write_seq_q <= write_seq_q + 1'b1;
@@ -47,7 +65,6 @@ module rsl_formal_ingress_props
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) core_reset_seen_q <= 1'b1;
     if (!rst_n) begin
       tracking_q <= 1'b0;
     end else if (rd_equalize) begin
@@ -119,12 +136,19 @@ module rsl_formal_framer_props
   logic [31:0] taken_q;
   logic [31:0] dropped_q;
   logic        drop_due_q;
-  /* verilator lint_off PROCASSINIT */
-  logic        reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  logic        reset_seen_q;
+
+  // Start-up gate, time zero included
+  rsl_chk_start #(
+      .DELAY          (0),
+      .COUNT_TIME_ZERO(1'b1)
+  ) u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(reset_seen_q)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
     if (!rst_n) begin
       arrived_q  <= '0;
       taken_q    <= '0;
@@ -226,12 +250,19 @@ module rsl_formal_align_props
 
   logic [2:0] edge_history_q;
   logic       command_q;
-  /* verilator lint_off PROCASSINIT */
-  logic       reset_seen_q = 1'b0;
-  /* verilator lint_on PROCASSINIT */
+  logic       reset_seen_q;
+
+  // Start-up gate, time zero included
+  rsl_chk_start #(
+      .DELAY          (0),
+      .COUNT_TIME_ZERO(1'b1)
+  ) u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(reset_seen_q)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) reset_seen_q <= 1'b1;
     edge_history_q <= {edge_history_q[1:0], edge_valid};
     command_q <= command;
   end
