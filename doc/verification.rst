@@ -9,6 +9,13 @@ SymbiYosys proofs in ``dv/formal`` cover what a test reaches only by luck:
 ordering, nothing lost or duplicated, one owner per resource and progress
 within a bound.
 
+A checker stays quiet until its clock domain has been through a reset, and
+checks that look back wait one or more edges longer. Every checker takes this
+gate from the shared module ``rsl_chk_start``. A reset at time zero does not
+count, because random initial values can give a single flop a false edge
+there. The simulation copies of the formal properties are the exception and
+count it as well.
+
 A cover point says that a test reached the case it was written for. The
 assertions say the design behaved there, and the test's own comparison with
 the model says the data were right. A cover point is either a ``cover
