@@ -204,7 +204,11 @@ module rsl_stats_engine
       stats.window_log2_m10;
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (!rst_n) begin
+      kind_q <= stats.KIND_QUAL;
+      window_log2_m10_q <= '0;
+      pair_q <= 1'b0;
+    end else if (accept) begin
       kind_q <= stats.kind;
       window_log2_m10_q <= window_log2_m10;
       pair_q <= stats.pair_mode;
@@ -307,7 +311,9 @@ module rsl_stats_engine
 
       // Pair mode copy of this lane, loaded while the lane is idle as the window kind is
       always_ff @(posedge clk) begin
-        if (!lane_active[INDEX]) begin
+        if (!rst_n) begin
+          pair_lane_q <= 1'b0;
+        end else if (!lane_active[INDEX]) begin
           pair_lane_q <= pair_q;
         end
       end

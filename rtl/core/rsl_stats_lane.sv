@@ -83,7 +83,10 @@ module rsl_stats_lane #(
   // apart in synthesis. The engine changes the kind only between windows, and every
   // lane is idle for at least four cycles before its first take.
   always_ff @(posedge clk) begin
-    if (!active) begin
+    if (!rst_n) begin
+      qual_mode_q <= 1'b0;
+      adjacent_mode_q <= 1'b0;
+    end else if (!active) begin
       qual_mode_q <= qual_mode;
       adjacent_mode_q <= adjacent_mode;
     end

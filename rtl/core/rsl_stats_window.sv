@@ -123,16 +123,24 @@ module rsl_stats_window #(
 
   // Window length and position
   always_ff @(posedge clk) begin
-    if (arm) begin
-      shift_q  <= window_log2_m10;
-      length_q <= start_length;
-    end
-    if (start) begin
+    if (!rst_n) begin
+      shift_q    <= '0;
+      length_q   <= '0;
       position_q <= '0;
-      late_q <= ~({NUM_LANES{1'b1}} << beat_mark_lane);
-      last_q <= length_q - POSITION_W'(beat_mark_lane == '0);
-    end else if (consume) begin
-      position_q <= position_q + 1'b1;
+      late_q     <= '0;
+      last_q     <= '0;
+    end else begin
+      if (arm) begin
+        shift_q  <= window_log2_m10;
+        length_q <= start_length;
+      end
+      if (start) begin
+        position_q <= '0;
+        late_q <= ~({NUM_LANES{1'b1}} << beat_mark_lane);
+        last_q <= length_q - POSITION_W'(beat_mark_lane == '0);
+      end else if (consume) begin
+        position_q <= position_q + 1'b1;
+      end
     end
   end
 
