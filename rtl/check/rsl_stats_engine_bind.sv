@@ -12,7 +12,7 @@ bind rsl_stats_engine rsl_stats_engine_chk #(
     .discarded         (stats.discarded),
     .finished          (stats.finished),
     .pair_mode         (pair_q),
-    .window_log2_m10   (window_log2_m10_q),
+    .window_log2_m10   (stats.window_log2_m10),
     .squares_kind      (kind_q == stats.KIND_SQUARES),
     .adjacent_kind     (adjacent_mode),
     .window_consume    (window_consume),

@@ -37,6 +37,7 @@ module rsl_stats_engine_chk #(
   localparam int unsigned COUNT_W = 22;
 
   logic [NUM_SUBADC-1:0][COUNT_W-1:0] take_count_q;
+  logic [           3:0]              window_log2_m10_q;
   logic [   COUNT_W-1:0]              window_length;
 
   // Checks start after a reset at a real clock edge, and those that look back
@@ -64,7 +65,15 @@ module rsl_stats_engine_chk #(
     end
   end
 
-  assign window_length = COUNT_W'(1) << (10 + 32'(window_log2_m10));
+  // Length code of the request the engine took, the last one seen while idle.
+  // Codes above 10 run the longest window.
+  always_ff @(posedge clk) begin
+    if (!busy) begin
+      window_log2_m10_q <= window_log2_m10 > 4'd10 ? 4'd10 : window_log2_m10;
+    end
+  end
+
+  assign window_length = COUNT_W'(1) << (10 + 32'(window_log2_m10_q));
 
   // Window length exact on every channel that finished
   for (genvar i = 0; i < NUM_SUBADC; i++) begin : g_subadc

@@ -48,7 +48,6 @@ module rsl_stats_engine
   state_e                                                 state_q;
   logic        [   DRAIN_W-1:0]                           drain_count_q;
   logic        [           1:0]                           kind_q;
-  logic        [           3:0]                           window_log2_m10_q;
   logic                                                   pair_q;
   logic                                                   opened_q;
   logic                                                   request_hold_q;
@@ -206,11 +205,9 @@ module rsl_stats_engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kind_q <= stats.KIND_QUAL;
-      window_log2_m10_q <= '0;
       pair_q <= 1'b0;
     end else if (accept) begin
       kind_q <= stats.kind;
-      window_log2_m10_q <= window_log2_m10;
       pair_q <= stats.pair_mode;
     end
   end
