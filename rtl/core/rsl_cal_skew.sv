@@ -4,7 +4,9 @@
 // sub-ADC, summed over SKEW_AVERAGE windows at the last gear. The passes share
 // the wide adder and the multiplier of the update, and add a second multiplier
 // for the high chunks of the spacing products.
-module rsl_cal_skew #(
+module rsl_cal_skew
+  import rsl_pkg::*;
+#(
     parameter int unsigned NUM_LANES = 8
 ) (
     input logic clk,
@@ -14,33 +16,23 @@ module rsl_cal_skew #(
 );
 
   localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
-  localparam int unsigned SUBADC_W = $clog2(NUM_SUBADC);
-  localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
-  localparam int unsigned QUANTITY_W = 3;
+  localparam int unsigned SUBADC_W = bus.SUBADC_W;
+  localparam int unsigned QUANTITY_W = bus.QUANTITY_W;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SQ = 3'd1;
   localparam logic [QUANTITY_W-1:0] QUANTITY_ADJ = 3'd2;
 
-  localparam int unsigned WIDE_W = 96;
+  localparam int unsigned WIDE_W = bus.WIDE_W;
   localparam int unsigned WIDE_LATENCY = 5;
   localparam int unsigned MULT_LATENCY = 4;
-  localparam int unsigned COUNT_W = 7;
-  localparam int unsigned MULT_A_W = 18;
-  localparam int unsigned MULT_B_W = 27;
-  localparam int unsigned PRODUCT_W = MULT_A_W + MULT_B_W;
-  localparam int unsigned CHUNK_W = 26;
+  localparam int unsigned COUNT_W = bus.COUNT_W;
+  localparam int unsigned MULT_A_W = bus.MULT_A_W;
+  localparam int unsigned MULT_B_W = bus.MULT_B_W;
+  localparam int unsigned PRODUCT_W = bus.PRODUCT_W;
+  localparam int unsigned CHUNK_W = bus.CHUNK_W;
   localparam int unsigned POWER_BITS = 16;
   localparam int unsigned CROSS_MAX = 2 ** (MULT_A_W - 1) - 1;
 
   typedef logic [WIDE_W-1:0] wide_t;
-
-  // Bank index ch*L + lane of member k of the set in hand
-  function automatic logic [SUBADC_W-1:0] storage(logic [SUBADC_W-1:0] index, logic pair,
-                                                  logic set_index);
-    if (pair) begin
-      return {index[0], index[SUBADC_W-1:1]};
-    end
-    return {set_index, index[LANE_BITS-1:0]};
-  endfunction
 
   logic [COUNT_W-1:0] count;
   logic [COUNT_W-1:0] members;
@@ -124,7 +116,7 @@ module rsl_cal_skew #(
       end else begin
         member_e = spacing_member_q;
       end
-      bus.read_subadc = storage(SUBADC_W'(member_e), bus.pair, bus.set);
+      bus.read_subadc = SUBADC_W'(storage(NUM_LANES, SUBADC_W'(member_e), bus.pair, bus.set));
       bus.read_quantity = spacing_slot_q == 2'd0 ? QUANTITY_ADJ : QUANTITY_SQ;
 
       bus.mult_a = read_term_q == 2'd0 ? $signed(twice_power_q) : cross_q;
@@ -161,7 +153,8 @@ module rsl_cal_skew #(
       bus.wide_operate = count < members;
       bus.wide_load = 1'b1;
       slot_e = count == '0 ? SUBADC_W'(members - 1'b1) : SUBADC_W'(count - 1'b1);
-      bus.wide_base = bus.averaging ? skew_sum_q[storage(SUBADC_W'(count), bus.pair, bus.set)] : '0;
+      bus.wide_base = bus.averaging ?
+          skew_sum_q[SUBADC_W'(storage(NUM_LANES, SUBADC_W'(count), bus.pair, bus.set))] : '0;
       bus.wide_x = spacing_q[slot_e] << bus.set_bits;
       bus.wide_y = esum_q;
       bus.wide_negate_y = 1'b1;
@@ -299,11 +292,7 @@ module rsl_cal_skew #(
   // partial sum of the set in hand.
   logic [NUM_SUBADC-1:0] in_set;
 
-  always_comb begin
-    for (int i = 0; i < NUM_SUBADC; i++) begin
-      in_set[i] = bus.pair || ((i >= NUM_LANES) == bus.set);
-    end
-  end
+  assign in_set = NUM_SUBADC'(set_members(NUM_LANES, bus.pair, bus.set));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -323,8 +312,9 @@ module rsl_cal_skew #(
       skew_count_q[bus.set] <= '0;
     end else if (bus.signs && bus.averaging) begin
       if (count >= COUNT_W'(WIDE_LATENCY) && count < members + COUNT_W'(WIDE_LATENCY)) begin
-        skew_sum_q[storage(SUBADC_W'(count-COUNT_W'(WIDE_LATENCY)), bus.pair, bus.set)] <=
-            bus.average_final ? '0 : bus.wide_result;
+        skew_sum_q[SUBADC_W'(storage(
+            NUM_LANES, SUBADC_W'(count - COUNT_W'(WIDE_LATENCY)), bus.pair, bus.set
+        ))] <= bus.average_final ? '0 : bus.wide_result;
       end
       // In the last cycle of the pass, after the last trim move is proposed
       if (bus.signs_end) begin

@@ -5,7 +5,9 @@
 // and below the last gear the pipe passes the plain sign. The unit also keeps
 // the window length and SKEW_AVERAGE of each set's last skew update, and clears
 // the stop state of the set in hand when either changes or the gear is below 3.
-module rsl_cal_stop #(
+module rsl_cal_stop
+  import rsl_pkg::*;
+#(
     parameter  int unsigned NUM_LANES = 8,
     localparam int unsigned SUBADC_W  = $clog2(2 * NUM_LANES),
     localparam int unsigned WIDE_W    = 96
@@ -58,11 +60,7 @@ module rsl_cal_stop #(
   // Set membership of each bank index
   logic [NUM_SUBADC-1:0] in_set;
 
-  always_comb begin
-    for (int i = 0; i < NUM_SUBADC; i++) begin
-      in_set[i] = pair || ((i >= NUM_LANES) == set);
-    end
-  end
+  assign in_set = NUM_SUBADC'(set_members(NUM_LANES, pair, set));
 
   // Window length and effective SKEW_AVERAGE of each set's last skew update
   logic [1:0][SCALE_W-1:0] scale_q;

@@ -129,15 +129,6 @@ module rsl_cal_update
   assign set_bits = pair_q ? 3'(LANE_BITS + 1) : 3'(LANE_BITS);
   assign active   = phase_q != U_IDLE;
 
-  // Bank index ch*L + lane of member k of the set in hand
-  function automatic logic [SUBADC_W-1:0] storage(logic [SUBADC_W-1:0] index, logic pair,
-                                                  logic set_index);
-    if (pair) begin
-      return {index[0], index[SUBADC_W-1:1]};
-    end
-    return {set_index, index[LANE_BITS-1:0]};
-  endfunction
-
   // Steps of the present gears
   logic [1:0][2:0][1:0] gear_q;
   logic [7:0] step;
@@ -294,7 +285,7 @@ module rsl_cal_update
     case (phase_q)
       U_SUM, U_ADJ_SUM, U_COMPARE: begin
         read_en = count_q < members;
-        read_subadc = storage(SUBADC_W'(count_q), pair_q, set_q);
+        read_subadc = SUBADC_W'(storage(NUM_LANES, SUBADC_W'(count_q), pair_q, set_q));
         if (phase_q == U_ADJ_SUM) begin
           read_quantity = QUANTITY_ADJ;
         end else if (quantity_q == Q_OFFSET) begin
@@ -365,7 +356,7 @@ module rsl_cal_update
   logic [SUBADC_W-1:0] apply_index;
 
   assign apply_member = count_q - 7'd3;
-  assign apply_index  = storage(SUBADC_W'(apply_member), pair_q, set_q);
+  assign apply_index  = SUBADC_W'(storage(NUM_LANES, SUBADC_W'(apply_member), pair_q, set_q));
 
   // Gears and settle events
   rsl_cal_gears #(
@@ -417,7 +408,7 @@ module rsl_cal_update
       .clear_common(phase_q == U_BAND || phase_q == U_ESUM),
       .propose(propose_compare || propose_move),
       .propose_member(propose_member),
-      .propose_index(storage(propose_member, pair_q, set_q)),
+      .propose_index(SUBADC_W'(storage(NUM_LANES, propose_member, pair_q, set_q))),
       .propose_sign(sign_q[propose_member]),
       .prepare(phase_q == U_APPLY && count_q == 7'd2),
       .apply(phase_q == U_APPLY && count_q > 7'd2 && count_q < members + 7'd3),
@@ -616,7 +607,7 @@ module rsl_cal_update
       .take           (stop_take),
       .stop           (skew.last_gear),
       .member         (SUBADC_W'(stop_member)),
-      .index          (storage(SUBADC_W'(stop_member), pair_q, set_q)),
+      .index          (SUBADC_W'(storage(NUM_LANES, SUBADC_W'(stop_member), pair_q, set_q))),
       .value          (wide_result),
       .sign_valid     (stop_sign_valid),
       .sign_member    (stop_sign_member),

@@ -37,6 +37,36 @@ package rsl_pkg;
   localparam int unsigned TUSER_ALIGNED_BIT = 30;
   localparam int unsigned TUSER_OVR_BIT = 31;
 
+  // Result bank of a calibration group, index ch*L + lane
+  localparam int unsigned MAX_SUBADC = 2 * MAX_LANES;
+  localparam int unsigned MAX_SUBADC_W = $clog2(MAX_SUBADC);
+
+  // Bank index of member k of a reference set. In pair mode the members run in
+  // sample order, so member k is lane k/2 of channel k%2. The lane count is a
+  // power of two, and callers pass their constant NUM_LANES so the masks fold.
+  function automatic logic [MAX_SUBADC_W-1:0] storage(int unsigned num_lanes,
+                                                      logic [MAX_SUBADC_W-1:0] member,
+                                                      logic pair, logic set);
+    logic [MAX_SUBADC_W-1:0] lane_mask;
+    logic [MAX_SUBADC_W-1:0] channel_bit;
+    lane_mask   = MAX_SUBADC_W'(num_lanes - 1);
+    channel_bit = MAX_SUBADC_W'(num_lanes);
+    if (pair) begin
+      return ((member >> 1) & lane_mask) | (member[0] ? channel_bit : '0);
+    end
+    return (member & lane_mask) | (set ? channel_bit : '0);
+  endfunction
+
+  // Bank entries of a reference set, every entry in pair mode
+  function automatic logic [MAX_SUBADC-1:0] set_members(int unsigned num_lanes, logic pair,
+                                                        logic set);
+    logic [MAX_SUBADC-1:0] members;
+    for (int i = 0; i < MAX_SUBADC; i++) begin
+      members[i] = pair || ((i >= num_lanes) == set);
+    end
+    return members;
+  endfunction
+
   // Identification
   localparam logic [31:0] RSL_ID = 32'h5253_4C01;
 

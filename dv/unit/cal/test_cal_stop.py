@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 import cal_model  # noqa: E402
 
 TOPLEVEL = "rsl_cal_stop"
-SOURCES = ["rtl/core/rsl_cal_stop.sv"]
+SOURCES = ["rtl/pkg/rsl_pkg.sv", "rtl/core/rsl_cal_stop.sv"]
 PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
 
 WIDE_W = 96
