@@ -312,9 +312,8 @@ module rsl_cal_skew
       skew_count_q[bus.set] <= '0;
     end else if (bus.signs && bus.averaging) begin
       if (count >= COUNT_W'(WIDE_LATENCY) && count < members + COUNT_W'(WIDE_LATENCY)) begin
-        skew_sum_q[SUBADC_W'(storage(
-            NUM_LANES, SUBADC_W'(count - COUNT_W'(WIDE_LATENCY)), bus.pair, bus.set
-        ))] <= bus.average_final ? '0 : bus.wide_result;
+        skew_sum_q[SUBADC_W'(storage(NUM_LANES, SUBADC_W'(count-COUNT_W'(WIDE_LATENCY)), bus.pair,
+                                     bus.set))] <= bus.average_final ? '0 : bus.wide_result;
       end
       // In the last cycle of the pass, after the last trim move is proposed
       if (bus.signs_end) begin
