@@ -14,13 +14,13 @@ bind rsl_cal_stop rsl_cal_stop_chk #(
     .value_sign(size_sign_q),
     .size(size_q),
     .direction(direction),
-    .left(left),
+    .last_size(last_size),
     .hold(hold),
     .hold_count(hold_count),
     .hold_count_next(hold_count_next),
     .sign(stop_sign),
     .direction_q(direction_q),
-    .left_q(left_q),
+    .last_size_q(last_size_q),
     .hold_q(hold_q),
     .hold_count_q(hold_count_q)
 );

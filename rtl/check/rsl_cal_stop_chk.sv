@@ -17,7 +17,7 @@ module rsl_cal_stop_chk #(
     input logic [             1:0] value_sign,
     input logic [      SIZE_W-1:0] size,
     input logic [             1:0] direction,
-    input logic [      SIZE_W-1:0] left,
+    input logic [      SIZE_W-1:0] last_size,
     input logic [      SIZE_W-1:0] hold,
     input logic [HOLD_COUNT_W-1:0] hold_count,
     input logic [HOLD_COUNT_W-1:0] hold_count_next,
@@ -25,7 +25,7 @@ module rsl_cal_stop_chk #(
 
     // Stored state
     input logic [NUM_SUBADC-1:0][             1:0] direction_q,
-    input logic [NUM_SUBADC-1:0][      SIZE_W-1:0] left_q,
+    input logic [NUM_SUBADC-1:0][      SIZE_W-1:0] last_size_q,
     input logic [NUM_SUBADC-1:0][      SIZE_W-1:0] hold_q,
     input logic [NUM_SUBADC-1:0][HOLD_COUNT_W-1:0] hold_count_q
 );
@@ -53,8 +53,8 @@ module rsl_cal_stop_chk #(
   always_comb begin
     consistent = 1'b1;
     for (int i = 0; i < NUM_SUBADC; i++) begin
-      entry_clear[i] = direction_q[i] == '0 && left_q[i] == '0 && hold_q[i] == '0 && hold_count_q[i] == '0;
-      if (direction_q[i] == SIGN_INVALID || (direction_q[i] == SIGN_ZERO) != (left_q[i] == '0) ||
+      entry_clear[i] = direction_q[i] == '0 && last_size_q[i] == '0 && hold_q[i] == '0 && hold_count_q[i] == '0;
+      if (direction_q[i] == SIGN_INVALID || (direction_q[i] == SIGN_ZERO) != (last_size_q[i] == '0) ||
           (hold_q[i] != '0 && direction_q[i] == SIGN_ZERO)) begin
         consistent = 1'b0;
       end
@@ -95,7 +95,7 @@ module rsl_cal_stop_chk #(
   a_step_back_past_left :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     write && hold == '0 && direction != SIGN_ZERO && value_sign != direction && sign != SIGN_ZERO |->
-      size > left);
+      size > last_size);
 
   a_sign_follows_sum :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)

@@ -29,7 +29,6 @@ module rsl_cal_stop
 
     // One sum per cycle from the sign pass
     input logic                take,
-    input logic                stop,
     input logic [SUBADC_W-1:0] member,
     input logic [SUBADC_W-1:0] index,
     input logic [  WIDE_W-1:0] value,
@@ -102,7 +101,8 @@ module rsl_cal_stop
       tag_q <= '0;
     end else if (pipe_enable) begin
       tag_q <= {
-        tag_q[NUM_STAGES-2:0], tag_t'{valid: take, stop: stop, member: member, index: index}
+        tag_q[NUM_STAGES-2:0],
+        tag_t'{valid: take, stop: last_gear, member: member, index: index}
       };
     end
   end
@@ -229,22 +229,22 @@ module rsl_cal_stop
   // Stage 5: the stop rule. A size is its bit length over its leading bits,
   // so sizes compare as plain numbers.
   logic [NUM_SUBADC-1:0][1:0] direction_q;
-  size_t [NUM_SUBADC-1:0] left_q, hold_q;
+  size_t [NUM_SUBADC-1:0] last_size_q, hold_q;
   logic [NUM_SUBADC-1:0][HOLD_COUNT_W-1:0] hold_count_q;
 
   logic [1:0] direction, direction_next;
-  size_t left, hold, left_next, hold_next;
+  size_t last_size, hold, last_size_next, hold_next;
   logic [HOLD_COUNT_W-1:0] hold_count, hold_count_next;
   logic [1:0] stop_sign;
 
   assign direction = direction_q[rule_tag.index];
-  assign left = left_q[rule_tag.index];
+  assign last_size = last_size_q[rule_tag.index];
   assign hold = hold_q[rule_tag.index];
   assign hold_count = hold_count_q[rule_tag.index];
 
   always_comb begin
     direction_next = direction;
-    left_next = left;
+    last_size_next = last_size;
     hold_next = hold;
     hold_count_next = hold_count;
     stop_sign = SIGN_ZERO;
@@ -256,11 +256,11 @@ module rsl_cal_stop
         stop_sign = size_sign_q;
         hold_next = '0;
         direction_next = size_sign_q;
-        left_next = size_q;
+        last_size_next = size_q;
       end else if (hold_count == HOLD_LAST) begin
         // A hold that lasts forgets its sizes, which may belong to another input level
         direction_next = SIGN_ZERO;
-        left_next = '0;
+        last_size_next = '0;
         hold_next = '0;
         hold_count_next = '0;
       end else begin
@@ -268,37 +268,37 @@ module rsl_cal_stop
       end
     end else if (direction != SIGN_ZERO && size_sign_q != direction) begin
       hold_count_next = '0;
-      if (size_q > left) begin
+      if (size_q > last_size) begin
         stop_sign = size_sign_q;
         hold_next = size_q;
       end else begin
-        hold_next = left;
+        hold_next = last_size;
       end
     end else begin
       stop_sign = size_sign_q;
       direction_next = size_sign_q;
-      left_next = size_q;
+      last_size_next = size_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear_all) begin
       direction_q  <= '0;
-      left_q       <= '0;
+      last_size_q  <= '0;
       hold_q       <= '0;
       hold_count_q <= '0;
     end else if (clear_set) begin
       for (int i = 0; i < NUM_SUBADC; i++) begin
         if (in_set[i]) begin
           direction_q[i]  <= '0;
-          left_q[i]       <= '0;
+          last_size_q[i]  <= '0;
           hold_q[i]       <= '0;
           hold_count_q[i] <= '0;
         end
       end
     end else if (rule_tag.valid && rule_tag.stop) begin
       direction_q[rule_tag.index]  <= direction_next;
-      left_q[rule_tag.index]       <= left_next;
+      last_size_q[rule_tag.index]  <= last_size_next;
       hold_q[rule_tag.index]       <= hold_next;
       hold_count_q[rule_tag.index] <= hold_count_next;
     end

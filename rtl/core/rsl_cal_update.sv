@@ -605,7 +605,6 @@ module rsl_cal_update
       .skew_average   (cfg.skew_average),
       .rescale        (skew.rescale),
       .take           (stop_take),
-      .stop           (skew.last_gear),
       .member         (SUBADC_W'(stop_member)),
       .index          (SUBADC_W'(storage(NUM_LANES, SUBADC_W'(stop_member), pair_q, set_q))),
       .value          (wide_result),
