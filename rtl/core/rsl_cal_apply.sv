@@ -59,7 +59,6 @@ module rsl_cal_apply
   localparam int signed OFFSET_MAX = 511;
   localparam int signed GAIN_MAX = 65535;
 
-
   typedef logic signed [VALUE_W-1:0] value_t;
 
   // Largest move the trim interface carries. Skew steps above it are cut to it.
@@ -72,9 +71,10 @@ module rsl_cal_apply
   value_t [NUM_SUBADC-1:0] value_q;
   logic signed [COMMON_W-1:0] common_q;
 
-  value_t step_value;
+  value_t step_value, skew_step;
 
   assign step_value = VALUE_W'({1'b0, step});
+  assign skew_step  = |step[7:STEP_W-1] ? STEP_MAX : step_value;
 
   // Present value of a coefficient or trim
   function automatic value_t present(logic [1:0] which, logic [SUBADC_W-1:0] index,
@@ -137,8 +137,8 @@ module rsl_cal_apply
         common_term = COMMON_W'(proposed) - COMMON_W'(GAIN_UNITY);
       end
       default: begin
-        if (propose_sign_q == SIGN_PLUS) proposed = step_value;
-        if (propose_sign_q == SIGN_MINUS) proposed = -step_value;
+        if (propose_sign_q == SIGN_PLUS) proposed = skew_step;
+        if (propose_sign_q == SIGN_MINUS) proposed = -skew_step;
         common_term = COMMON_W'(proposed) + COMMON_W'(current_q) - COMMON_W'({1'b0, trim_center});
       end
     endcase
@@ -289,10 +289,8 @@ module rsl_cal_apply
             gain_q[channel][lane] <= GAIN_W'(moved);
           end
           default: begin
-            if (moved < -step_value) moved = -step_value;
-            if (moved > step_value) moved = step_value;
-            if (moved > STEP_MAX) moved = STEP_MAX;
-            if (moved < -STEP_MAX) moved = -STEP_MAX;
+            if (moved < -skew_step) moved = -skew_step;
+            if (moved > skew_step) moved = skew_step;
             skew_updated_q[channel] <= 1'b1;
             if (moved != 0) trim_changed_q[channel] <= 1'b1;
             trim_step_q[channel][lane] <= STEP_W'(moved);
