@@ -19,7 +19,7 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .trim_update_ch(trim.update_ch),
     .trim_step(trim.step),
     .gear_skew(window_cfg_q.gear_skew),
-    .cal_idle(state_q == CAL_IDLE),
+    .cal_idle(group_q == G_IDLE),
     .gap_done(gap_done),
     .settle_done(settle_q == '0),
     .cal_enable(cal_cfg.enable)

@@ -93,12 +93,27 @@ module rsl_cal_sequencer
     W_TRIM_WAIT
   } window_e;
 
-  // Group state. CAL_ACQUIRE stands for RUN here, and TRACK is kept per set.
-  cal_state_e state_q;
+  typedef enum logic [1:0] {
+    G_IDLE,
+    G_RUN,
+    G_HOLD
+  } group_e;
+
+  // Group state, with ACQUIRE and TRACK kept per set
+  group_e group_q;
   logic enable_q, pair_q;
   logic running;
 
-  assign running = state_q == CAL_ACQUIRE;
+  assign running = group_q == G_RUN;
+
+  // Group control from the live registers
+  logic enable_rise, pair_change, hold_enter, hold_leave;
+
+  assign enable_rise = cal_cfg.enable && !enable_q;
+  assign pair_change = cal_cfg.enable && enable_q && pair_mode != pair_q && group_q != G_IDLE;
+  assign hold_enter = cal_cfg.enable && enable_q && !pair_change && cal_cfg.hold && running;
+  assign hold_leave = cal_cfg.enable && enable_q && !pair_change && !cal_cfg.hold &&
+      group_q == G_HOLD;
 
   // Sets that are enabled and running, set 1 is absent in pair mode
   logic [1:0] set_enabled, set_running;
@@ -260,15 +275,6 @@ module rsl_cal_sequencer
   assign may_start = running && !stats.busy && !trim.busy && settle_q == '0 && gap_done &&
       set_running != '0;
 
-  // Group control from the live registers
-  logic enable_rise, pair_change, hold_enter, hold_leave;
-
-  assign enable_rise = cal_cfg.enable && !enable_q;
-  assign pair_change = cal_cfg.enable && enable_q && pair_mode != pair_q && state_q != CAL_IDLE;
-  assign hold_enter = cal_cfg.enable && enable_q && !pair_change && cal_cfg.hold && running;
-  assign hold_leave = cal_cfg.enable && enable_q && !pair_change && !cal_cfg.hold &&
-      state_q == CAL_HOLD;
-
   assign update_init = enable_rise;
   assign update_restart = pair_change;
   assign update_drop_average = hold_leave;
@@ -322,7 +328,7 @@ module rsl_cal_sequencer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= CAL_IDLE;
+      group_q         <= G_IDLE;
       enable_q        <= 1'b0;
       pair_q          <= 1'b0;
       window_q        <= W_OFF;
@@ -456,7 +462,7 @@ module rsl_cal_sequencer
 
         // A window whose processing ends after ENABLE fell is dropped whole
         W_FINISH: begin
-          if (state_q == CAL_IDLE) begin
+          if (group_q == G_IDLE) begin
             window_q <= W_OFF;
           end else begin
             evt_window_q <= 1'b1;
@@ -495,7 +501,7 @@ module rsl_cal_sequencer
         end
 
         W_TRIM: begin
-          if (state_q == CAL_IDLE) begin
+          if (group_q == G_IDLE) begin
             window_q <= W_OFF;
           end else if (!trim.busy) begin
             trim_update_q <= 1'b1;
@@ -519,9 +525,9 @@ module rsl_cal_sequencer
 
       // Register control acts at once and takes precedence over the window
       if (!cal_cfg.enable) begin
-        state_q <= CAL_IDLE;
+        group_q <= G_IDLE;
       end else if (enable_rise) begin
-        state_q         <= cal_cfg.hold ? CAL_HOLD : CAL_ACQUIRE;
+        group_q         <= cal_cfg.hold ? G_HOLD : G_RUN;
         set_track_q     <= '0;
         acquire_count_q <= '0;
         kind_q          <= KIND_QUAL;
@@ -543,9 +549,9 @@ module rsl_cal_sequencer
           window_q <= W_WAIT;
         end
       end else if (hold_enter) begin
-        state_q <= CAL_HOLD;
+        group_q <= G_HOLD;
       end else if (hold_leave) begin
-        state_q         <= CAL_ACQUIRE;
+        group_q         <= G_RUN;
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
@@ -557,10 +563,10 @@ module rsl_cal_sequencer
   end
 
   // Offers and trim moves
-  assign coef_a.update = coef_offer_q[0] && state_q != CAL_IDLE;
+  assign coef_a.update = coef_offer_q[0] && group_q != G_IDLE;
   assign coef_a.offset = offset[0];
   assign coef_a.gain = gain[0];
-  assign coef_b.update = coef_offer_q[1] && state_q != CAL_IDLE;
+  assign coef_b.update = coef_offer_q[1] && group_q != G_IDLE;
   assign coef_b.offset = offset[1];
   assign coef_b.gain = gain[1];
 
@@ -582,7 +588,11 @@ module rsl_cal_sequencer
 
   always_comb begin
     cal_status = '0;
-    cal_status.state = state_q == CAL_ACQUIRE && converged ? CAL_TRACK : state_q;
+    case (group_q)
+      G_RUN:   cal_status.state = converged ? CAL_TRACK : CAL_ACQUIRE;
+      G_HOLD:  cal_status.state = CAL_HOLD;
+      default: cal_status.state = CAL_IDLE;
+    endcase
     cal_status.frozen = frozen_q;
     cal_status.converged = converged;
     cal_status.set_track = set_track_q & present;
