@@ -701,6 +701,8 @@ both sets converge in one window                one CAL_IRQ_CONVERGED
 HOLD set after a window's results are in        that window's updates and offers complete
 ENABLE cleared while a window is processed      the window is dropped with no offer, trim
                                                 move, event or CAL_WINDOWS count
+trim load that only clamps codes into MIN..MAX  the next window waits 256 cycles after
+or reloads a channel after a timeout            ``trim_ack`` falls, as after any load
 =============================================== ================================================
 
 Results

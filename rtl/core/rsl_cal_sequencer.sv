@@ -163,7 +163,11 @@ module rsl_cal_sequencer
   logic [QUANTITY_W-1:0] update_read_quantity;
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset;
   logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] gain;
-  logic [1:0] coef_changed, trim_changed, skew_updated;
+  logic [1:0] coef_changed, skew_updated;
+  // The trim controller reports whether an update loaded the bus
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] trim_changed;
+  // verilator lint_on UNUSEDSIGNAL
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
   logic [1:0][2:0][1:0] gear;
   logic [1:0] set_converged;
@@ -511,7 +515,7 @@ module rsl_cal_sequencer
 
         W_TRIM_WAIT: begin
           if (trim.applied) begin
-            if (trim_changed != '0) begin
+            if (trim.loaded) begin
               settle_q <= SETTLE_W'(SETTLE_CYCLES);
             end
             window_q <= running ? W_WAIT : W_OFF;

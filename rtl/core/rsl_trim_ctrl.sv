@@ -189,7 +189,7 @@ module rsl_trim_ctrl
   // Sequencing
   channel_trims_t [1:0] moved_q;
   logic pair_q, update_q, range_q;
-  logic applied_q, evt_range_q;
+  logic applied_q, loaded_q, evt_range_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -262,6 +262,16 @@ module rsl_trim_ctrl
           state_q <= S_IDLE;
         end
       endcase
+    end
+  end
+
+  // An update loads the bus when some channel's codes differ from the
+  // acknowledged ones, a clamp or a reload after a timeout included
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (state_q == S_SELECT) begin
+      loaded_q <= differs != '0;
     end
   end
 
@@ -382,6 +392,7 @@ module rsl_trim_ctrl
 
   // Outputs
   assign seq.applied = applied_q;
+  assign seq.loaded = loaded_q;
   assign csr.evt_cal[GROUP][CAL_IRQ_TRIM_RANGE] = evt_range_q;
   assign csr.evt_cal[GROUP][CAL_IRQ_TRIM_TIMEOUT] = evt_timeout_q;
 

@@ -12,9 +12,11 @@ interface rsl_trim_if #(
   logic                                  pair_mode;
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] step;
 
-  // Controller status
+  // Controller status. With applied, loaded tells whether the update put codes
+  // on the trim bus.
   logic                                  busy;
   logic                                  applied;
+  logic                                  loaded;
 
   modport seq(
       output update,
@@ -22,7 +24,8 @@ interface rsl_trim_if #(
       output pair_mode,
       output step,
       input busy,
-      input applied
+      input applied,
+      input loaded
   );
 
   modport ctrl(
@@ -31,6 +34,7 @@ interface rsl_trim_if #(
       input pair_mode,
       input step,
       output busy,
-      output applied
+      output applied,
+      output loaded
   );
 endinterface

@@ -196,11 +196,13 @@ module rsl_cal_tb
 
   // Trim controller: add the moves, clamp to the range, acknowledge later
   logic [7:0] trim_timer_q;
+  logic loaded_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       trim_timer_q <= '0;
       trim_update_count <= '0;
+      loaded_q <= 1'b0;
       trim_code <= {NUM_SUBADC{TRIM_CENTER}};
     end else begin
       if (preset) begin
@@ -209,6 +211,7 @@ module rsl_cal_tb
       if (trim.update && trim_timer_q == '0) begin
         trim_update_count <= trim_update_count + 1'b1;
         trim_timer_q <= 8'(TRIM_DELAY);
+        loaded_q <= 1'b0;
         for (int ch = 0; ch < 2; ch++) begin
           if (trim.pair_mode || trim.update_ch[ch]) begin
             for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -217,6 +220,7 @@ module rsl_cal_tb
               if (value < int'(cal_cfg.trim_min)) value = int'(cal_cfg.trim_min);
               if (value > int'(cal_cfg.trim_max)) value = int'(cal_cfg.trim_max);
               trim_code[ch][lane] <= 8'(value);
+              if (8'(value) != trim_code[ch][lane]) loaded_q <= 1'b1;
             end
           end
         end
@@ -228,6 +232,7 @@ module rsl_cal_tb
 
   assign trim.busy = trim_timer_q != '0;
   assign trim.applied = trim_timer_q == 8'd1;
+  assign trim.loaded = loaded_q;
 
   // Cycles with the qualifier or the update datapath enabled, per window
   always_ff @(posedge clk) begin
