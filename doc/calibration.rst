@@ -569,10 +569,12 @@ CAL_CTRL.ENABLE rising moves the group from IDLE to RUN with every set in
 ACQUIRE. The loops start from the correction's active coefficients and the
 last trims loaded, with every gear at 0, every counter clear and no verdict.
 ENABLE falling returns the group to IDLE from any state at once. A window in
-progress is discarded and a trim load in flight completes. CAL_CTRL.HOLD
-moves RUN to HOLD at once, discarding the window in progress. When HOLD
-clears, the group returns to RUN with every set in the state it left and
-starts with a qualifier window. Gears and settle counters are kept, and a
+progress is discarded and a trim load in flight completes. A skew update
+that the trim controller has not yet taken is withdrawn, because the commit
+that clears ENABLE loads the manual trims. CAL_CTRL.HOLD moves RUN to HOLD
+at once, discarding the window in progress. When HOLD clears, the group
+returns to RUN with every set in the state it left and starts with a
+qualifier window. Gears and settle counters are kept, and a
 partial skew average and the trim stop state are dropped. HOLD wins when both bits are set.
 
 A set in ACQUIRE counts the windows that it finishes. Once it has finished
@@ -701,6 +703,8 @@ both sets converge in one window                one CAL_IRQ_CONVERGED
 HOLD set after a window's results are in        that window's updates and offers complete
 ENABLE cleared while a window is processed      the window is dropped with no offer, trim
                                                 move, event or CAL_WINDOWS count
+ENABLE cleared while a skew update waits for    the update is withdrawn and the manual
+the trim controller                             trims are loaded
 trim load that only clamps codes into MIN..MAX  the next window waits 256 cycles after
 or reloads a channel after a timeout            ``trim_ack`` falls, as after any load
 =============================================== ================================================

@@ -412,5 +412,9 @@ A few cover points are reached only by a unit testbench:
   ``test_cal_corners.test_states_and_trim_limits`` clamps every move at a
   one-code range, which raises CAL_IRQ_TRIM_RANGE but leaves the codes as
   they were, so no load follows.
+- ``c_trim_wait_left_by_enable`` is reached only by the calibration unit
+  test with the real trim controller (``test_cal_trim``), which copies a
+  commit clearing ENABLE in each cycle around a skew update. No top-level
+  test times a commit that closely.
 
 The figures of the last run are in the Coverage document.

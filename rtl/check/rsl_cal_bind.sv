@@ -7,6 +7,8 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .rst_n(rst_n),
     .window_state(window_q),
     .processing(window_q == W_QUALIFY || window_q == W_UPDATE_START || window_q == W_UPDATE_WAIT),
+    .trim_wait(window_q == W_TRIM_WAIT),
+    .trim_applied(trim.applied),
     .window_open(window_q == W_REQUEST || window_q == W_RUN),
     .qual_start(qual_start),
     .update_en(update_en),

@@ -20,6 +20,8 @@ module rsl_cal_chk
     input logic [               1:0]                            kind,
     input logic                                                 trim_update,
     input logic                                                 trim_busy,
+    input logic                                                 trim_wait,
+    input logic                                                 trim_applied,
     input logic [               1:0]                            trim_update_ch,
     input logic [               1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step,
     input logic [              31:0]                            gear_skew,
@@ -116,8 +118,31 @@ module rsl_cal_chk
       kind
   ));
 
-  a_trim_update_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> !trim_busy && trim_update_ch != '0);
+  // A trim update is held with its data until the controller takes it, and only
+  // ENABLE falling withdraws it
+  a_trim_update_channels :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> trim_update_ch != '0);
+
+  a_trim_update_owned :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> cal_enable);
+
+  a_trim_update_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update && trim_busy |=> trim_update || !cal_enable);
+
+  a_trim_update_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update && $past(
+      trim_update && trim_busy
+  ) |-> $stable(
+      trim_step
+  ) && $stable(
+      trim_update_ch
+  ));
+
+  a_trim_wait_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update && !trim_busy |=> trim_wait);
+
+  c_trim_wait_left_by_enable :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_wait && !cal_enable && !trim_applied);
 
   a_trim_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> step_in_range);

@@ -174,8 +174,8 @@ module rsl_trim_ctrl_chk
     else $error("trim_load[%0d] held beyond the longest timeout", ch);
   end
 
-  // Steps beyond the largest gear step of 8 codes
-  localparam logic signed [STEP_W-1:0] STEP_MAX = STEP_W'(8);
+  // Steps beyond the largest step of 15 codes
+  localparam logic signed [STEP_W-1:0] STEP_MAX = STEP_W'(15);
 
   logic step_too_large;
 
@@ -192,7 +192,7 @@ module rsl_trim_ctrl_chk
 
   a_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) update && !busy |-> !step_too_large)
-  else $error("update step beyond 8 codes");
+  else $error("update step beyond 15 codes");
 
   // Manual trims. Every commit owes a load of the manual codes except one made
   // with ENABLE set before and after it, which leaves the trims to calibration.

@@ -326,7 +326,6 @@ module rsl_cal_sequencer
 
   // Sequencing
   logic [1:0] coef_offer_q;
-  logic trim_update_q;
   logic [CAL_IRQ_W-1:0] evt_q;
   logic evt_window_q;
 
@@ -355,16 +354,14 @@ module rsl_cal_sequencer
       gap_rounds_q    <= '0;
       gap_cycles_q    <= '0;
       coef_offer_q    <= '0;
-      trim_update_q   <= 1'b0;
       evt_q           <= '0;
       evt_window_q    <= 1'b0;
     end else begin
-      enable_q      <= cal_cfg.enable;
-      pair_q        <= pair_mode;
-      coef_offer_q  <= '0;
-      trim_update_q <= 1'b0;
-      evt_q         <= '0;
-      evt_window_q  <= 1'b0;
+      enable_q     <= cal_cfg.enable;
+      pair_q       <= pair_mode;
+      coef_offer_q <= '0;
+      evt_q        <= '0;
+      evt_window_q <= 1'b0;
 
       // Timers. The commit that sets ENABLE also loads the manual trims, so the
       // settle wait starts with ENABLE and restarts while any load we did not
@@ -504,17 +501,21 @@ module rsl_cal_sequencer
           end
         end
 
+        // The update is withdrawn when ENABLE falls, because the commit that
+        // clears it loads the manual trims. A load already taken completes, and
+        // its applied pulse is ignored once we have left.
         W_TRIM: begin
-          if (group_q == G_IDLE) begin
+          if (!cal_cfg.enable) begin
             window_q <= W_OFF;
           end else if (!trim.busy) begin
-            trim_update_q <= 1'b1;
             window_q <= W_TRIM_WAIT;
           end
         end
 
         W_TRIM_WAIT: begin
-          if (trim.applied) begin
+          if (!cal_cfg.enable) begin
+            window_q <= W_OFF;
+          end else if (trim.applied) begin
             if (trim.loaded) begin
               settle_q <= SETTLE_W'(SETTLE_CYCLES);
             end
@@ -574,7 +575,7 @@ module rsl_cal_sequencer
   assign coef_b.offset = offset[1];
   assign coef_b.gain = gain[1];
 
-  assign trim.update = trim_update_q;
+  assign trim.update = window_q == W_TRIM && cal_cfg.enable;
   assign trim.update_ch = skew_updated;
   assign trim.pair_mode = window_pair_q;
   assign trim.step = trim_step;

@@ -119,9 +119,9 @@ module rsl_trim_ctrl
   logic   manual_due;
   logic accept, take_manual;
 
-  // An update that arrives while busy is dropped, so the sequencer waits for
-  // applied. Manual codes are taken only with both acknowledges low, and one
-  // can still be high here only after a release timeout or a reset.
+  // An update waits while busy, and the sequencer holds it until it is taken.
+  // Manual codes are taken only with both acknowledges low, and one can still
+  // be high here only after a release timeout or a reset.
   assign manual_due  = manual_q || manual_offer;
   assign seq.busy    = (state_q != S_IDLE) || manual_due;
   assign accept      = seq.update && !seq.busy;

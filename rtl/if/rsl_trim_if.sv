@@ -3,10 +3,11 @@ interface rsl_trim_if #(
     parameter int unsigned NUM_LANES = 8
 );
   // Signed trim move, already re-centered and limited to the skew step by the
-  // sequencer. Five bits hold the largest gear step of 8 codes.
+  // sequencer. Five bits hold the largest step of 15 codes.
   localparam int unsigned STEP_W = 5;
 
-  // Update request, one cycle, with a step per sub-ADC of the two channels
+  // Update request with a step per sub-ADC of the two channels. The request
+  // and its data stay up until a cycle with busy low takes them.
   logic                                  update;
   logic [1:0]                            update_ch;
   logic                                  pair_mode;

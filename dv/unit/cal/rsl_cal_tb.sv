@@ -1,8 +1,10 @@
-// Sequencer and qualifier of one group with a result bank, corrections and a trim controller played by the testbench
+// Sequencer and qualifier of one group with a result bank and corrections played by the
+// testbench, and either a trim controller played by it or the real one with a trim DAC
 module rsl_cal_tb
   import rsl_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = 8
+    parameter int unsigned NUM_LANES = 8,
+    parameter bit          REAL_TRIM = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,6 +31,7 @@ module rsl_cal_tb
 
     // Starting coefficients and trims
     input logic                                    preset,
+    input logic                                    commit_applied,
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] preset_offset,
     input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] preset_gain,
     input logic [1:0][NUM_LANES-1:0][  TRIM_W-1:0] preset_trim,
@@ -41,6 +44,8 @@ module rsl_cal_tb
     output logic        [          1:0][NUM_LANES-1:0][  GAIN_W-1:0] offered_gain,
     output logic        [          1:0][         15:0]               offer_count,
     output logic        [         15:0]                              trim_update_count,
+    output logic                                                     trim_busy,
+    output logic        [          1:0]                              trim_load,
     output logic        [         15:0]                              busy_cycles,
     output logic        [         15:0]                              busy_cycles_max,
     output cal_status_t                                              cal_status,
@@ -194,45 +199,103 @@ module rsl_cal_tb
   assign coef_b.pending = swap_timer_q[1] != '0;
   assign coef_b.swapped = swap_timer_q[1] == 8'd1;
 
-  // Trim controller: add the moves, clamp to the range, acknowledge later
-  logic [7:0] trim_timer_q;
-  logic loaded_q;
+  assign trim_busy = trim.busy;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      trim_timer_q <= '0;
-      trim_update_count <= '0;
-      loaded_q <= 1'b0;
-      trim_code <= {NUM_SUBADC{TRIM_CENTER}};
-    end else begin
-      if (preset) begin
-        trim_code <= preset_trim;
-      end
-      if (trim.update && trim_timer_q == '0) begin
-        trim_update_count <= trim_update_count + 1'b1;
-        trim_timer_q <= 8'(TRIM_DELAY);
+  if (!REAL_TRIM) begin : g_trim_model
+    // Trim controller: add the moves, clamp to the range, acknowledge later
+    logic [7:0] trim_timer_q;
+    logic loaded_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        trim_timer_q <= '0;
+        trim_update_count <= '0;
         loaded_q <= 1'b0;
-        for (int ch = 0; ch < 2; ch++) begin
-          if (trim.pair_mode || trim.update_ch[ch]) begin
-            for (int lane = 0; lane < NUM_LANES; lane++) begin
-              int value;
-              value = int'(trim_code[ch][lane]) + int'($signed(trim.step[ch][lane]));
-              if (value < int'(cal_cfg.trim_min)) value = int'(cal_cfg.trim_min);
-              if (value > int'(cal_cfg.trim_max)) value = int'(cal_cfg.trim_max);
-              trim_code[ch][lane] <= 8'(value);
-              if (8'(value) != trim_code[ch][lane]) loaded_q <= 1'b1;
+        trim_code <= {NUM_SUBADC{TRIM_CENTER}};
+      end else begin
+        if (preset) begin
+          trim_code <= preset_trim;
+        end
+        if (trim.update && trim_timer_q == '0) begin
+          trim_update_count <= trim_update_count + 1'b1;
+          trim_timer_q <= 8'(TRIM_DELAY);
+          loaded_q <= 1'b0;
+          for (int ch = 0; ch < 2; ch++) begin
+            if (trim.pair_mode || trim.update_ch[ch]) begin
+              for (int lane = 0; lane < NUM_LANES; lane++) begin
+                int value;
+                value = int'(trim_code[ch][lane]) + int'($signed(trim.step[ch][lane]));
+                if (value < int'(cal_cfg.trim_min)) value = int'(cal_cfg.trim_min);
+                if (value > int'(cal_cfg.trim_max)) value = int'(cal_cfg.trim_max);
+                trim_code[ch][lane] <= 8'(value);
+                if (8'(value) != trim_code[ch][lane]) loaded_q <= 1'b1;
+              end
             end
           end
+        end else if (trim_timer_q != '0) begin
+          trim_timer_q <= trim_timer_q - 1'b1;
         end
-      end else if (trim_timer_q != '0) begin
-        trim_timer_q <= trim_timer_q - 1'b1;
       end
     end
-  end
 
-  assign trim.busy = trim_timer_q != '0;
-  assign trim.applied = trim_timer_q == 8'd1;
-  assign trim.loaded = loaded_q;
+    assign trim.busy = trim_timer_q != '0;
+    assign trim.applied = trim_timer_q == 8'd1;
+    assign trim.loaded = loaded_q;
+    assign trim_load = '0;
+  end else begin : g_trim_ctrl
+    // Real trim controller with a frame every FRAME_CYCLES cycles and a DAC that
+    // answers a load after ACK_DELAY cycles
+    localparam int unsigned FRAME_CYCLES = 16;
+    localparam int unsigned ACK_DELAY = 8;
+
+    rsl_csr_if #(
+        .NUM_CH   (2),
+        .NUM_LANES(NUM_LANES)
+    ) csr ();
+
+    logic [3:0] frame_count_q;
+    logic frame_boundary_ahead;
+    logic [ACK_DELAY-1:0][1:0] ack_pipe_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        frame_count_q <= '0;
+        ack_pipe_q <= '0;
+        trim_update_count <= '0;
+      end else begin
+        frame_count_q <= frame_count_q + 1'b1;
+        ack_pipe_q <= {ack_pipe_q[ACK_DELAY-2:0], trim_load};
+        if (trim.update && !trim.busy) begin
+          trim_update_count <= trim_update_count + 1'b1;
+        end
+      end
+    end
+
+    assign frame_boundary_ahead = frame_count_q == 4'(FRAME_CYCLES - 1);
+
+    always_comb begin
+      csr.cal_cfg = '0;
+      csr.cal_cfg[0] = cal_cfg;
+    end
+
+    assign csr.trim_code = preset_trim;
+    assign csr.commit_applied = commit_applied;
+    assign csr.frame_boundary = frame_count_q == '0;
+
+    rsl_trim_ctrl #(
+        .NUM_LANES(NUM_LANES),
+        .GROUP    (0)
+    ) u_trim_ctrl (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .seq                 (trim.ctrl),
+        .csr                 (csr.trim),
+        .frame_boundary_ahead(frame_boundary_ahead),
+        .trim_load           (trim_load),
+        .trim_code           (trim_code),
+        .trim_ack            (ack_pipe_q[ACK_DELAY-1])
+    );
+  end
 
   // Cycles with the qualifier or the update datapath enabled, per window
   always_ff @(posedge clk) begin

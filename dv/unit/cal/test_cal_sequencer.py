@@ -15,6 +15,8 @@ SOURCES = [
     "rtl/if/rsl_coef_if.sv",
     "rtl/if/rsl_trim_if.sv",
     "rtl/if/rsl_cal_skew_if.sv",
+    "rtl/if/rsl_csr_if.sv",
+    "rtl/lib/rsl_sync.sv",
     "rtl/core/rsl_cal_wide.sv",
     "rtl/core/rsl_cal_mult.sv",
     "rtl/core/rsl_cal_gears.sv",
@@ -24,12 +26,15 @@ SOURCES = [
     "rtl/core/rsl_cal_update.sv",
     "rtl/core/rsl_qualifier.sv",
     "rtl/core/rsl_cal_sequencer.sv",
+    "rtl/core/rsl_trim_ctrl.sv",
     "rtl/check/rsl_cal_chk.sv",
     "rtl/check/rsl_cal_skew_chk.sv",
     "rtl/check/rsl_cal_stop_chk.sv",
     "rtl/check/rsl_cal_apply_chk.sv",
+    "rtl/check/rsl_trim_ctrl_chk.sv",
     "rtl/check/rsl_cal_bind.sv",
     "rtl/check/rsl_cal_stop_bind.sv",
+    "rtl/check/rsl_trim_ctrl_bind.sv",
     "dv/unit/cal/rsl_cal_tb.sv",
 ]
 PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
@@ -695,3 +700,4 @@ async def clamp_only_load_settles(dut):
     assert result.trims_changed[0], "the model should clamp sub-ADC 0 of channel 0"
     assert bench.model.sets[0].trim[0] == 150
     await bench.window()
+
