@@ -566,15 +566,19 @@ stays at gear 3 for every quantity and shifts no gear. A set leaves TRACK only
 when ENABLE rises again or the group restarts after a pair-mode change.
 
 CAL_CTRL.ENABLE rising moves the group from IDLE to RUN with every set in
-ACQUIRE. The loops start from the correction's active coefficients and the
-last trims loaded, with every gear at 0, every counter clear and no verdict.
+ACQUIRE, with every gear at 0, every counter clear and no verdict. The loops
+start from the coefficients the correction holds when the first window
+starts and from the last trims loaded. Start rule 2 makes these the manual
+set when one offered by a commit is still pending as ENABLE rises.
 ENABLE falling returns the group to IDLE from any state at once. A window in
-progress is discarded and a trim load in flight completes. A skew update
-that the trim controller has not yet taken is withdrawn, because the commit
-that clears ENABLE loads the manual trims. CAL_CTRL.HOLD moves RUN to HOLD
-at once, discarding the window in progress. When HOLD clears, the group
-returns to RUN with every set in the state it left and starts with a
-qualifier window. Gears and settle counters are kept, and a
+progress or being processed is dropped, and a trim load in flight completes.
+A skew update that the trim controller has not yet taken is withdrawn,
+because the commit that clears ENABLE loads the manual trims. CAL_CTRL.HOLD
+moves RUN to HOLD at once, discarding the window in progress. A window whose
+results are in is no longer in progress, so its updates and offers complete
+in HOLD. When HOLD clears, the group returns to RUN with every set in the
+state it left and starts with a qualifier window, after the updates of a
+window still being processed. Gears and settle counters are kept, and a
 partial skew average and the trim stop state are dropped. HOLD wins when both bits are set.
 
 A set in ACQUIRE counts the windows that it finishes. Once it has finished
@@ -701,8 +705,14 @@ the request and the end of its window           other set finishes and updates; 
 channel starts running during a window          it takes part from the next request
 both sets converge in one window                one CAL_IRQ_CONVERGED
 HOLD set after a window's results are in        that window's updates and offers complete
+HOLD set and cleared while a window is          that window's updates and offers complete,
+processed                                       and the next window is a qualifier window
 ENABLE cleared while a window is processed      the window is dropped with no offer, trim
-                                                move, event or CAL_WINDOWS count
+                                                move, event or CAL_WINDOWS count, also
+                                                when ENABLE is set again before it ends
+pair-mode change while a window is processed    dropped as when ENABLE is cleared, and the
+                                                loops restart from the coefficients the
+                                                correction holds
 ENABLE cleared while a skew update waits for    the update is withdrawn and the manual
 the trim controller                             trims are loaded
 trim load that only clamps codes into MIN..MAX  the next window waits 256 cycles after

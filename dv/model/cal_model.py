@@ -451,7 +451,9 @@ class CalSequencer:
         self.taking = [True] * sets
 
     def enable(self):
-        """ENABLE rises: every set in ACQUIRE from the present coefficients, gears at 0."""
+        """ENABLE rises: every set in ACQUIRE from the present coefficients, gears at 0. The present
+        coefficients must be those the correction holds when the first window starts, which are the
+        manual set when one is still pending as ENABLE rises."""
         self.control = RUN
         self.slot = 0
         for ref in self.sets:

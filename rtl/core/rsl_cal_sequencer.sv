@@ -260,7 +260,7 @@ module rsl_cal_sequencer
   assign stats.take = taking_q & set_running;
 
   // Qualifier request
-  assign qual_start = window_q == W_RUN && running && stats.done && !stats.discarded;
+  assign qual_start = window_q == W_RUN && running && !pair_change && stats.done && !stats.discarded;
   assign qual_full = kind_q == KIND_QUAL;
   assign qual_band = kind_q == KIND_SQUARES;
   assign qual_pair_mode = window_pair_q;
@@ -279,9 +279,28 @@ module rsl_cal_sequencer
   assign may_start = running && !stats.busy && !trim.busy && settle_q == '0 && gap_done &&
       set_running != '0;
 
-  assign update_init = enable_rise;
-  assign update_restart = pair_change;
-  assign update_drop_average = hold_leave;
+  // Window being processed, and whether ENABLE or the pair mode has dropped it
+  logic processing;
+  logic drop_q, dropping;
+
+  assign processing = window_q == W_QUALIFY || window_q == W_UPDATE_START ||
+      window_q == W_UPDATE_WAIT || window_q == W_FINISH;
+  assign dropping = drop_q || !cal_cfg.enable || pair_change;
+
+  // The loops restart as the next window finishes, from the coefficients the
+  // correction used in that window. This keeps a dropped window's update clear
+  // of the restart and undoes it, and a manual set still pending when ENABLE
+  // rises is the one loaded, because the window starts only once it is taken.
+  logic init_due_q, restart_due_q;
+
+  assign update_init = (init_due_q || restart_due_q) && qual_start;
+  assign update_restart = restart_due_q && qual_start;
+
+  // Leaving HOLD clears the verdicts and rotation once any window in hand is done
+  logic requalify_q, requalify;
+
+  assign requalify = (requalify_q || hold_leave) && !processing;
+  assign update_drop_average = requalify;
 
   // Tracking interval and gap length of the window just finished
   logic [7:0] interval;
@@ -356,12 +375,26 @@ module rsl_cal_sequencer
       coef_offer_q    <= '0;
       evt_q           <= '0;
       evt_window_q    <= 1'b0;
+      drop_q          <= 1'b0;
+      init_due_q      <= 1'b0;
+      restart_due_q   <= 1'b0;
+      requalify_q     <= 1'b0;
     end else begin
       enable_q     <= cal_cfg.enable;
       pair_q       <= pair_mode;
       coef_offer_q <= '0;
       evt_q        <= '0;
       evt_window_q <= 1'b0;
+
+      // Deferred restarts
+      init_due_q    <= (init_due_q && !qual_start) || enable_rise;
+      restart_due_q <= (restart_due_q && !qual_start) || pair_change;
+      requalify_q   <= (requalify_q || hold_leave) && !requalify;
+      if (processing || window_q == W_RUN) begin
+        drop_q <= dropping && window_q != W_FINISH;
+      end else begin
+        drop_q <= 1'b0;
+      end
 
       // Timers. The commit that sets ENABLE also loads the manual trims, so the
       // settle wait starts with ENABLE and restarts while any load we did not
@@ -425,7 +458,9 @@ module rsl_cal_sequencer
         end
 
         W_QUALIFY: begin
-          if (qual_done) begin
+          if (qual_done && dropping) begin
+            window_q <= W_FINISH;
+          end else if (qual_done) begin
             for (int s = 0; s < 2; s++) begin
               if (finished_q[s] && kind_q == KIND_QUAL) begin
                 verdict_valid_q[s] <= 1'b1;
@@ -452,7 +487,7 @@ module rsl_cal_sequencer
 
         W_UPDATE_WAIT: begin
           if (update_done) begin
-            if (last_set) begin
+            if (last_set || dropping) begin
               window_q <= W_FINISH;
             end else begin
               set_q    <= 1'b1;
@@ -461,10 +496,10 @@ module rsl_cal_sequencer
           end
         end
 
-        // A window whose processing ends after ENABLE fell is dropped whole
+        // A window dropped while it was processed leaves no trace
         W_FINISH: begin
-          if (group_q == G_IDLE) begin
-            window_q <= W_OFF;
+          if (dropping) begin
+            window_q <= running ? W_WAIT : W_OFF;
           end else begin
             evt_window_q <= 1'b1;
             frozen_q <= any_frozen;
@@ -533,6 +568,7 @@ module rsl_cal_sequencer
         group_q <= G_IDLE;
       end else if (enable_rise) begin
         group_q         <= cal_cfg.hold ? G_HOLD : G_RUN;
+        requalify_q     <= 1'b0;
         set_track_q     <= '0;
         acquire_count_q <= '0;
         kind_q          <= KIND_QUAL;
@@ -550,13 +586,17 @@ module rsl_cal_sequencer
         band_failed_q   <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
+        requalify_q     <= 1'b0;
         if (window_q == W_REQUEST || window_q == W_RUN) begin
           window_q <= W_WAIT;
         end
       end else if (hold_enter) begin
         group_q <= G_HOLD;
       end else if (hold_leave) begin
-        group_q         <= G_RUN;
+        group_q <= G_RUN;
+      end
+
+      if (requalify && cal_cfg.enable && !enable_rise && !pair_change) begin
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
@@ -581,15 +621,18 @@ module rsl_cal_sequencer
   assign trim.step = trim_step;
 
   // Status: TRACK and CONVERGED over the enabled sets, gears and freeze over the
-  // running ones, each falling back to every set when none qualifies
+  // running ones, each falling back to every set when none qualifies. Gears
+  // read 0 until a deferred restart is made.
   logic [1:0] present;
   logic [1:0] status_sets, gear_sets;
   logic converged;
+  logic gears_reset;
 
   assign present = pair_q ? 2'b01 : 2'b11;
   assign status_sets = set_enabled != '0 ? set_enabled : present;
   assign gear_sets = set_running != '0 ? set_running : present;
   assign converged = (set_track_q & status_sets) == status_sets;
+  assign gears_reset = init_due_q || restart_due_q;
 
   always_comb begin
     cal_status = '0;
@@ -614,6 +657,11 @@ module rsl_cal_sequencer
         cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
             (overloaded_q[s] ? REASON_OVERLOAD : 3'b000) | (band_failed_q[s] ? REASON_TONE : 3'b000);
       end
+    end
+    if (gears_reset) begin
+      cal_status.gear_offset = 2'd0;
+      cal_status.gear_gain = 2'd0;
+      cal_status.gear_skew = 2'd0;
     end
   end
 

@@ -31,6 +31,7 @@ module rsl_cal_tb
 
     // Starting coefficients and trims
     input logic                                    preset,
+    input logic                                    manual_offer,
     input logic                                    commit_applied,
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] preset_offset,
     input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] preset_gain,
@@ -159,7 +160,7 @@ module rsl_cal_tb
   logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] pending_gain_q;
   logic [1:0] offer;
 
-  assign offer = {coef_b.update, coef_a.update};
+  assign offer = {coef_b.update, coef_a.update} | {2{manual_offer}};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -168,8 +169,8 @@ module rsl_cal_tb
     end else begin
       for (int ch = 0; ch < 2; ch++) begin
         if (offer[ch]) begin
-          pending_offset_q[ch] <= ch == 0 ? coef_a.offset : coef_b.offset;
-          pending_gain_q[ch] <= ch == 0 ? coef_a.gain : coef_b.gain;
+          pending_offset_q[ch] <= manual_offer ? preset_offset[ch] : ch == 0 ? coef_a.offset : coef_b.offset;
+          pending_gain_q[ch] <= manual_offer ? preset_gain[ch] : ch == 0 ? coef_a.gain : coef_b.gain;
           swap_timer_q[ch] <= 8'(SWAP_DELAY);
           offer_count[ch] <= offer_count[ch] + 1'b1;
         end else if (swap_timer_q[ch] == 8'd1) begin

@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-from cal_bench import GAIN_W, OFFSET_W, TRIM_W, Bench, analog, cal_model, unpack, unpack_status
+from cal_bench import GAIN_W, OFFSET_W, TRIM_W, Bench, Source, analog, cal_model, pack, unpack, unpack_status
 
 TOPLEVEL = "rsl_cal_tb"
 SOURCES = [
@@ -700,4 +700,68 @@ async def clamp_only_load_settles(dut):
     assert result.trims_changed[0], "the model should clamp sub-ADC 0 of channel 0"
     assert bench.model.sets[0].trim[0] == 150
     await bench.window()
+
+
+@cocotb.test()
+async def pair_change_during_update(dut):
+    """A pair-mode change while a window is processed drops that window, and the group restarts in
+    pair mode from the coefficients the corrections hold, with a qualifier window."""
+    bench = Bench(dut, pair=False, seed=22)
+    await bench.start()
+    await bench.enable()
+    await play_until_adjacent(bench)
+
+    offers = int(dut.offer_count.value)
+    trims = int(dut.trim_update_count.value)
+    await results_in(bench)
+    await ClockCycles(dut.clk, 5)
+    dut.pair_mode.value = 1
+
+    counted = 0
+    for _ in range(1000):
+        await RisingEdge(dut.clk)
+        counted += int(dut.evt_window.value)
+    assert counted == 0, f"the dropped window was counted {counted} times"
+    assert int(dut.offer_count.value) == offers, "the dropped window made an offer"
+    assert int(dut.trim_update_count.value) == trims, "the dropped window moved the trims"
+
+    # One pair set from the channels' present coefficients and trims
+    lanes = bench.lanes
+    offsets = bench.channel_arrays([r.offset for r in bench.model.sets])
+    gains = bench.channel_arrays([r.gain for r in bench.model.sets])
+    codes = unpack(int(dut.trim_code.value), 2 * lanes, TRIM_W)
+    bench.pair = True
+    bench.set_lanes = 2 * lanes
+    bench.set_count = 1
+    bench.sources = [Source(bench.set_lanes, 0.1234, seed=220)]
+    bench.model = cal_model.CalSequencer(
+        bench.config,
+        bench.set_lanes,
+        sets=1,
+        offsets=bench.set_arrays(offsets),
+        gains=bench.set_arrays(gains),
+        trims=bench.set_arrays([codes[:lanes], codes[lanes:]]),
+    )
+    bench.model.enable()
+    for _ in range(8):
+        await bench.window()
+
+
+@cocotb.test()
+async def enable_with_manual_offer(dut):
+    """ENABLE rises while a manual set offered with it is still pending in the corrections. The
+    first window starts after the set is taken, so the loops start from the manual set."""
+    bench = Bench(dut, pair=False, seed=21)
+    await bench.start()
+    lanes = bench.lanes
+    offsets = [[int(v) for v in bench.rng.integers(-60, 60, lanes)] for _ in range(2)]
+    gains = [[int(v) for v in bench.rng.integers(15800, 17000, lanes)] for _ in range(2)]
+    dut.preset_offset.value = pack([v for row in offsets for v in row], OFFSET_W)
+    dut.preset_gain.value = pack([v for row in gains for v in row], GAIN_W)
+    bench.initial = (offsets, gains, bench.initial[2])
+    dut.manual_offer.value = 1
+    await bench.enable()
+    dut.manual_offer.value = 0
+    for _ in range(8):
+        await bench.window()
 
