@@ -670,7 +670,8 @@ CAL_QUAL_POWER      mean-removed mean square in LSB^2 (256)
 CAL_QUAL_TONE       c in Q0.16 (65503)
 CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller
 CAL_STATUS          state, lowest gear of each quantity, FROZEN, FREEZE_REASON (OR
-                    over the running sets, bit 0 overload, bit 1 power, bit 2 tone),
+                    over the running sets and 0 when none runs, bit 0 overload,
+                    bit 1 power, bit 2 tone),
                     CONVERGED, SET_TRACK, SET_RUNNING and SET_LATE (see States)
 CAL_WINDOWS         windows completed, including qualifier and frozen windows
 =================== ===================================================================

@@ -620,9 +620,9 @@ module rsl_cal_sequencer
   assign trim.pair_mode = window_pair_q;
   assign trim.step = trim_step;
 
-  // Status: TRACK and CONVERGED over the enabled sets, gears and freeze over the
-  // running ones, each falling back to every set when none qualifies. Gears
-  // read 0 until a deferred restart is made.
+  // Status: TRACK and CONVERGED over the enabled sets and gears over the running
+  // ones, each falling back to every set when none qualifies. FREEZE_REASON is
+  // over the running sets only. Gears read 0 until a deferred restart is made.
   logic [1:0] present;
   logic [1:0] status_sets, gear_sets;
   logic converged;
@@ -654,6 +654,8 @@ module rsl_cal_sequencer
         if (gear[s][0] < cal_status.gear_offset) cal_status.gear_offset = gear[s][0];
         if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
+      end
+      if (set_running[s]) begin
         cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
             (overloaded_q[s] ? REASON_OVERLOAD : 3'b000) | (band_failed_q[s] ? REASON_TONE : 3'b000);
       end

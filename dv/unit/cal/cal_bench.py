@@ -240,6 +240,7 @@ class Bench:
         dut.preset.value = 0
         dut.commit_applied.value = 0
         dut.manual_offer.value = 0
+        dut.ch_running.value = 3
         dut.preset_offset.value = pack([v for row in offsets for v in row], OFFSET_W)
         dut.preset_gain.value = pack([v for row in gains for v in row], GAIN_W)
         dut.preset_trim.value = pack([v for row in trims for v in row], TRIM_W)

@@ -765,3 +765,43 @@ async def enable_with_manual_offer(dut):
     for _ in range(8):
         await bench.window()
 
+
+@cocotb.test()
+async def freeze_reason_without_running_set(dut):
+    """With no set running FREEZE_REASON reads 0, even with a set's band flag still kept."""
+    bench = Bench(dut, pair=False, seed=23)
+    await bench.start()
+    await bench.enable()
+    lanes = bench.set_lanes
+    for source in bench.sources:
+        source.adc.tones[0].frequency = 0.2
+    for _ in range(4):
+        await bench.window()
+
+    # Weak tones at odd band centres freeze both sets, so the windows wait the tracking gap
+    for source, multiple in zip(bench.sources, (1, 3)):
+        source.adc.tones.append(analog.Tone(source.adc.tones[0].amplitude * 10 ** (-30 / 20), multiple / (2 * lanes), 0.4))
+    for _ in range(8):
+        await bench.window()
+        if all(ref.in_band for ref in bench.model.sets) and bench.model.tracking_rate():
+            break
+    assert all(ref.in_band for ref in bench.model.sets) and bench.model.tracking_rate()
+    await ClockCycles(dut.clk, 5)
+    assert not int(dut.request.value), "the tracking gap should hold the next request back"
+    assert unpack_status(int(dut.cal_status.value))["freeze_reason"] & cal_model.FREEZE_TONE
+
+    # Both channels stop in the gap
+    dut.ch_running.value = 0
+    for index in range(2):
+        bench.model.set_running(index, False)
+    await ClockCycles(dut.clk, 5)
+    bench.check_status()
+
+    # Running again, the band flags count once more
+    dut.ch_running.value = 3
+    for index in range(2):
+        bench.model.set_running(index, True)
+    await ClockCycles(dut.clk, 5)
+    bench.check_status()
+    for _ in range(4):
+        await bench.window()
