@@ -14,6 +14,7 @@ module rsl_trim_ctrl_tb
     input  logic [2*NUM_LANES*STEP_W-1:0] step,
     output logic                          busy,
     output logic                          applied,
+    output logic                          loaded,
     // Registers
     input  logic                          cal_enable,
     input  logic [            TRIM_W-1:0] trim_center,
@@ -95,6 +96,7 @@ module rsl_trim_ctrl_tb
   assign trim_bus.step = step;
   assign busy = trim_bus.busy;
   assign applied = trim_bus.applied;
+  assign loaded = trim_bus.loaded;
 
   rsl_trim_ctrl #(
       .NUM_LANES(NUM_LANES),

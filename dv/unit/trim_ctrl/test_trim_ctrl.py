@@ -484,3 +484,38 @@ async def load_waits_for_announced_boundary(dut):
         expected += 1
     assert rises == [expected], f"loads rose in cycles {rises}, first announced boundary {expected}"
     bench.check_active()
+
+
+@cocotb.test()
+async def loaded_follows_the_bus(dut):
+    """With applied, loaded reports whether the update put codes on the bus. A move, a clamp into
+    MIN..MAX and a reload after a timeout do, and an update that leaves the acknowledged codes does not."""
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    zero = uniform(lanes, 0, 0)
+
+    await bench.update(uniform(lanes, 2, 0), channels=(1, 0))
+    assert int(dut.loaded.value), "a move that loads channel 0"
+    await bench.update(zero)
+    assert not int(dut.loaded.value), "no code differs from the acknowledged ones"
+
+    # Manual codes outside MIN..MAX, then an update that only clamps them
+    bench.config(low=110, high=150)
+    await manual_load(bench, uniform(lanes, 100, 160))
+    await bench.update(zero, channels=(0, 1))
+    assert int(dut.loaded.value), "a clamp-only update loads channel 1"
+    assert bench.model.trims[1] == [150] * lanes
+
+    # A load that times out leaves channel 0 differing, so a zero move reloads it
+    bench.dacs[0].ack_delay = None
+    await bench.update(uniform(lanes, 1, 0), channels=(1, 0))
+    assert int(dut.loaded.value)
+    assert bench.events["timeout"], "the load should have timed out"
+    await bench.wait_idle()
+    bench.dacs[0].ack_delay = 2
+    await bench.update(zero, channels=(0, 1))
+    assert int(dut.loaded.value), "channel 0 is reloaded after its timeout, with channel 1's update"
+    await bench.update(zero)
+    assert not int(dut.loaded.value), "every channel holds its acknowledged codes"
+    bench.check_active()
