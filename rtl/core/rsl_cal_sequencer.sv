@@ -380,11 +380,11 @@ module rsl_cal_sequencer
       restart_due_q   <= 1'b0;
       requalify_q     <= 1'b0;
     end else begin
-      enable_q     <= cal_cfg.enable;
-      pair_q       <= pair_mode;
-      coef_offer_q <= '0;
-      evt_q        <= '0;
-      evt_window_q <= 1'b0;
+      enable_q      <= cal_cfg.enable;
+      pair_q        <= pair_mode;
+      coef_offer_q  <= '0;
+      evt_q         <= '0;
+      evt_window_q  <= 1'b0;
 
       // Deferred restarts
       init_due_q    <= (init_due_q && !qual_start) || enable_rise;
@@ -662,8 +662,8 @@ module rsl_cal_sequencer
     end
     if (gears_reset) begin
       cal_status.gear_offset = 2'd0;
-      cal_status.gear_gain = 2'd0;
-      cal_status.gear_skew = 2'd0;
+      cal_status.gear_gain   = 2'd0;
+      cal_status.gear_skew   = 2'd0;
     end
   end
 
