@@ -17,6 +17,9 @@ read_slang -G NUM_LANES=4 --top rsl_offer_formal rsl_pkg.sv rsl_stats_if.sv rsl_
 prep -top rsl_offer_formal
 # Every net of the update datapath becomes free
 cutpoint w:u_sequencer.u_update.* w:*.clk %d
+# The settle counter is free too, so that the covers reach RUN within their
+# depth instead of after the 256-cycle wait. A free counter only adds behaviour.
+cutpoint w:u_sequencer.settle_q
 setundef -undriven -anyseq
 
 [files]

@@ -93,12 +93,27 @@ module rsl_cal_sequencer
     W_TRIM_WAIT
   } window_e;
 
-  // Group state. CAL_ACQUIRE stands for RUN here, and TRACK is kept per set.
-  cal_state_e state_q;
+  typedef enum logic [1:0] {
+    G_IDLE,
+    G_RUN,
+    G_HOLD
+  } group_e;
+
+  // Group state, with ACQUIRE and TRACK kept per set
+  group_e group_q;
   logic enable_q, pair_q;
   logic running;
 
-  assign running = state_q == CAL_ACQUIRE;
+  assign running = group_q == G_RUN;
+
+  // Group control from the live registers
+  logic enable_rise, pair_change, hold_enter, hold_leave;
+
+  assign enable_rise = cal_cfg.enable && !enable_q;
+  assign pair_change = cal_cfg.enable && enable_q && pair_mode != pair_q && group_q != G_IDLE;
+  assign hold_enter = cal_cfg.enable && enable_q && !pair_change && cal_cfg.hold && running;
+  assign hold_leave = cal_cfg.enable && enable_q && !pair_change && !cal_cfg.hold &&
+      group_q == G_HOLD;
 
   // Sets that are enabled and running, set 1 is absent in pair mode
   logic [1:0] set_enabled, set_running;
@@ -148,7 +163,11 @@ module rsl_cal_sequencer
   logic [QUANTITY_W-1:0] update_read_quantity;
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset;
   logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] gain;
-  logic [1:0] coef_changed, trim_changed, skew_updated;
+  logic [1:0] coef_changed, skew_updated;
+  // The trim controller reports whether an update loaded the bus
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] trim_changed;
+  // verilator lint_on UNUSEDSIGNAL
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
   logic [1:0][2:0][1:0] gear;
   logic [1:0] set_converged;
@@ -241,7 +260,7 @@ module rsl_cal_sequencer
   assign stats.take = taking_q & set_running;
 
   // Qualifier request
-  assign qual_start = window_q == W_RUN && running && stats.done && !stats.discarded;
+  assign qual_start = window_q == W_RUN && running && !pair_change && stats.done && !stats.discarded;
   assign qual_full = kind_q == KIND_QUAL;
   assign qual_band = kind_q == KIND_SQUARES;
   assign qual_pair_mode = window_pair_q;
@@ -260,18 +279,28 @@ module rsl_cal_sequencer
   assign may_start = running && !stats.busy && !trim.busy && settle_q == '0 && gap_done &&
       set_running != '0;
 
-  // Group control from the live registers
-  logic enable_rise, pair_change, hold_enter, hold_leave;
+  // Window being processed, and whether ENABLE or the pair mode has dropped it
+  logic processing;
+  logic drop_q, dropping;
 
-  assign enable_rise = cal_cfg.enable && !enable_q;
-  assign pair_change = cal_cfg.enable && enable_q && pair_mode != pair_q && state_q != CAL_IDLE;
-  assign hold_enter = cal_cfg.enable && enable_q && !pair_change && cal_cfg.hold && running;
-  assign hold_leave = cal_cfg.enable && enable_q && !pair_change && !cal_cfg.hold &&
-      state_q == CAL_HOLD;
+  assign processing = window_q == W_QUALIFY || window_q == W_UPDATE_START ||
+      window_q == W_UPDATE_WAIT || window_q == W_FINISH;
+  assign dropping = drop_q || !cal_cfg.enable || pair_change;
 
-  assign update_init = enable_rise;
-  assign update_restart = pair_change;
-  assign update_drop_average = hold_leave;
+  // The loops restart as the next window finishes, from the coefficients the
+  // correction used in that window. This keeps a dropped window's update clear
+  // of the restart and undoes it, and a manual set still pending when ENABLE
+  // rises is the one loaded, because the window starts only once it is taken.
+  logic init_due_q, restart_due_q;
+
+  assign update_init = (init_due_q || restart_due_q) && qual_start;
+  assign update_restart = restart_due_q && qual_start;
+
+  // Leaving HOLD clears the verdicts and rotation once any window in hand is done
+  logic requalify_q, requalify;
+
+  assign requalify = (requalify_q || hold_leave) && !processing;
+  assign update_drop_average = requalify;
 
   // Tracking interval and gap length of the window just finished
   logic [7:0] interval;
@@ -316,13 +345,12 @@ module rsl_cal_sequencer
 
   // Sequencing
   logic [1:0] coef_offer_q;
-  logic trim_update_q;
   logic [CAL_IRQ_W-1:0] evt_q;
   logic evt_window_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= CAL_IDLE;
+      group_q         <= G_IDLE;
       enable_q        <= 1'b0;
       pair_q          <= 1'b0;
       window_q        <= W_OFF;
@@ -345,16 +373,28 @@ module rsl_cal_sequencer
       gap_rounds_q    <= '0;
       gap_cycles_q    <= '0;
       coef_offer_q    <= '0;
-      trim_update_q   <= 1'b0;
       evt_q           <= '0;
       evt_window_q    <= 1'b0;
+      drop_q          <= 1'b0;
+      init_due_q      <= 1'b0;
+      restart_due_q   <= 1'b0;
+      requalify_q     <= 1'b0;
     end else begin
       enable_q      <= cal_cfg.enable;
       pair_q        <= pair_mode;
       coef_offer_q  <= '0;
-      trim_update_q <= 1'b0;
       evt_q         <= '0;
       evt_window_q  <= 1'b0;
+
+      // Deferred restarts
+      init_due_q    <= (init_due_q && !qual_start) || enable_rise;
+      restart_due_q <= (restart_due_q && !qual_start) || pair_change;
+      requalify_q   <= (requalify_q || hold_leave) && !requalify;
+      if (processing || window_q == W_RUN) begin
+        drop_q <= dropping && window_q != W_FINISH;
+      end else begin
+        drop_q <= 1'b0;
+      end
 
       // Timers. The commit that sets ENABLE also loads the manual trims, so the
       // settle wait starts with ENABLE and restarts while any load we did not
@@ -418,7 +458,9 @@ module rsl_cal_sequencer
         end
 
         W_QUALIFY: begin
-          if (qual_done) begin
+          if (qual_done && dropping) begin
+            window_q <= W_FINISH;
+          end else if (qual_done) begin
             for (int s = 0; s < 2; s++) begin
               if (finished_q[s] && kind_q == KIND_QUAL) begin
                 verdict_valid_q[s] <= 1'b1;
@@ -445,7 +487,7 @@ module rsl_cal_sequencer
 
         W_UPDATE_WAIT: begin
           if (update_done) begin
-            if (last_set) begin
+            if (last_set || dropping) begin
               window_q <= W_FINISH;
             end else begin
               set_q    <= 1'b1;
@@ -454,10 +496,10 @@ module rsl_cal_sequencer
           end
         end
 
-        // A window whose processing ends after ENABLE fell is dropped whole
+        // A window dropped while it was processed leaves no trace
         W_FINISH: begin
-          if (state_q == CAL_IDLE) begin
-            window_q <= W_OFF;
+          if (dropping) begin
+            window_q <= running ? W_WAIT : W_OFF;
           end else begin
             evt_window_q <= 1'b1;
             frozen_q <= any_frozen;
@@ -494,18 +536,22 @@ module rsl_cal_sequencer
           end
         end
 
+        // The update is withdrawn when ENABLE falls, because the commit that
+        // clears it loads the manual trims. A load already taken completes, and
+        // its applied pulse is ignored once we have left.
         W_TRIM: begin
-          if (state_q == CAL_IDLE) begin
+          if (!cal_cfg.enable) begin
             window_q <= W_OFF;
           end else if (!trim.busy) begin
-            trim_update_q <= 1'b1;
             window_q <= W_TRIM_WAIT;
           end
         end
 
         W_TRIM_WAIT: begin
-          if (trim.applied) begin
-            if (trim_changed != '0) begin
+          if (!cal_cfg.enable) begin
+            window_q <= W_OFF;
+          end else if (trim.applied) begin
+            if (trim.loaded) begin
               settle_q <= SETTLE_W'(SETTLE_CYCLES);
             end
             window_q <= running ? W_WAIT : W_OFF;
@@ -519,9 +565,10 @@ module rsl_cal_sequencer
 
       // Register control acts at once and takes precedence over the window
       if (!cal_cfg.enable) begin
-        state_q <= CAL_IDLE;
+        group_q <= G_IDLE;
       end else if (enable_rise) begin
-        state_q         <= cal_cfg.hold ? CAL_HOLD : CAL_ACQUIRE;
+        group_q         <= cal_cfg.hold ? G_HOLD : G_RUN;
+        requalify_q     <= 1'b0;
         set_track_q     <= '0;
         acquire_count_q <= '0;
         kind_q          <= KIND_QUAL;
@@ -539,13 +586,17 @@ module rsl_cal_sequencer
         band_failed_q   <= '0;
         squares_valid_q <= '0;
         gap_rounds_q    <= '0;
+        requalify_q     <= 1'b0;
         if (window_q == W_REQUEST || window_q == W_RUN) begin
           window_q <= W_WAIT;
         end
       end else if (hold_enter) begin
-        state_q <= CAL_HOLD;
+        group_q <= G_HOLD;
       end else if (hold_leave) begin
-        state_q         <= CAL_ACQUIRE;
+        group_q <= G_RUN;
+      end
+
+      if (requalify && cal_cfg.enable && !enable_rise && !pair_change) begin
         kind_q          <= KIND_QUAL;
         verdict_valid_q <= '0;
         overloaded_q    <= '0;
@@ -557,32 +608,39 @@ module rsl_cal_sequencer
   end
 
   // Offers and trim moves
-  assign coef_a.update = coef_offer_q[0] && state_q != CAL_IDLE;
+  assign coef_a.update = coef_offer_q[0] && group_q != G_IDLE;
   assign coef_a.offset = offset[0];
   assign coef_a.gain = gain[0];
-  assign coef_b.update = coef_offer_q[1] && state_q != CAL_IDLE;
+  assign coef_b.update = coef_offer_q[1] && group_q != G_IDLE;
   assign coef_b.offset = offset[1];
   assign coef_b.gain = gain[1];
 
-  assign trim.update = trim_update_q;
+  assign trim.update = window_q == W_TRIM && cal_cfg.enable;
   assign trim.update_ch = skew_updated;
   assign trim.pair_mode = window_pair_q;
   assign trim.step = trim_step;
 
-  // Status: TRACK and CONVERGED over the enabled sets, gears and freeze over the
-  // running ones, each falling back to every set when none qualifies
+  // Status: TRACK and CONVERGED over the enabled sets and gears over the running
+  // ones, each falling back to every set when none qualifies. FREEZE_REASON is
+  // over the running sets only. Gears read 0 until a deferred restart is made.
   logic [1:0] present;
   logic [1:0] status_sets, gear_sets;
   logic converged;
+  logic gears_reset;
 
   assign present = pair_q ? 2'b01 : 2'b11;
   assign status_sets = set_enabled != '0 ? set_enabled : present;
   assign gear_sets = set_running != '0 ? set_running : present;
   assign converged = (set_track_q & status_sets) == status_sets;
+  assign gears_reset = init_due_q || restart_due_q;
 
   always_comb begin
     cal_status = '0;
-    cal_status.state = state_q == CAL_ACQUIRE && converged ? CAL_TRACK : state_q;
+    case (group_q)
+      G_RUN:   cal_status.state = converged ? CAL_TRACK : CAL_ACQUIRE;
+      G_HOLD:  cal_status.state = CAL_HOLD;
+      default: cal_status.state = CAL_IDLE;
+    endcase
     cal_status.frozen = frozen_q;
     cal_status.converged = converged;
     cal_status.set_track = set_track_q & present;
@@ -596,9 +654,16 @@ module rsl_cal_sequencer
         if (gear[s][0] < cal_status.gear_offset) cal_status.gear_offset = gear[s][0];
         if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
+      end
+      if (set_running[s]) begin
         cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
             (overloaded_q[s] ? REASON_OVERLOAD : 3'b000) | (band_failed_q[s] ? REASON_TONE : 3'b000);
       end
+    end
+    if (gears_reset) begin
+      cal_status.gear_offset = 2'd0;
+      cal_status.gear_gain   = 2'd0;
+      cal_status.gear_skew   = 2'd0;
     end
   end
 

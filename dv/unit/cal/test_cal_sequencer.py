@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-from cal_bench import GAIN_W, OFFSET_W, TRIM_W, Bench, analog, cal_model, unpack, unpack_status
+from cal_bench import GAIN_W, OFFSET_W, TRIM_W, Bench, Source, analog, cal_model, pack, unpack, unpack_status
 
 TOPLEVEL = "rsl_cal_tb"
 SOURCES = [
@@ -15,6 +15,8 @@ SOURCES = [
     "rtl/if/rsl_coef_if.sv",
     "rtl/if/rsl_trim_if.sv",
     "rtl/if/rsl_cal_skew_if.sv",
+    "rtl/if/rsl_csr_if.sv",
+    "rtl/lib/rsl_sync.sv",
     "rtl/core/rsl_cal_wide.sv",
     "rtl/core/rsl_cal_mult.sv",
     "rtl/core/rsl_cal_gears.sv",
@@ -24,13 +26,16 @@ SOURCES = [
     "rtl/core/rsl_cal_update.sv",
     "rtl/core/rsl_qualifier.sv",
     "rtl/core/rsl_cal_sequencer.sv",
+    "rtl/core/rsl_trim_ctrl.sv",
     "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_cal_chk.sv",
     "rtl/check/rsl_cal_skew_chk.sv",
     "rtl/check/rsl_cal_stop_chk.sv",
     "rtl/check/rsl_cal_apply_chk.sv",
+    "rtl/check/rsl_trim_ctrl_chk.sv",
     "rtl/check/rsl_cal_bind.sv",
     "rtl/check/rsl_cal_stop_bind.sv",
+    "rtl/check/rsl_trim_ctrl_bind.sv",
     "dv/unit/cal/rsl_cal_tb.sv",
 ]
 PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
@@ -681,3 +686,108 @@ async def clamp_only_load_settles(dut):
     assert result.trims_changed[0], "the model should clamp sub-ADC 0 of channel 0"
     assert bench.model.sets[0].trim[0] == 150
     await bench.window()
+
+
+@cocotb.test()
+async def pair_change_during_update(dut):
+    """A pair-mode change while a window is processed drops that window, and the group restarts in
+    pair mode from the coefficients the corrections hold, with a qualifier window."""
+    bench = Bench(dut, pair=False, seed=22)
+    await bench.start()
+    await bench.enable()
+    await play_until_adjacent(bench)
+
+    offers = int(dut.offer_count.value)
+    trims = int(dut.trim_update_count.value)
+    await results_in(bench)
+    await ClockCycles(dut.clk, 5)
+    dut.pair_mode.value = 1
+
+    counted = 0
+    for _ in range(1000):
+        await RisingEdge(dut.clk)
+        counted += int(dut.evt_window.value)
+    assert counted == 0, f"the dropped window was counted {counted} times"
+    assert int(dut.offer_count.value) == offers, "the dropped window made an offer"
+    assert int(dut.trim_update_count.value) == trims, "the dropped window moved the trims"
+
+    # One pair set from the channels' present coefficients and trims
+    lanes = bench.lanes
+    offsets = bench.channel_arrays([r.offset for r in bench.model.sets])
+    gains = bench.channel_arrays([r.gain for r in bench.model.sets])
+    codes = unpack(int(dut.trim_code.value), 2 * lanes, TRIM_W)
+    bench.pair = True
+    bench.set_lanes = 2 * lanes
+    bench.set_count = 1
+    bench.sources = [Source(bench.set_lanes, 0.1234, seed=220)]
+    bench.model = cal_model.CalSequencer(
+        bench.config,
+        bench.set_lanes,
+        sets=1,
+        offsets=bench.set_arrays(offsets),
+        gains=bench.set_arrays(gains),
+        trims=bench.set_arrays([codes[:lanes], codes[lanes:]]),
+    )
+    bench.model.enable()
+    for _ in range(8):
+        await bench.window()
+
+
+@cocotb.test()
+async def enable_with_manual_offer(dut):
+    """ENABLE rises while a manual set offered with it is still pending in the corrections. The
+    first window starts after the set is taken, so the loops start from the manual set."""
+    bench = Bench(dut, pair=False, seed=21)
+    await bench.start()
+    lanes = bench.lanes
+    offsets = [[int(v) for v in bench.rng.integers(-60, 60, lanes)] for _ in range(2)]
+    gains = [[int(v) for v in bench.rng.integers(15800, 17000, lanes)] for _ in range(2)]
+    dut.preset_offset.value = pack([v for row in offsets for v in row], OFFSET_W)
+    dut.preset_gain.value = pack([v for row in gains for v in row], GAIN_W)
+    bench.initial = (offsets, gains, bench.initial[2])
+    dut.manual_offer.value = 1
+    await bench.enable()
+    dut.manual_offer.value = 0
+    for _ in range(8):
+        await bench.window()
+
+
+@cocotb.test()
+async def freeze_reason_without_running_set(dut):
+    """With no set running FREEZE_REASON reads 0, even with a set's band flag still kept."""
+    bench = Bench(dut, pair=False, seed=23)
+    await bench.start()
+    await bench.enable()
+    lanes = bench.set_lanes
+    for source in bench.sources:
+        source.adc.tones[0].frequency = 0.2
+    for _ in range(4):
+        await bench.window()
+
+    # Weak tones at odd band centres freeze both sets, so the windows wait the tracking gap
+    for source, multiple in zip(bench.sources, (1, 3)):
+        source.adc.tones.append(analog.Tone(source.adc.tones[0].amplitude * 10 ** (-30 / 20), multiple / (2 * lanes), 0.4))
+    for _ in range(8):
+        await bench.window()
+        if all(ref.in_band for ref in bench.model.sets) and bench.model.tracking_rate():
+            break
+    assert all(ref.in_band for ref in bench.model.sets) and bench.model.tracking_rate()
+    await ClockCycles(dut.clk, 5)
+    assert not int(dut.request.value), "the tracking gap should hold the next request back"
+    assert unpack_status(int(dut.cal_status.value))["freeze_reason"] & cal_model.FREEZE_TONE
+
+    # Both channels stop in the gap
+    dut.ch_running.value = 0
+    for index in range(2):
+        bench.model.set_running(index, False)
+    await ClockCycles(dut.clk, 5)
+    bench.check_status()
+
+    # Running again, the band flags count once more
+    dut.ch_running.value = 3
+    for index in range(2):
+        bench.model.set_running(index, True)
+    await ClockCycles(dut.clk, 5)
+    bench.check_status()
+    for _ in range(4):
+        await bench.window()
