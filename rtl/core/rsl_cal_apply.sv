@@ -43,7 +43,6 @@ module rsl_cal_apply
     output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
     output logic [1:0]                              coef_changed,
     output logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step,
-    output logic [1:0]                              trim_changed,
     output logic [1:0]                              skew_updated
 );
 
@@ -67,7 +66,7 @@ module rsl_cal_apply
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset_q;
   logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain_q;
   logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step_q;
-  logic [1:0] coef_changed_q, trim_changed_q, skew_updated_q;
+  logic [1:0] coef_changed_q, skew_updated_q;
   value_t [NUM_SUBADC-1:0] value_q;
   logic signed [COMMON_W-1:0] common_q;
 
@@ -254,7 +253,6 @@ module rsl_cal_apply
       gain_q         <= {NUM_SUBADC{GAIN_UNITY}};
       trim_step_q    <= '0;
       coef_changed_q <= '0;
-      trim_changed_q <= '0;
       skew_updated_q <= '0;
     end else begin
       if (init) begin
@@ -264,7 +262,6 @@ module rsl_cal_apply
       if (clear_changes) begin
         trim_step_q    <= '0;
         coef_changed_q <= '0;
-        trim_changed_q <= '0;
         skew_updated_q <= '0;
       end
 
@@ -292,7 +289,6 @@ module rsl_cal_apply
             if (moved < -skew_step) moved = -skew_step;
             if (moved > skew_step) moved = skew_step;
             skew_updated_q[channel] <= 1'b1;
-            if (moved != 0) trim_changed_q[channel] <= 1'b1;
             trim_step_q[channel][lane] <= STEP_W'(moved);
           end
         endcase
@@ -304,7 +300,6 @@ module rsl_cal_apply
   assign gain = gain_q;
   assign coef_changed = coef_changed_q;
   assign trim_step = trim_step_q;
-  assign trim_changed = trim_changed_q;
   assign skew_updated = skew_updated_q;
 
 endmodule

@@ -164,10 +164,6 @@ module rsl_cal_sequencer
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset;
   logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] gain;
   logic [1:0] coef_changed, skew_updated;
-  // The trim controller reports whether an update loaded the bus
-  // verilator lint_off UNUSEDSIGNAL
-  logic [1:0] trim_changed;
-  // verilator lint_on UNUSEDSIGNAL
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
   logic [1:0][2:0][1:0] gear;
   logic [1:0] set_converged;
@@ -234,7 +230,6 @@ module rsl_cal_sequencer
       .gain         (gain),
       .coef_changed (coef_changed),
       .trim_step    (trim_step),
-      .trim_changed (trim_changed),
       .skew_updated (skew_updated),
       .gear         (gear),
       .converged    (set_converged)

@@ -53,7 +53,6 @@ module rsl_cal_update
     output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
     output logic [1:0]                              coef_changed,
     output logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step,
-    output logic [1:0]                              trim_changed,
     output logic [1:0]                              skew_updated,
     output logic [1:0][          2:0][         1:0] gear,
     output logic [1:0]                              converged
@@ -418,7 +417,6 @@ module rsl_cal_update
       .gain(gain),
       .coef_changed(coef_changed),
       .trim_step(trim_step),
-      .trim_changed(trim_changed),
       .skew_updated(skew_updated)
   );
 
