@@ -12,6 +12,9 @@ changed the calibration specification, and a further reading of those
 changes gave the rows marked R4. The skew rule was changed once more for
 pair mode (squares of the adjacent window, and a stop rule at gear 3 in
 place of the band), and a reading of that change gave the rows marked R5.
+A code review of the calibration RTL and a black-box audit of the interface
+specification's collisions before release gave the rows marked R6. Their
+fixes changed the RTL, and R6-3 and R6-7 also changed the specification.
 
 .. list-table::
    :header-rows: 1
@@ -374,3 +377,67 @@ place of the band), and a reading of that change gave the rows marked R5.
        squares window made no update, frozen or overloaded. The rationale
        clause was removed.
      - model test ``test_cal_model.test_clipping_during_acquisition``
+   * - R6-1
+     - Skew steps above 15 entered the trim moves and the re-centering sum
+       raw and were cut to 15 only afterwards. With CAL_GEAR_SKEW (40, 32,
+       24, 20), trims (131, 127, 124, 135) and signs (+, +, +, -) the cut
+       swallowed the re-centering code: trims (146, 142, 139, 120) against
+       (145, 141, 138, 120).
+     - medium
+     - The skew step is limited to 15 where it enters, before the moves and
+       the sum.
+     - unit test ``test_cal_sequencer.skew_step_above_fifteen``
+   * - R6-2
+     - HOLD set and cleared while a window was processed wiped the verdicts
+       before the second set's update, and the rotation then went on to a
+       squares window.
+     - medium
+     - Leaving HOLD waits until the window in hand is done, then clears the
+       verdicts and starts with a qualifier window.
+     - unit test ``test_cal_sequencer.hold_pulse_during_update``
+   * - R6-3
+     - ENABLE cleared and set again, or the pair mode changed, while a
+       window was processed: the window was still counted and offered, and
+       the restart reloaded the loops' starting coefficients under a running
+       update. The loops also started from the active set while a manual set
+       from an earlier commit was still pending.
+     - medium
+     - The window is dropped. The loops restart as the next window finishes,
+       from the coefficients the correction used in that window.
+     - unit tests ``test_cal_sequencer.enable_pulse_during_update``,
+       ``pair_change_during_update`` and ``enable_with_manual_offer``
+   * - R6-4
+     - A trim load that only clamped codes into MIN..MAX, or reloaded a
+       channel after an acknowledge timeout, was followed by a window about
+       20 cycles later instead of 256 cycles after the acknowledge fell.
+     - medium
+     - The trim controller reports whether an update loaded the bus, and the
+       settle wait follows that report.
+     - unit tests ``test_cal_sequencer.clamp_only_load_settles`` and
+       ``test_trim_ctrl.loaded_follows_the_bus``
+   * - R6-5
+     - A commit clearing ENABLE, copied in the one cycle in which the
+       sequencer had its trim update ready with the controller idle, made
+       the controller busy with the manual trims as the update arrived. The
+       update was dropped, no applied came, and the sequencer waited for it
+       until a core reset, so no window ran after ENABLE rose again.
+     - high
+     - The update is held until the controller takes it, and is withdrawn
+       when ENABLE falls.
+     - unit test ``test_cal_trim.enable_cleared_around_trim_update`` (the
+       commit swept across that cycle, sequencer with the real trim
+       controller)
+   * - R6-6
+     - With no set running, FREEZE_REASON fell back to every set and kept
+       the band flag of a stopped set.
+     - low
+     - FREEZE_REASON is the OR over the running sets, 0 when none runs.
+     - unit test ``test_cal_sequencer.freeze_reason_without_running_set``
+   * - R6-7
+     - A trim acknowledge that rose after its load had timed out and stayed
+       high raised no second CAL_IRQ_TRIM_TIMEOUT, although it blocked the
+       channel's next load.
+     - medium
+     - Such an acknowledge is timed from the same cycle as an answered one
+       and reported once more if it is still high after 16T cycles.
+     - ``test_collisions.test_trim_ack_outlasts_timeout``
