@@ -61,6 +61,7 @@ module rsl_stats_window #(
   logic                       extra_beat;
   logic                       last_beat;
   logic   [   TAPER_LOG2-1:0] taper_index;
+  logic   [   TAPER_LOG2-1:0] next_index_q;
   logic   [   TAPER_LOG2-2:0] taper_address;
   logic   [   POSITION_W-1:0] start_length;
 
@@ -155,7 +156,20 @@ module rsl_stats_window #(
   // Taper weight, mirrored about entry 511.5. The table is read one beat ahead, at
   // the start and then for the position after the current one, so that weight_now
   // belongs to the beat at the tap and the lanes can register it with the sample.
-  assign taper_index = TAPER_LOG2'((start ? POSITION_W'(0) : position_q + 1'b1) >> shift_q);
+  // The index of that next position is itself kept in a flop, a beat earlier
+  // still, because the position adder and the shifter in front of the table
+  // missed the clock after placement.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_index_q <= '0;
+    end else if (start) begin
+      next_index_q <= TAPER_LOG2'(POSITION_W'(1) >> shift_q);
+    end else if (consume) begin
+      next_index_q <= TAPER_LOG2'((position_q + POSITION_W'(2)) >> shift_q);
+    end
+  end
+
+  assign taper_index = start ? '0 : next_index_q;
   assign taper_address = taper_index[TAPER_LOG2-1] ? ~taper_index[TAPER_LOG2-2:0] :
       taper_index[TAPER_LOG2-2:0];
 
