@@ -558,28 +558,111 @@ IDLE     No window, no update. The correction keeps its coefficients until
          a commit offers the manual set.
 RUN      Windows for the running sets under the start rules. Each set is
          in ACQUIRE or TRACK.
-HOLD     No window and no update. The statistics engine is stopped.
+HOLD     No new window. The statistics engine is stopped, and only a
+         window whose results were in completes.
 ======== ==================================================================
 
 A reference set in ACQUIRE shifts its gears as it settles. A set in TRACK
-stays at gear 3 for every quantity and shifts no gear. A set leaves TRACK only
-when ENABLE rises again or the group restarts after a pair-mode change.
+stays at gear 3 for every quantity and shifts no gear. A set changes its
+state, and its late count, only in the count cycle of a window that it
+finished, and when the loops restart because ENABLE rises or the pair mode
+changes. A set leaves TRACK only through such a restart.
 
-CAL_CTRL.ENABLE rising moves the group from IDLE to RUN with every set in
-ACQUIRE, with every gear at 0, every counter clear and no verdict. The loops
-start from the coefficients the correction holds when the first window
-starts and from the last trims loaded. Start rule 2 makes these the manual
-set when one offered by a commit is still pending as ENABLE rises.
-ENABLE falling returns the group to IDLE from any state at once. A window in
-progress or being processed is dropped, and a trim load in flight completes.
-A skew update that the trim controller has not yet taken is withdrawn,
-because the commit that clears ENABLE loads the manual trims. CAL_CTRL.HOLD
-moves RUN to HOLD at once, discarding the window in progress. A window whose
-results are in is no longer in progress, so its updates and offers complete
-in HOLD. When HOLD clears, the group returns to RUN with every set in the
-state it left and starts with a qualifier window, after the updates of a
-window still being processed. Gears and settle counters are kept, and a
-partial skew average and the trim stop state are dropped. HOLD wins when both bits are set.
+CAL_CTRL.ENABLE and CAL_CTRL.HOLD act in the cycle after the copy cycle of
+the commit that writes them, which is the first cycle in which the sequencer
+sees the new values. A window is in progress from its request until its
+results are in, and it is then being processed until it is counted.
+
+The results of a window are in when the statistics engine reports it done.
+That is nine cycles after the beat that follows the window of the last
+taking channel to finish has been at the tap. Without pair mode the two
+channels start at their own markers, so one channel can finish well before
+the other. The channel that finished first waits and can no longer be
+dropped from the window. A dropped channel is not waited for. The qualifier
+then
+runs, followed by the update of set 0 and then of set 1, for the sets that
+finished the window. The window is counted two cycles after the update
+datapath reports the last set done. In that count cycle the window's
+coefficient offers go out (to each channel whose offsets or gains changed),
+its skew update goes to the trim controller, its CAL_IRQ_CONVERGED,
+CAL_IRQ_FREEZE_ON and CAL_IRQ_FREEZE_OFF events fire and it is counted. The
+set states, late counts and FROZEN take their new values in the same cycle,
+and processing ends with it. Only the gear fields of CAL_STATUS move
+earlier, as each set's update shifts a gear.
+
+ENABLE rising moves the group from IDLE to RUN with every set in ACQUIRE,
+every late count clear and no verdict, and the first window is a qualifier
+window. The commit that sets ENABLE also loads the manual trims on both
+channels, and the first window waits for that load. It is requested no
+earlier than 256 cycles after the trim controller has finished the load
+(``trim_ack`` has fallen on both channels or the load has timed out), and it
+then starts at the first marker that the other start rules allow.
+
+The gears, settle counters, partial skew sums and trim stop state restart,
+and the loops take their starting coefficients, in the cycle in which the results of the first window after
+ENABLE rose are in. The gear fields of CAL_STATUS read 0 until then. Each
+channel's loop starts from the set that its correction holds active in that
+cycle, and from the trims that the trim controller holds. For a channel that
+took part in the window this is the set it was corrected with, so start
+rule 2 makes it the manual set when one offered by an earlier commit was
+still pending as ENABLE rose. A channel that did not take part, for example
+one held in ADC reset, starts from its active set even when a manual set is
+pending for it. Its correction takes the pending set when the channel runs
+again, but the set's first offer is formed from the active set that was
+loaded and replaces the manual set.
+
+ENABLE falling returns the group to IDLE from any state. A window in
+progress or being processed is dropped with no offer, trim move, event or
+count. Only a window that is counted at the latest in the first cycle in
+which the sequencer sees ENABLE clear still stands. In that same cycle the
+commit offers the manual set to both corrections, so the manual set
+replaces any set still pending there. A running channel takes it at its
+next marker, and a stopped channel at its first marker after it runs again.
+A window counted in the copy cycle offers its set one cycle ahead of the
+manual set. When a marker comes in between, the channel takes the window's
+set at that marker and the manual set at the next one. A trim load in
+flight completes, and a skew update that the trim controller has not yet
+taken is withdrawn, because the commit loads the manual trims. The set
+states and late counts are kept in IDLE.
+
+HOLD moves RUN to HOLD, and no window is requested in HOLD. A window in
+progress is discarded. A window whose results are in at the latest in the
+first cycle in which the sequencer sees HOLD is processed in HOLD as usual,
+with its offers, trim move, events and count, so a set can shift a gear,
+converge or become late in HOLD. A commit that sets ENABLE and HOLD together
+moves the group from IDLE straight to HOLD. The set states, late counts and
+verdicts clear at once, the manual trim load and its 256-cycle wait run in
+HOLD, and the gears restart when the results of the first window after HOLD
+clears are in.
+
+When HOLD clears, the group returns to RUN with every set in the state it
+left. Every verdict, overload flag, band result and squares window is
+dropped, and so are the partial skew sums and the trim stop state. The next
+window is a qualifier window and does not wait for the tracking gap. Gears,
+settle counters, set states and late counts are kept. FROZEN keeps the value
+of the last counted window until the qualifier window is counted, while
+FREEZE_REASON reads 0. When HOLD clears while a window is processed, we make
+these clears at the end of that window's count cycle. The window therefore
+completes every update with the verdicts that its sets had when its results
+came in (a qualifier window with the verdicts it made), and it is counted as
+usual.
+
+A change of the group's pair mode in RUN or HOLD restarts the loops in the
+first cycle in which the sequencer sees it. Every set goes to ACQUIRE with
+its late count, verdict, overload flag, band result and squares window
+clear, the next window is a qualifier window and the tracking gap is
+cleared. The group stays in RUN or HOLD. A window in progress is discarded,
+and a window being processed is dropped as when ENABLE falls, also in HOLD,
+unless it is counted at the latest in that cycle. The skew update of a
+window counted before the change still goes to the trim controller. As
+after ENABLE rises, the gears, settle counters, partial skew sums and trim
+stop state restart and each channel's loop takes the coefficients its
+correction holds active, in the cycle in which the results of the first
+window after the change are in. In HOLD that is the first window after HOLD
+clears, and the gear fields read 0 until then. The trims are not reloaded,
+so the loops go on from the codes that the trim controller holds. In IDLE
+the pair mode can change freely, because ENABLE rising restarts the loops
+anyway.
 
 A set in ACQUIRE counts the windows that it finishes. Once it has finished
 512 windows in ACQUIRE since ENABLE rose (or since a pair-mode restart)
@@ -598,9 +681,8 @@ In RUN it reads TRACK when every enabled set is in TRACK, and ACQUIRE
 otherwise. A set held in ADC reset but enabled therefore keeps STATE at
 ACQUIRE until it has converged. When no set is enabled, STATE reads TRACK
 when every set is in TRACK. CONVERGED reads the same condition in every group
-state, and the set states are kept in IDLE until ENABLE rises again. The gear
-fields are the lowest gear over the running sets, or over every set when none
-runs. A change of CH_ENABLE can clear CONVERGED without an interrupt, because
+state. The gear fields are the lowest gear over the running sets, or over
+every set when none runs. A change of CH_ENABLE can clear CONVERGED without an interrupt, because
 software makes it.
 
 Tracking rate
@@ -685,37 +767,62 @@ Collisions
 =============================================== ================================================
 case                                            outcome
 =============================================== ================================================
-commit changes WINDOW_LOG2, a gear table or a   taken at the next window start
-threshold while a window runs
-commit clears ENABLE or sets HOLD during a      window discarded, no update from it
-window
-commit clears ENABLE while an offered set is    the set is still taken at the next marker
-pending
+commit changes WINDOW_LOG2, a gear table or a   taken by the next window requested after the
+threshold while a window runs                   copy cycle. A window requested in the copy
+                                                cycle, which can be the count cycle of the
+                                                window before, still uses the old values
+commit clears ENABLE or sets HOLD while a       window discarded, no update from it
+window is in progress
+commit clears ENABLE while an offered set is    the manual set offered by that commit replaces
+pending                                         the pending set. A running channel takes it at
+                                                its next marker, a stopped channel at its first
+                                                marker after it runs again
+commit that clears ENABLE copied in the count   the window stands with its events and count. The
+cycle of a window or in the cycle before it     manual set is offered in the cycle of its offer
+                                                or one cycle later, so the correction ends with
+                                                the manual set. Its skew update is withdrawn, or
+                                                loaded ahead of the manual trims when the trim
+                                                controller took it in the copy cycle
+commit sets ENABLE and HOLD from IDLE           group goes to HOLD with the set states cleared.
+                                                The gears restart as the results of the first
+                                                window after HOLD clears are in
+first window after ENABLE rises with a manual   that channel's loop starts from its active set,
+set pending for a channel that does not take    and its first offer replaces the manual set
+part
 update due while a trim load is in flight       cannot happen, the next window waits for the
                                                 load to finish
-freeze and convergence in one window            both interrupts are raised, and the set
-                                                enters TRACK
+freeze and convergence in one window            both interrupts are raised, and the set enters
+                                                TRACK
 CAL_IRQ_FREEZE_OFF and FREEZE_ON in one window  cannot happen, FROZEN changes once per window
 trim clamp in several sub-ADCs in one update    one CAL_IRQ_TRIM_RANGE
 CAL_WINDOWS cleared as a window completes       reads 1 afterwards
-alignment restart or pair-mode change           window discarded, every set restarts in
-                                                ACQUIRE after a pair-mode change
-taking channel stops or misses a beat between   its set is dropped from the window, the
-the request and the end of its window           other set finishes and updates; with no set
-                                                left the window is discarded
+alignment restart or pair-mode change while a   window discarded, every set restarts in ACQUIRE
+window is in progress                           after a pair-mode change
+taking channel stops or misses a beat between   its set is dropped from the window, the other
+the request and the end of its window           set finishes and updates. With no set left the
+                                                window is discarded
+channels of a window finish at different cycles the results are in nine cycles after the later
+                                                channel's last beat at the tap. The earlier
+                                                channel can no longer be dropped
 channel starts running during a window          it takes part from the next request
 both sets converge in one window                one CAL_IRQ_CONVERGED
-HOLD set after a window's results are in        that window's updates and offers complete
-HOLD set and cleared while a window is          that window's updates and offers complete,
-processed                                       and the next window is a qualifier window
-ENABLE cleared while a window is processed      the window is dropped with no offer, trim
-                                                move, event or CAL_WINDOWS count, also
-                                                when ENABLE is set again before it ends
-pair-mode change while a window is processed    dropped as when ENABLE is cleared, and the
-                                                loops restart from the coefficients the
-                                                correction holds
-ENABLE cleared while a skew update waits for    the update is withdrawn and the manual
-the trim controller                             trims are loaded
+HOLD set after a window's results are in        the window completes in HOLD with its offers,
+                                                trim move, events and count, and its sets can
+                                                shift gears, converge or become late
+HOLD set and cleared while a window is          the window completes with the verdicts it had
+processed                                       when its results came in. The clears of leaving
+                                                HOLD follow at the end of its count cycle, and
+                                                the next window is a qualifier window without
+                                                the tracking gap
+ENABLE cleared while a window is processed      the window is dropped with no offer, trim move,
+                                                event or CAL_WINDOWS count, also when ENABLE is
+                                                set again before it ends
+pair-mode change while a window is processed    dropped as when ENABLE is cleared, also in HOLD.
+                                                The loops restart as the results of the next
+                                                window are in, from the coefficients the
+                                                corrections hold then
+ENABLE cleared while a skew update waits for    the update is withdrawn and the manual trims are
+the trim controller                             loaded
 trim load that only clamps codes into MIN..MAX  the next window waits 256 cycles after
 or reloads a channel after a timeout            ``trim_ack`` falls, as after any load
 =============================================== ================================================
