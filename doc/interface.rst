@@ -681,8 +681,11 @@ Calibration status
    reads 0 in pair mode. In IDLE and HOLD, STATE reads that state. Otherwise
    it reads TRACK when every enabled set is in TRACK (every set when none is
    enabled) and ACQUIRE when not. CONVERGED is set under the same condition in
-   every group state. The set states are kept in IDLE and HOLD, and ENABLE
-   rising puts every set in ACQUIRE. The gear fields, FROZEN and
+   every group state. The set states change only as a window is counted or
+   the loops restart. A window whose results were in before HOLD is still
+   counted in HOLD, so a set can converge or become late there (see States
+   in the calibration specification). The set states are kept in IDLE, and
+   ENABLE rising puts every set in ACQUIRE. The gear fields, FROZEN and
    FREEZE_REASON are taken over the running sets. CAL_IRQ_CONVERGED is raised
    each time a set enters TRACK, once when both sets enter in one window. For
    example, with channel 2g converged and channel 2g+1 frozen on low power,
