@@ -15,6 +15,9 @@ place of the band), and a reading of that change gave the rows marked R5.
 A code review of the calibration RTL and a black-box audit of the interface
 specification's collisions before release gave the rows marked R6. Their
 fixes changed the RTL, and R6-3 and R6-7 also changed the specification.
+Rows R6-8 to R6-15 come from a reading of the calibration specification's
+States and Collisions sections against the RTL, and they changed the
+specifications only.
 
 .. list-table::
    :header-rows: 1
@@ -441,3 +444,85 @@ fixes changed the RTL, and R6-3 and R6-7 also changed the specification.
      - Such an acknowledge is timed from the same cycle as an answered one
        and reported once more if it is still high after 16T cycles.
      - ``test_collisions.test_trim_ack_outlasts_timeout``
+   * - R6-8
+     - The start rules did not make the first window after ENABLE rises
+       wait for the manual trim load of the commit that set ENABLE, so a
+       window could have started on trims still settling.
+     - medium
+     - States gives the wait. The first window is requested no earlier
+       than 256 cycles after the trim controller has finished that load,
+       which the RTL already did.
+     - ``test_cal_windows.test_enable_trim_wait``
+   * - R6-9
+     - HOLD set and cleared while a window was processed. The
+       specification did not say whether the clears of leaving HOLD came
+       before or after that window's updates, nor which verdicts the
+       window used.
+     - low
+     - The clears are made at the end of the window's count cycle, and the
+       window uses the verdicts its sets had when its results came in, as
+       the RTL does.
+     - unit test ``test_cal_sequencer.hold_pulse_during_update`` (offers
+       of both sets and the next window's kind), the cycle of the clears
+       specification text only
+   * - R6-10
+     - A commit clearing ENABLE while an offered set was pending: the
+       collision table had the pending set still taken at the next marker,
+       against the interface specification, where the commit's manual
+       offer replaces it.
+     - medium
+     - The row follows the interface specification and the RTL. A window
+       counted in the copy cycle or the cycle after it has its own row.
+     - specification text only
+   * - R6-11
+     - Channel 2g+1 in ADC reset with a manual set pending for it as
+       ENABLE rose. The specification had the loops start from the
+       coefficients the correction holds when the first window starts.
+       The RTL loads both channels' active sets when the results of the
+       first window are in, so set 1 starts from its old active set, and
+       its first offer after the channel runs again replaces the manual
+       set that its correction took.
+     - medium
+     - States now gives the RTL's behaviour. The RTL is unchanged, and
+       loading each channel when its set first finishes a window is still
+       open.
+     - specification text only
+   * - R6-12
+     - The pair-mode restart did not say when it happens, from which
+       coefficients and trims, whether it applies in HOLD and IDLE, or how
+       it meets a window that completes in HOLD.
+     - low
+     - States gives the RTL's behaviour. The restart acts in RUN and HOLD
+       as the sequencer sees the change, drops a window being processed
+       unless it is counted by then, and loads the coefficients as the
+       next window's results are in. The trims are kept. In IDLE nothing
+       restarts until ENABLE rises.
+     - unit test ``test_cal_sequencer.pair_change_during_update`` (change
+       in RUN while a window is processed), HOLD and IDLE specification
+       text only
+   * - R6-13
+     - Without pair mode the two channels of a window can finish at
+       different cycles, and the specification did not say when the
+       window's results are in.
+     - low
+     - Defined as the statistics engine's done, nine cycles after the last
+       taking channel's final beat at the tap. The channel that finished
+       first can no longer be dropped.
+     - specification text only
+   * - R6-14
+     - The interface specification kept the set states in HOLD, but a
+       window whose results were in before HOLD still completes there and
+       can converge a set, make it late or shift a gear.
+     - low
+     - Both specifications say that the set states change only as a
+       window is counted or the loops restart, and are kept in IDLE.
+     - specification text only
+   * - R6-15
+     - The specification did not say whether a window's offers, count and
+       events come together after both sets' updates, nor when a window
+       stops being processed.
+     - low
+     - They come together in the count cycle, two cycles after the last
+       set's update, with the new set states and FROZEN, and processing
+       ends there. Only the gear fields move earlier.
+     - specification text only
