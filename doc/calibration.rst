@@ -83,8 +83,8 @@ The other set finishes its window and updates as usual. When every taking set
 is dropped, the window is discarded. It makes no update, is not counted in
 CAL_WINDOWS, and the next window is of the same kind. In pair mode a missing
 beat on either channel therefore discards the window. The sequencer reads
-the active calibration registers when a window starts and uses that copy for
-the window and its update.
+the active calibration registers when it requests a window and uses that
+copy for the window and its update.
 
 When a set stops running, its verdict, its overload flag and its squares
 window are dropped before the next window is requested, so after it runs
