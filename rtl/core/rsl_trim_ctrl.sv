@@ -1,11 +1,11 @@
 // Skew trim controller of one calibration group (channels 2*GROUP and 2*GROUP+1).
-// A calibration update adds the sequencer's moves, already re-centered and
-// limited to the skew step, to the trims of the updated channels and clamps
-// them to MIN..MAX. Every channel whose codes then differ from the codes it last
-// had acknowledged is loaded over its trim bus, and the sequencer gets an
-// applied pulse once every handshake is over. A commit loads the manual trims
-// of both channels unless the group calibrates before and after it. Loads
-// start in the cycle before a frame boundary, so trim_load and trim_code leave flops.
+// An update adds the sequencer's moves to the trims of the updated channels and
+// clamps them to MIN..MAX. A channel whose acknowledge is still high drops its
+// moves (in a pair both channels do), and every other channel whose codes differ
+// from the ones it last had acknowledged is loaded over its trim bus. Applied
+// follows once every handshake, and the watch after any timeout, is over. A commit
+// loads the manual trims of both channels unless the group calibrates before and
+// after it. Loads start in the cycle before a boundary, so the bus leaves flops.
 module rsl_trim_ctrl
   import rsl_pkg::*;
 #(
@@ -182,15 +182,37 @@ module rsl_trim_ctrl
   logic [1:0] load_start;
   logic start;
   logic [1:0] channel_idle;
+  logic [1:0] blocked_q;
+  logic [1:0] moving;
+  logic [1:0] loading;
 
   assign start = (state_q == S_ARM) && frame_boundary_ahead && ((ack_busy & load_q) == '0);
   assign load_start = start ? load_q : 2'b00;
 
-  // Sequencing
+  // Update state
   channel_trims_t [1:0] moved_q;
-  logic pair_q, update_q, range_q;
+  logic pair_q, update_q;
+  logic [1:0] range_q;
   logic applied_q, loaded_q, evt_range_q;
 
+  // Blocked channels. The codes must not change under a high acknowledge, so
+  // we drop the moves of such a channel instead of waiting for a fall that may
+  // never come, and load the other channel alone. A pair always loads both
+  // channels, so there one blocked channel drops the whole update. With nothing
+  // to load, the update is reported applied at once.
+  assign moving = (pair_q && ack_sync != '0) ? 2'b00 : affected_q & ~ack_sync;
+
+  always_comb begin
+    if (!pair_q) begin
+      loading = differs & ~blocked_q;
+    end else if (blocked_q != '0) begin
+      loading = 2'b00;
+    end else begin
+      loading = {GROUP_CH{|differs}};
+    end
+  end
+
+  // Sequencing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q     <= S_IDLE;
@@ -200,7 +222,8 @@ module rsl_trim_ctrl
       load_q      <= '0;
       pair_q      <= 1'b0;
       update_q    <= 1'b0;
-      range_q     <= 1'b0;
+      range_q     <= '0;
+      blocked_q   <= '0;
       applied_q   <= 1'b0;
       evt_range_q <= 1'b0;
     end else begin
@@ -221,28 +244,31 @@ module rsl_trim_ctrl
             affected_q <= affected_next;
             pair_q     <= seq.pair_mode;
             update_q   <= 1'b1;
-            range_q    <= |outside_next;
-            state_q    <= S_APPLY;
+            for (int ch = 0; ch < GROUP_CH; ch++) begin
+              range_q[ch] <= |outside_next[ch];
+            end
+            state_q <= S_APPLY;
           end
         end
 
+        // The acknowledges read high until the synchronizer has filled, so an
+        // update taken just after reset waits for it.
         S_APPLY: begin
-          if ((ack_busy & affected_q) == '0) begin
+          if (sync_fill_q[1]) begin
             for (int ch = 0; ch < GROUP_CH; ch++) begin
-              if (affected_q[ch]) begin
+              if (moving[ch]) begin
                 trim_q[ch] <= moved_q[ch];
               end
             end
-            evt_range_q <= range_q;
+            evt_range_q <= |(range_q & moving);
+            blocked_q   <= ack_sync;
             state_q     <= S_SELECT;
           end
         end
 
-        // A pair always loads both channels. With nothing to load, the update
-        // is reported applied at once.
         S_SELECT: begin
-          load_q  <= pair_q ? {GROUP_CH{|differs}} : differs;
-          state_q <= (differs == '0) ? S_LOAD : S_ARM;
+          load_q  <= loading;
+          state_q <= (loading == '0) ? S_LOAD : S_ARM;
         end
 
         S_ARM: begin
@@ -265,13 +291,13 @@ module rsl_trim_ctrl
     end
   end
 
-  // An update loads the bus when some channel's codes differ from the
-  // acknowledged ones, a clamp or a reload after a timeout included
+  // An update loads the bus when a channel that is not blocked has codes that
+  // differ from the acknowledged ones, a clamp or a reload after a timeout included
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loaded_q <= 1'b0;
     end else if (state_q == S_SELECT) begin
-      loaded_q <= differs != '0;
+      loaded_q <= loading != '0;
     end
   end
 
@@ -326,7 +352,9 @@ module rsl_trim_ctrl
 
     // Late acknowledge watch. A load that timed out leaves H_RELEASE at once,
     // so an acknowledge rising after the timeout is timed here from the same
-    // cycle and reported once more if it is still high at the limit.
+    // cycle and reported once more if it is still high at the limit. The update
+    // is not applied, and no other load starts, until the watch is over, because
+    // a late acknowledge must not be read as the answer to a later load.
     logic watch_q;
     logic [TIMER_W-1:0] watch_timer_q;
 
@@ -350,7 +378,7 @@ module rsl_trim_ctrl
         ((handshake_q == H_LOAD && !ack_sync[ch]) || (handshake_q == H_RELEASE && ack_sync[ch]))) ||
         (watch_q && watch_timer_q >= timer_limit && ack_sync[ch]);
 
-    assign channel_idle[ch] = handshake_q == H_IDLE;
+    assign channel_idle[ch] = handshake_q == H_IDLE && !watch_q;
     assign acknowledged[ch] = handshake_q == H_LOAD && ack_sync[ch];
 
     // Load request, a copy of the H_LOAD state in a flop of its own
