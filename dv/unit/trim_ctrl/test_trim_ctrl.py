@@ -225,7 +225,7 @@ async def acknowledge_delays(dut):
     for timeout in (1, 2):
         bench.config(ack_timeout=timeout)
         window = 16 * timeout
-        for delay in (1, 5, window - SYNC_CYCLES, window - SYNC_CYCLES + 1, window + 20, None):
+        for delay in (1, 5, window - SYNC_CYCLES, window - SYNC_CYCLES + 1, window + window // 2, None):
             for dac in bench.dacs:
                 dac.ack_delay = delay
                 dac.hold = rng.randint(0, 3)
@@ -240,7 +240,8 @@ async def acknowledge_delays(dut):
             assert len(bench.events["timeout"]) - timeouts == int(late), (delay, bench.events["timeout"])
             bench.check_active()
 
-    # An acknowledge that stays high times out once more and holds off the next load
+    # An acknowledge that stays high times out once more. The next update drops
+    # the moves of both blocked channels, and the one after the fall loads them.
     bench.config(ack_timeout=1)
     for dac in bench.dacs:
         dac.ack_delay, dac.hold = 2, 60
@@ -252,10 +253,16 @@ async def acknowledge_delays(dut):
     assert len(bench.events["timeout"]) - timeouts == 1
     for dac in bench.dacs:
         dac.hold = 1
+    kept = bench.codes()
     first = len(bench.loads)
+    await bench.update(one_lane, blocked=(True, True))
+    assert len(bench.loads) == first and bench.codes() == kept
+    await bench.wait_idle()
     await bench.update(one_lane)
     assert len(bench.loads) - first == 2
-    assert min(when for when, _, _ in bench.loads[first:]) > bench.loads[first - 1][0] + 60
+    assert [codes for _, _, codes in bench.loads[first:]] == [[row[0] + 1] + row[1:] for row in kept]
+    assert len(bench.events["timeout"]) - timeouts == 1
+    bench.check_active()
 
 
 @cocotb.test()
@@ -375,11 +382,18 @@ async def reset_mid_handshake(dut):
     bench.check_active()
     assert [int(dut.trim_code.value) >> (TRIM_W * index) & 0xFF for index in range(2 * lanes)] == [CENTER] * (2 * lanes)
 
-    # Accepted in the first cycle after reset, loaded only once the acknowledge falls
+    # Accepted in the first cycle after reset while the old load is still
+    # acknowledged, so both channels drop their moves
     first = len(bench.loads)
     ack_high = [dac.ack for dac in bench.dacs]
-    await bench.update(uniform(lanes, -3, 2), now=True)
+    await bench.update(uniform(lanes, -3, 2), now=True, blocked=(True, True))
     assert ack_high == [1, 1], "acknowledge fell before the reset ended"
+    assert len(bench.loads) == first, f"loads {bench.loads[first:]} under the old acknowledge"
+    assert bench.codes() == uniform(lanes, CENTER, CENTER)
+
+    # The next update after the fall loads both
+    await bench.wait_idle()
+    await bench.update(uniform(lanes, -3, 2))
     assert [ch for _, ch, _ in bench.loads[first:]] == [0, 1]
     assert bench.loads[first][0] > 25, "load rose while the acknowledge of the old load was high"
     bench.check_active()
@@ -514,9 +528,148 @@ async def loaded_follows_the_bus(dut):
     assert int(dut.loaded.value)
     assert bench.events["timeout"], "the load should have timed out"
     await bench.wait_idle()
-    bench.dacs[0].ack_delay = 2
+    bench.dacs[0].ack_delay, bench.dacs[0].hold = 2, 1
     await bench.update(zero, channels=(0, 1))
     assert int(dut.loaded.value), "channel 0 is reloaded after its timeout, with channel 1's update"
     await bench.update(zero)
     assert not int(dut.loaded.value), "every channel holds its acknowledged codes"
+    bench.check_active()
+
+
+@cocotb.test()
+async def late_acknowledge_in_watch(dut):
+    """After a timeout the update is applied, and the next load starts, only once
+    the 16T cycles after the fall have passed. A late acknowledge in that window
+    is not taken by the next load, and one still high at its end times out again."""
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    bench.config(ack_timeout=1)
+    window = 16
+
+    # Channel 0 answers 8 cycles after its load fell, late enough to land in the
+    # next load if that started at once
+    bench.dacs[0].ack_delay, bench.dacs[0].hold = window + 8, 3
+    timeouts = len(bench.events["timeout"])
+    first = len(bench.loads)
+    done = await bench.update(uniform(lanes, 2, -2))
+    fall = bench.loads[first][0] + window
+    assert bench.dacs[0].rose_clock is not None and bench.dacs[0].rose_clock > bench.dacs[0].load_clock + window
+    assert len(bench.events["timeout"]) - timeouts == 1
+    assert done >= fall + window, f"applied in cycle {done}, the window after the fall in cycle {fall} is still open"
+    assert bench.active()[0] == [CENTER] * lanes, "late acknowledge taken"
+
+    # The next load starts after the window and ends on its own acknowledge
+    bench.dacs[0].ack_delay = 9
+    first = len(bench.loads)
+    lengths = len(bench.load_lengths)
+    await bench.update(uniform(lanes, 1, 1))
+    await bench.wait_idle()
+    assert min(when for when, _, _ in bench.loads[first:]) >= fall + window
+    assert sorted(bench.load_lengths[lengths:]) == [(0, 9 + SYNC_CYCLES), (1, 2 + SYNC_CYCLES)], bench.load_lengths[lengths:]
+    assert len(bench.events["timeout"]) - timeouts == 1
+    bench.check_active()
+
+    # A late acknowledge still high when the window ends times out once more,
+    # 16T cycles after the fall
+    bench.dacs[0].ack_delay, bench.dacs[0].hold = window + 4, 40
+    timeouts = len(bench.events["timeout"])
+    first = len(bench.loads)
+    done = await bench.update(uniform(lanes, -1, 0), channels=(1, 0))
+    fall = bench.loads[first][0] + window
+    assert bench.events["timeout"][timeouts:] == [fall, fall + window], (fall, bench.events["timeout"][timeouts:])
+    assert done > fall + window
+    assert bench.active()[0] != bench.model.trims[0]
+
+    # While it stays high, channel 0 drops its moves and channel 1 loads alone
+    assert bench.dacs[0].ack
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 1, 1), blocked=(True, False))
+    assert [ch for _, ch, _ in bench.loads[first:]] == [1]
+    await bench.wait_idle()
+    bench.dacs[0].ack_delay, bench.dacs[0].hold = 2, 1
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 0, 0))
+    assert [ch for _, ch, _ in bench.loads[first:]] == [0]
+    assert len(bench.events["timeout"]) - timeouts == 2
+    bench.check_active()
+
+
+@cocotb.test()
+async def stuck_acknowledge_outside_pair(dut):
+    """An acknowledge that never falls blocks its channel. Outside pair mode the
+    other channel keeps loading, the blocked channel's moves are dropped without
+    TRIM_RANGE, applied still comes, and a manual load waits for the fall."""
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+    rng = random.Random(8)
+
+    bench.dacs[1].hold = 10**6
+    timeouts = len(bench.events["timeout"])
+    await bench.update(uniform(lanes, 2, 2))
+    assert bench.dacs[1].ack
+    stuck = bench.codes()[1]
+    for _ in range(6):
+        steps = [[rng.randint(-8, 8) for _ in range(lanes)] for _ in range(2)]
+        first = len(bench.loads)
+        await bench.update(steps, blocked=(False, True))
+        assert all(ch == 0 for _, ch, _ in bench.loads[first:])
+        assert bench.codes()[1] == stuck
+
+    # A move of channel 1 alone that would clamp loads nothing and raises no TRIM_RANGE
+    bench.config(low=120)
+    ranges = len(bench.events["range"])
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 0, -15), channels=(0, 1), blocked=(False, True))
+    assert len(bench.loads) == first and not int(dut.loaded.value)
+    assert len(bench.events["range"]) == ranges
+    assert len(bench.events["timeout"]) - timeouts == 1, "stuck acknowledge reported more than once"
+    bench.config()
+
+    # A manual load waits until the acknowledge falls
+    codes = uniform(lanes, 140, 141)
+    first = len(bench.loads)
+    await commit(bench, codes)
+    await bench.cycles(6 * bench.frame_len)
+    assert len(bench.loads) == first and int(dut.busy.value)
+    bench.dacs[1].hold = 1
+    bench.dacs[1].fall_at = bench.clock + 1
+    bench.model.manual(codes)
+    await bench.wait_idle()
+    assert [(ch, loaded) for _, ch, loaded in bench.loads[first:]] == [(0, codes[0]), (1, codes[1])]
+    await bench.update(uniform(lanes, 1, -1))
+    bench.check_active()
+
+
+@cocotb.test()
+async def pair_drop_when_blocked(dut):
+    """In pair mode one blocked channel drops the whole update. Applied comes with
+    loaded low, no code moves and no TRIM_RANGE is raised."""
+    bench = Bench(dut)
+    await bench.start()
+    lanes = bench.lanes
+
+    await bench.update(uniform(lanes, 2, -2), pair=True)
+    bench.dacs[0].hold = 10**6
+    await bench.update(uniform(lanes, 1, 1), pair=True)
+    assert bench.dacs[0].ack
+    kept = bench.codes()
+
+    bench.config(high=135)
+    ranges = len(bench.events["range"])
+    for steps in (uniform(lanes, 8, 8), uniform(lanes, -3, 4)):
+        first = len(bench.loads)
+        await bench.update(steps, pair=True, blocked=(True, False))
+        assert len(bench.loads) == first and not int(dut.loaded.value)
+        assert bench.codes() == kept
+    assert len(bench.events["range"]) == ranges
+
+    # After the fall both channels load the kept codes with the new move
+    bench.dacs[0].hold = 1
+    bench.dacs[0].fall_at = bench.clock + 1
+    await bench.wait_idle()
+    first = len(bench.loads)
+    await bench.update(uniform(lanes, 1, 1), pair=True)
+    assert [codes for _, _, codes in bench.loads[first:]] == [[value + 1 for value in row] for row in kept]
     bench.check_active()

@@ -225,18 +225,27 @@ class Bench:
                 return
         raise AssertionError("controller did not go idle")
 
-    async def update(self, steps, channels=(1, 1), pair=False, now=False):
-        """An accepted update, checked against the model once applied."""
+    def codes(self):
+        return [unpack(int(self.dut.trim_code.value), 2 * self.lanes, TRIM_W)[ch * self.lanes:(ch + 1) * self.lanes] for ch in (0, 1)]
+
+    async def update(self, steps, channels=(1, 1), pair=False, now=False, blocked=None):
+        """An accepted update, checked against the model once applied. A channel
+        counts as blocked when its acknowledge is high as the update is driven,
+        unless `blocked` says otherwise."""
+        if blocked is None:
+            blocked = tuple(bool(dac.ack) for dac in self.dacs)
         first_load = len(self.loads)
         cycle, accepted = await self.pulse_update(steps, channels, pair, now)
         assert accepted, f"update refused in cycle {cycle}"
-        affected, hit = self.model.update(steps, channels, pair)
+        affected, hit = self.model.update(steps, channels, pair, blocked)
         done = await self.wait_for("applied", cycle + 1)
         loads = self.loads[first_load:]
         assert sorted(ch for _, ch, _ in loads) == sorted(affected), f"loads {loads}, model loads channels {affected}"
         assert len({when for when, _, _ in loads}) <= 1, "channels of one update loaded in different cycles"
         for _, ch, codes in loads:
             assert codes == self.model.trims[ch], f"channel {ch} loaded {codes}, model {self.model.trims[ch]}"
+        assert int(self.dut.loaded.value) == int(bool(affected)), f"loaded {int(self.dut.loaded.value)}, model loads channels {affected}"
+        assert self.codes() == self.model.trims, f"trim_code {self.codes()}, model {self.model.trims}"
         ranges = [when for when in self.events["range"] if cycle < when <= done]
         assert len(ranges) == int(hit), f"range events {ranges}, model clamp {hit}"
         return done

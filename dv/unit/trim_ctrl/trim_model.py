@@ -35,19 +35,26 @@ class TrimModel:
         self.trims = [list(row) for row in codes]
         return (0, 1)
 
-    def update(self, moves, channels, pair):
-        """One calibration update with the sequencer's final moves. Returns the
-        channels to load, those whose codes differ from the acknowledged ones
-        (both or none in pair mode), and whether a clamp occurred."""
+    def update(self, moves, channels, pair, blocked=(False, False)):
+        """One calibration update with the sequencer's final moves. A blocked
+        channel (acknowledge high when the moves are applied) keeps its codes,
+        and in pair mode one blocked channel drops the moves of both. Returns the
+        channels to load, those not blocked whose codes differ from the
+        acknowledged ones (both or none in pair mode), and whether an applied
+        move was clamped."""
         affected = (0, 1) if pair else tuple(ch for ch in (0, 1) if channels[ch])
+        if pair and any(blocked):
+            moving = ()
+        else:
+            moving = tuple(ch for ch in affected if not blocked[ch])
         hit = False
-        for ch in affected:
+        for ch in moving:
             for lane in range(self.lanes):
                 self.trims[ch][lane], clamped = clamp(self.trims[ch][lane] + moves[ch][lane], self.low, self.high)
                 hit |= clamped
-        differs = [self.trims[ch] != self.active[ch] for ch in (0, 1)]
+        differs = [self.trims[ch] != self.active[ch] and not blocked[ch] for ch in (0, 1)]
         if pair:
-            load = (0, 1) if any(differs) else ()
+            load = (0, 1) if any(differs) and not any(blocked) else ()
         else:
             load = tuple(ch for ch in (0, 1) if differs[ch])
         return load, hit
