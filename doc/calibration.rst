@@ -62,11 +62,16 @@ The next window starts at the first marker at which all of these hold:
    has been taken by its correction. The window starts at the very marker
    where the set is taken, so every sample of a window is corrected with one
    set.
-3. After a trim load, ``trim_ack`` has fallen (or the load timed out) and 256
-   further cycles have passed. The 256 cycles cover the longest path from the
-   sampling instant to the tap allowed by the release latency R. This holds
-   for every load on the group's trim buses, including the load of the
-   manual trims made by the commit that sets CAL_CTRL.ENABLE.
+3. After a trim load, ``trim_ack`` has fallen and 256 further cycles have
+   passed. When the acknowledge did not rise or did not fall in time, the 256
+   cycles count from the end of the 16T cycles that follow the fall of
+   ``trim_load`` (T as in Trim load handshake of the interface
+   specification). The 256 cycles cover the longest path from the sampling
+   instant to the tap allowed by the release latency R. This holds for every
+   load on the group's trim buses, a channel loaded alone included, and for
+   the load of the manual trims made by the commit that sets
+   CAL_CTRL.ENABLE. A skew update that loads nothing, because no code
+   differs or its moves were dropped for a blocked channel, adds no wait.
 4. At the tracking rate, the gap has passed (see Tracking rate).
 
 The results of a window stay in the engine's accumulators until the next

@@ -203,10 +203,23 @@ Trim load handshake
    request falls and CAL_IRQ_TRIM_TIMEOUT is raised. TRIM_ACTIVE keeps the old
    codes. The controller keeps the new ones and loads the channel again after
    the next skew update, because its codes then differ from the acknowledged
-   ones. An acknowledge that is high 16T cycles after the load fell, whether
-   it answered the load or rose after the timeout, raises
-   CAL_IRQ_TRIM_TIMEOUT once more, and the channel's next load waits until it
-   falls.
+   ones.
+
+   After a timeout the controller watches the acknowledge for the 16T cycles
+   that follow the fall, that is cycles f to f+16T-1 when ``trim_load[c]`` is
+   first low in cycle f. The load is complete only when this window has
+   passed, so the skew update or manual load that started it completes no
+   earlier, and no other load of the group starts before. An acknowledge that
+   rises in the window is never taken as the answer of a load. The DAC may
+   raise such a late acknowledge only inside the window and must lower it at
+   least three cycles before the window ends, because the controller sees it
+   through the synchronizer. An acknowledge that rises after the window is
+   outside the DAC contract.
+
+   An acknowledge still seen high 16T cycles after the fall, whether it
+   answered the load or rose after the timeout, raises CAL_IRQ_TRIM_TIMEOUT
+   once more. This happens once however long it stays high. The channel is
+   then blocked until the acknowledge falls.
 
    The controller starts each load in the cycle before the boundary, when the
    local timebase announces that the next cycle holds one, so that
@@ -219,12 +232,37 @@ Trim load handshake
    rises on the frame grid in force. A load already on the bus when the
    timebase is re-phased or restarted completes its handshake unchanged.
 
+   The sequencer holds a skew update until the controller takes it. The
+   update counts as taken in the cycle the controller accepts it, which is
+   the first cycle in which no other update, load or manual load of the group
+   is in progress or pending. The controller then adds the moves, clamps them
+   to MIN..MAX and loads every channel whose codes differ from the codes it
+   last had acknowledged. A channel whose acknowledge is seen high as the
+   moves are applied is blocked. Outside pair mode the moves of a blocked
+   channel are dropped and its codes stay as they are, while the other
+   channel takes its moves and loads alone. In pair mode both channels always
+   load together, so one blocked channel drops the moves of both and the
+   update loads nothing. CAL_IRQ_TRIM_RANGE is raised only when a move that
+   is applied is clamped. An update completes when its loads are complete, or
+   at once when it loads nothing. The calibration loops read the codes that
+   the controller holds, so a dropped move is proposed again from the unmoved
+   codes by a later update.
+
+   For example, when the acknowledge of channel 2g+1 stays high after a load,
+   CAL_IRQ_TRIM_TIMEOUT is raised once. Outside pair mode the following skew
+   updates move and load channel 2g alone, and channel 2g+1 keeps its codes
+   until the first update after its acknowledge falls. In pair mode those
+   updates move neither channel, and the group's windows go on without a
+   settling wait.
+
    A commit loads the active TRIM codes of both channels of a group as
    written, without clamping, at the first announced local frame boundary at
    least three cycles after the copy cycle. Every commit does so except one
    made with the group's CAL_CTRL.ENABLE set both before and after it. A commit
    while the calibration is IDLE, the commit that sets ENABLE and the commit
-   that clears it therefore all load the manual trims. After a core reset
+   that clears it therefore all load the manual trims. The manual load waits
+   until both acknowledges are seen low, so a blocked channel holds it off
+   until its acknowledge falls. After a core reset
    ``trim_code`` and TRIM_ACTIVE read 128 on every lane, but the DAC keeps its
    codes until the next load.
 
