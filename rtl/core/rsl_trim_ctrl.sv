@@ -121,7 +121,7 @@ module rsl_trim_ctrl
 
   // An update waits while busy, and the sequencer holds it until it is taken.
   // Manual codes are taken only with both acknowledges low, and one can still
-  // be high here only after a release timeout or a reset.
+  // be high here only after a timeout that left it high, or a reset.
   assign manual_due  = manual_q || manual_offer;
   assign seq.busy    = (state_q != S_IDLE) || manual_due;
   assign accept      = seq.update && !seq.busy;
