@@ -516,7 +516,8 @@ Limits
    No trim moves by more than the present skew step in one update:
    move_k is clamped to +-step after re-centering. A trim that would leave
    MIN..MAX is clamped there and raises CAL_IRQ_TRIM_RANGE. The clamp
-   applies at every skew update to every trim of the set, moved or not, so a
+   applies at every skew update to every trim of the set that is not blocked
+   by a high acknowledge, moved or not, so a
    trim that software or a change of MIN or MAX left outside the range is
    brought to the limit, with the interrupt, at the next skew update. Apart
    from that, the re-centering rules keep the clamp idle unless
@@ -728,7 +729,9 @@ cycle that holds a local frame boundary, with all L codes of the channel on
 and in pair mode both channels are always loaded together. The codes stay
 stable while ``trim_load[c]`` is high. After ``trim_ack[c]`` is seen high,
 ``trim_load[c]`` falls, and the controller waits for ``trim_ack[c]`` low.
-TRIM_ACTIVE then holds the acknowledged codes.
+TRIM_ACTIVE then holds the acknowledged codes. A channel whose acknowledge is
+still high when an update is taken is blocked, and the update leaves its
+codes alone (see Trim load handshake in the interface specification).
 
 If ``trim_ack[c]`` does not rise within CAL_TRIM_CTRL.ACK_TIMEOUT x 16
 cycles of the rise of ``trim_load[c]``, the request falls,

@@ -166,10 +166,9 @@ reached its case. Test names are ``module.test``. Unit testbenches in
    * - ``trim_ack`` still high 16T cycles after the load fell, for an
        acknowledge that came in time and for one that came after the load
        timed out: CAL_IRQ_TRIM_TIMEOUT once more, TRIM_ACTIVE unchanged and
-       the next load held until the acknowledge falls
+       the next manual load held until the acknowledge falls
      - ``test_collisions.test_trim_ack_stuck_after_load``,
-       ``test_collisions.test_trim_ack_outlasts_timeout`` (small build, the
-       second is listed in ``dv/known_issues.txt``)
+       ``test_collisions.test_trim_ack_outlasts_timeout`` (small build)
      - none, the tests check the load and ``irq`` cycle by cycle
    * - W1C of CAL_IRQ_FREEZE_ON in the cycle before the window's count
        shows (the bit stays) and in the cycle it shows (the bit clears)
