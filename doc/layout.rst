@@ -94,21 +94,24 @@ channel     20,033  2,540      65.1     0        46.3     0        728.9    0   
 regs        11,456  1,371      417.5    0        52.9     0        647.9    0        22.7     0
 align       12,891  1,565      181.2    0        42.0     0        811.3    0        21.0     0
 qual        19,216  2,407      168.6    0        47.8     0        795.7    0        22.7     0
+seq         46,135  5,452      65.9     0        89.8     0        565.5    0        42.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 
 The qualifier was laid out at production size. The statistics engine is
 laid out at two lanes per channel, and the sequencer with its update datapath
-and trim controller at two lanes per channel as well (38,246 cells after
-synthesis, against about 46,000 at four lanes, because most of it is the
+and trim controller at two lanes per channel as well (38,872 cells after
+synthesis, against about 52,000 at four lanes, because most of it is the
 serial update datapath, whose size does not follow the lanes).
 
-Neither of those two has a result yet. The statistics engine with its third
-multiplier per sub-ADC was started and was still in detailed routing, with
-no violation left at that point, when the runs had to stop. The sequencer
-unit was run once, from the design before the gear-3 trim stop, and was
-killed in the first pass of detailed routing (6,244 violations left at 60%)
-when the machine ran out of memory, with a peak of 11.8 GB of its own beside
-another layout, a synthesis and the CI suite.
+The sequencer unit's first run, at 45% utilization and a placement density
+of 0.60, left about 10,800 router violations after the first pass and was
+killed when the machine ran out of memory. It now runs at 30% and 0.45
+(``syn/pnr/config.mk``), and the router cleared every violation in its
+second pass. Its row above comes from the sources before the fixes of the
+release code review (rows R6-1 to R6-7 of the design review), which
+changed the sequencer's window control, the skew step limit and the trim
+controller's acknowledge handling by a few dozen flops. The unit was not laid
+out again after them.
 
 The worst setup path of the channel runs from the ``frame_len_m1`` port to
 the write side's marker counter in the ADC clock domain, one of the
