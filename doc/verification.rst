@@ -326,7 +326,9 @@ Formal proofs
 
 Each proof runs on the RTL at the size given, with the environment stated as
 assumptions in its harness. Every property is also a concurrent assertion of a
-checker that runs in every simulation.
+checker that runs in every simulation, except the timeout event and update
+handshake properties of the trim proof. The trim controller's unit test checks
+those against its own expectations in the cases it drives.
 
 .. list-table::
    :header-rows: 1
@@ -363,12 +365,18 @@ checker that runs in every simulation.
        (pending from the marker lane up in the marker beat, active otherwise)
      - four lanes
      - unbounded (k-induction, depth 8)
-   * - ``trim:bmc``
+   * - ``trim:bmc``, ``trim:bmc_prompt``
      - at the trim bus ports: codes placed a cycle ahead of ``trim_load`` and
        stable while it is high, a rise only with the acknowledge low, a fall
-       only after the acknowledge or the timeout, and at most 16T cycles high
-     - two lanes, T up to 2
-     - bounded, depth 72
+       only after the acknowledge or the timeout, and at most 16T cycles high.
+       CAL_IRQ_TRIM_TIMEOUT is raised exactly where a load times out and 16T
+       cycles after a fall with the acknowledge still high. The controller is
+       busy from taking an update until it reports it applied, applied comes
+       once for every update taken, and loaded is high exactly when a load
+       rose for that update
+     - two lanes, T up to 2, moves up to 15 codes
+     - ``trim:bmc`` fails at step 25 (see Open items), ``trim:bmc_prompt``
+       bounded, depth 72
    * - ``offer:prove``
      - the sequencer offers coefficients only while ENABLE is set, apart from
        the cycle in which ENABLE falls, where the commit's own offer takes the
@@ -380,7 +388,16 @@ Each task also has a cover task that reaches a load, a swap or a wrap, so a
 proof cannot pass on an empty environment. The trim proof is written against
 the port contract of the interface specification (Trim load handshake), not
 against the controller's internals. The frame-boundary rule of that contract
-is checked in simulation only, by ``a_rise_on_boundary``. The offer proof
+is checked in simulation only, by ``a_rise_on_boundary``. In the trim proof
+the sequencer holds an update and its data until a cycle with busy low takes
+it, and withdraws it only while ENABLE is clear. Every move from -15 to 15
+codes is allowed. In ``trim:bmc`` the DAC raises its acknowledge once for a
+load it has seen, while the load is high or at any later time, so a load that
+timed out can be acknowledged late. ``trim:bmc_prompt`` is the same proof
+with the acknowledge raised only while the DAC sees the load, and it reaches
+the full depth. The trim cover task also reaches a held update, an update
+with a move beyond 8 codes that loads the bus, one that loads nothing, and a
+late acknowledge that raises the timeout event again. The offer proof
 replaces every net of the update datapath by a free value, so it holds for any
 update result. The top-level select of ``rsl_top`` that passes the owner's
 offer is not in a proof. It is checked in simulation by ``rsl_top_chk``, whose
@@ -404,6 +421,17 @@ points of the qualifier (``cg_freeze``, the freeze bins of ``cg_irq`` and the
 two tone cover points) are not hit, because the qualifier's top-level tests
 run on the small build only, so ``make coverage`` fails there until a
 large-build qualifier test is added.
+
+``trim:bmc`` fails at step 25 with a late acknowledge. A load of channel 0
+times out and a commit loads the manual trims. The acknowledge of the
+timed-out load rises in the cycle in which the manual load rises, so
+``trim_load`` rises with ``trim_ack`` high. The controller sees the
+acknowledge only through its synchronizer, and it cannot hold back a load for
+an acknowledge that rose less than three cycles earlier. It then takes that
+acknowledge as the answer to the new load, copies the new codes to
+TRIM_ACTIVE, stops watching the old load and raises no timeout event for it.
+The task is listed in ``dv/known_issues.txt`` until the controller or the
+contract changes.
 
 A few cover points are reached only by a unit testbench:
 

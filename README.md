@@ -125,7 +125,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
 | pair-mode merge order, nothing lost or duplicated, index modulo 2P for every legal P | proven | unbounded (k-induction, depth 6), eight lanes, pass | `make formal` |
 | coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
-| trim bus contract (codes held while loading) and timeout bound | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, pass | `make formal` |
+| trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes. Pass with the acknowledge only during the load, fail at step 25 with a late acknowledge (Verification document, Open items) | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +118.3 / +91.8 ps | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +603.4 / +578.0 ps, crossings +485.0 / +528.0 ps | `make synth` |
