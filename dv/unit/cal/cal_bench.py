@@ -331,6 +331,8 @@ class Bench:
         log2n = self.config.log2n
         return [
             self.sources[s].window(self.model.sets[s], log2n, kind, self.config.trim_center)
+            if self.model.running[s]
+            else None
             for s in range(self.set_count)
         ]
 
@@ -338,6 +340,8 @@ class Bench:
         dut = self.dut
         mask = (1 << RESULT_W) - 1
         for s, window in enumerate(stats):
+            if window is None:
+                continue
             for k in range(self.set_lanes):
                 ch, lane = self.member_place(s, k)
                 index = ch * self.lanes + lane

@@ -153,9 +153,10 @@ module rsl_cal_tb
   assign stats.started = stats_started;
   assign stats.done = stats_done;
   assign stats.discarded = stats_discarded;
-  assign stats.finished = 2'b11;
+  assign stats.finished = stats.take;
 
-  // Corrections: an offer becomes active a few cycles later
+  // Corrections: an offer becomes active a few cycles later. A stopped channel
+  // has no marker, so it holds its pending set until it runs again.
   logic [1:0][7:0] swap_timer_q;
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] pending_offset_q;
   logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] pending_gain_q;
@@ -175,9 +176,11 @@ module rsl_cal_tb
           swap_timer_q[ch] <= 8'(SWAP_DELAY);
           offer_count[ch] <= offer_count[ch] + 1'b1;
         end else if (swap_timer_q[ch] == 8'd1) begin
-          active_offset[ch] <= pending_offset_q[ch];
-          active_gain[ch]   <= pending_gain_q[ch];
-          swap_timer_q[ch]  <= '0;
+          if (ch_running[ch]) begin
+            active_offset[ch] <= pending_offset_q[ch];
+            active_gain[ch]   <= pending_gain_q[ch];
+            swap_timer_q[ch]  <= '0;
+          end
         end else if (swap_timer_q[ch] != '0) begin
           swap_timer_q[ch] <= swap_timer_q[ch] - 1'b1;
         end
@@ -195,11 +198,11 @@ module rsl_cal_tb
   assign coef_a.active_offset = active_offset[0];
   assign coef_a.active_gain = active_gain[0];
   assign coef_a.pending = swap_timer_q[0] != '0;
-  assign coef_a.swapped = swap_timer_q[0] == 8'd1;
+  assign coef_a.swapped = swap_timer_q[0] == 8'd1 && ch_running[0];
   assign coef_b.active_offset = active_offset[1];
   assign coef_b.active_gain = active_gain[1];
   assign coef_b.pending = swap_timer_q[1] != '0;
-  assign coef_b.swapped = swap_timer_q[1] == 8'd1;
+  assign coef_b.swapped = swap_timer_q[1] == 8'd1 && ch_running[1];
 
   assign trim_busy = trim.busy;
 
