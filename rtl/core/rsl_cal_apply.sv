@@ -14,7 +14,7 @@ module rsl_cal_apply
     input logic clk,
     input logic rst_n,
 
-    input logic                                           init,
+    input logic [       1:0]                              init,
     input logic [       1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [       1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
     input logic [       1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
@@ -255,9 +255,9 @@ module rsl_cal_apply
       coef_changed_q <= '0;
       skew_updated_q <= '0;
     end else begin
-      if (init) begin
-        offset_q <= active_offset;
-        gain_q   <= active_gain;
+      for (int ch = 0; ch < 2; ch++) begin
+        if (init[ch]) offset_q[ch] <= active_offset[ch];
+        if (init[ch]) gain_q[ch] <= active_gain[ch];
       end
       if (clear_changes) begin
         trim_step_q    <= '0;

@@ -155,7 +155,7 @@ module rsl_cal_sequencer
   assign gap_done = gap_rounds_q == '0;
 
   // Update datapath
-  logic update_init, update_restart, update_drop_average;
+  logic update_restart, update_drop_average;
   logic update_start, update_active, update_done, clear_changes;
   logic run_offset, run_gain, run_skew;
   logic update_read_en;
@@ -163,7 +163,7 @@ module rsl_cal_sequencer
   logic [QUANTITY_W-1:0] update_read_quantity;
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset;
   logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] gain;
-  logic [1:0] coef_changed, skew_updated;
+  logic [1:0] update_init, coef_changed, skew_updated;
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
   logic [1:0][2:0][1:0] gear;
   logic [1:0] set_converged;
@@ -282,13 +282,13 @@ module rsl_cal_sequencer
       window_q == W_UPDATE_WAIT || window_q == W_FINISH;
   assign dropping = drop_q || !cal_cfg.enable || pair_change;
 
-  // The loops restart as the next window finishes, from the coefficients the
-  // correction used in that window. This keeps a dropped window's update clear
-  // of the restart and undoes it, and a manual set still pending when ENABLE
-  // rises is the one loaded, because the window starts only once it is taken.
-  logic init_due_q, restart_due_q;
+  // The loops restart as the next window finishes, and each channel loads the set
+  // its correction used in the first window that its own set finishes.
+  logic restart_due_q;
+  logic [1:0] load_due_q, load_ready;
 
-  assign update_init = (init_due_q || restart_due_q) && qual_start;
+  assign load_ready = window_pair_q ? {2{stats.finished[0]}} : stats.finished;
+  assign update_init = {2{qual_start}} & load_due_q & load_ready;
   assign update_restart = restart_due_q && qual_start;
 
   // Leaving HOLD clears the verdicts and rotation once any window in hand is done
@@ -371,8 +371,8 @@ module rsl_cal_sequencer
       evt_q           <= '0;
       evt_window_q    <= 1'b0;
       drop_q          <= 1'b0;
-      init_due_q      <= 1'b0;
       restart_due_q   <= 1'b0;
+      load_due_q      <= '0;
       requalify_q     <= 1'b0;
     end else begin
       enable_q      <= cal_cfg.enable;
@@ -382,8 +382,8 @@ module rsl_cal_sequencer
       evt_window_q  <= 1'b0;
 
       // Deferred restarts
-      init_due_q    <= (init_due_q && !qual_start) || enable_rise;
-      restart_due_q <= (restart_due_q && !qual_start) || pair_change;
+      restart_due_q <= (restart_due_q && !qual_start) || enable_rise || pair_change;
+      load_due_q    <= (load_due_q & ~update_init) | {2{enable_rise || pair_change}};
       requalify_q   <= (requalify_q || hold_leave) && !requalify;
       if (processing || window_q == W_RUN) begin
         drop_q <= dropping && window_q != W_FINISH;
@@ -617,7 +617,8 @@ module rsl_cal_sequencer
 
   // Status: TRACK and CONVERGED over the enabled sets and gears over the running
   // ones, each falling back to every set when none qualifies. FREEZE_REASON is
-  // over the running sets only. Gears read 0 until a deferred restart is made.
+  // over the running sets only. Gears read 0 until the group restart is made,
+  // which restarts the gears of both sets.
   logic [1:0] present;
   logic [1:0] status_sets, gear_sets;
   logic converged;
@@ -627,7 +628,7 @@ module rsl_cal_sequencer
   assign status_sets = set_enabled != '0 ? set_enabled : present;
   assign gear_sets = set_running != '0 ? set_running : present;
   assign converged = (set_track_q & status_sets) == status_sets;
-  assign gears_reset = init_due_q || restart_due_q;
+  assign gears_reset = restart_due_q;
 
   always_comb begin
     cal_status = '0;

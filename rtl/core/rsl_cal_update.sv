@@ -18,7 +18,7 @@ module rsl_cal_update
     input logic rst_n,
 
     // Loop control
-    input logic                                    init,
+    input logic [1:0]                              init,
     input logic                                    restart,
     input logic                                    drop_average,
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
@@ -245,7 +245,7 @@ module rsl_cal_update
   assign skew.set = set_q;
   assign skew.last_gear = gear_q[set_q][Q_SKEW] == LAST_GEAR;
   assign skew.skew_average = cfg.skew_average;
-  assign skew.clear_average = init || restart || drop_average;
+  assign skew.clear_average = restart || drop_average;
   assign skew.power_total = total_q;
   assign skew.read_valid = read_valid_q;
   assign skew.read_data = read_data[CHUNK_W+MULT_B_W-1:0];
@@ -363,7 +363,7 @@ module rsl_cal_update
   ) u_gears (
       .clk      (clk),
       .rst_n    (rst_n),
-      .restart  (init || restart),
+      .restart  (restart),
       .cfg      (cfg),
       .count    (phase_q == U_APPLY && count_q > 7'd2 && count_q < members + 7'd3),
       .quantity (quantity_q),
@@ -594,7 +594,7 @@ module rsl_cal_update
   ) u_stop (
       .clk            (clk),
       .rst_n          (rst_n),
-      .clear_all      (init || restart || drop_average),
+      .clear_all      (restart || drop_average),
       .check          (phase_q == U_NORM && count_q == '0),
       .set            (set_q),
       .pair           (pair_q),

@@ -791,3 +791,45 @@ async def freeze_reason_without_running_set(dut):
     bench.check_status()
     for _ in range(4):
         await bench.window()
+
+
+@cocotb.test()
+async def manual_set_pending_on_stopped_channel(dut):
+    """Channel 1 is in ADC reset with a manual set pending as ENABLE rises, so set 0 runs the first
+    windows alone. Set 1 must load the manual set that its correction takes once the channel runs,
+    and its offers must be formed from it."""
+    bench = Bench(dut, pair=False, seed=25)
+    await bench.start()
+    lanes = bench.lanes
+    old_offsets, old_gains = bench.initial[0], bench.initial[1]
+    offsets = [[int(v) for v in bench.rng.integers(-60, 60, lanes)] for _ in range(2)]
+    gains = [[int(v) for v in bench.rng.integers(15800, 17000, lanes)] for _ in range(2)]
+
+    # Manual set offered with ENABLE while channel 1 is stopped
+    dut.ch_running.value = 1
+    dut.preset_offset.value = pack([v for row in offsets for v in row], OFFSET_W)
+    dut.preset_gain.value = pack([v for row in gains for v in row], GAIN_W)
+    bench.initial = (offsets, gains, bench.initial[2])
+    dut.manual_offer.value = 1
+    await bench.enable()
+    dut.manual_offer.value = 0
+    bench.model.set_running(1, False)
+    for _ in range(4):
+        await bench.window()
+    active = unpack(int(dut.active_offset.value), 2 * lanes, OFFSET_W, signed=True)
+    assert active[lanes:] == old_offsets[1], "channel 1 swapped its set while stopped"
+    assert unpack(int(dut.active_gain.value), 2 * lanes, GAIN_W)[lanes:] == old_gains[1]
+
+    # Channel 1 runs again under HOLD, so that no window is requested as it starts
+    await bench.set_hold(True)
+    dut.ch_running.value = 3
+    bench.model.set_running(1, True)
+    await ClockCycles(dut.clk, 20)
+    assert unpack(int(dut.active_offset.value), 2 * lanes, OFFSET_W, signed=True)[lanes:] == offsets[1]
+    assert unpack(int(dut.active_gain.value), 2 * lanes, GAIN_W)[lanes:] == gains[1]
+    await bench.set_hold(False)
+
+    offers_before = unpack(int(dut.offer_count.value), 2, 16)[1]
+    for _ in range(8):
+        await bench.window()
+    assert unpack(int(dut.offer_count.value), 2, 16)[1] > offers_before, "set 1 made no offer"
