@@ -598,18 +598,24 @@ earlier than 256 cycles after the trim controller has finished the load
 (``trim_ack`` has fallen on both channels or the load has timed out), and it
 then starts at the first marker that the other start rules allow.
 
-The gears, settle counters, partial skew sums and trim stop state restart,
-and the loops take their starting coefficients, in the cycle in which the results of the first window after
-ENABLE rose are in. The gear fields of CAL_STATUS read 0 until then. Each
-channel's loop starts from the set that its correction holds active in that
-cycle, and from the trims that the trim controller holds. For a channel that
-took part in the window this is the set it was corrected with, so start
-rule 2 makes it the manual set when one offered by an earlier commit was
-still pending as ENABLE rose. A channel that did not take part, for example
-one held in ADC reset, starts from its active set even when a manual set is
-pending for it. Its correction takes the pending set when the channel runs
-again, but the set's first offer is formed from the active set that was
-loaded and replaces the manual set.
+The gears, settle counters, partial skew sums and trim stop state of both
+sets restart in the cycle in which the results of the first window after
+ENABLE rose are in. The gear fields of CAL_STATUS read 0 until then.
+
+Each set's loop takes its starting coefficients when the set first finishes
+a window after ENABLE rose, in the cycle in which that window's results are
+in. It loads the set that its own correction holds active in that cycle, and
+it starts from the trims that the trim controller holds. Start rule 2 makes
+the active set the one the window was corrected with, which is the manual
+set when one offered by an earlier commit was still pending as ENABLE rose.
+In pair mode the one set loads both channels together.
+
+For example, take channel 2g+1 held in ADC reset with a manual set pending
+for it as ENABLE rises. Set 0 runs the first windows alone and loads its own
+channel. Channel 2g+1 keeps its old active set and the pending manual set
+until it runs again. Its correction then takes the manual set at the marker
+where the channel's first window starts, set 1 loads it when that window's
+results are in, and its first offer is formed from it.
 
 ENABLE falling returns the group to IDLE from any state. A window in
 progress or being processed is dropped with no offer, trim move, event or
@@ -656,13 +662,13 @@ and a window being processed is dropped as when ENABLE falls, also in HOLD,
 unless it is counted at the latest in that cycle. The skew update of a
 window counted before the change still goes to the trim controller. As
 after ENABLE rises, the gears, settle counters, partial skew sums and trim
-stop state restart and each channel's loop takes the coefficients its
-correction holds active, in the cycle in which the results of the first
-window after the change are in. In HOLD that is the first window after HOLD
-clears, and the gear fields read 0 until then. The trims are not reloaded,
-so the loops go on from the codes that the trim controller holds. In IDLE
-the pair mode can change freely, because ENABLE rising restarts the loops
-anyway.
+stop state restart in the cycle in which the results of the first window
+after the change are in, and each set's loop loads the coefficients its
+correction holds active when the set first finishes a window after the
+change. In HOLD that is a window after HOLD clears, and the gear fields
+read 0 until the restart. The trims are not reloaded, so the loops go on
+from the codes that the trim controller holds. In IDLE the pair mode can
+change freely, because ENABLE rising restarts the loops anyway.
 
 A set in ACQUIRE counts the windows that it finishes. Once it has finished
 512 windows in ACQUIRE since ENABLE rose (or since a pair-mode restart)
@@ -786,9 +792,9 @@ cycle of a window or in the cycle before it     manual set is offered in the cyc
 commit sets ENABLE and HOLD from IDLE           group goes to HOLD with the set states cleared.
                                                 The gears restart as the results of the first
                                                 window after HOLD clears are in
-first window after ENABLE rises with a manual   that channel's loop starts from its active set,
-set pending for a channel that does not take    and its first offer replaces the manual set
-part
+first window after ENABLE rises with a manual   that channel's set loads the manual set when it
+set pending for a channel that does not take    first finishes a window, and its first offer is
+part                                            formed from it
 update due while a trim load is in flight       cannot happen, the next window waits for the
                                                 load to finish
 freeze and convergence in one window            both interrupts are raised, and the set enters
@@ -819,8 +825,9 @@ ENABLE cleared while a window is processed      the window is dropped with no of
                                                 set again before it ends
 pair-mode change while a window is processed    dropped as when ENABLE is cleared, also in HOLD.
                                                 The loops restart as the results of the next
-                                                window are in, from the coefficients the
-                                                corrections hold then
+                                                window are in. Each set loads the coefficients
+                                                its correction holds when it first finishes a
+                                                window
 ENABLE cleared while a skew update waits for    the update is withdrawn and the manual trims are
 the trim controller                             loaded
 trim load that only clamps codes into MIN..MAX  the next window waits 256 cycles after

@@ -483,10 +483,12 @@ specifications only.
        its first offer after the channel runs again replaces the manual
        set that its correction took.
      - medium
-     - States now gives the RTL's behaviour. The RTL is unchanged, and
-       loading each channel when its set first finishes a window is still
-       open.
-     - specification text only
+     - Each set's loop loads its own correction's active set when the set
+       first finishes a window after ENABLE rises or the pair mode changes,
+       and States gives that rule. The gears still restart for both sets
+       with the first window's results, so the CAL_STATUS gear fields keep
+       their group-wide rule.
+     - unit test ``test_cal_sequencer.manual_set_pending_on_stopped_channel``
    * - R6-12
      - The pair-mode restart did not say when it happens, from which
        coefficients and trims, whether it applies in HOLD and IDLE, or how

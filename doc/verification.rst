@@ -304,7 +304,9 @@ Corner cases of the requirements
        ``test_cal_track``, ``test_cal_qualifier``
    * - CAL_CTRL.ENABLE applied while a correction still holds an offered set
      - ``c_enable_change_offer_pending``
-     - ``test_cal_corners.test_enable_with_offer_pending``
+     - ``test_cal_corners.test_enable_with_offer_pending``, and with the
+       channel in ADC reset the sequencer's unit test
+       ``manual_set_pending_on_stopped_channel``
    * - A trim at each range limit, and a trim acknowledge timeout
      - ``c_load_at_min``, ``c_load_at_max``, ``c_ack_timeout``
      - ``test_cal_corners.test_states_and_trim_limits``,

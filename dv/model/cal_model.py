@@ -451,9 +451,10 @@ class CalSequencer:
         self.taking = [True] * sets
 
     def enable(self):
-        """ENABLE rises: every set in ACQUIRE from the present coefficients, gears at 0. The present
-        coefficients must be those the correction holds when the first window starts, which are the
-        manual set when one is still pending as ENABLE rises."""
+        """ENABLE rises: every set in ACQUIRE, gears at 0. Each set keeps its present coefficients,
+        which must be those its correction holds active in the first window that the set finishes.
+        That is the manual set when one is pending as ENABLE rises, even for a set that sits out
+        the first windows and takes the manual set only once it runs again."""
         self.control = RUN
         self.slot = 0
         for ref in self.sets:
