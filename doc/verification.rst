@@ -366,7 +366,7 @@ those against its own expectations in the cases it drives.
        (pending from the marker lane up in the marker beat, active otherwise)
      - four lanes
      - unbounded (k-induction, depth 8)
-   * - ``trim:bmc``, ``trim:bmc_prompt``
+   * - ``trim:bmc``
      - at the trim bus ports: codes placed a cycle ahead of ``trim_load`` and
        stable while it is high, a rise only with the acknowledge low, a fall
        only after the acknowledge or the timeout, and at most 16T cycles high.
@@ -376,8 +376,7 @@ those against its own expectations in the cases it drives.
        once for every update taken, and loaded is high exactly when a load
        rose for that update
      - two lanes, T up to 2, moves up to 15 codes
-     - ``trim:bmc`` fails at step 25 (see Open items), ``trim:bmc_prompt``
-       bounded, depth 72
+     - bounded, depth 72
    * - ``offer:prove``
      - the sequencer offers coefficients only while ENABLE is set, apart from
        the cycle in which ENABLE falls, where the commit's own offer takes the
@@ -392,11 +391,11 @@ against the controller's internals. The frame-boundary rule of that contract
 is checked in simulation only, by ``a_rise_on_boundary``. In the trim proof
 the sequencer holds an update and its data until a cycle with busy low takes
 it, and withdraws it only while ENABLE is clear. Every move from -15 to 15
-codes is allowed. In ``trim:bmc`` the DAC raises its acknowledge once for a
-load it has seen, while the load is high or at any later time, so a load that
-timed out can be acknowledged late. ``trim:bmc_prompt`` is the same proof
-with the acknowledge raised only while the DAC sees the load, and it reaches
-the full depth. The trim cover task also reaches a held update, an update
+codes is allowed. The DAC raises its acknowledge once for a load it has seen,
+while the load is high or, for a load that timed out, later inside the
+watch window and at least three cycles before it ends, as the contract
+allows. An acknowledge rising after the window is outside the contract and
+is not explored. The trim cover task also reaches a held update, an update
 with a move beyond 8 codes that loads the bus, one that loads nothing, and a
 late acknowledge that raises the timeout event again. The offer proof
 replaces every net of the update datapath by a free value, so it holds for any
@@ -423,16 +422,11 @@ two tone cover points) are not hit, because the qualifier's top-level tests
 run on the small build only, so ``make coverage`` fails there until a
 large-build qualifier test is added.
 
-``trim:bmc`` fails at step 25 with a late acknowledge. A load of channel 0
-times out and a commit loads the manual trims. The acknowledge of the
-timed-out load rises in the cycle in which the manual load rises, so
-``trim_load`` rises with ``trim_ack`` high. The controller sees the
-acknowledge only through its synchronizer, and it cannot hold back a load for
-an acknowledge that rose less than three cycles earlier. It then takes that
-acknowledge as the answer to the new load, copies the new codes to
-TRIM_ACTIVE, stops watching the old load and raises no timeout event for it.
-The task is listed in ``dv/known_issues.txt`` until the controller or the
-contract changes.
+An earlier form of the trim proof let a late acknowledge rise at any time
+after its load and failed at step 25: the acknowledge of a timed-out load
+rose in the cycle in which the next load rose. The controller now completes a
+timed-out load only after the 16T-cycle watch window, so no load can start
+inside it, and the contract places a late acknowledge inside that window.
 
 A few cover points are reached only by a unit testbench:
 

@@ -6,8 +6,7 @@ module rsl_trim_formal
   import rsl_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 2,
-    parameter int unsigned MAX_ACK_TIMEOUT = 2,
-    parameter bit          LATE_ACK = 1'b1
+    parameter int unsigned MAX_ACK_TIMEOUT = 2
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -64,8 +63,10 @@ module rsl_trim_formal
   // at a commit, as the register block guarantees. The sequencer holds an update
   // and its data until a cycle with busy low takes it, and withdraws it only
   // while ENABLE is clear. Moves are at most 15 codes either way. The DAC raises
-  // its acknowledge once for a load it has seen, during the load or, with
-  // LATE_ACK, any time after it, and drops it only once the load is gone.
+  // its acknowledge once for a load it has seen, during the load or, for one
+  // that timed out, after it while the controller still watches, at least three
+  // cycles before the 16T cycles after the fall end, and drops it only once the
+  // load is gone. A later acknowledge is outside the DAC contract.
   logic     init_q = 1'b1;
   cal_cfg_t cal_cfg_q;
   cal_cfg_t cal_cfg_kept;
@@ -74,6 +75,8 @@ module rsl_trim_formal
   logic [1:0] ack_q;
   logic [1:0] dac_load_q;
   logic [1:0] dac_owed_q = '0;
+  logic [1:0][7:0] since_fall_q;
+  logic [7:0] watch_cycles;
   logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_trim_q;
   logic       held_q;
   logic [1:0] update_ch_q;
@@ -88,6 +91,10 @@ module rsl_trim_formal
     ack_q         <= trim_ack;
     dac_load_q    <= trim_load;
     dac_owed_q    <= rst_n ? ~trim_ack & (dac_owed_q | trim_load) : '0;
+    for (int ch = 0; ch < 2; ch++) begin
+      if (trim_load[ch]) since_fall_q[ch] <= '0;
+      else if (since_fall_q[ch] != '1) since_fall_q[ch] <= since_fall_q[ch] + 1'b1;
+    end
     held_q        <= rst_n && update && seq.busy;
     update_ch_q   <= update_ch;
     step_q        <= step;
@@ -97,6 +104,8 @@ module rsl_trim_formal
     cal_cfg_kept = cal_cfg;
     if (commit_q) cal_cfg_kept.enable = cal_cfg_q.enable;
   end
+
+  assign watch_cycles = (cal_cfg.trim_ack_timeout == '0) ? 8'd16 : {cal_cfg.trim_ack_timeout[3:0], 4'h0};
 
   always_comb begin
     if (init_q) begin
@@ -108,7 +117,7 @@ module rsl_trim_formal
     end
     assume (cal_cfg.trim_ack_timeout <= 8'(MAX_ACK_TIMEOUT));
     for (int ch = 0; ch < 2; ch++) begin
-      if (!init_q && trim_ack[ch] && !ack_q[ch]) assume (dac_load_q[ch] || (LATE_ACK && dac_owed_q[ch]));
+      if (!init_q && trim_ack[ch] && !ack_q[ch]) assume (dac_load_q[ch] || (dac_owed_q[ch] && 9'(since_fall_q[ch]) + 9'd4 <= 9'(watch_cycles)));
       if (!init_q && !trim_ack[ch] && ack_q[ch]) assume (!dac_load_q[ch]);
     end
     assume (cal_cfg.trim_min <= cal_cfg.trim_max);

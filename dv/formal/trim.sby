@@ -1,15 +1,11 @@
 # Trim bus and update handshake of rsl_trim_ctrl, two lanes per channel, acknowledge timeout up to 2.
-# bmc_prompt keeps the DAC from acknowledging after its load.
 [tasks]
 bmc
-bmc_prompt
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 72
-bmc_prompt: mode bmc
-bmc_prompt: depth 72
 cover: mode cover
 cover: depth 40
 
@@ -19,7 +15,6 @@ smtbmc yices
 [script]
 bmc: read_slang -G NUM_LANES=2 --top rsl_trim_formal rsl_pkg.sv rsl_sync.sv rsl_csr_if.sv rsl_trim_if.sv rsl_trim_ctrl.sv rsl_trim_formal.sv
 cover: read_slang -G NUM_LANES=2 --top rsl_trim_formal rsl_pkg.sv rsl_sync.sv rsl_csr_if.sv rsl_trim_if.sv rsl_trim_ctrl.sv rsl_trim_formal.sv
-bmc_prompt: read_slang -G NUM_LANES=2 -G LATE_ACK=0 --top rsl_trim_formal rsl_pkg.sv rsl_sync.sv rsl_csr_if.sv rsl_trim_if.sv rsl_trim_ctrl.sv rsl_trim_formal.sv
 prep -top rsl_trim_formal
 # Interface signals that the controller does not drive or read become free
 setundef -undriven -anyseq

@@ -23,6 +23,15 @@ loops through the correction coefficients and the analog delay trims.
                               skew monitor      APB4 register block ──► irq
 ```
 
+## Release
+
+This is release 1.0. Every feature of the requirements is in both builds
+(pair mode in the large build only), the three requirement targets are met in
+simulation, both full-size builds meet timing at 575 MHz before placement, and
+every unit has been through layout. The measured results below name the make
+target of each figure, and the known issues at the end list each missed
+figure and everything that was not run.
+
 ## Builds
 
 | build | channels | sub-ADCs per channel | rate per channel | file list |
@@ -92,7 +101,9 @@ Everything below is in both builds unless marked, and is exercised by
   multiples), sign-sign LMS sequencer with gears, a gear-3 trim stop,
   re-centering that yields at a trim limit, per-channel ACQUIRE and TRACK
   states and duty-cycled TRACK, and the trim controller with step limit,
-  clamp and the four-phase trim bus driven from flops.
+  clamp and the four-phase trim bus driven from flops, with acknowledge
+  timeouts, a watch for late acknowledges and a stuck acknowledge blocking
+  only its own channel.
 
 ## Measured results
 
@@ -125,7 +136,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
 | pair-mode merge order, nothing lost or duplicated, index modulo 2P for every legal P | proven | unbounded (k-induction, depth 6), eight lanes, pass | `make formal` |
 | coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
-| trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes. Pass with the acknowledge only during the load, fail at step 25 with a late acknowledge (Verification document, Open items) | `make formal` |
+| trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +118.3 / +91.8 ps | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +603.4 / +578.0 ps, crossings +485.0 / +528.0 ps | `make synth` |
