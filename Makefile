@@ -73,7 +73,7 @@ mutants-ci:
 
 # Formal proofs. Every task runs, and any failed or undecided one fails the target.
 # The list is longest first, so that the long proofs do not start last.
-FORMAL_TASKS ?= align:bmc ingress:bmc_no_midrun_reset ingress:cover trim:bmc align:cover \
+FORMAL_TASKS ?= trim:bmc align:bmc ingress:bmc_no_midrun_reset ingress:cover align:cover \
 	offer:prove offer:cover ingress:bmc pair:prove correction:prove trim:cover \
 	framer:single framer:pair_lower framer:pair_upper framer:cover \
 	pair:cover correction:cover
