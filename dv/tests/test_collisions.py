@@ -102,6 +102,15 @@ async def safe_commit(env, margin=12):
     return await env.commit()
 
 
+async def set_ack_timeout(env, units, timeout_bit):
+    """ACK_TIMEOUT = units, applied by a commit whose manual load the DAC model answers, then only the timeout interrupt enabled and clear."""
+    await env.write(rm.REG_CAL + CAL_TRIM_CTRL, (units << 24) | (0xFF << 16) | rm.TRIM_CENTER)
+    copy = await safe_commit(env)
+    await env.until(env.next_boundary(copy + 2) + 30)
+    await env.write(rm.REG_CAL_IRQ_ENABLE, timeout_bit)
+    await env.write(rm.REG_CAL_IRQ_STATUS, 0xFFFFFFFF)
+
+
 def check_load(log, channel, rise, codes, errors, label):
     """Codes on the bus a cycle ahead of the rise and unchanged until the load falls."""
     falls = [c for c in log.falls("load", rise + 1, max(log.rows), channel)]
@@ -650,12 +659,7 @@ async def test_trim_ack_outlasts_timeout(dut):
     timeout_bit = 1 << CAL_IRQ_TRIM_TIMEOUT
     channels = (1 << env.num_ch) - 1
 
-    # T = 2, applied by a commit whose manual load the DAC model acknowledges
-    await env.write(rm.REG_CAL + CAL_TRIM_CTRL, (units << 24) | (0xFF << 16) | rm.TRIM_CENTER)
-    copy = await safe_commit(env)
-    await env.until(env.next_boundary(copy + 2) + 30)
-    await env.write(rm.REG_CAL_IRQ_ENABLE, timeout_bit)
-    await env.write(rm.REG_CAL_IRQ_STATUS, 0xFFFFFFFF)
+    await set_ack_timeout(env, units, timeout_bit)
 
     # A load that no acknowledge answers in time
     env.trim_ack_delay = 10**7
@@ -735,11 +739,7 @@ async def test_trim_ack_stuck_after_load(dut):
     window = 16 * units
     timeout_bit = 1 << CAL_IRQ_TRIM_TIMEOUT
     channels = (1 << env.num_ch) - 1
-    await env.write(rm.REG_CAL + CAL_TRIM_CTRL, (units << 24) | (0xFF << 16) | rm.TRIM_CENTER)
-    copy = await safe_commit(env)
-    await env.until(env.next_boundary(copy + 2) + 30)
-    await env.write(rm.REG_CAL_IRQ_ENABLE, timeout_bit)
-    await env.write(rm.REG_CAL_IRQ_STATUS, 0xFFFFFFFF)
+    await set_ack_timeout(env, units, timeout_bit)
 
     # The DAC acknowledges in n+5 and never lowers the acknowledge
     env.trim_ack_delay = 10**7
