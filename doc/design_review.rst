@@ -169,7 +169,8 @@ specifications only.
      - The TUSER index field is 25 bits in every build.
      - ``test_pair_mode.test_pair_merge`` (merged index and its wrap at 2P);
        the run to P = 2^24 (``test_pair_mode.test_pair_index_25_bits``,
-       ``RSL_LONG=1``) takes about an hour and has not completed
+       ``RSL_LONG=1``) takes about two hours and has not passed yet (see the
+       known issues)
    * - R3-1
      - The power test counted DC. An idle input with 0.5 LSB rms noise and
        offsets of +30, +25, +12 and +13 LSB kept about 20 LSB of common DC

@@ -206,7 +206,7 @@ async def test_pair_both_groups_drop_lower(dut):
 
 
 async def progress(session, cycles=1 << 18):
-    """Logs the cycle and the wall time now and then, because the long run takes about an hour."""
+    """Logs the cycle and the wall time now and then, because the long run takes about two hours."""
     chip, start = session.chip, time.monotonic()
     while True:
         await Timer(cycles * chip.grid.core_fs, "fs")
@@ -236,7 +236,6 @@ async def test_pair_index_25_bits(dut):
     head_cycle = prediction.tvalid_edge - 1
     head_index = 2 * prediction.head_index
     target = head_cycle + (LONG_PERIOD // 2) // lanes + 1024
-    await chip.at_edge(target)
     trace = await sample_ports(chip, (2 * GROUP, 2 * GROUP + 1), target, 4)
     for cycle, row in trace:
         for channel, (valid, ready, user, data) in row.items():

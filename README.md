@@ -182,8 +182,11 @@ Open items, each with its reason. Tests that fail and may land are listed in
   default w = 10. One window cannot tell a broadband floor from a tone 51 dB
   down.
 - The long pair-mode run that shows the 25-bit index at P = 2^24
-  (`RSL_LONG=1`) takes about an hour and has not completed. The formal proof
-  of the merge covers every legal P.
+  (`RSL_LONG=1`, `test_pair_mode.test_pair_index_25_bits`) has not passed.
+  Its one complete run locked and ran 3.1 million cycles in 1 h 56 min on a
+  busy machine, then failed in the testbench itself, which waited for the
+  sampling cycle twice. That error is fixed but the run has not been repeated.
+  The formal proof of the merge covers every legal P.
 - The coefficient-offer select in `rsl_top` is checked by assertions in
   simulation only, not in a proof, and the proof of the sequencer's offers
   cuts the update datapath.
