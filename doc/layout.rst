@@ -103,6 +103,16 @@ and trim controller at two lanes per channel as well (38,872 cells after
 synthesis, against about 52,000 at four lanes, because most of it is the
 serial update datapath, whose size does not follow the lanes).
 
+The statistics engine at two lanes was run three times before, each time on
+a machine shared with other layouts and stopped in detailed routing. The last
+of these stopped runs, from the sources before the taper change described in
+the synthesis document, showed a worst setup slack of -22.1 ps at WC after
+global routing and the flow's timing repair (-139.5 ps before it), on the
+path from the window position through the taper table into the taper weight
+register. The taper index of the next beat now comes from a flop, and the
+run on those sources met setup after global routing (-68.8 ps before the
+repair, on an accumulator path, 0 after).
+
 The sequencer unit's first run, at 45% utilization and a placement density
 of 0.60, left about 10,800 router violations after the first pass and was
 killed when the machine ran out of memory. It now runs at 30% and 0.45

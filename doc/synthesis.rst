@@ -19,12 +19,15 @@ every clock domain crossing of the build (see below).
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      168,526   22,908       +118.3 ps       +603.4 ps       +485.0 ps
-large      552,579   74,521       +91.8 ps        +578.0 ps       +528.0 ps
+small      169,459   22,979       +142.2 ps       +631.5 ps       +513.1 ps
+large      553,967   74,624       +101.3 ps       +575.6 ps       +530.8 ps
 ========== ========= ============ =============== =============== ==============
 
 Before the first multiplicand of each statistics lane was registered, the
-large build missed clk by 2.2 ps on that operand path. abc moves these
+large build missed clk by 2.2 ps on that operand path. The taper table's
+read path met clk here but missed it by 22 ps after placement and global
+routing of the statistics unit (see the layout document), so the taper index
+of the next beat now comes from a flop of its own. abc moves these
 margins by some tens of picoseconds after small RTL changes, so they are read
 again after every change to the statistics lanes.
 
@@ -92,8 +95,8 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-above (23,293 um^2 against 22,908 um^2 on the small build, 75,179 um^2 against
-74,521 um^2 on the large one). The target uses the hierarchy mode of
+above (23,293 um^2 against 22,979 um^2 on the small build, 75,179 um^2 against
+74,624 um^2 on the large one). The target uses the hierarchy mode of
 ``read_slang``, which is marked experimental and warns about interface fields
 that two units drive in part. The figures are per instance, taken from the
 first instance where instances differ by a few cells. The trim stop sits

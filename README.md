@@ -128,8 +128,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.2% / 97.9%, large 99.3% / 98.0% | `make coverage` |
-| test-plan cover points | all hit | small 90 of 90, large 108 of 108 | `make coverage` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.4% / 98.7%, large 99.4% / 98.4% | `make coverage` |
+| test-plan cover points | all hit | small 91 of 91, large 109 of 109 | `make coverage` |
 | mutants killed | 30 of 30 (at most two waived) | 30 of 30, none waived | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
@@ -138,8 +138,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +118.3 / +91.8 ps | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +603.4 / +578.0 ps, crossings +485.0 / +528.0 ps | `make synth` |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +142.2 / +101.3 ps | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +631.5 / +575.6 ps, crossings +513.1 / +530.8 ps | `make synth` |
 | layout of channel / register block / SYSREF and alignment / qualifier units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 / +168.6 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
