@@ -146,7 +146,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 25 minutes (1,515 s): suite with coverage 12 min, formal 14 min beside it, mutants 11 min. A layout, two synthesis runs and other simulations shared the machine throughout | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 28 minutes (1,681 s): suite with coverage 16 min, formal 18 min beside it (the trim proof alone 1,074 s), mutants 10 min. Layout and synthesis runs shared the machine throughout | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
