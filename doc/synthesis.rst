@@ -95,7 +95,7 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-above (23,293 um^2 against 22,979 um^2 on the small build, 75,179 um^2 against
+above (23,348 um^2 against 22,979 um^2 on the small build, 75,241 um^2 against
 74,624 um^2 on the large one). The target uses the hierarchy mode of
 ``read_slang``, which is marked experimental and warns about interface fields
 that two units drive in part. The figures are per instance, taken from the
@@ -111,22 +111,22 @@ The table comes from one run each of ``make units-small`` and
 unit                               instances small build      large build
                                              cells / um^2     cells / um^2
 ================================== ========= ================ ================
-ingress                            per       6,787 / 1,004    10,764 / 1,634
+ingress                            per       6,710 / 998      10,764 / 1,634
                                    channel
 correction                         per       8,374 / 1,118    16,422 / 2,166
                                    channel
 framer (even / odd channel)        per       331 / 58         836 / 117,
                                    channel                    1,242 / 172
-SYSREF capture                     one       1,157 / 168      1,279 / 185
-alignment FSM with timebase        one       6,598 / 918      6,748 / 937
-skew monitor                       one       1,393 / 200      2,614 / 377
+SYSREF capture                     one       1,164 / 168      1,297 / 186
+alignment FSM with timebase        one       6,657 / 920      6,726 / 933
+skew monitor                       one       1,393 / 200      2,643 / 378
 register block                     one       6,347 / 1,022    15,863 / 2,577
-statistics engine                  per group 69,534 / 9,016   136,137 / 17,646
+statistics engine                  per group 70,042 / 9,058   136,396 / 17,679
 qualifier                          per group 15,091 / 2,040   15,088 / 2,042
-sequencer with update              per group 38,073 / 5,238   52,538 / 7,345
-trim controller                    per group 2,207 / 295      4,061 / 544
+sequencer with update              per group 38,279 / 5,245   52,632 / 7,352
+trim controller                    per group 2,300 / 308      4,098 / 548
 top-level wiring                   one       469 / 41         1,860 / 160
-sum                                          171,818 / 23,293 556,989 / 75,179
+sum                                          172,531 / 23,348 557,648 / 75,241
 ================================== ========= ================ ================
 
 Per channel, with every instance counted, each group's units split over its
@@ -135,9 +135,9 @@ two channels and the shared units over every channel, the area comes to:
 ======================================== ============ ============
 share per channel (um^2)                 small build  large build
 ======================================== ============ ============
-data path (ingress, correction, framer)  2,178        3,949
-calibration                              8,295        13,787
-shared units                             1,174        1,059
+data path (ingress, correction, framer)  2,173        3,949
+calibration                              8,326        13,803
+shared units                             1,175        1,059
 ======================================== ============ ============
 
 The calibration takes 71% of the area on the small build and 73% on the
