@@ -15,9 +15,10 @@ place of the band), and a reading of that change gave the rows marked R5.
 A code review of the calibration RTL and a black-box audit of the interface
 specification's collisions before release gave the rows marked R6. Their
 fixes changed the RTL, and R6-3 and R6-7 also changed the specification.
-Rows R6-8 to R6-15 come from a reading of the calibration specification's
-States and Collisions sections against the RTL, and they changed the
-specifications only.
+Rows R6-8 to R6-18 come from a fresh reading of the changed calibration
+specification (States, Collisions and the trim load handshake). Most of them
+changed the specifications only. R6-11 also changed the sequencer, and
+R6-16 to R6-18 the trim controller.
 
 .. list-table::
    :header-rows: 1
@@ -529,3 +530,31 @@ specifications only.
        set's update, with the new set states and FROZEN, and processing
        ends there. Only the gear fields move earlier.
      - specification text only
+   * - R6-16
+     - A trim acknowledge that rose late after a timed-out load, and fell
+       again within 16T cycles, raised nothing, and a window could start
+       while the trim it finally took was still settling.
+     - medium
+     - A timed-out load completes only after the 16T watch window, and the
+       256-cycle wait of start rule 3 counts from the end of that window.
+       A late acknowledge must rise and fall inside it.
+     - unit test ``test_trim_ctrl.late_acknowledge_in_watch``, proof
+       ``trim:bmc``
+   * - R6-17
+     - The late acknowledge of a timed-out load, rising just as the next
+       load rose, was taken as that load's answer, so TRIM_ACTIVE showed
+       codes the DAC never took.
+     - medium
+     - No load of the group starts before the watch window has passed.
+     - proof ``trim:bmc`` (an earlier form of the proof found the case),
+       unit test ``test_trim_ctrl.late_acknowledge_in_watch``
+   * - R6-18
+     - A trim acknowledge stuck high stopped every skew update of the group,
+       so the windows of both sets stopped.
+     - medium
+     - A channel whose acknowledge is high is blocked. Its moves are dropped
+       and the other channel loads alone. In a pair one blocked channel
+       drops the whole update. Manual loads still wait for both
+       acknowledges.
+     - unit tests ``test_trim_ctrl.stuck_acknowledge_outside_pair`` and
+       ``pair_drop_when_blocked``
