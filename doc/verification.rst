@@ -399,7 +399,8 @@ is not explored. The trim cover task also reaches a held update, an update
 with a move beyond 8 codes that loads the bus, one that loads nothing, and a
 late acknowledge that raises the timeout event again. The offer proof
 replaces every net of the update datapath by a free value, so it holds for any
-update result. The top-level select of ``rsl_top`` that passes the owner's
+update result, and frees the settle counter too, so that its covers reach RUN
+within their depth. The top-level select of ``rsl_top`` that passes the owner's
 offer is not in a proof. It is checked in simulation by ``rsl_top_chk``, whose
 ``a_offer_from_sequencer`` and ``a_offer_from_registers`` require every offer
 that reaches a correction to come from the sequencer while its group's
