@@ -82,7 +82,12 @@ Results
 -------
 
 These figures come from the runs of this flow on the units above, with
-``syn/pnr_report.py``. Slack is in picoseconds, and a cell count includes tap
+``syn/pnr_report.py``. The statistics engine and the qualifier were run on
+the release sources. The channel, register block and alignment units were
+run before three small changes: TUSER.ALIGN cleared on disabled channels,
+the SKEW_AVERAGE reset value, and the timebase's announcement of frame
+boundaries a cycle ahead for the trim bus. The sequencer unit is described
+below. Slack is in picoseconds, and a cell count includes tap
 cells and the buffers that layout added but not the fillers. Every unit listed
 has every net routed and no violation left in the router.
 
@@ -94,6 +99,7 @@ channel     20,033  2,540      65.1     0        46.3     0        728.9    0   
 regs        11,456  1,371      417.5    0        52.9     0        647.9    0        22.7     0
 align       12,891  1,565      181.2    0        42.0     0        811.3    0        21.0     0
 qual        19,216  2,407      168.6    0        47.8     0        795.7    0        22.7     0
+stats       45,290  5,548      9.6      0        85.2     0        659.9    0        38.4     0
 seq         46,135  5,452      65.9     0        89.8     0        565.5    0        42.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 
@@ -109,9 +115,11 @@ of these stopped runs, from the sources before the taper change described in
 the synthesis document, showed a worst setup slack of -22.1 ps at WC after
 global routing and the flow's timing repair (-139.5 ps before it), on the
 path from the window position through the taper table into the taper weight
-register. The taper index of the next beat now comes from a flop, and the
-run on those sources met setup after global routing (-68.8 ps before the
-repair, on an accumulator path, 0 after).
+register. The taper index of the next beat now comes from a flop. The run on those
+sources, the release sources, met setup after global routing (-68.8 ps
+before the repair, on an accumulator path), and its router cleared every
+violation in four passes (5,875, 829, 11 and then 0 left). Its row above
+comes from that run.
 
 The sequencer unit's first run, at 45% utilization and a placement density
 of 0.60, left about 10,800 router violations after the first pass and was

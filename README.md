@@ -26,11 +26,14 @@ loops through the correction coefficients and the analog delay trims.
 ## Release
 
 This is release 1.0. Every feature of the requirements is in both builds
-(pair mode in the large build only), the three requirement targets are met in
-simulation, both full-size builds meet timing at 575 MHz before placement, and
-every unit has been through layout. The measured results below name the make
-target of each figure, and the known issues at the end list each missed
-figure and everything that was not run.
+(pair mode in the large build only), and the three requirement targets are met
+in simulation. Both full-size builds meet 575 MHz before placement, and every
+unit of the small build, laid out one by one at the sizes given below, meets
+setup and hold at both corners with every net routed and no DRC violation.
+The statistics engine and qualifier were laid out from the release sources,
+the other four units from sources a few small changes older (see the known
+issues). Each figure below names the make target that measured it, and the
+known issues at the end list what was not run.
 
 ## Builds
 
@@ -140,7 +143,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +142.2 / +101.3 ps | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +631.5 / +575.6 ps, crossings +513.1 / +530.8 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 / +168.6 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted | `make pnr` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 / +168.6 / +9.6 / +65.9 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted (four units from slightly older sources, see the known issues) | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
@@ -161,13 +164,20 @@ The test plan and its cover points are in `doc/verification.rst`.
 Open items, each with its reason. Tests that fail and may land are listed in
 `dv/known_issues.txt`.
 
-- Two calibration units have no layout result. The qualifier is laid out
-  (WC setup +168.6 ps, hold +47.8 ps, no DRC). The statistics engine of one
-  group, at two lanes per channel, was still in detailed routing when the
-  run had to stop, and the sequencer with its update datapath and trim
-  controller, at two lanes per channel, was killed in detailed routing when
-  the machine ran out of memory. Hold and the fast corner of these two units
-  are therefore unmeasured.
+- Four unit layouts predate small RTL changes and were not run again. The
+  sequencer unit was laid out before the release review's fixes to the
+  sequencer, the skew step limit and the trim controller (a few dozen
+  flops). The channel, register block and alignment units were laid out
+  before TUSER.ALIGN was cleared on disabled channels, the SKEW_AVERAGE
+  reset value changed and the timebase began announcing frame boundaries a
+  cycle ahead for the trim bus. `make synth` on the release sources meets
+  every clock with the margins above.
+- When ENABLE falls while a set's update is running, the update still
+  finishes, and the gear logic can shift a gear then. The CAL_STATUS gear
+  fields can therefore change in IDLE for up to about 500 cycles after
+  ENABLE falls. The window itself is dropped with no offer, trim move or
+  count, as specified. This was found by reading the RTL and has not been
+  shown in simulation.
 - Gate level covers one chip of the small build, without delays and on few
   seeds. Of the alignment's error paths only an acknowledge timeout with its
   retry, and a missing and a late SYSREF edge after lock, run there. The
@@ -183,18 +193,18 @@ Open items, each with its reason. Tests that fail and may land are listed in
   down.
 - The long pair-mode run that shows the 25-bit index at P = 2^24
   (`RSL_LONG=1`, `test_pair_mode.test_pair_index_25_bits`) has not passed.
-  Its one complete run locked and ran 3.1 million cycles in 1 h 56 min on a
-  busy machine, then failed in the testbench itself, which waited for the
-  sampling cycle twice. That error is fixed but the run has not been repeated.
+  Its one complete run reached its final sampling step after 3.1 million
+  cycles and 1 h 56 min on a busy machine, then failed in the testbench
+  itself, which waited for the sampling cycle twice. That error is fixed but the run has not been repeated.
   The formal proof of the merge covers every legal P.
 - The coefficient-offer select in `rsl_top` is checked by assertions in
   simulation only, not in a proof, and the proof of the sequencer's offers
-  cuts the update datapath.
+  cuts the update datapath and frees the settle counter.
 - The elastic buffer proof is bounded (depth 32 with resets, 52 without);
   unbounded induction did not converge.
 - Calibration is 71% of the area of the small build and 73% of the large.
   The update unit's 96-bit sums and the qualifier's wide adder and multiplier
   look larger than a once-per-window job needs, and have not been reduced.
 - `make units` uses the experimental `--keep-hierarchy` option of
-  `read_slang`, and its total area is 1.7% (small) and 0.9% (large) above the
+  `read_slang`, and its total area is 1.6% (small) and 0.8% (large) above the
   flat netlist.
