@@ -178,6 +178,13 @@ Open items, each with its reason. Tests that fail and may land are listed in
   ENABLE falls. The window itself is dropped with no offer, trim move or
   count, as specified. This was found by reading the RTL and has not been
   shown in simulation.
+- The interface specification leaves five outcomes open that the
+  top-level collision tests accept within a range: the alignment's outcome
+  when an enabled channel's ADC reset comes after the divider-reset request
+  (the RTL enters ERROR with cause START_LATE), the cycle in which
+  TUSER.ALIGN clears after ALIGN_START from LOCKED, the exact rise of a
+  request delayed by a high acknowledge, the cycle of the second
+  CAL_IRQ_TRIM_TIMEOUT, and the cycle in which a window's events fire.
 - Gate level covers one chip of the small build, without delays and on few
   seeds. Of the alignment's error paths only an acknowledge timeout with its
   retry, and a missing and a late SYSREF edge after lock, run there. The
