@@ -24,6 +24,8 @@ class TiAdc:
     s*Ts + delay + skew[k] + trim[k]*25 fs. In instant mode the code is (s + instant_base) mod 4096
     as a 12-bit word, which lets a test identify every sample after any loss or restart. In pair
     mode the front end moves the second channel of a pair by half a sample, which is delay = Ts/2.
+    With bandwidths given, each tone reaches sub-ADC k through 1 / (1 + j f / B_k), taken as an
+    amplitude and a phase at the tone frequency, so the instants stay exact.
     """
 
     lanes: int
@@ -39,18 +41,39 @@ class TiAdc:
     instant_base: int = 0
     delay: float = 0.0  # seconds added to every instant
     first_sample: int = 0  # channel sample of lane 0 of word 0
+    bandwidths: np.ndarray | None = None  # Hz, first-order front end per sub-ADC, None for none
 
     def __post_init__(self):
         self.offsets = np.zeros(self.lanes) if self.offsets is None else np.asarray(self.offsets, dtype=float)
         self.gains = np.ones(self.lanes) if self.gains is None else np.asarray(self.gains, dtype=float)
         self.skews = np.zeros(self.lanes) if self.skews is None else np.asarray(self.skews, dtype=float)
         self.trims = np.zeros(self.lanes) if self.trims is None else np.asarray(self.trims, dtype=float)
+        if self.bandwidths is not None:
+            self.bandwidths = np.asarray(self.bandwidths, dtype=float)
         self.rng = np.random.default_rng(self.seed)
         self.next_word = 0
 
     def instants(self, first_word, count):
         sample = (np.arange(first_word, first_word + count, dtype=np.int64)[:, None] * self.lanes) + np.arange(self.lanes) + self.first_sample
         return sample, sample / self.sample_rate + self.delay + self.skews + self.trims * TRIM_STEP
+
+    def input_at(self, time):
+        """Sum of the tones at the given instants, seen through each sub-ADC's front end."""
+        value = np.zeros(time.shape)
+        for tone in self.tones:
+            if self.bandwidths is None:
+                value += tone.amplitude * np.sin(2 * np.pi * tone.frequency * time + tone.phase)
+            else:
+                response = front_end(tone.frequency, self.bandwidths)
+                value += tone.amplitude * np.abs(response) * np.sin(2 * np.pi * tone.frequency * time + tone.phase + np.angle(response))
+        return value
+
+    def values(self, count):
+        """The next count words before noise, rounding and clipping, as floats of shape (count, L)."""
+        first = self.next_word
+        self.next_word += count
+        _, time = self.instants(first, count)
+        return self.input_at(time) * self.gains + self.offsets
 
     def words(self, count):
         """The next count words as (codes, overrange), each of shape (count, L)."""
@@ -62,15 +85,17 @@ class TiAdc:
             codes = np.where(codes >= 2048, codes - 4096, codes)
             return codes.astype(np.int64), np.zeros(codes.shape, dtype=bool)
 
-        value = np.zeros(time.shape)
-        for tone in self.tones:
-            value += tone.amplitude * np.sin(2 * np.pi * tone.frequency * time + tone.phase)
-        value = value * self.gains + self.offsets
+        value = self.input_at(time) * self.gains + self.offsets
         if self.noise:
             value += self.rng.normal(0.0, self.noise, value.shape)
         codes = np.floor(value + 0.5).astype(np.int64)
         over = (codes < CODE_MIN) | (codes > CODE_MAX)
         return np.clip(codes, CODE_MIN, CODE_MAX), over
+
+
+def front_end(frequency, bandwidth):
+    """Response of a first-order front end, 1 / (1 + j f / B)."""
+    return 1.0 / (1.0 + 1j * frequency / np.asarray(bandwidth, dtype=float))
 
 
 def spur_levels(samples, lanes, frequency_bin):
