@@ -1,0 +1,268 @@
+"""Bandwidth mismatch in the reference model: front end, tap arithmetic, ideal reach and statistics."""
+
+import numpy as np
+import pytest
+
+from model import analog
+from model import bandwidth as bw
+from model import cal_model as cm
+
+BUILDS = ("small",)
+
+FS = 2.3e9
+LANES = 4
+SPUR_TARGET = -75.0
+SPREAD_THRESHOLD = 1 / 16
+
+
+def coherent(fraction, count):
+    return round(fraction * count) / count
+
+
+# Front end
+
+def test_no_bandwidth_leaves_the_codes_alone():
+    rng = np.random.default_rng(4)
+    tones = [analog.Tone(700.0, 0.2087 * FS, 0.3), analog.Tone(900.0, 0.47 * FS, 1.1)]
+    offsets, gains, skews = rng.uniform(-32, 32, LANES), 1 + rng.uniform(-0.02, 0.02, LANES), rng.uniform(-2e-12, 2e-12, LANES)
+    adc = analog.TiAdc(LANES, FS, tones, offsets=offsets, gains=gains, skews=skews, first_sample=3)
+    codes, _ = adc.words(500)
+
+    # Plain sum of sines at the skewed instants, rounded
+    sample = np.arange(500)[:, None] * LANES + np.arange(LANES) + 3
+    time = sample / FS + skews
+    value = sum(t.amplitude * np.sin(2 * np.pi * t.frequency * time + t.phase) for t in tones) * gains + offsets
+    assert np.array_equal(codes, np.clip(np.floor(value + 0.5), -2048, 2047).astype(np.int64))
+
+    # Equal front ends only filter the input, so no image appears
+    count = 1 << 14
+    frequency = coherent(0.3131, count) * FS
+    same = analog.TiAdc(LANES, FS, [analog.Tone(1800.0, frequency)], bandwidths=np.full(LANES, 2 * FS))
+    levels = analog.spur_levels(same.values(count // LANES), LANES, round(0.3131 * count))
+    assert max(levels.values()) < -200
+
+
+@pytest.mark.parametrize("fraction", [0.0913, 0.3131, 0.4787])
+def test_front_end_images_match_the_response(fraction):
+    count = 1 << 14
+    frequency_bin = round(fraction * count)
+    frequency = frequency_bin / count * FS
+    bandwidths = bw.bandwidth_pattern("random", LANES, FS, seed=3)
+    adc = analog.TiAdc(LANES, FS, [analog.Tone(1800.0, frequency, 0.4)], bandwidths=bandwidths)
+    measured = max(analog.spur_levels(adc.values(count // LANES), LANES, frequency_bin).values())
+    channel = bw.Channel(LANES, FS, np.zeros(LANES), np.ones(LANES), np.zeros(LANES), bandwidths, np.zeros(LANES))
+    expected = bw.tone_images(channel, [(1800.0, frequency / FS)])[0]
+    assert abs(measured - expected) < 0.1, (measured, expected)
+
+
+# Tap arithmetic
+
+def test_tap_at_zero_is_the_present_correction():
+    rng = np.random.default_rng(8)
+    codes = rng.integers(-2048, 2048, 4000)
+    offsets = rng.integers(cm.OFFSET_MIN, cm.OFFSET_MAX + 1, 4000)
+    gains = rng.integers(0, cm.GAIN_MAX + 1, 4000)
+    links = rng.random(4000) > 0.01
+    assert np.array_equal(bw.correct_tap(codes, offsets, gains, 0, links), cm.correct(codes, offsets, gains))
+    assert np.array_equal(bw.correct_tap(codes, offsets, cm.GAIN_UNITY, 0), cm.correct(codes, offsets, cm.GAIN_UNITY))
+
+
+def test_tap_against_plain_integers():
+    rng = np.random.default_rng(9)
+    count = 3000
+    codes = rng.integers(-2048, 2048, count)
+    offsets = rng.integers(cm.OFFSET_MIN, cm.OFFSET_MAX + 1, count)
+    gains = rng.integers(0, cm.GAIN_MAX + 1, count)
+    taps = rng.integers(bw.TAP_MIN, bw.TAP_MAX + 1, count)
+    links = rng.random(count) > 0.05
+    got = bw.correct_tap(codes, offsets, gains, taps, links)
+
+    for n in range(count):
+        x, o, g, s = (int(v[n]) for v in (codes, offsets, gains, taps))
+        whole = 0 < n < count - 1 and links[n - 1] and links[n]
+        d = int(codes[n - 1]) - 2 * x + int(codes[n + 1]) if whole else 0
+        h = (g * s + 8192) >> 14
+        z = ((((4 * x - o) * g) << 2) + h * d + 8192) >> 14
+        assert got[n] == min(max(z, -32768), 32767), n
+
+
+def test_unity_tap_scale():
+    # With unity gain and s = 2^16, that is 1/4, the output is 16 * (x[n-1] + 2 x[n] + x[n+1]) / 4
+    codes = np.array([0, 100, -40, 8, 0])
+    got = bw.correct_tap(codes, 0, cm.GAIN_UNITY, 1 << 16)
+    assert list(got[1:-1]) == [4 * (0 + 200 - 40), 4 * (100 - 80 + 8), 4 * (-40 + 16 + 0)]
+
+
+def test_sample_without_a_neighbour_takes_no_tap_term():
+    lanes = 4
+    flags = [True, True, False, True]
+    links = bw.beat_links(flags, lanes)
+    assert list(np.flatnonzero(~links)) == [7, 15]
+    codes = np.array([5, -300, 77, 1200, -900, 14, 650, -2048, 2047, -5, 300, -77, 900, -1200, 0, 333])
+    got = bw.correct_tap(codes, 5, 17000, 900, links)
+    plain = cm.correct(codes, 5, 17000)
+    assert np.array_equal(np.flatnonzero(got == plain), [0, 7, 8, 15])
+
+
+def test_lag2_window_against_loops():
+    rng = np.random.default_rng(12)
+    log2n, start = 10, 4 * 21 + 1
+    y = rng.integers(-32768, 32768, start + LANES * 1024 + LANES)
+    ovr = rng.random(len(y)) < 0.01
+    got = bw.lag2_stats(y, ovr, start, log2n, LANES)
+    weight = cm.taper_weights(log2n)
+    for k in range(LANES):
+        total = square = product = flags = 0
+        for t in range(start, start + LANES * 1024):
+            if t % LANES != k:
+                continue
+            u = (int(weight[(t - start) // LANES]) * int(y[t]) + 32768) >> 16
+            total += u
+            square += u * int(y[t])
+            product += u * int(y[t + 2])
+            flags += int(ovr[t])
+        assert (got.total[k], got.square[k], got.product[k], got.ovr[k]) == (total, square, product, flags)
+
+
+# Ideal reach
+
+def test_ideal_reach_at_the_corner():
+    bandwidths = bw.bandwidth_pattern("alternating", LANES, FS, bw.TARGET_CORNER)
+    with_tap = bw.ideal_fit(FS, bandwidths, True, quantize=True)
+    without = bw.ideal_fit(FS, bandwidths, False)
+    assert with_tap.worst <= SPUR_TARGET
+    assert without.worst > SPUR_TARGET
+    assert abs(with_tap.worst + 78.1) < 0.3 and abs(without.worst + 69.0) < 0.3
+
+    # The wide sub-ADCs take a positive tap, about 31 codes either way
+    assert list(np.sign(with_tap.taps)) == [-1, 1, -1, 1]
+    assert np.allclose(np.abs(with_tap.taps) * (1 << bw.TAP_FRAC), 31)
+
+    random = [bw.ideal_fit(FS, bw.bandwidth_pattern("random", LANES, FS, bw.TARGET_CORNER, seed), True, quantize=True).worst for seed in range(3)]
+    assert max(random) <= SPUR_TARGET
+
+
+# Worst image with the tap, then with gain and delay alone, over eight seeds for the random pattern
+REACH = {
+    ("small", bw.TARGET_CORNER, "alternating"): (-78.1, -69.0),
+    ("small", bw.TARGET_CORNER, "random"): (-81.4, -72.6),
+    ("large", bw.TARGET_CORNER, "alternating"): (-78.1, -69.0),
+    ("large", bw.TARGET_CORNER, "random"): (-83.2, -74.3),
+    ("small", bw.RECORD_CORNER, "alternating"): (-67.1, -58.4),
+    ("small", bw.RECORD_CORNER, "random"): (-70.7, -62.0),
+    ("large", bw.RECORD_CORNER, "alternating"): (-67.1, -58.4),
+    ("large", bw.RECORD_CORNER, "random"): (-72.3, -63.7),
+}
+
+
+@pytest.mark.parametrize("build, corner, kind", list(REACH))
+def test_ideal_reach_table(build, corner, kind):
+    lanes = LANES if build == "small" else 8
+    rate = 575e6 * lanes
+    seeds = [0] if kind == "alternating" else range(8)
+    with_tap, without = [], []
+    for seed in seeds:
+        bandwidths = bw.bandwidth_pattern(kind, lanes, rate, corner, seed)
+        with_tap.append(bw.ideal_fit(rate, bandwidths, True, quantize=True).worst)
+        without.append(bw.ideal_fit(rate, bandwidths, False).worst)
+    print(f"{build} {corner} {kind}: {max(with_tap):.1f} dBc with the tap, {max(without):.1f} dBc without")
+    assert max(with_tap) < max(without) - 8
+    assert abs(max(with_tap) - REACH[build, corner, kind][0]) < 0.3
+    assert abs(max(without) - REACH[build, corner, kind][1]) < 0.3
+    if corner == bw.TARGET_CORNER:
+        assert max(with_tap) <= SPUR_TARGET
+
+
+def test_fitted_tap_on_codes():
+    # The bit-exact tap with the fitted codes leaves the image that the response predicts
+    count = 1 << 14
+    frequency_bin = round(0.4787 * count)
+    frequency = frequency_bin / count * FS
+    bandwidths = bw.bandwidth_pattern("alternating", LANES, FS, bw.TARGET_CORNER)
+    fit = bw.ideal_fit(FS, bandwidths, True, quantize=True)
+    trims = fit.delays / analog.TRIM_STEP
+    adc = analog.TiAdc(LANES, FS, [analog.Tone(1800.0, frequency, 0.2)], bandwidths=bandwidths, trims=trims, noise=0.5, seed=5)
+    codes, _ = adc.words(count // LANES + 2)
+    gains = np.round(fit.gains * cm.GAIN_UNITY).astype(np.int64)
+    taps = np.round(fit.taps * (1 << bw.TAP_FRAC)).astype(np.int64)
+    z = bw.correct_tap(codes.reshape(-1), 0, np.tile(gains, count // LANES + 2), np.tile(taps, count // LANES + 2))
+    measured = max(analog.spur_levels(z[4 : count + 4], LANES, frequency_bin).values())
+    assert measured <= SPUR_TARGET
+    plain = cm.correct(codes.reshape(-1), 0, cm.GAIN_UNITY)
+    assert max(analog.spur_levels(plain[4 : count + 4], LANES, frequency_bin).values()) > measured + 5
+
+
+# Sensitivity of the statistics
+
+def test_tilt_cancels_gain_and_skew():
+    table = bw.sensitivity(bw.Channel.nominal(LANES, FS), bw.multi_tone())
+    tilt = table["TILT"]
+    scale = np.abs(tilt["bandwidth"]).max()
+    assert np.abs(tilt["gain"]).max() < 1e-6 * scale
+    assert np.abs(tilt["skew"]).max() < 1e-6 * scale
+    assert np.abs(tilt["offset"]).max() < 1e-6 * scale
+
+    # The small build sees only the alternating part of the bandwidths
+    assert np.allclose(tilt["bandwidth"], tilt["bandwidth"][0] * np.array([1, -1, 1, -1]))
+    assert tilt["bandwidth"][0] > 0
+
+    # The lag-2 product alone carries first-order gain and skew terms
+    assert abs(table["L2"]["gain"][0]) > 10 * scale and abs(table["L2"]["skew"][0]) > 10 * scale
+
+
+def test_tilt_keeps_skew_terms_on_the_large_build():
+    table = bw.sensitivity(bw.Channel.nominal(8, 4.6e9), bw.multi_tone(), relative=range(8))
+    skew = table["TILT"]["skew"]
+    assert skew[2] > 0 and skew[6] < 0 and abs(skew[2] + skew[6]) < 1e-6 * abs(skew[2])
+
+
+# Equal tones: TILT change per 16 tap codes (1e-4 of the power), taps at balance, worst image at
+# balance with the tap and without it
+BALANCE = {
+    "target": (bw.MULTI_TONES, -0.038, 158, -60.6, -68.9),
+    "five": ((0.02, 0.1337, 0.2087, 0.3413, 0.48), -0.018, 351, -51.9, -68.8),
+    "six": ((0.0413, 0.1087, 0.1913, 0.2913, 0.3587, 0.4587), 0.056, -46, -63.4, -69.9),
+    "upper": ((0.27, 0.31, 0.34, 0.41, 0.45, 0.48), -0.289, 55, -83.0, -73.9),
+}
+
+
+@pytest.mark.parametrize("name", list(BALANCE))
+def test_balance_of_the_lag2_loop(name):
+    fractions, slope, taps, images, plain = BALANCE[name]
+    tones = bw.multi_tone(fractions)
+    sensitivity = bw.sensitivity(bw.Channel.nominal(LANES, FS), tones)["TILT"]["tap"][0] * 1e4
+    channel = bw.Channel.nominal(LANES, FS)
+    channel.bandwidths = bw.bandwidth_pattern("alternating", LANES, FS, bw.TARGET_CORNER)
+    with_tap = bw.balance(channel, tones, True)
+    without = bw.balance(channel, tones, False)
+    codes = with_tap.taps * (1 << bw.TAP_FRAC)
+    print(f"{name}: {sensitivity:.3f}, taps {codes[1]:.1f}, {bw.tone_images(with_tap, tones).max():.1f} dBc, {bw.tone_images(without, tones).max():.1f} dBc")
+    assert abs(sensitivity - slope) < 0.001
+    assert np.allclose(codes, taps * np.array([-1, 1, -1, 1]), atol=1)
+    assert abs(bw.tone_images(with_tap, tones).max() - images) < 0.3
+    assert abs(bw.tone_images(without, tones).max() - plain) < 0.3
+
+
+# Spread gate
+
+def window_spread(fractions, amplitude):
+    count = 1 << 10
+    adc = analog.TiAdc(LANES, FS, [analog.Tone(amplitude, f * FS, 0.3 + f) for f in fractions], noise=0.5, seed=2)
+    codes, over = adc.words(count + 2)
+    y = cm.correct(codes.reshape(-1), 0, cm.GAIN_UNITY)
+    adjacent = cm.window_stats(y, over.reshape(-1), 0, 10, LANES, cm.ADJACENT)
+    lag2 = bw.lag2_stats(y, over.reshape(-1), 0, 10, LANES)
+    rho1 = sum(adjacent.product) / sum(adjacent.square)
+    rho2 = sum(lag2.product) / sum(lag2.square)
+    return rho2 - 2 * rho1**2 + 1
+
+
+@pytest.mark.parametrize("fraction", [0.02, 5 / 24, 0.2475, 0.26, 0.48])
+def test_spread_of_one_tone(fraction):
+    assert bw.spread(bw.Channel.nominal(LANES, FS), [(bw.PEAK, fraction)]) == pytest.approx(0, abs=1e-12)
+    assert abs(window_spread([fraction], bw.PEAK)) < SPREAD_THRESHOLD / 16
+
+
+def test_spread_of_many_tones():
+    assert bw.spread(bw.Channel.nominal(LANES, FS), bw.multi_tone()) > 16 * SPREAD_THRESHOLD
+    assert window_spread(bw.MULTI_TONES, bw.PEAK / len(bw.MULTI_TONES)) > 16 * SPREAD_THRESHOLD
