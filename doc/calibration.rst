@@ -936,3 +936,225 @@ tone (fs)           rectangular (dBc)  taper (dBc)
 ``dv/tests/test_cal_model.py`` repeats a subset of these runs, the
 frame-locked tone comparison, clipping and tracking, and checks the update
 rules, the qualifier band and the statistics against plain loops.
+
+Bandwidth mismatch
+------------------
+
+Each sub-ADC's front end has its own bandwidth, so its gain and phase differ
+from its neighbours' by amounts that grow with frequency. The gain loop takes
+out the gain at the frequencies that carry the power, and the trims take out
+the delay, which is the first-order part of the phase. What is left is a gain
+error that rises with frequency and a small cubic phase error. We plan to
+correct the gain part with one symmetric three-tap filter per sub-ADC and a
+fourth sign-sign loop. The corrector is not yet in the RTL. This section
+gives the reference model work that must come before it: the front-end
+model, the reach of the corrector, the tap's arithmetic and the statistics.
+The model is ``dv/model/bandwidth.py``.
+
+Front-end model
+~~~~~~~~~~~~~~~
+
+The analog model takes an optional bandwidth B_k per sub-ADC. Each tone
+reaches sub-ADC k through H_k(f) = 1 / (1 + j f / B_k), applied as an
+amplitude and a phase at the tone's frequency, so the sampling instants stay
+exact. Without bandwidths the model returns the same codes as before, and
+``test_cal_model`` and ``test_cal_spurs.test_loop_bit_exact`` (small build)
+passed unchanged.
+
+A corner (B, m) gives sub-ADC k the bandwidth B (1 + u_k), with B given as
+a multiple of the channel's sample rate fs. In the random pattern u_k is uniform
+in +-m on a fixed seed. In the alternating pattern u_k is -m for even k and
++m for odd k, so every other sub-ADC is wide. The target corner is B = 2 fs
+with m = 1%.
+
+Ideal reach
+~~~~~~~~~~~
+
+Before any loop we asked how far one gain, one delay and one tap per sub-ADC
+can go at best. For a tone at f, sub-ADC k delivers E_k(f) e^(j 2 pi f n/fs),
+where E_k holds its front end, gain, delay and tap (the tap reads the
+neighbours through their own front ends). The image m of the tone is the
+m-th DFT coefficient of E_0 .. E_(L-1) over the 0-th. ``ideal_fit()`` finds
+the coefficients that minimise the squared images over 93 frequencies from
+0.02 to 0.48 fs. The taps are held at zero mean, because a common tap shapes
+the channel and makes no image. The taps are then rounded to their 12-bit
+codes, while the gains and delays are kept exact.
+
+The table gives the worst image over the band. The random rows are the worst
+of eight seeds. ``make test`` measures every entry
+(``test_cal_bandwidth.test_ideal_reach_table``).
+
+====== ============ ============ ============== ====================
+build  corner       pattern      with tap (dBc) gain and delay (dBc)
+====== ============ ============ ============== ====================
+small  2 fs, 1%     alternating  -78.1          -69.0
+small  2 fs, 1%     random       -81.4          -72.6
+large  2 fs, 1%     alternating  -78.1          -69.0
+large  2 fs, 1%     random       -83.2          -74.3
+small  1.5 fs, 2%   alternating  -67.1          -58.4
+small  1.5 fs, 2%   random       -70.7          -62.0
+large  1.5 fs, 2%   alternating  -67.1          -58.4
+large  1.5 fs, 2%   random       -72.3          -63.7
+====== ============ ============ ============== ====================
+
+In the alternating pattern the worst image is always the one near 0.48 fs.
+At the target corner the best fit leaves 3.1 dB to the -75 dBc target, and
+the loop's estimate and dither must fit in that margin. The fitted taps are
++-31 codes, positive on the wide sub-ADCs. At 1.5 fs and 2% no setting of the
+three coefficients reaches -75 dBc. With the fitted codes applied to 0.5 LSB
+rms noisy codes by the bit-exact tap, the image of a tone at 0.4787 fs stays
+below -75 dBc (``test_cal_bandwidth.test_fitted_tap_on_codes``).
+
+Tap arithmetic
+~~~~~~~~~~~~~~
+
+The tap works on the raw 12-bit samples x in sample order, ahead of the
+offset and gain, so every output depends only on the coefficient set of its
+own sub-ADC. In real terms it is
+z[n] = g_k ((4x[n] - o_k) + s_k (4x[n-1] - 8x[n] + 4x[n+1])). The tap
+coefficient s_k is a 12-bit signed code, worth code / 2^18, so it spans
++-0.0078 in steps of 3.8e-6. The bit-exact form is::
+
+    h_k  = (g_k * s_k + 2^13) >>> 14            once per coefficient set
+    d[n] = x[n-1] - 2 x[n] + x[n+1]             0 without both neighbours
+    z[n] = sat16(((((4 x[n] - o_k) * g_k) << 2) + h_k * d[n] + 2^13) >>> 14)
+
+With s_k = 0, h_k is 0 and z[n] equals the present correction exactly, for
+every offset and gain. The sample is rounded once. We fold the gain into the
+tap coefficient to keep the multipliers narrow. Applying g_k to the exact
+sum would need a 31 x 17 product per sample, while the folded form keeps
+today's 15 x 17 product and adds one 14 x 14 product (h_k by d[n]). The
+price is a rounding of h_k by up to half a code once per set, so the step of
+the tap follows the gain. h_k belongs to the coefficient set, so it is formed
+when the set is offered and swaps with o_k and g_k at the data frame marker.
+d[n] and h_k fit in 14 bits signed, and the sum before the shift in 33 bits. For example,
+with unity gain and s = 2^16 (a quarter), z[n] = 4 (x[n-1] + 2 x[n] + x[n+1]).
+
+A sample takes d[n] = 0 unless both neighbours are samples of the same run.
+Every beat carries a flag that is set when the beat follows the previous one
+in the same run. Samples within a beat are always neighbours. Lane 0 takes
+lane L-1 of the previous beat only when its own beat's flag is set, and lane
+L-1 takes lane 0 of the next beat only when that beat's flag is set.
+``correct_tap()`` and ``beat_links()`` follow these rules, and
+``test_cal_bandwidth.test_tap_against_plain_integers`` checks them with
+per-sample coefficient sets and random breaks.
+
+Lag-2 window
+~~~~~~~~~~~~
+
+The planned window kind accumulates SUM_k and SQ_k as the adjacent window
+does, and L2_k = sum u_k[n] * v_k[n], where v_k[n] is the sample two places
+after y_k[n] in sample order. The window reads two samples past its end.
+``lag2_stats()`` gives it in the layout of ``window_stats()``, and L2_k needs
+the width of ADJ_k.
+
+Sensitivity
+~~~~~~~~~~~
+
+We expanded every statistic around an ideal channel on the small build, with
+front ends at 2 fs and the target input of seven equal tones at 0.02,
+0.0917, 0.1663, 0.2087, 0.3131, 0.4113 and 0.48 fs that add up to -1 dBFS.
+Each entry is the change of a statistic of sub-ADC k per unit error of
+sub-ADC k+j, for j = 0, 1, 2, 3, from central differences of the expected
+values (an infinite window). SUM, ALT and PS are in LSB, and the quadratic
+statistics are in units of 1e-4 of the mean power SQ. The units of error are
+1 LSB of offset, 1% of gain, 1 ps of skew, 1% of bandwidth and 16 codes of
+tap.
+
+===== ========== ================ ================ ========================== ==========================
+stat  offset     gain             skew             bandwidth                  tap
+===== ========== ================ ================ ========================== ==========================
+SUM   1 0 0 0    0 0 0 0          0 0 0 0          0 0 0 0                    0 0 0 0
+ALT   0 0 0 0    0 0 0 0          0 0 0 0          0 0 0 0                    0 0 0 0
+SQ    0 0 0 0    200 0 0 0        0 0 0 0          3.89 0 0 0                 -2.28 0 0 0
+ADJ   0 0 0 0    6.59 6.59 0 0    19.8 -19.8 0 0   5.47 -7.95 0 0             0.59 0.59 0 0
+DSQ   0 0 0 0    375 0 0 0        0 0 0 0          6.52 0 0 0                 -4.16 0 0 0
+SSQ   0 0 0 0    425 0 0 0        0 0 0 0          9.04 0 0 0                 -4.96 0 0 0
+PS    2 0 0 0    0 0 0 0          0 0 0 0          0 0 0 0                    0 0 0 0
+L2    0 0 0 0    9.85 0 9.85 0    -7.38 0 7.38 0   -1.82 0 2.95 0             -0.15 0 -0.15 0
+TILT  0 0 0 0    0 0 0 0          0 0 0 0          0.376 -0.376 0.376 -0.376  -0.038 0.038 -0.038 0.038
+===== ========== ================ ================ ========================== ==========================
+
+The quadratic statistics see no offset to first order because the input has
+no DC, and ALT sees nothing away from the band centres. A bandwidth error
+acts on SQ and ADJ like a small gain and skew error, which the gain and
+skew loops take up. Only L2 is left for the bandwidth loop, but L2 alone
+carries gain and skew terms as large as its bandwidth term or larger (9.85
+per 1% of gain and 7.38 per ps against 1.82 and 2.95 per 1% of bandwidth).
+
+We cancel them the way the skew rule does. With P the mean SQ_j and C the
+mean L2_j of the window::
+
+    Q_j    = 2 P * L2_j - C * (SQ_j + SQ_(j+2))
+    TILT_k = (Q_(k-2) + Q_k) / (2 P)
+
+Q_j has no first-order gain term, and the two lag-2 pairs that contain
+sub-ADC k cancel its own skew. On the small build sub-ADCs k-2 and k+2 are
+the same, so every first-order skew term cancels. On the large build TILT_k
+keeps a term of 14.8e-4 per ps from sub-ADC k+2, and the opposite from
+sub-ADC k-2. On the small build TILT_k sees only the alternating part of the
+bandwidths, because sub-ADCs 0 and 2 enter every TILT_k alike. With this
+input a wide sub-ADC raises its TILT_k and a positive tap lowers it, so the
+loop would raise s_k while TILT_k is above the set mean.
+``test_cal_bandwidth.test_tilt_cancels_gain_and_skew`` and
+``test_tilt_keeps_skew_terms_on_the_large_build`` check these signs.
+
+Balance of the lag-2 loop
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sign-sign loops settle where every statistic equals its set mean, so we
+solved for the gains, trims and taps at which SQ_k, the skew rule's spacings
+and TILT_k are all level (``balance()``), and read the images of the tones
+there. The bandwidths are the alternating pattern at the target corner, and
+every input is a set of equal tones at -1 dBFS in all. The taps column gives
+the tap of the wide sub-ADCs, and the narrow ones take the opposite. The
+ideal tap is +31 codes. ``make test`` measures every row
+(``test_cal_bandwidth.test_balance_of_the_lag2_loop``).
+
+=========================================== ============= ========== ============= ==============
+tones (fs)                                  TILT per tap  taps       with tap      without tap
+                                                          (codes)    (dBc)         (dBc)
+=========================================== ============= ========== ============= ==============
+target set above                            -0.038        +158       -60.6         -68.9
+0.02, 0.1337, 0.2087, 0.3413, 0.48          -0.018        +351       -51.9         -68.8
+0.0413, 0.1087, 0.1913, 0.2913, 0.3587,     +0.056        -46        -63.4         -69.9
+0.4587
+0.27, 0.31, 0.34, 0.41, 0.45, 0.48          -0.289        +55        -83.0         -73.9
+=========================================== ============= ========== ============= ==============
+
+The lag-2 statistic does not do the job on the target input. Its balance puts
+the taps five times too high and leaves images 8 dB worse than no tap at
+all. On the third input the tap's sign in TILT_k is reversed, so a loop with
+a fixed sign would run s_k to its clamp. The reason is that once the gain and
+skew loops have levelled SQ_k and the spacings, any statistic built from
+lags 0 to 2 differs between sub-ADCs only through L2_k. The loop then zeroes the residual
+gain error weighted by cos(4 pi f/fs) over the input spectrum. That weight is
+positive near DC and fs/2 and negative near fs/4, so its balance with the tap
+depends on where the tones fall. The images need the residual small at every
+tone, which a weighting that follows the tap's own shape sin^2(pi f/fs)
+would give. That shape needs the lag-1 product of a sub-ADC with itself,
+which no window can form. We therefore do not fix TILT_k as the bandwidth
+statistic, and the RTL should not be started on it. A statistic from more
+lags, or a loop that measures the images directly, has not been modelled.
+No sign-sign prototype of the fourth loop was run.
+
+Spread gate
+~~~~~~~~~~~
+
+With one tone the taps and the gain trade off at that one frequency, so the
+loop must not move. We measure the spread of the set's spectrum as::
+
+    sigma = rho2 - (2 rho1^2 - 1)
+
+where rho1 = sum ADJ_j / sum SQ_j of the adjacent window and
+rho2 = sum L2_j / sum SQ_j of the lag-2 window. Each ratio is taken within
+its own window, so a change of power between the windows cancels. Since
+cos 2x = 2 cos^2 x - 1, sigma is twice the variance of cos(2 pi f/fs) over
+the spectrum, so it is zero for one tone and at most 2. The target input
+gives sigma = 1.09. Single tones at 0.02, 5/24, 0.2475, 0.26 and 0.48 fs give
+less than 1/256 in the bit-exact windows with 0.5 LSB rms noise
+(``test_cal_bandwidth.test_spread_of_one_tone`` and
+``test_spread_of_many_tones``). A threshold of 1/16 separates the two with a
+wide margin. A dead zone, if one is used, must scale with the power P^2 and
+never with the mean lag-2 product C, which is near zero or negative for
+many inputs (for one tone at 0.26 fs it is -0.99 of the power).

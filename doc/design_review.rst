@@ -20,6 +20,11 @@ specification (States, Collisions and the trim load handshake). Most of them
 changed the specifications only. R6-11 also changed the sequencer, and
 R6-16 to R6-18 the trim controller.
 
+Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
+corrector before any of its design. The corrector is not yet built, so
+their fixes stand in the calibration specification (Bandwidth mismatch) and
+the reference model, and the tests that need the RTL are not written yet.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 32 8 32 24
@@ -558,3 +563,68 @@ R6-16 to R6-18 the trim controller.
        acknowledges.
      - unit tests ``test_trim_ctrl.stuck_acknowledge_outside_pair`` and
        ``pair_drop_when_blocked``
+   * - 16
+     - The planned estimate (ADJ_(k-1) + ADJ_k) / SQ_k is levelled by the
+       gain and skew loops, so the bandwidth loop never moves. In a case
+       worked by hand (four tones from 0.1 to 0.4 fs, sub-ADC 0 at 0.98 of
+       1.5 fs) two trims take a false 50 fs and s_0 stays at zero. The
+       estimate is also first-order in skew and gain.
+     - high
+     - A lag-2 product from a window kind of its own, combined with SQ_k
+       so that first-order gain and skew terms cancel (TILT_k), chosen from
+       the model's sensitivity table. The model shows that TILT_k cancels
+       them on the small build only, that the sign of its tap term depends
+       on the input spectrum, and that its balance on the target input
+       leaves images 8 dB worse than no tap. The statistic is therefore
+       still open.
+     - model tests ``test_cal_bandwidth.test_tilt_cancels_gain_and_skew``,
+       ``test_tilt_keeps_skew_terms_on_the_large_build`` and
+       ``test_balance_of_the_lag2_loop``. The multi-tone closed-loop test
+       with the alternating pattern is not written, because the corrector
+       is not yet built.
+   * - 17
+     - A dead zone scaled by the mean correlation is negative for one tone
+       at 0.26 fs and tiny near fs/4. Worked by hand, s_k walks to its clamp
+       with one tone and the set never converges.
+     - high
+     - The loop updates only while the spread rho2 - (2 rho1^2 - 1) of the
+       set exceeds a threshold (zero for one tone), and any dead zone scales
+       with the power.
+     - model tests ``test_cal_bandwidth.test_spread_of_one_tone`` (0.02,
+       5/24, 0.2475, 0.26 and 0.48 fs) and ``test_spread_of_many_tones``.
+       The run of many TRACK windows at 0.2475 and 0.26 fs is not written,
+       because the corrector is not yet built.
+   * - 18
+     - Bandwidths of 1.5 fs with 2% mismatch are beyond one symmetric tap
+       and a delay. The model's best fit leaves the image near 0.48 fs at
+       -67.1 dBc in the alternating pattern.
+     - high
+     - The target corner is 2 fs with 1% mismatch, where the best fit
+       leaves -78.1 dBc against -69.0 dBc with gain and delay alone. The
+       ideal fit is computed before any loop design.
+     - model test ``test_cal_bandwidth.test_ideal_reach_table``. The
+       closed-loop figure is not measured, because the corrector is not
+       yet built.
+   * - 19
+     - Worked by hand: at a release, relock, underflow or ADC reset, lane 0
+       of the first beat would use a sample from before the flush, and tap
+       registers held while s was zero would feed stale operands once s
+       became nonzero (24 LSB of error).
+     - high
+     - A continuity flag with every beat, and a zero tap term for a
+       sample without both neighbours. The tap registers run from the offer
+       of a set with a nonzero s.
+     - model test ``test_cal_bandwidth.test_sample_without_a_neighbour_takes_no_tap_term``
+       covers the arithmetic only. The relock, ADC reset, ramp and manual
+       commit tests are not written, because the corrector is not yet
+       built.
+   * - 20
+     - Worked by hand: with the tap after the gain, the last sample of the
+       old frame would use a neighbour corrected with the new set, so a swap
+       leaks across the frame boundary.
+     - medium
+     - The tap works on the raw samples ahead of the offset and gain, so
+       each output depends only on its own sub-ADC's set.
+     - model test ``test_cal_bandwidth.test_tap_against_plain_integers``
+       (a coefficient set per sample). The manual commit test across the
+       marker is not written, because the corrector is not yet built.
