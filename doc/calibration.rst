@@ -1052,8 +1052,8 @@ Sensitivity
 ~~~~~~~~~~~
 
 We expanded every statistic around an ideal channel on the small build, with
-front ends at 2 fs and the target input of seven equal tones at 0.02,
-0.0917, 0.1663, 0.2087, 0.3131, 0.4113 and 0.48 fs that add up to -1 dBFS.
+front ends at 2 fs and the target input of seven equal tones at 0.0325,
+0.0975, 0.1771, 0.2424, 0.3083, 0.3832 and 0.48 fs that add up to -1 dBFS.
 Each entry is the change of a statistic of sub-ADC k per unit error of
 sub-ADC k+j, for j = 0, 1, 2, 3, from central differences of the expected
 values (an infinite window). SUM, ALT and PS are in LSB, and the quadratic
@@ -1061,26 +1061,26 @@ statistics are in units of 1e-4 of the mean power SQ. The units of error are
 1 LSB of offset, 1% of gain, 1 ps of skew, 1% of bandwidth and 16 codes of
 tap.
 
-===== ========== ================ ================ ========================== ==========================
-stat  offset     gain             skew             bandwidth                  tap
-===== ========== ================ ================ ========================== ==========================
-SUM   1 0 0 0    0 0 0 0          0 0 0 0          0 0 0 0                    0 0 0 0
-ALT   0 0 0 0    0 0 0 0          0 0 0 0          0 0 0 0                    0 0 0 0
-SQ    0 0 0 0    200 0 0 0        0 0 0 0          3.89 0 0 0                 -2.28 0 0 0
-ADJ   0 0 0 0    6.59 6.59 0 0    19.8 -19.8 0 0   5.47 -7.95 0 0             0.59 0.59 0 0
-DSQ   0 0 0 0    375 0 0 0        0 0 0 0          6.52 0 0 0                 -4.16 0 0 0
-SSQ   0 0 0 0    425 0 0 0        0 0 0 0          9.04 0 0 0                 -4.96 0 0 0
-PS    2 0 0 0    0 0 0 0          0 0 0 0          0 0 0 0                    0 0 0 0
-L2    0 0 0 0    9.85 0 9.85 0    -7.38 0 7.38 0   -1.82 0 2.95 0             -0.15 0 -0.15 0
-TILT  0 0 0 0    0 0 0 0          0 0 0 0          0.376 -0.376 0.376 -0.376  -0.038 0.038 -0.038 0.038
-===== ========== ================ ================ ========================== ==========================
+===== ========== ================== ================ ========================== ==========================
+stat  offset     gain               skew             bandwidth                  tap
+===== ========== ================== ================ ========================== ==========================
+SUM   1 0 0 0    0 0 0 0            0 0 0 0          0 0 0 0                    0 0 0 0
+ALT   0 0 0 0    0 0 0 0            0 0 0 0          0 0 0 0                    0 0 0 0
+SQ    0 0 0 0    200 0 0 0          0 0 0 0          3.87 0 0 0                 -2.34 0 0 0
+ADJ   0 0 0 0    4.03 4.03 0 0      22.0 -22.0 0 0   6.30 -8.58 0 0             0.557 0.557 0 0
+DSQ   0 0 0 0    364 0 0 0          0 0 0 0          6.32 0 0 0                 -4.12 0 0 0
+SSQ   0 0 0 0    436 0 0 0          0 0 0 0          9.17 0 0 0                 -5.25 0 0 0
+PS    2 0 0 0    0 0 0 0            0 0 0 0          0 0 0 0                    0 0 0 0
+L2    0 0 0 0    -0.596 0 -0.596 0  -8.75 0 8.75 0   -2.59 0 3.14 0             0.032 0 0.032 0
+TILT  0 0 0 0    0 0 0 0            0 0 0 0          0.284 -0.284 0.284 -0.284  0.025 -0.025 0.025 -0.025
+===== ========== ================== ================ ========================== ==========================
 
 The quadratic statistics see no offset to first order because the input has
 no DC, and ALT sees nothing away from the band centres. A bandwidth error
-acts on SQ and ADJ like a small gain and skew error, which the gain and
-skew loops take up. Only L2 is left for the bandwidth loop, but L2 alone
-carries gain and skew terms as large as its bandwidth term or larger (9.85
-per 1% of gain and 7.38 per ps against 1.82 and 2.95 per 1% of bandwidth).
+acts on SQ and ADJ like a small gain and skew error, which the gain and skew
+loops take up. Only L2 is left for the bandwidth loop, but L2 alone carries
+a skew term of 8.75 per ps against about 3 per 1% of bandwidth, and a gain
+term that follows the input's lag-2 correlation.
 
 We cancel them the way the skew rule does. With P the mean SQ_j and C the
 mean L2_j of the window::
@@ -1091,13 +1091,22 @@ mean L2_j of the window::
 Q_j has no first-order gain term, and the two lag-2 pairs that contain
 sub-ADC k cancel its own skew. On the small build sub-ADCs k-2 and k+2 are
 the same, so every first-order skew term cancels. On the large build TILT_k
-keeps a term of 14.8e-4 per ps from sub-ADC k+2, and the opposite from
+keeps a term of 17.5e-4 per ps from sub-ADC k+2, and the opposite from
 sub-ADC k-2. On the small build TILT_k sees only the alternating part of the
-bandwidths, because sub-ADCs 0 and 2 enter every TILT_k alike. With this
-input a wide sub-ADC raises its TILT_k and a positive tap lowers it, so the
-loop would raise s_k while TILT_k is above the set mean.
+bandwidths, because sub-ADCs 0 and 2 enter every TILT_k alike. A wide
+sub-ADC raises its TILT_k. With this input a positive tap raises it too, so
+the tap cannot cancel the bandwidth term with the right sign.
 ``test_cal_bandwidth.test_tilt_cancels_gain_and_skew`` and
-``test_tilt_keeps_skew_terms_on_the_large_build`` check these signs.
+``test_tilt_keeps_skew_terms_on_the_large_build`` check these terms.
+
+The tones are chosen so that none lies on another's image. A sub-ADC sees a
+tone at f as its alias, L f folded into half its own rate, and a tone on
+another's image has the same alias, so every loop takes the pair for a
+mismatch. For example, 0.48 fs lies on the fs/2 image of 0.02 fs, and with
+these two tones the present gain and skew loops drive the trims to 0 and 255
+in the model (``test_cal_bandwidth.test_image_pair_misleads_the_loops``). The
+multi-tone tests of this feature must use such alias-free sets, and on the
+large build the aliases are 8 f folded, which rules out more sets.
 
 Balance of the lag-2 loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1112,31 +1121,69 @@ ideal tap is +31 codes. ``make test`` measures every row
 (``test_cal_bandwidth.test_balance_of_the_lag2_loop``).
 
 =========================================== ============= ========== ============= ==============
-tones (fs)                                  TILT per tap  taps       with tap      without tap
+tones (fs)                                  TILT per tap  tap        with tap      without tap
                                                           (codes)    (dBc)         (dBc)
 =========================================== ============= ========== ============= ==============
-target set above                            -0.038        +158       -60.6         -68.9
-0.02, 0.1337, 0.2087, 0.3413, 0.48          -0.018        +351       -51.9         -68.8
-0.0413, 0.1087, 0.1913, 0.2913, 0.3587,     +0.056        -46        -63.4         -69.9
-0.4587
-0.27, 0.31, 0.34, 0.41, 0.45, 0.48          -0.289        +55        -83.0         -73.9
+target set above                            +0.025        -182       -55.0         -68.9
+0.1363, 0.1945, 0.23, 0.3223, 0.4546        -0.262        +46        -80.6         -70.5
+0.0352, 0.1569, 0.2937, 0.3342, 0.3894,     -0.057        +122       -61.1         -71.3
+0.4452, 0.4769
+0.0662, 0.1397, 0.2717, 0.2885, 0.3042,     +0.311        +22        -93.6         -76.8
+0.3311
 =========================================== ============= ========== ============= ==============
 
-The lag-2 statistic does not do the job on the target input. Its balance puts
-the taps five times too high and leaves images 8 dB worse than no tap at
-all. On the third input the tap's sign in TILT_k is reversed, so a loop with
-a fixed sign would run s_k to its clamp. The reason is that once the gain and
-skew loops have levelled SQ_k and the spacings, any statistic built from
-lags 0 to 2 differs between sub-ADCs only through L2_k. The loop then zeroes the residual
-gain error weighted by cos(4 pi f/fs) over the input spectrum. That weight is
-positive near DC and fs/2 and negative near fs/4, so its balance with the tap
-depends on where the tones fall. The images need the residual small at every
-tone, which a weighting that follows the tap's own shape sin^2(pi f/fs)
-would give. That shape needs the lag-1 product of a sub-ADC with itself,
-which no window can form. We therefore do not fix TILT_k as the bandwidth
-statistic, and the RTL should not be started on it. A statistic from more
-lags, or a loop that measures the images directly, has not been modelled.
-No sign-sign prototype of the fourth loop was run.
+Over 16 alias-free sets of five to seven tones drawn on a fixed seed, the tap
+term of TILT_k was negative in 10, and in 7 of those the balance reached
+-75 dBc (``test_cal_bandwidth.test_balance_over_random_spectra``).
+
+The lag-2 statistic does not do the job on the target input. The sign of its
+tap term changes with the spectrum, so a loop with a fixed sign runs s_k to
+its clamp on some inputs. Where the sign holds, the balance can still sit
+far from the ideal tap and leave larger images than no tap at all. The
+reason is that once the gain and skew loops have levelled SQ_k and the
+spacings, any statistic built from lags 0 to 2 differs between sub-ADCs only
+through L2_k. The loop then zeroes the residual gain error weighted by
+cos(4 pi f/fs) over the input spectrum. That weight is positive near DC and
+fs/2 and negative near fs/4, so its balance with the tap depends on where
+the tones fall. The images need the residual small at every tone, which a
+weighting that follows the tap's own shape sin^2(pi f/fs) would give. That
+shape needs the lag-1 product of a sub-ADC with itself, which no window can
+form, because a sub-ADC never takes two neighbouring samples. We therefore
+do not fix TILT_k as the bandwidth statistic, and the RTL should not be
+started on it. A statistic from more lags, or a loop that measures the
+images directly, has not been modelled.
+
+Closed-loop prototype
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/bandwidth_study.py`` adds the tap and a lag-2 window to the
+closed-loop study of the calibration. A lag-2 window follows every adjacent
+window, and the loop steps s_k by the gear table (8, 4, 2, 1) from the sign
+of n TILT_k - sum TILT_j, with the re-centering of the gain loop, a clamp of
+512 codes and the spread gate below. Each channel starts from the
+requirements' offsets, gains and skews and the alternating pattern at the
+target corner, and the images are read after 256 windows of 1,024 samples per
+sub-ADC, lag-2 windows included. The prototype takes rho1 from the lag-2
+window's own samples. ``make test`` runs every row
+(``test_cal_bandwidth.test_prototype_on_the_target_input``,
+``test_prototype_where_the_sign_holds`` and
+``test_prototype_holds_the_taps_on_one_tone``).
+
+=================================== ============ ===================== ===============
+input                               loop sign    taps of the wide      worst image
+                                                 sub-ADCs (codes)      (dBc)
+=================================== ============ ===================== ===============
+target set, loop off                                                   -68.7
+target set                          TILT rises   +496 and +512         -48.4
+target set                          TILT falls   -108                  -58.1
+0.1363, 0.1945, 0.23, 0.3223,       TILT rises   +44 and +47           -76.9
+0.4546
+one tone at 0.2475 or 0.26 fs       TILT rises   0 for 400 windows     below -89
+=================================== ============ ===================== ===============
+
+"TILT rises" steps s_k up while TILT_k is above the mean, which is the sign a
+wide sub-ADC needs when the tap term is negative. With the spread gate open
+on a single tone the taps walked by 20 codes or more within 400 windows.
 
 Spread gate
 ~~~~~~~~~~~
@@ -1151,7 +1198,7 @@ rho2 = sum L2_j / sum SQ_j of the lag-2 window. Each ratio is taken within
 its own window, so a change of power between the windows cancels. Since
 cos 2x = 2 cos^2 x - 1, sigma is twice the variance of cos(2 pi f/fs) over
 the spectrum, so it is zero for one tone and at most 2. The target input
-gives sigma = 1.09. Single tones at 0.02, 5/24, 0.2475, 0.26 and 0.48 fs give
+gives sigma = 0.99. Single tones at 0.02, 5/24, 0.2475, 0.26 and 0.48 fs give
 less than 1/256 in the bit-exact windows with 0.5 LSB rms noise
 (``test_cal_bandwidth.test_spread_of_one_tone`` and
 ``test_spread_of_many_tones``). A threshold of 1/16 separates the two with a

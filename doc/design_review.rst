@@ -573,13 +573,14 @@ the reference model, and the tests that need the RTL are not written yet.
      - A lag-2 product from a window kind of its own, combined with SQ_k
        so that first-order gain and skew terms cancel (TILT_k), chosen from
        the model's sensitivity table. The model shows that TILT_k cancels
-       them on the small build only, that the sign of its tap term depends
-       on the input spectrum, and that its balance on the target input
-       leaves images 8 dB worse than no tap. The statistic is therefore
-       still open.
+       them on the small build only and that the sign of its tap term
+       depends on the input spectrum. On the target input the sign is
+       reversed, and a prototype loop ran the taps to the clamp and left
+       images at -48.4 dBc. The statistic is therefore still open.
      - model tests ``test_cal_bandwidth.test_tilt_cancels_gain_and_skew``,
-       ``test_tilt_keeps_skew_terms_on_the_large_build`` and
-       ``test_balance_of_the_lag2_loop``. The multi-tone closed-loop test
+       ``test_tilt_keeps_skew_terms_on_the_large_build``,
+       ``test_balance_of_the_lag2_loop`` and
+       ``test_prototype_on_the_target_input``. The multi-tone closed-loop test
        with the alternating pattern is not written, because the corrector
        is not yet built.
    * - 17
@@ -591,9 +592,11 @@ the reference model, and the tests that need the RTL are not written yet.
        set exceeds a threshold (zero for one tone), and any dead zone scales
        with the power.
      - model tests ``test_cal_bandwidth.test_spread_of_one_tone`` (0.02,
-       5/24, 0.2475, 0.26 and 0.48 fs) and ``test_spread_of_many_tones``.
-       The run of many TRACK windows at 0.2475 and 0.26 fs is not written,
-       because the corrector is not yet built.
+       5/24, 0.2475, 0.26 and 0.48 fs), ``test_spread_of_many_tones`` and
+       ``test_prototype_holds_the_taps_on_one_tone`` (400 windows of the
+       model prototype at 0.2475 and 0.26 fs). The top-level test of many
+       TRACK windows is not written, because the corrector is not yet
+       built.
    * - 18
      - Bandwidths of 1.5 fs with 2% mismatch are beyond one symmetric tap
        and a delay. The model's best fit leaves the image near 0.48 fs at

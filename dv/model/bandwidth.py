@@ -23,7 +23,7 @@ FOLD_SHIFT = 14
 BAND = (0.02, 0.48)
 TARGET_CORNER = (2.0, 0.01)
 RECORD_CORNER = (1.5, 0.02)
-MULTI_TONES = (0.02, 0.0917, 0.1663, 0.2087, 0.3131, 0.4113, 0.48)
+MULTI_TONES = (0.0325, 0.0975, 0.1771, 0.2424, 0.3083, 0.3832, 0.48)
 PEAK = 1825.0  # -1 dBFS, LSB
 FIT_POINTS = 93
 
@@ -338,3 +338,25 @@ def tone_images(channel, tones):
     fractions = np.array([f for _, f in tones])
     response = effective_response(fractions * channel.rate, channel.rate, channel.bandwidths, channel.gains, channel.skews, channel.taps)
     return image_levels(response).max(axis=1)
+
+
+def alias_free(fractions, lanes, margin=0.03):
+    """True when no tone sits on another tone's image or near a band centre.
+
+    Each sub-ADC sees a tone at f as its alias |L f| folded into 0 .. 1/2 of its own rate, and a
+    tone on another's image has the same alias. Such a pair looks like a mismatch to every loop.
+    """
+    aliases = [min(lanes * f % 1, 1 - lanes * f % 1) for f in fractions]
+    gaps = [abs(a - b) for index, a in enumerate(aliases) for b in aliases[index + 1 :]]
+    return min(aliases) > margin and max(aliases) < 0.5 - margin and min(gaps, default=1) > margin
+
+
+def random_spectra(count, lanes=4, seed=7):
+    """count alias-free sets of five to seven tones in the band, on a fixed seed."""
+    rng = np.random.default_rng(seed)
+    found = []
+    while len(found) < count:
+        fractions = tuple(float(f) for f in np.round(np.sort(rng.uniform(BAND[0], BAND[1], rng.integers(5, 8))), 4))
+        if alias_free(fractions, lanes):
+            found.append(fractions)
+    return found

@@ -5,7 +5,9 @@ import pytest
 
 from model import analog
 from model import bandwidth as bw
+from model import bandwidth_study as bs
 from model import cal_model as cm
+from model import cal_study as cs
 
 BUILDS = ("small",)
 
@@ -206,8 +208,8 @@ def test_tilt_cancels_gain_and_skew():
     assert np.allclose(tilt["bandwidth"], tilt["bandwidth"][0] * np.array([1, -1, 1, -1]))
     assert tilt["bandwidth"][0] > 0
 
-    # The lag-2 product alone carries first-order gain and skew terms
-    assert abs(table["L2"]["gain"][0]) > 10 * scale and abs(table["L2"]["skew"][0]) > 10 * scale
+    # The lag-2 product alone carries a first-order skew term
+    assert abs(table["L2"]["skew"][0]) > 10 * scale
 
 
 def test_tilt_keeps_skew_terms_on_the_large_build():
@@ -216,31 +218,91 @@ def test_tilt_keeps_skew_terms_on_the_large_build():
     assert skew[2] > 0 and skew[6] < 0 and abs(skew[2] + skew[6]) < 1e-6 * abs(skew[2])
 
 
-# Equal tones: TILT change per 16 tap codes (1e-4 of the power), taps at balance, worst image at
-# balance with the tap and without it
+# Equal tones: TILT change per 16 tap codes (1e-4 of the power), tap of the wide sub-ADCs at
+# balance, worst image at balance with the tap and without it
 BALANCE = {
-    "target": (bw.MULTI_TONES, -0.038, 158, -60.6, -68.9),
-    "five": ((0.02, 0.1337, 0.2087, 0.3413, 0.48), -0.018, 351, -51.9, -68.8),
-    "six": ((0.0413, 0.1087, 0.1913, 0.2913, 0.3587, 0.4587), 0.056, -46, -63.4, -69.9),
-    "upper": ((0.27, 0.31, 0.34, 0.41, 0.45, 0.48), -0.289, 55, -83.0, -73.9),
+    "target": (bw.MULTI_TONES, 0.025, -182, -55.0, -68.9),
+    "sign kept": ((0.1363, 0.1945, 0.23, 0.3223, 0.4546), -0.262, 46, -80.6, -70.5),
+    "sign kept, far": ((0.0352, 0.1569, 0.2937, 0.3342, 0.3894, 0.4452, 0.4769), -0.057, 122, -61.1, -71.3),
+    "sign reversed": ((0.0662, 0.1397, 0.2717, 0.2885, 0.3042, 0.3311), 0.311, 22, -93.6, -76.8),
 }
+
+
+def balanced(fractions):
+    tones = bw.multi_tone(fractions)
+    slope = bw.sensitivity(bw.Channel.nominal(LANES, FS), tones)["TILT"]["tap"][0] * 1e4
+    channel = bw.Channel.nominal(LANES, FS)
+    channel.bandwidths = bw.bandwidth_pattern("alternating", LANES, FS, bw.TARGET_CORNER)
+    with_tap = bw.balance(channel, tones, True)
+    without = bw.balance(channel, tones, False)
+    return slope, with_tap.taps * (1 << bw.TAP_FRAC), bw.tone_images(with_tap, tones).max(), bw.tone_images(without, tones).max()
 
 
 @pytest.mark.parametrize("name", list(BALANCE))
 def test_balance_of_the_lag2_loop(name):
     fractions, slope, taps, images, plain = BALANCE[name]
-    tones = bw.multi_tone(fractions)
-    sensitivity = bw.sensitivity(bw.Channel.nominal(LANES, FS), tones)["TILT"]["tap"][0] * 1e4
-    channel = bw.Channel.nominal(LANES, FS)
-    channel.bandwidths = bw.bandwidth_pattern("alternating", LANES, FS, bw.TARGET_CORNER)
-    with_tap = bw.balance(channel, tones, True)
-    without = bw.balance(channel, tones, False)
-    codes = with_tap.taps * (1 << bw.TAP_FRAC)
-    print(f"{name}: {sensitivity:.3f}, taps {codes[1]:.1f}, {bw.tone_images(with_tap, tones).max():.1f} dBc, {bw.tone_images(without, tones).max():.1f} dBc")
-    assert abs(sensitivity - slope) < 0.001
-    assert np.allclose(codes, taps * np.array([-1, 1, -1, 1]), atol=1)
-    assert abs(bw.tone_images(with_tap, tones).max() - images) < 0.3
-    assert abs(bw.tone_images(without, tones).max() - plain) < 0.3
+    assert bw.alias_free(fractions, LANES)
+    got = balanced(fractions)
+    print(f"{name}: {got[0]:.3f}, tap {got[1][1]:.1f}, {got[2]:.1f} dBc, {got[3]:.1f} dBc")
+    assert abs(got[0] - slope) < 0.001
+    assert np.allclose(got[1], taps * np.array([-1, 1, -1, 1]), atol=1)
+    assert abs(got[2] - images) < 0.3 and abs(got[3] - plain) < 0.3
+
+
+def test_balance_over_random_spectra():
+    results = [balanced(fractions) for fractions in bw.random_spectra(16)]
+    kept = [r for r in results if r[0] < 0]
+    reached = [r for r in kept if r[2] <= SPUR_TARGET]
+    print(f"sign kept in {len(kept)} of 16, target reached in {len(reached)} of them")
+    assert (len(kept), len(reached)) == (10, 7)
+
+
+# Closed-loop prototype
+
+def test_prototype_on_the_target_input():
+    # The taps run to the clamp of 512 codes
+    run = bs.BandwidthRun(bs.BandwidthScenario()).run()
+    for taps in run.taps:
+        assert list(np.sign(taps)) == [-1, 1, -1, 1] and np.abs(taps).min() >= 480
+    worst = run.images().max()
+    plain = bs.BandwidthRun(bs.BandwidthScenario(loop=bs.TapLoop(enabled=False))).run().images().max()
+    print(f"target input: {worst:.1f} dBc with the loop, {plain:.1f} dBc without")
+    assert worst > plain
+
+    # The opposite sign is stable here but settles on taps of the wrong sign
+    run = bs.BandwidthRun(bs.BandwidthScenario(loop=bs.TapLoop(direction=-1))).run()
+    worst = run.images().max()
+    print(f"opposite sign: taps {run.taps[0]} {run.taps[1]}, {worst:.1f} dBc")
+    for taps in run.taps:
+        assert list(np.sign(taps)) == [1, -1, 1, -1]
+    assert worst > plain
+
+
+def test_image_pair_misleads_the_loops():
+    # A tone at 0.48 fs sits on the fs/2 image of one at 0.02 fs
+    tones = (0.02, 0.48)
+    assert not bw.alias_free(tones, LANES)
+    amplitude = bw.PEAK / 2
+    scenario = cs.Scenario(frequency=0.02 * FS, amplitude=amplitude, extra_tones=((amplitude, 0.48 * FS, 0.7),), seed=1, windows=200)
+    trims = cs.acquire(scenario).seq.sets[0].trim
+    assert min(trims) == 0 and max(trims) == 255
+
+
+def test_prototype_where_the_sign_holds():
+    run = bs.BandwidthRun(bs.BandwidthScenario(tones=BALANCE["sign kept"][0])).run()
+    worst = run.images().max()
+    print(f"taps {run.taps[0]} {run.taps[1]}, {worst:.1f} dBc")
+    assert worst <= SPUR_TARGET
+
+
+@pytest.mark.parametrize("fraction", [0.2475, 0.26])
+def test_prototype_holds_the_taps_on_one_tone(fraction):
+    run = bs.BandwidthRun(bs.BandwidthScenario(tones=(fraction,), windows=400)).run()
+    assert [list(taps) for taps in run.taps] == [[0] * LANES] * 2
+    assert run.images().max() < -89
+    assert max(run.spreads) < SPREAD_THRESHOLD / 16
+    loose = bs.BandwidthRun(bs.BandwidthScenario(tones=(fraction,), windows=400, loop=bs.TapLoop(spread_threshold=-1))).run()
+    assert max(np.abs(loose.taps[0]).max(), np.abs(loose.taps[1]).max()) >= 20
 
 
 # Spread gate
@@ -264,5 +326,5 @@ def test_spread_of_one_tone(fraction):
 
 
 def test_spread_of_many_tones():
-    assert bw.spread(bw.Channel.nominal(LANES, FS), bw.multi_tone()) > 16 * SPREAD_THRESHOLD
-    assert window_spread(bw.MULTI_TONES, bw.PEAK / len(bw.MULTI_TONES)) > 16 * SPREAD_THRESHOLD
+    assert bw.spread(bw.Channel.nominal(LANES, FS), bw.multi_tone()) > 8 * SPREAD_THRESHOLD
+    assert window_spread(bw.MULTI_TONES, bw.PEAK / len(bw.MULTI_TONES)) > 8 * SPREAD_THRESHOLD
