@@ -1027,8 +1027,10 @@ today's 15 x 17 product and adds one 14 x 14 product (h_k by d[n]). The
 price is a rounding of h_k by up to half a code once per set, so the step of
 the tap follows the gain. h_k belongs to the coefficient set, so it is formed
 when the set is offered and swaps with o_k and g_k at the data frame marker.
-d[n] and h_k fit in 14 bits signed, and the sum before the shift in 33 bits. For example,
-with unity gain and s = 2^16 (a quarter), z[n] = 4 (x[n-1] + 2 x[n] + x[n+1]).
+d[n] and h_k fit in 14 bits signed, and the sum before the shift in 33 bits.
+For example, with unity gain and s_k = 1024 (2^-8) the output is
+16 x[n] + round(d[n] / 16), so a second difference of 160 codes adds 10
+output codes.
 
 A sample takes d[n] = 0 unless both neighbours are samples of the same run.
 Every beat carries a flag that is set when the beat follows the previous one
@@ -1170,20 +1172,23 @@ window's own samples. ``make test`` runs every row
 ``test_prototype_holds_the_taps_on_one_tone``).
 
 =================================== ============ ===================== ===============
-input                               loop sign    taps of the wide      worst image
+input                               s_k step     taps of the wide      worst image
                                                  sub-ADCs (codes)      (dBc)
 =================================== ============ ===================== ===============
 target set, loop off                                                   -68.7
-target set                          TILT rises   +496 and +512         -48.4
-target set                          TILT falls   -108                  -58.1
-0.1363, 0.1945, 0.23, 0.3223,       TILT rises   +44 and +47           -76.9
+target set                          up           +496 and +512         -48.4
+target set                          down         -108                  -58.1
+0.1363, 0.1945, 0.23, 0.3223,       up           +44 and +47           -76.9
 0.4546
-one tone at 0.2475 or 0.26 fs       TILT rises   0 for 400 windows     below -89
+one tone at 0.2475 or 0.26 fs       up           0 for 400 windows     below -89
 =================================== ============ ===================== ===============
 
-"TILT rises" steps s_k up while TILT_k is above the mean, which is the sign a
-wide sub-ADC needs when the tap term is negative. With the spread gate open
-on a single tone the taps walked by 20 codes or more within 400 windows.
+The step column gives the direction of s_k while TILT_k is above the set
+mean. Up is the direction a wide sub-ADC needs when the tap term of TILT_k
+is negative, and down suits the target input, where it is positive. The two
+channels of the group settled on different taps in some runs, which is why
+two values are given. With the spread gate held open on a single tone, the
+taps walked by 20 codes or more within 400 windows.
 
 Spread gate
 ~~~~~~~~~~~

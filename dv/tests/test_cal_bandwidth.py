@@ -89,10 +89,12 @@ def test_tap_against_plain_integers():
 
 
 def test_unity_tap_scale():
-    # With unity gain and s = 2^16, that is 1/4, the output is 16 * (x[n-1] + 2 x[n] + x[n+1]) / 4
-    codes = np.array([0, 100, -40, 8, 0])
-    got = bw.correct_tap(codes, 0, cm.GAIN_UNITY, 1 << 16)
-    assert list(got[1:-1]) == [4 * (0 + 200 - 40), 4 * (100 - 80 + 8), 4 * (-40 + 16 + 0)]
+    # With unity gain and s = 2^-8 the output is 16 x[n] + round(d[n] / 16)
+    codes = np.array([0, 100, -60, 8, 0, 2047, -2048, 2047])
+    got = bw.correct_tap(codes, 0, cm.GAIN_UNITY, 1024)
+    difference = codes[:-2] - 2 * codes[1:-1] + codes[2:]
+    assert list(got[1:-1]) == list(16 * codes[1:-1] + np.floor(difference / 16 + 0.5).astype(int))
+    assert bw.correct_tap(np.array([100, 0, 60]), 0, cm.GAIN_UNITY, 1024)[1] == 10
 
 
 def test_sample_without_a_neighbour_takes_no_tap_term():
