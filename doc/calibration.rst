@@ -1147,8 +1147,11 @@ spacings, any statistic built from lags 0 to 2 differs between sub-ADCs only
 through L2_k. The loop then zeroes the residual gain error weighted by
 cos(4 pi f/fs) over the input spectrum. That weight is positive near DC and
 fs/2 and negative near fs/4, so its balance with the tap depends on where
-the tones fall. The images need the residual small at every tone, which a
-weighting that follows the tap's own shape sin^2(pi f/fs) would give. That
+the tones fall. In the alternating pattern every weighting that compares
+like sub-ADCs is symmetric about fs/4, while the tap's shape is not, so the
+tap shows only through how the tones sit on either side of fs/4. The images
+need the residual small at every tone, which a weighting that follows the
+tap's own shape sin^2(pi f/fs) would give. That
 shape needs the lag-1 product of a sub-ADC with itself, which no window can
 form, because a sub-ADC never takes two neighbouring samples. We therefore
 do not fix TILT_k as the bandwidth statistic, and the RTL should not be
