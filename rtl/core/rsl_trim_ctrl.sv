@@ -3,7 +3,7 @@
 // clamps them to MIN..MAX. A channel whose acknowledge is still high drops its
 // moves (in a pair both channels do), and every other channel whose codes differ
 // from the ones it last had acknowledged is loaded over its trim bus. Applied
-// follows once every handshake, and the watch after any timeout, is over. A commit
+// follows once every handshake, including the watch after a timeout, is over. A commit
 // loads the manual trims of both channels unless the group calibrates before and
 // after it. Loads start in the cycle before a boundary, so the bus leaves flops.
 module rsl_trim_ctrl
@@ -45,7 +45,8 @@ module rsl_trim_ctrl
   typedef enum logic [1:0] {
     H_IDLE,
     H_LOAD,
-    H_RELEASE
+    H_RELEASE,
+    H_WATCH
   } handshake_e;
 
   // Group settings
@@ -304,6 +305,10 @@ module rsl_trim_ctrl
   // Per-channel four-phase handshake. A missing acknowledge ends its phase
   // after 16*ACK_TIMEOUT cycles. TRIM_ACTIVE then keeps the old codes while
   // trim_q keeps the new ones, so the next update loads the channel again.
+  // A load that times out goes to H_WATCH instead of H_RELEASE and waits there
+  // for another 16*ACK_TIMEOUT cycles, whatever the acknowledge does, because a
+  // late acknowledge must not be read as the answer to a later load. One still
+  // high at the end of the watch is reported once more.
   logic [1:0] timeout;
   logic [1:0] acknowledged;
   logic evt_timeout_q;
@@ -311,7 +316,10 @@ module rsl_trim_ctrl
   for (genvar ch = 0; ch < GROUP_CH; ch++) begin : g_channel
     handshake_e handshake_q;
     logic [TIMER_W-1:0] timer_q;
+    logic expired;
     logic load_out_q;
+
+    assign expired = timer_q >= timer_limit;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -327,8 +335,11 @@ module rsl_trim_ctrl
           end
 
           H_LOAD: begin
-            if (ack_sync[ch] || timer_q >= timer_limit) begin
+            if (ack_sync[ch]) begin
               handshake_q <= H_RELEASE;
+              timer_q     <= '0;
+            end else if (expired) begin
+              handshake_q <= H_WATCH;
               timer_q     <= '0;
             end else begin
               timer_q <= timer_q + 1'b1;
@@ -336,7 +347,15 @@ module rsl_trim_ctrl
           end
 
           H_RELEASE: begin
-            if (!ack_sync[ch] || timer_q >= timer_limit) begin
+            if (!ack_sync[ch] || expired) begin
+              handshake_q <= H_IDLE;
+            end else begin
+              timer_q <= timer_q + 1'b1;
+            end
+          end
+
+          H_WATCH: begin
+            if (expired) begin
               handshake_q <= H_IDLE;
             end else begin
               timer_q <= timer_q + 1'b1;
@@ -350,35 +369,15 @@ module rsl_trim_ctrl
       end
     end
 
-    // Late acknowledge watch. A load that timed out leaves H_RELEASE at once,
-    // so an acknowledge rising after the timeout is timed here from the same
-    // cycle and reported once more if it is still high at the limit. The update
-    // is not applied, and no other load starts, until the watch is over, because
-    // a late acknowledge must not be read as the answer to a later load.
-    logic watch_q;
-    logic [TIMER_W-1:0] watch_timer_q;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        watch_q       <= 1'b0;
-        watch_timer_q <= '0;
-      end else if (handshake_q == H_LOAD && !ack_sync[ch] && timer_q >= timer_limit) begin
-        watch_q       <= 1'b1;
-        watch_timer_q <= '0;
-      end else if (watch_q) begin
-        if (watch_timer_q >= timer_limit || load_start[ch]) begin
-          watch_q <= 1'b0;
-        end else begin
-          watch_timer_q <= watch_timer_q + 1'b1;
-        end
-      end
+    always_comb begin
+      case (handshake_q)
+        H_LOAD:    timeout[ch] = expired && !ack_sync[ch];
+        H_RELEASE, H_WATCH: timeout[ch] = expired && ack_sync[ch];
+        default:   timeout[ch] = 1'b0;
+      endcase
     end
 
-    assign timeout[ch] = (timer_q >= timer_limit &&
-        ((handshake_q == H_LOAD && !ack_sync[ch]) || (handshake_q == H_RELEASE && ack_sync[ch]))) ||
-        (watch_q && watch_timer_q >= timer_limit && ack_sync[ch]);
-
-    assign channel_idle[ch] = handshake_q == H_IDLE && !watch_q;
+    assign channel_idle[ch] = handshake_q == H_IDLE;
     assign acknowledged[ch] = handshake_q == H_LOAD && ack_sync[ch];
 
     // Load request, a copy of the H_LOAD state in a flop of its own
@@ -388,7 +387,7 @@ module rsl_trim_ctrl
       end else if (handshake_q == H_IDLE) begin
         load_out_q <= load_start[ch];
       end else if (handshake_q == H_LOAD) begin
-        load_out_q <= !(ack_sync[ch] || timer_q >= timer_limit);
+        load_out_q <= !(ack_sync[ch] || expired);
       end else begin
         load_out_q <= 1'b0;
       end
