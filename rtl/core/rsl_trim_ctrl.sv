@@ -1,10 +1,9 @@
-// Skew trim controller of one calibration group (channels 2*GROUP and 2*GROUP+1).
-// An update adds the sequencer's moves to the trims of the updated channels and
-// clamps them to MIN..MAX. A channel whose acknowledge is still high drops its
-// moves (in a pair both channels do), and every other channel whose codes differ
-// from the ones it last had acknowledged is loaded over its trim bus. Applied
-// follows once every handshake, including the watch after a timeout, is over. A commit
-// loads the manual trims of both channels unless the group calibrates before and
+// Skew trim controller of one calibration group (channels 2*GROUP and 2*GROUP+1). An update
+// adds the sequencer's moves to the trims of the updated channels and clamps them to MIN..MAX.
+// A channel whose acknowledge is still high drops its moves (in a pair both channels do), and
+// every other channel whose codes differ from the ones it last had acknowledged is loaded over
+// its trim bus. Applied follows once every handshake, including the watch after a timeout, is
+// over. A commit loads the manual trims of both channels unless the group calibrates before and
 // after it. Loads start in the cycle before a boundary, so the bus leaves flops.
 module rsl_trim_ctrl
   import rsl_pkg::*;
