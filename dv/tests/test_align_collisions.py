@@ -4,7 +4,7 @@ import cocotb
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from harness.instants import CH_IRQ_LOST, CMD_ALIGN_START, IRQ_LOCKED, bits, read_int
+from harness.instants import CH_IRQ_LOST, CMD_ALIGN_START, IRQ_ALIGN_ERROR, bits, read_int
 from model import align_model as am
 from test_align import WATCHDOG_US, Session, check_free_running, request_due, start_and_lock
 
@@ -16,8 +16,18 @@ TIMEOUT = 600
 CH_IRQ_EVENTS = 0x3F
 RESET_CYCLES = 8
 
-# Beats after ALIGN_START that may still carry TUSER.ALIGN, since no cycle is given for its fall
-ALIGN_FALL_LIMIT = 16
+# An ADC reset asserted this many cycles ahead of c_rel lies in START with the default settle time
+START_LEAD = 14
+
+# The core sees an ADC reset through the running flop and a two-flop synchronizer, well within this
+STOP_SEEN_CYCLES = 6
+
+# The aligned flag falls in t + 1, and a beat reaches the port six cycles after the flag it carries
+ALIGNED_FALL = 1
+FLAG_TO_PORT = 6
+
+# ALIGN_ERROR reads set one cycle after the first ERROR cycle, and irq follows one cycle later
+IRQ_AFTER_ERROR = 2
 
 
 class BeatLog:
@@ -152,10 +162,9 @@ async def test_align_start_while_locked(dut):
                     jumps.append(c - t)
                 previous = index
             cases.equal([], jumps[:4], chip.cycle(), "Sample index", f"{where} INDEX steps other than L before the request")
-            flagged = [c - t for c in range(t + ALIGN_FALL_LIMIT, release) if log.beat(c, channel) is not None and bits(log.beat(c, channel), 30, 1)]
-            cases.equal([], flagged[:4], chip.cycle(), "Output stream", f"{where} beats with TUSER.ALIGN from t+{ALIGN_FALL_LIMIT} until the new release")
-            cleared = [c - t for c in range(t, request) if log.beat(c, channel) is not None and not bits(log.beat(c, channel), 30, 1)]
-            session.log.info("%s: first beat without TUSER.ALIGN in t+%s, request in t+%d", where, cleared[0] if cleared else None, request - t)
+            clear_from = t + ALIGNED_FALL + FLAG_TO_PORT
+            wrong = [c - t for c in range(t, release) if log.beat(c, channel) is not None and bits(log.beat(c, channel), 30, 1) != (c < clear_from)]
+            cases.equal([], wrong[:4], chip.cycle(), "Output stream", f"{where} beats whose TUSER.ALIGN is not set before t+{clear_from - t} and clear from then until the new release")
         await session.stream(alignment)
         alignment.check_head()
         align = await chip.align_status()
@@ -211,56 +220,64 @@ async def test_adc_reset_holds_request(dut):
 
 
 async def reset_in_state(session, label, wait_for):
-    """One alignment with the last channel's ADC reset placed by wait_for. Returns the end state."""
-    config = session.config(settle_units=4)
+    """One alignment with the last channel's ADC reset placed by wait_for, which must end in ERROR with cause START_LATE from c_rel."""
+    config = session.config()
     await session.power_up()
     plan = session.plan(config)
     alignment = session.alignment(plan, config)
-    await alignment.begin()
+    rises = session.watch_irq()
+    await alignment.begin(irq_enable=1 << IRQ_ALIGN_ERROR)
     plan.train(session.first_number(plan), 30)
     chip, cases = session.chip, session.cases
     held = session.channels - 1
-    at = await wait_for(chip, plan)
+    at = await wait_for(chip, alignment)
     if at is None:
         cases.check(False, chip.cycle(), f"{label}: the state to reset in", "not reached", "testbench")
-        return None
+        return
     chip.adc_reset(held, True)
     await chip.cycles(RESET_CYCLES)
     chip.adc_reset(held, False)
 
-    # The FSM must leave SETTLE, START and RELEASE on its own, into LOCKED or ERROR
     await Timer(config.ref_periods * plan.period_fs + 4 * plan.period_fs, "fs")
     cycle = chip.cycle()
     align = await chip.align_status()
     status = await chip.read("CH_IRQ_STATUS")
     cases.equal(1, status >> (8 * held + CH_IRQ_LOST) & 1, cycle, "ADC reset of channel c alone", f"{label}: ch {held} CH_IRQ_LOST")
     cases.equal(0, status & CH_IRQ_EVENTS, cycle, "ADC reset of channel c alone", f"{label}: ch 0 CH_IRQ bits")
-    cases.check(align.state in (am.LOCKED, am.ERROR), cycle, "LOCKED or ERROR", f"STATE {align.state}", "Alignment", f"{label}: state after the sequence")
-    session.log.info("%s: ends in STATE %d CAUSE %d ALIGNED %d, %d requests", label, align.state, align.cause, align.aligned, alignment.responder.requests)
-    if align.state == am.LOCKED and alignment.prediction is not None:
-        alignment.check_stream(channels=[0])
+    got = (align.state, align.cause, align.aligned, alignment.responder.requests)
+    cases.equal((am.ERROR, am.CAUSE_START_LATE, 0, 1), got, cycle, "Alignment timing, SETTLE, START and RELEASE", f"{label}: STATE, CAUSE, ALIGNED, divider reset requests")
+    if cases.check(alignment.prediction is not None, cycle, "a divider edge", "none", "testbench", label):
+        c_rel = alignment.prediction.release_edge - 1
+        cases.check(at + STOP_SEEN_CYCLES <= c_rel - 1, cycle, f"the ADC reset from cycle {at} seen by c_rel - 1 = {c_rel - 1}", at, "testbench", label)
+        cases.equal([c_rel + IRQ_AFTER_ERROR], rises, cycle, "Alignment timing, SETTLE, START and RELEASE", f"{label}: irq rises for ALIGN_ERROR, c_rel {c_rel}")
     alignment.stop()
-    return align
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_adc_reset_in_flush_and_settle(dut):
-    """An ADC reset of one enabled channel while the request's flush runs, and during SETTLE."""
+    """An ADC reset of one enabled channel while the request's flush runs, during SETTLE and during START."""
     session = Session(dut, "test_adc_reset_in_flush_and_settle")
 
-    async def after_request(chip, plan):
+    async def after_request(chip, alignment):
         await RisingEdge(chip.ports.div_reset_req)
         await chip.cycles(1)
         return chip.cycle()
 
-    async def in_settle(chip, plan):
+    async def in_settle(chip, alignment):
         await RisingEdge(chip.ports.div_reset_ack)
-        await chip.cycles(12)
+        await chip.cycles(4)
         align = await chip.align_status()
         return chip.cycle() if align.state == am.SETTLE else None
 
-    ends = {}
-    for label, wait_for in (("ADC reset in the ingress flush", after_request), ("ADC reset in SETTLE", in_settle)):
-        ends[label] = await reset_in_state(session, label, wait_for)
-    session.log.info("end states: %s", ends)
+    async def in_start(chip, alignment):
+        await RisingEdge(chip.ports.div_reset_ack)
+        if alignment.prediction is None:
+            return None
+        await chip.at_edge(alignment.prediction.release_edge - 1 - START_LEAD)
+        align = await chip.align_status()
+        return chip.cycle() if align.state == am.START else None
+
+    placements = (("ADC reset in the ingress flush", after_request), ("ADC reset in SETTLE", in_settle), ("ADC reset in START", in_start))
+    for label, wait_for in placements:
+        await reset_in_state(session, label, wait_for)
     session.finish()

@@ -236,7 +236,7 @@ module rsl_align_fsm #(
   logic signed [GRID_W-1:0] last_move_q;
   logic [PERIOD_W-1:0] half_left_q;
   logic half_pending_q, req_pending_q, req_q, await_divider_q;
-  logic divider_seen_q, ack_seen_q, restart_arm_q, start_valid_q;
+  logic divider_seen_q, ack_seen_q, restart_arm_q, start_valid_q, write_stopped_q;
   logic [2:0] req_age_q;
   logic [START_W-1:0] release_left_q, start_point_q;
   logic [TIMER_W-1:0] timer_q;
@@ -257,7 +257,7 @@ module rsl_align_fsm #(
 
   // Per-state conditions
   logic divider_edge, release_next, head_ok, occupancy_ok;
-  logic lock_loss, phase_move, margin_event, late;
+  logic lock_loss, phase_move, margin_event, late, write_stopped;
   logic [3:0] confirm_next;
   logic search_timeout;
   logic ack_timeout, settle_done;
@@ -364,7 +364,7 @@ module rsl_align_fsm #(
       end
 
       S_START: begin
-        if (late) begin
+        if (late || (release_next && write_stopped)) begin
           state_next = S_ERROR;
           cause_next = CAUSE_START_LATE;
         end else if (release_next) begin
@@ -373,7 +373,10 @@ module rsl_align_fsm #(
       end
 
       S_RELEASE: begin
-        if (!head_ok) begin
+        if (write_stopped) begin
+          state_next = S_ERROR;
+          cause_next = CAUSE_START_LATE;
+        end else if (!head_ok) begin
           state_next = S_ERROR;
           cause_next = CAUSE_HEAD_WORD;
         end else if (!occupancy_ok) begin
@@ -426,6 +429,11 @@ module rsl_align_fsm #(
   assign rephase = state_q == S_SETTLE && state_next == S_START;
   assign settle_next = state_next == S_SETTLE;
 
+  // A write side that stopped after the request may have missed its restart
+  // word, and the head-word and occupancy checks cannot always see that, so we
+  // fail the start at the release whenever one stopped.
+  assign write_stopped = write_stopped_q || (restart_arm_q && !all_running);
+
   // Sequencing
   logic leaving_align, want_request, raise_request;
 
@@ -456,6 +464,7 @@ module rsl_align_fsm #(
       ack_seen_q <= 1'b0;
       restart_arm_q <= 1'b0;
       start_valid_q <= 1'b0;
+      write_stopped_q <= 1'b0;
       req_age_q <= '0;
       release_left_q <= '0;
       start_point_q <= '0;
@@ -569,6 +578,10 @@ module rsl_align_fsm #(
       end else if (timer_q != '1) begin
         timer_q <= timer_q + 1'b1;
       end
+
+      // Write side stops from the request to the release
+      if (raise_request || leaving_align) write_stopped_q <= 1'b0;
+      else if (restart_arm_q && !all_running) write_stopped_q <= 1'b1;
 
       // START and RELEASE
       if (rephase) start_valid_q <= 1'b1;
