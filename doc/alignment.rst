@@ -147,9 +147,14 @@ ALIGN_STATUS.DIVRESET_TRIES, which counts from 0 at each alignment start and
 saturates at 15.
 
 The request falls at the second rising clock edge after the edge that first
-samples ``div_reset_ack`` high. SETTLE begins two cycles after the later of
-that first synchronized acknowledge cycle and the decision cycle of an on-grid
-divider edge. ``afe_pair_mode`` takes ALIGN_CTRL.PAIR_MODE in the cycle after
+samples ``div_reset_ack`` high. A request that is due but held back by a high
+acknowledge rises at the second rising clock edge after the edge that first
+samples ``div_reset_ack`` low, unless an enabled write side is still not
+running then. For example, an acknowledge that falls during cycle n is first
+sampled low by the edge that starts cycle n + 1, and ``div_reset_req`` is high
+from cycle n + 3. SETTLE begins two cycles after the later of that first
+synchronized acknowledge cycle and the decision cycle of an on-grid divider
+edge. ``afe_pair_mode`` takes ALIGN_CTRL.PAIR_MODE in the cycle after
 the request rises.
 
 Acknowledge timeout
@@ -172,12 +177,25 @@ cycle.
 With the reference at lane k of cycle c_ref, the release cycle is c_rel as
 defined under Latency in the interface specification. The FSM is in START in
 cycle c_rel - 1 and in RELEASE in cycle c_rel, which carries the release
-pulse to every enabled read side. The cause START_LATE is set in two cases:
+pulse to every enabled read side. The cause START_LATE is set in three cases:
 
 * SETTLE has not ended before cycle c_rel - 1, and the FSM enters ERROR in
   the cycle after its first SETTLE cycle at or after c_rel - 1
 * an enabled write side reports in START that it had already passed its
   start point
+* an enabled write side is seen stopped in any cycle from the one after
+  ``div_reset_req`` rises to c_rel - 1, and the FSM enters ERROR in c_rel
+  without a release pulse
+
+A write side counts as seen stopped in a cycle when its bit of
+STATUS.CH_RUNNING reads 0 in that cycle, a few cycles after its ADC reset
+begins. We fail the alignment even when the write side runs again in time to
+count the restart word, because the FSM cannot tell whether it did. Without
+this rule, a write side that restarted in free mode could pass the head-word
+and occupancy checks and leave the FSM in LOCKED with that channel unaligned.
+A stop first seen in c_rel sets START_LATE as well, with ERROR from c_rel + 1
+instead of LOCKED. A stop first seen after c_rel is a lock loss, and one seen
+before the request rises holds the request back (see Divider reset request).
 
 ALIGN_STATUS.ALIGNED and the aligned flag rise in c_rel with the release
 pulse, so the head beat already carries TUSER.ALIGN. The head-word and

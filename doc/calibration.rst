@@ -840,6 +840,13 @@ ENABLE cleared while a skew update waits for    the update is withdrawn and the 
 the trim controller                             loaded
 trim load that only clamps codes into MIN..MAX  the next window waits 256 cycles after
 or reloads a channel after a timeout            ``trim_ack`` falls, as after any load
+W1C of a CONVERGED, FREEZE_ON or FREEZE_OFF     the bit stays set. The count cycle is n-1, where
+bit in the count cycle of its window            n is the first cycle in which CAL_WINDOWS reads
+                                                the new count, so a W1C that completes in n
+                                                clears the bit
+``trim_ack`` still high 16T cycles after        CAL_IRQ_TRIM_TIMEOUT once more, shown from cycle
+``trim_load`` fell in cycle f                   f+16T+1 (see Trim load handshake in the
+                                                interface specification)
 =============================================== ================================================
 
 Results

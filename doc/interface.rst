@@ -82,8 +82,11 @@ ADC reset of channel c alone
    crosses to the core domain. When the read side sees the write side leave
    the running state, it flushes, stops the channel's output (TVALID low from
    the next beat on) and raises CH_IRQ_LOST. A locked FSM treats this as a
-   lost lock (see Lock monitoring). Other channels keep running. When the
-   reset ends, the channel resumes as described under Ingress.
+   lost lock (see Lock monitoring). Between the rise of ``div_reset_req`` and
+   the release it ends the alignment in ERROR with cause START_LATE, as given
+   under SETTLE, START and RELEASE in Alignment timing. Other channels keep
+   running. When the reset ends, the channel resumes as described under
+   Ingress.
 
 No port accepts a transfer while the logic behind it is in reset. The ADC
 ports ignore ``adc_valid`` while ``adc_rst_n[c]`` is low and while the core
@@ -199,8 +202,9 @@ Trim load handshake
    codes from cycle n+8.
 
    Let T be CAL_TRIM_CTRL.ACK_TIMEOUT, where 0 acts as 1. ``trim_load[c]`` is
-   high for at most 16T cycles. When no acknowledge has been seen by then, the
-   request falls and CAL_IRQ_TRIM_TIMEOUT is raised. TRIM_ACTIVE keeps the old
+   high for at most 16T cycles. When it rises in cycle n and no acknowledge is
+   seen, it is high in cycles n to n+16T-1, and CAL_IRQ_STATUS shows
+   CAL_IRQ_TRIM_TIMEOUT from cycle n+16T+1. TRIM_ACTIVE keeps the old
    codes. The controller keeps the new ones and loads the channel again after
    the next skew update, because its codes then differ from the acknowledged
    ones.
@@ -216,10 +220,15 @@ Trim load handshake
    through the synchronizer. An acknowledge that rises after the window is
    outside the DAC contract.
 
-   An acknowledge still seen high 16T cycles after the fall, whether it
-   answered the load or rose after the timeout, raises CAL_IRQ_TRIM_TIMEOUT
-   once more. This happens once however long it stays high. The channel is
-   then blocked until the acknowledge falls.
+   An acknowledge still seen high in cycle f+16T-1, whether it answered the
+   load or rose after the timeout, raises CAL_IRQ_TRIM_TIMEOUT once more, and
+   CAL_IRQ_STATUS shows it from cycle f+16T+1. Seen high in f+16T-1 means that
+   ``trim_ack[c]`` rose in cycle f+16T-3 or earlier and had not fallen before
+   cycle f+16T-2. This happens once however long it stays high. The channel
+   is then blocked until the acknowledge falls. For example, with T = 2, a load
+   acknowledged in cycle n+5 falls in f = n+8, and an acknowledge that stays
+   high shows the second timeout from cycle n+41, with ``irq`` rising in n+42
+   when the bit is enabled.
 
    The controller starts each load in the cycle before the boundary, when the
    local timebase announces that the next cycle holds one, so that
@@ -552,6 +561,15 @@ TUSER bits name  meaning
 [31]       OVR   an input overrange bit of the beat is set or a sample saturated
 ========== ===== ==============================================================
 
+TUSER.ALIGN of a beat is the aligned flag (ALIGN_STATUS.ALIGNED) of the cycle
+in which the read side popped it, and it is set only on a channel that the
+FSM released. A beat reaches the port six cycles after its pop, so the port
+shows a change of the flag six cycles after it happens. The flag rises in
+c_rel (see Latency). It falls in the cycle after a lock loss, and in cycle t+1
+for ALIGN_START, RELOCK and ALIGN_STOP, where t is the command cycle defined
+in Alignment timing. For example, after ALIGN_START in LOCKED the beats on the
+port up to cycle t+6 carry TUSER.ALIGN and the beats from cycle t+7 on do not.
+
 The stream cannot stall. When TREADY is low the beat on the port is held
 unchanged until it is taken. A beat that arrives while the port holds an
 untaken beat is dropped and counted in DROP_COUNT[c], with CH_IRQ_DROP. The
@@ -737,9 +755,12 @@ Window count
    A window is counted once its updates are done, in the same cycle in which
    its CAL_IRQ_CONVERGED, CAL_IRQ_FREEZE_ON and CAL_IRQ_FREEZE_OFF events
    fire. Let n be the first cycle in which CAL_WINDOWS reads the new count.
-   CAL_IRQ_STATUS shows the window's events from cycle n as well, and ``irq``
-   rises in cycle n+1 when one of them is enabled. A read returns the values
-   of its first access cycle (the one with PREADY low). A read whose first
+   The count cycle, in which the events fire, is cycle n-1. CAL_IRQ_STATUS
+   shows the window's events from cycle n as well, and ``irq`` rises in cycle
+   n+1 when one of them is enabled. A W1C of one of these bits that completes
+   in cycle n-1 leaves it set, and one that completes in cycle n clears it. A
+   read returns the values of its first access cycle (the one with PREADY
+   low). A read whose first
    access cycle is n therefore returns the new count and the new status bits,
    and one whose first access cycle is n-1 returns the old ones. A
    CAL_IRQ_TRIM_RANGE caused by the window's skew update is set in a later
@@ -816,4 +837,25 @@ CH_ENABLE                                 once (CH_IRQ_UNDERFLOW) and restarts
 ADC reset of a disabled channel while     CH_IRQ_LOST of that channel only; the
 LOCKED                                    FSM stays in LOCKED and the enabled
                                           channels keep TUSER.ALIGN
+ADC reset of an enabled channel seen      ERROR with cause START_LATE from
+from the cycle after ``div_reset_req``    c_rel, or from c_rel+1 when first
+rises until c_rel                         seen in c_rel, also when the write
+                                          side runs again in time (see SETTLE,
+                                          START and RELEASE in Alignment
+                                          timing)
+request due while ``div_reset_ack`` is    rises at the second clock edge after
+still high                                the edge that first samples the
+                                          acknowledge low (see Divider reset
+                                          request in Alignment timing)
+ALIGN_START, RELOCK or ALIGN_STOP while   TUSER.ALIGN set on the beats up to
+LOCKED                                    cycle t+6 and clear from cycle t+7
+                                          until the next lock (see Output
+                                          stream)
+``trim_ack`` still high at the end of     CAL_IRQ_TRIM_TIMEOUT once more, shown
+the 16T cycles after ``trim_load`` fell   from cycle f+16T+1 (see Trim load
+                                          handshake)
+W1C of a window's CAL_IRQ bit as the      the events fire in the count cycle
+window is counted                         n-1, so a W1C completing in n-1
+                                          leaves the bit set and one in n
+                                          clears it (see Window count)
 ========================================= =====================================

@@ -159,21 +159,22 @@ reached its case. Test names are ``module.test``. Unit testbenches in
      - ``test_collisions.test_search_timeout_meets_last_edge`` (small build)
      - none, the test checks the ERROR entry and the request cycle
    * - ``div_reset_ack`` still high when a one-shot request is due: the
-       request rises two or three cycles after the acknowledge falls, and
-       the acknowledge timeout still counts from t + 1
+       request rises in cycle n + 3 for an acknowledge that falls during
+       cycle n, and the acknowledge timeout still counts from t + 1
      - ``test_collisions.test_request_waits_for_stale_ack`` (small build)
      - none, the test checks the request and ``irq`` cycle by cycle
    * - ``trim_ack`` still high 16T cycles after the load fell, for an
        acknowledge that came in time and for one that came after the load
-       timed out: CAL_IRQ_TRIM_TIMEOUT once more, TRIM_ACTIVE unchanged and
-       the next manual load held until the acknowledge falls
+       timed out: CAL_IRQ_TRIM_TIMEOUT once more with ``irq`` in f + 16T + 2,
+       TRIM_ACTIVE unchanged and the next manual load held until the
+       acknowledge falls
      - ``test_collisions.test_trim_ack_stuck_after_load``,
        ``test_collisions.test_trim_ack_outlasts_timeout`` (small build)
      - none, the tests check the load and ``irq`` cycle by cycle
    * - W1C of CAL_IRQ_FREEZE_ON in the cycle before the window's count
        shows (the bit stays) and in the cycle it shows (the bit clears)
-     - ``test_collisions.test_cal_w1c_meets_window`` (small build, the count
-       cycle is taken from a first run with the same seed)
+     - ``test_collisions.test_cal_w1c_meets_window`` (small build, n is
+       taken from the ``irq`` rise in n + 1 of a first run with the same seed)
      - none, the test checks the bit after each run
    * - Core reset while LOCKED: outputs low from the first moment, every
        alignment status back at reset, free-running streams, and a clean
@@ -181,14 +182,14 @@ reached its case. Test names are ``module.test``. Unit testbenches in
      - ``test_align_collisions.test_core_reset_while_locked`` (small build)
      - none, the test checks the ports in every reset cycle
    * - ALIGN_START while LOCKED: SEARCH with CAUSE NONE, the stream and its
-       index run on until the request, TUSER.ALIGN clear from 16 cycles
-       after the command, and a new lock with LOCK_COUNT 2
+       index run on until the request, TUSER.ALIGN set up to t + 6 and clear
+       from t + 7, and a new lock with LOCK_COUNT 2
      - ``test_align_collisions.test_align_start_while_locked`` (small build)
      - none, the test checks every beat
    * - ADC reset of one enabled channel across the due cycle of the request
-       (the request waits for its write side), during the request's ingress
-       flush and during SETTLE (CH_IRQ_LOST of that channel only, and the
-       FSM reaches LOCKED or ERROR)
+       (the request waits for its write side), and during the request's
+       ingress flush, SETTLE and START (CH_IRQ_LOST of that channel only, and
+       ERROR with cause START_LATE from c_rel)
      - ``test_align_collisions.test_adc_reset_holds_request``,
        ``test_align_collisions.test_adc_reset_in_flush_and_settle`` (small
        build)
