@@ -34,6 +34,14 @@ IRQ_AFTER_ERROR = 2
 # trim_load falls three cycles after the cycle in which trim_ack rises
 LOAD_FALL_AFTER_ACK = 3
 
+# div_reset_req rises at the second clock edge after the one that first samples div_reset_ack low
+REQUEST_AFTER_ACK_LOW = 2
+
+# A trim timeout reads set in CAL_IRQ_STATUS one cycle after trim_load is first low (f + 1), and a
+# second one 16T cycles later. irq follows one cycle after the status bit.
+TIMEOUT_STATUS_AFTER_FALL = 1
+IRQ_AFTER_STATUS = 1
+
 CAL_STATUS_SET_RUNNING = 0x3 << 16
 STATUS_CH_RUNNING = 0xF << 16
 
@@ -74,10 +82,13 @@ class PortLog:
         return [(code >> (8 * (lanes * channel + k))) & 0xFF for k in range(lanes)]
 
 
-def start_log(env):
+async def start_top(dut, seed):
+    """The top level out of reset with the ADC words flowing. Returns the bench, its port log and an empty error list."""
+    env = Env(dut, seed=seed)
+    await env.start(adc_released=True)
     log = PortLog(env)
     cocotb.start_soon(log.run())
-    return log
+    return env, log, []
 
 
 def trim_set(env, base):
@@ -87,6 +98,19 @@ def trim_set(env, base):
 async def write_trims(env, codes):
     for (c, k), code in codes.items():
         await env.write(rm.coef_addr(rm.REG_TRIM, c, k), code)
+
+
+async def manual_load(env, base):
+    """Manual trims from trim_set and a commit. Returns the codes, the copy cycle and the boundary in which trim_load rises."""
+    codes = trim_set(env, base)
+    await write_trims(env, codes)
+    copy = await safe_commit(env)
+    return codes, copy, env.next_boundary(copy + 2)
+
+
+async def align_state(env):
+    value = await env.read(rm.REG_ALIGN_STATUS)
+    return value & 0xF, (value >> 4) & 0xF
 
 
 async def read_trim_active(env, channel):
@@ -156,19 +180,13 @@ async def reset_mid_cycle(env, cycles, errors):
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_core_reset_in_handshakes(dut):
     """Core reset with a divider reset request and a trim load on the ports, a commit pending and events counted."""
-    env = Env(dut, seed=61)
-    await env.start(adc_released=True)
-    log = start_log(env)
-    errors = []
+    env, log, errors = await start_top(dut, 61)
     lanes, last_channel = env.num_lanes, env.num_ch - 1
 
     # A first manual load that the DAC acknowledges, with a one-frame skew window and a coefficient
-    first = trim_set(env, 100)
-    await write_trims(env, first)
     await env.write(rm.REG_SKEW_CTRL, 1 | (16 << 16))
     await env.write(rm.coef_addr(rm.REG_COEF, 0, 0), rm.coef_word(-77, 17000))
-    copy = await safe_commit(env)
-    load = env.next_boundary(copy + 2)
+    first, copy, load = await manual_load(env, 100)
     await env.until(load + 24)
     for c in range(env.num_ch):
         if await read_trim_active(env, c) != [first[c, k] for k in range(lanes)]:
@@ -183,12 +201,9 @@ async def test_core_reset_in_handshakes(dut):
     # Channel 0 alone takes part in the alignment, so the last channel keeps streaming through it
     await env.align_stop(rm.DEFAULT_FRAME, rm.DEFAULT_MFRAME, ch_enable=0b01)
     await env.cycles(40)
-    second = trim_set(env, 40)
-    await write_trims(env, second)
     ctrl = await env.read(rm.REG_ALIGN_CTRL)
     await env.write(rm.REG_ALIGN_CTRL, (ctrl & ~0x30) | (MODE_ONE_SHOT << 4))
-    copy = await safe_commit(env)
-    load = env.next_boundary(copy + 2)
+    _, copy, load = await manual_load(env, 40)
 
     # One-shot ALIGN_START raises div_reset_req well before the load, and no acknowledge comes
     await env.until(load - 120)
@@ -259,10 +274,7 @@ async def test_core_reset_in_handshakes(dut):
     # The acknowledge of the load that the reset cut short comes late and holds the next load of channel 0
     dut.trim_ack.value = 0b01
     acked_at = env.cycle()
-    third = trim_set(env, 180)
-    await write_trims(env, third)
-    copy = await safe_commit(env)
-    first_load = env.next_boundary(copy + 2)
+    third, copy, first_load = await manual_load(env, 180)
     release = first_load + 100
     await env.until(release)
     dut.trim_ack.value = 0
@@ -299,10 +311,7 @@ async def test_core_reset_in_handshakes(dut):
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_w1c_meets_event(dut):
     """A W1C write in the cycle its event fires leaves the bit set, one cycle later it clears it."""
-    env = Env(dut, seed=62)
-    await env.start(adc_released=True)
-    log = start_log(env)
-    errors = []
+    env, log, errors = await start_top(dut, 62)
     channel = env.num_ch - 1
     bit = 1 << (8 * channel + rm.CH_IRQ_DROP)
     await env.write(rm.REG_CH_IRQ_ENABLE, bit)
@@ -360,10 +369,7 @@ async def test_w1c_meets_event(dut):
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_align_start_restarts(dut):
     """ALIGN_START while an alignment runs restarts it, with the search and acknowledge timeouts counted from the new command."""
-    env = Env(dut, seed=63)
-    await env.start(adc_released=True)
-    log = start_log(env)
-    errors = []
+    env, log, errors = await start_top(dut, 63)
     lanes = env.num_lanes
     period = 1024
     timeout = 2
@@ -376,10 +382,6 @@ async def test_align_start_restarts(dut):
         response = await env.write(rm.REG_CMD, bits)
         return response.cycle + 1
 
-    async def align_status():
-        value = await env.read(rm.REG_ALIGN_STATUS)
-        return value & 0xF, (value >> 4) & 0xF
-
     def irq_rises(first, last):
         return log.rises("irq", first, last)
 
@@ -388,7 +390,7 @@ async def test_align_start_restarts(dut):
     await env.until(t1 + 300)
     t2 = await command(rm.CMD_ALIGN_START)
     await env.until(t1 + search_cycles + 20)
-    state = await align_status()
+    state = await align_state(env)
     if state != (ALIGN_SEARCH, CAUSE_NONE):
         errors.append(f"STATE, CAUSE {state} {t1 + search_cycles + 20 - t2} cycles after an ALIGN_START in SEARCH, expected SEARCH and NONE")
     expected = t2 + search_cycles + IRQ_AFTER_ERROR
@@ -396,7 +398,7 @@ async def test_align_start_restarts(dut):
     rises = irq_rises(t1, expected + 7)
     if rises != [expected]:
         errors.append(f"search timeout after ALIGN_START in SEARCH: irq rose in t2+{[c - t2 for c in rises]}, expected t2+{expected - t2}")
-    state = await align_status()
+    state = await align_state(env)
     if state != (ALIGN_ERROR, CAUSE_SEARCH_TIMEOUT):
         errors.append(f"STATE, CAUSE {state} after the search timeout, expected ERROR and SEARCH_TIMEOUT")
 
@@ -404,7 +406,7 @@ async def test_align_start_restarts(dut):
     await env.write(rm.REG_IRQ_STATUS, 0x1FF)
     t3 = await command(rm.CMD_ALIGN_START)
     await env.cycles(3)
-    state = await align_status()
+    state = await align_state(env)
     if state != (ALIGN_SEARCH, CAUSE_NONE):
         errors.append(f"STATE, CAUSE {state} after ALIGN_START in ERROR, expected SEARCH and NONE")
     expected = t3 + search_cycles + IRQ_AFTER_ERROR
@@ -430,7 +432,7 @@ async def test_align_start_restarts(dut):
     await env.until(t5 + 40)
     if not log.level(t5 + 39, "req"):
         errors.append("div_reset_req low 39 cycles after a one-shot ALIGN_START that restarted DIVRESET")
-    state = await align_status()
+    state = await align_state(env)
     if state != (ALIGN_DIVRESET, CAUSE_NONE):
         errors.append(f"STATE, CAUSE {state} after a one-shot ALIGN_START in DIVRESET, expected DIVRESET and NONE")
     expected = t5 + 1 + 16 * ack_units + IRQ_AFTER_ERROR
@@ -438,7 +440,7 @@ async def test_align_start_restarts(dut):
     rises = irq_rises(t4, expected + 7)
     if rises != [expected]:
         errors.append(f"acknowledge timeout after ALIGN_START in DIVRESET: irq rose in t5+{[c - t5 for c in rises]}, expected t5+{expected - t5}")
-    state = await align_status()
+    state = await align_state(env)
     if state != (ALIGN_ERROR, CAUSE_ACK_TIMEOUT) or log.level(env.cycle() - 1, "req"):
         errors.append(f"STATE, CAUSE {state} and div_reset_req {log.level(env.cycle() - 1, 'req')} after the acknowledge timeout, expected ERROR, ACK_TIMEOUT and low")
 
@@ -459,7 +461,7 @@ async def test_align_start_restarts(dut):
     high = [c - t7 for c in range(t7 + 2, expected + 40) if log.level(c, "req")]
     if high:
         errors.append(f"div_reset_req high in cycles t7+{high[0]} to t7+{high[-1]} after ALIGN_START with F < 2L, expected low from t7+2")
-    state = await align_status()
+    state = await align_state(env)
     if state != (ALIGN_ERROR, CAUSE_CONFIG):
         errors.append(f"STATE, CAUSE {state} after ALIGN_START with F < 2L, expected ERROR and CONFIG")
     assert not errors, "\n".join(errors)
@@ -468,10 +470,7 @@ async def test_align_start_restarts(dut):
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_trim_load_meets_align_stop(dut):
     """An ALIGN_STOP restart between a commit and its trim load, and one while a load is on the bus."""
-    env = Env(dut, seed=64)
-    await env.start(adc_released=True)
-    log = start_log(env)
-    errors = []
+    env, log, errors = await start_top(dut, 64)
     lanes = env.num_lanes
     frames = ((16 * lanes, 64 * lanes), (5 * lanes, 40 * lanes))
     await env.align_stop(*frames[0])
@@ -481,10 +480,7 @@ async def test_trim_load_meets_align_stop(dut):
     # rises at the next boundary of the new grid.
     await env.write(rm.REG_FRAME_LEN, frames[1][0] - 1)
     await env.write(rm.REG_MFRAME_LEN, frames[1][1] - 1)
-    codes = trim_set(env, 60)
-    await write_trims(env, codes)
-    copy = await safe_commit(env)
-    old_grid = env.next_boundary(copy + 2)
+    codes, copy, old_grid = await manual_load(env, 60)
     stop = await env.write_in(copy + 6, rm.REG_CMD, rm.CMD_ALIGN_STOP)
     env.frame_origin, env.frame_len = stop.cycle + 2, frames[1][0]
     expected = env.next_boundary(env.frame_origin)
@@ -506,10 +502,7 @@ async def test_trim_load_meets_align_stop(dut):
     env.trim_ack_delay = ack_cycles
     await env.write(rm.REG_FRAME_LEN, frames[0][0] - 1)
     await env.write(rm.REG_MFRAME_LEN, frames[0][1] - 1)
-    codes = trim_set(env, 200)
-    await write_trims(env, codes)
-    copy = await safe_commit(env)
-    rise = env.next_boundary(copy + 2)
+    codes, copy, rise = await manual_load(env, 200)
     stop = await env.write_in(rise + 10, rm.REG_CMD, rm.CMD_ALIGN_STOP)
     env.frame_origin, env.frame_len = stop.cycle + 2, frames[0][0]
     await env.until(rise + ack_cycles + 60)
@@ -546,10 +539,7 @@ async def sysref_pulse(env, cycle, lane, high_cycles=4):
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_search_timeout_meets_last_edge(dut):
     """The search timeout and the N-th correct edge take effect in one cycle, and one cycle apart."""
-    env = Env(dut, seed=65)
-    await env.start(adc_released=True)
-    log = start_log(env)
-    errors = []
+    env, log, errors = await start_top(dut, 65)
     lanes = env.num_lanes
     period = 64 * lanes
     timeout = 2
@@ -572,8 +562,7 @@ async def test_search_timeout_meets_last_edge(dut):
         await sysref_pulse(env, first, lane)
         await sysref_pulse(env, second, lane)
         await env.until(t + error_cycle + 40)
-        value = await env.read(rm.REG_ALIGN_STATUS)
-        got = (value & 0xF, (value >> 4) & 0xF)
+        got = await align_state(env)
         if got != (state, cause):
             errors.append(f"{label}: STATE, CAUSE {got}, expected {(state, cause)}")
         rises = log.rises("irq", t, env.cycle() - 1)
@@ -598,10 +587,7 @@ async def test_search_timeout_meets_last_edge(dut):
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_request_waits_for_stale_ack(dut):
     """A divider reset acknowledge still high from an earlier handshake holds back a one-shot request."""
-    env = Env(dut, seed=66)
-    await env.start(adc_released=True)
-    log = start_log(env)
-    errors = []
+    env, log, errors = await start_top(dut, 66)
     ack_units = 16
     ctrl = await env.read(rm.REG_ALIGN_CTRL)
     await env.write(rm.REG_ALIGN_CTRL, (ctrl & ~0x30) | (MODE_ONE_SHOT << 4))
@@ -620,18 +606,17 @@ async def test_request_waits_for_stale_ack(dut):
     dut.div_reset_ack.value = 0
     await env.until(release + 10)
 
-    # Seen through two flops, the acknowledge reads low from release + 2
+    # The acknowledge falls inside cycle release, so the edge that starts release + 1 first samples it low
+    expected = release + 1 + REQUEST_AFTER_ACK_LOW
     rises = log.rises("req", t, release + 9)
-    if len(rises) != 1 or rises[0] not in (release + 2, release + 3):
-        errors.append(f"div_reset_req rose in t+{[c - t for c in rises]} with div_reset_ack falling in t+{release - t}, expected once in t+{release + 2 - t} or t+{release + 3 - t}")
-    else:
-        dut._log.info(f"div_reset_req rose {rises[0] - release} cycles after div_reset_ack fell")
+    if rises != [expected]:
+        errors.append(f"div_reset_req rose in t+{[c - t for c in rises]} with div_reset_ack falling in t+{release - t}, expected once in t+{expected - t}")
     early = [c - t for c in range(t, release + 2) if log.level(c, "req")]
     if early:
         errors.append(f"div_reset_req high in t+{early[0]} while div_reset_ack was high")
-    value = await env.read(rm.REG_ALIGN_STATUS)
-    if (value & 0xF, (value >> 4) & 0xF) != (ALIGN_DIVRESET, CAUSE_NONE):
-        errors.append(f"STATE, CAUSE {(value & 0xF, (value >> 4) & 0xF)} after the delayed request, expected DIVRESET and NONE")
+    state = await align_state(env)
+    if state != (ALIGN_DIVRESET, CAUSE_NONE):
+        errors.append(f"STATE, CAUSE {state} after the delayed request, expected DIVRESET and NONE")
 
     # The acknowledge timer runs from the due cycle t + 1, not from the late rise
     expected = t + 1 + 16 * ack_units + IRQ_AFTER_ERROR
@@ -639,9 +624,9 @@ async def test_request_waits_for_stale_ack(dut):
     irq = log.rises("irq", t, expected + 7)
     if irq != [expected]:
         errors.append(f"acknowledge timeout after a delayed one-shot request: irq rose in t+{[c - t for c in irq]}, expected t+{expected - t}")
-    value = await env.read(rm.REG_ALIGN_STATUS)
-    if (value & 0xF, (value >> 4) & 0xF) != (ALIGN_ERROR, CAUSE_ACK_TIMEOUT):
-        errors.append(f"STATE, CAUSE {(value & 0xF, (value >> 4) & 0xF)} after the acknowledge timeout, expected ERROR and ACK_TIMEOUT")
+    state = await align_state(env)
+    if state != (ALIGN_ERROR, CAUSE_ACK_TIMEOUT):
+        errors.append(f"STATE, CAUSE {state} after the acknowledge timeout, expected ERROR and ACK_TIMEOUT")
     await env.write(rm.REG_CMD, rm.CMD_ALIGN_STOP)
     assert not errors, "\n".join(errors)
 
@@ -649,10 +634,7 @@ async def test_request_waits_for_stale_ack(dut):
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_trim_ack_outlasts_timeout(dut):
     """A trim acknowledge that comes after the load timed out and stays high raises TRIM_TIMEOUT again and holds the next load."""
-    env = Env(dut, seed=67)
-    await env.start(adc_released=True)
-    log = start_log(env)
-    errors = []
+    env, log, errors = await start_top(dut, 67)
     lanes = env.num_lanes
     units = 2
     window = 16 * units
@@ -661,35 +643,30 @@ async def test_trim_ack_outlasts_timeout(dut):
 
     await set_ack_timeout(env, units, timeout_bit)
 
-    # A load that no acknowledge answers in time
+    # A load that no acknowledge answers is high in cycles n to n+16T-1, so f = n+16T
     env.trim_ack_delay = 10**7
     before = {c: await read_trim_active(env, c) for c in range(env.num_ch)}
-    second = trim_set(env, 70)
-    await write_trims(env, second)
-    copy = await safe_commit(env)
-    rise = env.next_boundary(copy + 2)
-    await env.until(rise + 1)
-    while not log.falls("load", rise + 1, env.cycle() - 1, 0) and env.cycle() < rise + window + 4:
-        await env.cycles(1)
-    falls = log.falls("load", rise + 1, env.cycle() - 1, 0)
-    assert log.rises("load", rise, rise, 0) == [rise] and falls, f"test setup: trim_load[0] did not rise in {rise} and fall within {window} cycles"
-    fall = falls[0]
-    if fall - rise > window:
-        errors.append(f"trim_load[0] high for {fall - rise} cycles without an acknowledge, expected at most {window}")
-
-    # The acknowledge comes late and stays up until the next load is due
+    _, copy, rise = await manual_load(env, 70)
+    fall = rise + window
     await env.until(fall + 4)
-    if not log.rises("irq", rise, fall + 3):
-        errors.append(f"no irq for the first CAL_IRQ_TRIM_TIMEOUT, load rising in n and falling in n+{fall - rise}")
+    if log.rises("load", rise, rise, 0) != [rise]:
+        errors.append(f"test setup: trim_load[0] did not rise in cycle {rise}")
+    falls = log.falls("load", rise + 1, fall + 3, 0)
+    if falls != [fall]:
+        errors.append(f"trim_load[0] fell in n+{[c - rise for c in falls]} without an acknowledge, expected n+{window}")
+    first_irq = fall + TIMEOUT_STATUS_AFTER_FALL + IRQ_AFTER_STATUS
+    if log.rises("irq", rise, fall + 3) != [first_irq]:
+        errors.append(f"irq rose in f+{[c - fall for c in log.rises('irq', rise, fall + 3)]} for the first CAL_IRQ_TRIM_TIMEOUT, expected f+{first_irq - fall}")
+
+    # The acknowledge comes late, inside the watch, and stays up until the next load is due
     await Timer(313, "ps")
     dut.trim_ack.value = channels
     await env.write_in(fall + 8, rm.REG_CAL_IRQ_STATUS, timeout_bit)
+    second_irq = first_irq + window
     await env.until(fall + window + 24)
     rises = log.rises("irq", fall + 10, fall + window + 23)
-    if len(rises) != 1 or not fall + window <= rises[0] <= fall + window + 4:
-        errors.append(f"irq rose in fall+{[c - fall for c in rises]} with trim_ack high from fall+4, expected one rise for a second CAL_IRQ_TRIM_TIMEOUT near fall+{window + 1}")
-    else:
-        dut._log.info(f"second TRIM_TIMEOUT: irq rose {rises[0] - fall} cycles after trim_load fell")
+    if rises != [second_irq]:
+        errors.append(f"irq rose in f+{[c - fall for c in rises]} with trim_ack high from f+4, expected once in f+{second_irq - fall} for the second CAL_IRQ_TRIM_TIMEOUT")
     status = await env.read(rm.REG_CAL_IRQ_STATUS)
     if not status & timeout_bit:
         errors.append(f"CAL_IRQ_STATUS 0x{status:08X} without TRIM_TIMEOUT with trim_ack high {window} cycles after the load fell")
@@ -700,10 +677,7 @@ async def test_trim_ack_outlasts_timeout(dut):
 
     # Cleared once, it stays clear while the acknowledge holds, and a new load waits for the fall
     cleared = (await env.write(rm.REG_CAL_IRQ_STATUS, timeout_bit)).cycle
-    third = trim_set(env, 150)
-    await write_trims(env, third)
-    copy = await safe_commit(env)
-    held_over = env.next_boundary(copy + 2)
+    third, copy, held_over = await manual_load(env, 150)
     release = held_over + 40
     await env.until(release)
     await Timer(313, "ps")
@@ -713,7 +687,6 @@ async def test_trim_ack_outlasts_timeout(dut):
     if expected - release < 8:
         expected = env.next_boundary(expected)
     again = log.rises("irq", cleared + 2, release)
-    dut._log.info(f"irq rises from the timed-out load to the acknowledge fall: {[c - fall for c in log.rises('irq', rise, release)]} cycles after trim_load fell in {fall}")
     if again:
         errors.append(f"irq rose again in cycle {again[0] - fall} after the load fell, with the same acknowledge still high")
     await env.until(expected + 30)
@@ -731,10 +704,7 @@ async def test_trim_ack_outlasts_timeout(dut):
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_trim_ack_stuck_after_load(dut):
     """A trim acknowledge that answers in time but stays high 16T cycles after the load fell raises TRIM_TIMEOUT."""
-    env = Env(dut, seed=68)
-    await env.start(adc_released=True)
-    log = start_log(env)
-    errors = []
+    env, log, errors = await start_top(dut, 68)
     units = 2
     window = 16 * units
     timeout_bit = 1 << CAL_IRQ_TRIM_TIMEOUT
@@ -743,10 +713,7 @@ async def test_trim_ack_stuck_after_load(dut):
 
     # The DAC acknowledges in n+5 and never lowers the acknowledge
     env.trim_ack_delay = 10**7
-    codes = trim_set(env, 90)
-    await write_trims(env, codes)
-    copy = await safe_commit(env)
-    rise = env.next_boundary(copy + 2)
+    codes, copy, rise = await manual_load(env, 90)
     await env.until(rise + 5)
     await Timer(313, "ps")
     dut.trim_ack.value = channels
@@ -758,13 +725,13 @@ async def test_trim_ack_stuck_after_load(dut):
     for c in range(env.num_ch):
         if await read_trim_active(env, c) != [codes[c, k] for k in range(env.num_lanes)]:
             errors.append(f"TRIM_ACTIVE[{c}] does not hold the acknowledged codes")
+    expected = fall + window + TIMEOUT_STATUS_AFTER_FALL + IRQ_AFTER_STATUS
     rises = log.rises("irq", rise, fall + window + 23)
-    if len(rises) != 1 or not fall + window <= rises[0] <= fall + window + 4:
-        errors.append(f"irq rose in fall+{[c - fall for c in rises]} with trim_ack high from n+5 on, expected one rise for CAL_IRQ_TRIM_TIMEOUT near fall+{window + 1}")
+    if rises != [expected]:
+        errors.append(f"irq rose in f+{[c - fall for c in rises]} with trim_ack high from n+5 on, expected once in f+{expected - fall} for CAL_IRQ_TRIM_TIMEOUT")
     status = await env.read(rm.REG_CAL_IRQ_STATUS)
     if not status & timeout_bit:
         errors.append(f"CAL_IRQ_STATUS 0x{status:08X} without TRIM_TIMEOUT with trim_ack still high {window} cycles after the load fell")
-    dut._log.info(f"irq rises after a load falling in {fall}: {[c - fall for c in log.rises('irq', rise, env.cycle() - 1)]}")
     dut.trim_ack.value = 0
     assert not errors, "\n".join(errors)
 
