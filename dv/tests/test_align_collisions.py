@@ -8,7 +8,7 @@ from harness.instants import CH_IRQ_LOST, CMD_ALIGN_START, IRQ_ALIGN_ERROR, bits
 from model import align_model as am
 from test_align import WATCHDOG_US, Session, check_free_running, request_due, start_and_lock
 
-BUILDS = ("small",)
+BUILDS = ("small", "large")
 TOPLEVEL = "rsl_chip4_tb"
 EXTRA_SOURCES = ["dv/harness/rsl_chip4_tb.sv"]
 TIMEOUT = 600
