@@ -179,21 +179,21 @@ reached its case. Test names are ``module.test``. Unit testbenches in
    * - Core reset while LOCKED: outputs low from the first moment, every
        alignment status back at reset, free-running streams, and a clean
        alignment afterwards
-     - ``test_align_collisions.test_core_reset_while_locked`` (small build)
+     - ``test_align_collisions.test_core_reset_while_locked``
      - none, the test checks the ports in every reset cycle
    * - ALIGN_START while LOCKED: SEARCH with CAUSE NONE, the stream and its
        index run on until the request, TUSER.ALIGN set up to t + 6 and clear
        from t + 7, and a new lock with LOCK_COUNT 2
-     - ``test_align_collisions.test_align_start_while_locked`` (small build)
+     - ``test_align_collisions.test_align_start_while_locked``
      - none, the test checks every beat
    * - ADC reset of one enabled channel across the due cycle of the request
        (the request waits for its write side), and during the request's
        ingress flush, SETTLE and START (CH_IRQ_LOST of that channel only, and
        ERROR with cause START_LATE from c_rel)
      - ``test_align_collisions.test_adc_reset_holds_request``,
-       ``test_align_collisions.test_adc_reset_in_flush_and_settle`` (small
-       build)
-     - none, the tests check the request, the channel events and the state
+       ``test_align_collisions.test_adc_reset_in_flush_and_settle``
+     - none, the tests check the request, the channel events, the state and
+       the ERROR cycle
    * - Channel disabled in CH_ENABLE: free-mode stream, events, CH_RUNNING
        and SET_RUNNING through an alignment, a relock and its own ADC reset
      - ``test_align_corners.test_disabled_channel``,
