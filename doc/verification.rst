@@ -36,6 +36,8 @@ command                                    what it does
                                            ``make test COVERAGE=1`` left
 ``make coverage``                          runs the suites with coverage first, then reports
 ``make formal``                            every SymbiYosys task listed below
+``make mutants-ci``                        every mutant row marked ``ci`` against its named
+                                           test (see Mutants)
 =========================================  ====================================================
 
 CI runs ``make test COVERAGE=1`` and then ``make coverage RERUN=0``, so the
@@ -52,9 +54,7 @@ test that is marked skip for the build is reported as skipped without a
 process, because cocotb runs a skipped test when it is selected by name. A
 module that the table does not know runs whole. Every run writes its own
 ``test_times.txt`` beside its results, and copying that file over
-``dv/test_times.txt`` refreshes the order. ``make mutants-ci`` keeps each
-module in one process, so a killed mutant stops at its first failed
-assertion.
+``dv/test_times.txt`` refreshes the order.
 
 Every model build, test process and proof runs in a session of its own.
 With autogroup scheduling, which most distributions turn on, Linux shares the
@@ -413,6 +413,90 @@ The concurrent forms are ``a_pair_merge_order`` and ``a_pair_index_wraps`` for
 the merge, ``a_active_at_marker`` and ``a_swap_from_marker_lane`` for the
 swap, ``a_codes_stable``, ``a_fall_after_ack`` and ``a_load_within_window``
 for the trim bus, and ``a_offer_only_while_owned`` for the offers.
+
+Mutants
+-------
+
+A mutant is a one-line fault planted in a copy of the repository, never in
+the RTL itself. It shows that a test fails when the logic under it is wrong.
+The faults are listed in ``dv/mutants/mutants.tsv``, one row each, with the
+file, line, old and new text, the test that kills the fault and a status.
+``dv/mutants/run.sh`` copies the repository to ``build/mutants/<id>``,
+replaces the line, builds the model of the named test and runs that one test
+in one process (``dv/run.py --no-split``), so a failed bound assertion stops
+the simulation at once. A row therefore costs one model build and one test.
+
+The test column is a ``dv/run.py`` filter with its build, for example
+``small:cal/test_cal_sequencer::reset_mid_update``, and it must select
+exactly one test. We name the cheapest test that fails on the mutant rather
+than its module. A module run in one process goes on after a failed Python
+check, and a long module can then hold a row for many minutes
+(``trims_near_the_range`` of the sequencer's unit module alone takes 147 s in
+``dv/test_times.txt``).
+
+========== ================================================================
+verdict    meaning
+========== ================================================================
+KILLED     the named test failed, on a model comparison, a bound assertion
+           or a bounded wait of the testbench
+SURVIVED   the named test passed
+TIMEOUT    the wall-clock guard ran out
+NOBUILD    the mutated copy did not build
+ERROR      the filter selected no test or several, the test is listed in
+           ``dv/known_issues.txt``, or the simulator stopped without results
+GONE       the line no longer holds the old text
+========== ================================================================
+
+Only KILLED counts, and ``make mutants-ci`` fails on any other verdict of a
+row marked ``ci``. The wall-clock limit is a guard against a hang, not a way
+to kill a mutant. The test gets ten times its time in ``dv/test_times.txt``
+and at least 300 s, and the copy and model build get another 1800 s. Every
+named test takes under 2 s there, so a machine many times slower than ours
+gives the same verdicts and only the run time grows. ``MUTANT_JOBS`` rows run
+side by side (half the cores by default), and each model is built with
+``MUTANT_BUILD_JOBS`` compile jobs (2 by default).
+
+=============================================  ===============================================
+command                                        what it does
+=============================================  ===============================================
+``make mutants-ci``                            every row marked ``ci``
+``dv/mutants/run.sh id...``                    the named rows, whatever their status
+``dv/mutants/run.sh --find id``                the mutant against the tests of the row's
+                                               module one at a time, cheapest first by
+                                               ``dv/test_times.txt``, until one fails
+``dv/mutants/run.sh --where``                  where the old text of every row stands now
+``dv/mutants/draw.sh -n count -s seed unit``   new rows for the named units
+=============================================  ===============================================
+
+New rows come from ``draw.sh`` with the test ``-`` and the status ``new``.
+We write the module to search into the test column
+(``small:stats_engine/test_stats_engine``), let ``--find`` pick the cheapest
+test that kills the mutant, write that test into the row, run the row once
+with ``run.sh id`` and mark it ``ci``. A mutant that no test kills gets a new
+test or is shown to be equivalent to the RTL.
+
+Line numbers move when the RTL changes. ``run.sh --where`` prints OK for a
+row whose text still stands at its line, MOVED with the new line when the
+text stands at exactly one other line, AMBIGUOUS with every matching line and
+the nearest one, and GONE when the text is nowhere in the file. It never edits
+the table. We correct the lines by hand and run the moved rows once. The id
+keeps the line the row was drawn at. A row leaves the table only when it no
+longer builds or its line is gone, and later draws only add rows.
+
+The last check ran every row once with its named test. No mutant survived
+and none is waived.
+
+==================================================  ===========
+measurement (``make mutants-ci MUTANT_JOBS=4``)     result
+==================================================  ===========
+rows killed by their named test                     30 of 30
+longest named test on its mutant                    1.4 s
+longest row (copy, model build and test)            84 s
+wall time                                           420 s
+==================================================  ===========
+
+The machine had eight cores and was shared with other jobs, at a load average
+between 13 and 19. Nearly all of the time goes into the model builds.
 
 Open items
 ----------
