@@ -475,13 +475,24 @@ test that kills the mutant, write that test into the row, run the row once
 with ``run.sh id`` and mark it ``ci``. A mutant that no test kills gets a new
 test or is shown to be equivalent to the RTL.
 
-Line numbers move when the RTL changes. ``run.sh --where`` prints OK for a
-row whose text still stands at its line, MOVED with the new line when the
-text stands at exactly one other line, AMBIGUOUS with every matching line and
-the nearest one, and GONE when the text is nowhere in the file. It never edits
-the table. We correct the lines by hand and run the moved rows once. The id
-keeps the line the row was drawn at. A row leaves the table only when it no
-longer builds or its line is gone, and later draws only add rows.
+Line numbers move when the RTL changes. ``run.sh --where`` prints one of
+these for every row and never edits the table:
+
+- OK when the old text still stands at its line,
+- MOVED with the new line when the text stands at exactly one other line,
+- RESPACED with the new line and text when only the spacing inside the line
+  changed,
+- AMBIGUOUS with every matching line, the nearest one and, in a git clone,
+  the line that ``git diff`` against the table's last commit maps the old
+  line to,
+- GONE when the text is nowhere in the file.
+
+Lines such as ``if (!rst_n) begin`` occur many times in a file, so an
+AMBIGUOUS row must be placed by reading the code. When ``git diff`` gives no
+line, the old line itself was changed and the nearest match is only a guess.
+We correct the table by hand and run the moved rows once. The id keeps the
+line the row was drawn at. A row leaves the table only when it no longer
+builds or its line is gone, and later draws only add rows.
 
 The last check ran every row once with its named test. No mutant survived
 and none is waived.

@@ -29,9 +29,27 @@ strip() {
   sed -E 's/^\s+//; s/\s*\/\/.*$//'
 }
 
+# Line of the file now that held the given line when the table was last committed, from git diff.
+# Prints nothing when that line itself was changed or git has no history here.
+tracked_line() {
+  local file=$1 line=$2 base
+  base=$(git log -1 --format=%H -- "$table" 2> /dev/null) || return 0
+  [ -n "$base" ] || return 0
+  git diff -U0 "$base" -- "$file" 2> /dev/null | awk -v line="$line" '
+    /^@@/ {
+      split(substr($2, 2), old, ","); split(substr($3, 2), new, ",")
+      start = old[1]; count = (2 in old) ? old[2] : 1; added = (2 in new) ? new[2] : 1
+      if (count == 0) { if (line > start) shift += added; next }
+      if (line < start) { done = 1; exit }
+      if (line < start + count) { changed = 1; exit }
+      shift += added - count
+    }
+    END { if (!changed) print line + shift }'
+}
+
 # Rows whose text has moved are only reported. The table is edited by hand.
 where() {
-  local id file line old status=0 current matches count nearest
+  local id file line old status=0 current matches count nearest tracked
   while IFS=$'\t' read -r id file line old _; do
     if [ ! -f "$file" ]; then
       printf '%-9s %s  %s is gone\n' GONE "$id" "$file"
@@ -50,9 +68,19 @@ where() {
       printf '%-9s %s  %s:%s now at line %s\n' MOVED "$id" "$file" "$line" "$matches"
     elif [ "$count" -gt 1 ]; then
       nearest=$(tr ' ' '\n' <<< "$matches" | awk -v line="$line" '{ d = $1 - line; if (d < 0) d = -d } NR == 1 || d < best { best = d; at = $1 } END { print at }')
+      tracked=$(tracked_line "$file" "$line")
+      [ -n "$tracked" ] && nearest="$nearest, git diff since the table's last commit gives $tracked"
       printf '%-9s %s  %s:%s text found at lines %s, nearest %s\n' AMBIGUOUS "$id" "$file" "$line" "$matches" "$nearest"
     else
-      printf '%-9s %s  %s:%s text not found: %s\n' GONE "$id" "$file" "$line" "$old"
+      # A reformat can change the spacing inside a line, so the text is also looked up without blanks
+      matches=$(strip < "$file" | awk -v old="$old" '{ text = $0; gsub(/[ \t]/, "", text); squeezed = old; gsub(/[ \t]/, "", squeezed) }
+        text == squeezed { print NR }' | paste -sd' ')
+      if [ "$(wc -w <<< "$matches")" -eq 1 ]; then
+        printf '%-9s %s  %s:%s now at line %s with other spacing: %s\n' RESPACED "$id" "$file" "$line" "$matches" \
+          "$(sed -n "${matches}p" "$file" | strip)"
+      else
+        printf '%-9s %s  %s:%s text not found: %s\n' GONE "$id" "$file" "$line" "$old"
+      fi
     fi
   done < <(rows)
   return $status
