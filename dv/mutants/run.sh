@@ -40,7 +40,7 @@ tracked_line() {
       split(substr($2, 2), old, ","); split(substr($3, 2), new, ",")
       start = old[1]; count = (2 in old) ? old[2] : 1; added = (2 in new) ? new[2] : 1
       if (count == 0) { if (line > start) shift += added; next }
-      if (line < start) { done = 1; exit }
+      if (line < start) exit
       if (line < start + count) { changed = 1; exit }
       shift += added - count
     }
