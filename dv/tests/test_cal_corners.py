@@ -3,8 +3,10 @@
 import cocotb
 
 from harness.analog_drive import (
+    CAL_CTRL,
     CAL_REVERSALS,
     CAL_TRIM_CTRL,
+    CAL_WINDOWS,
     STATE_HOLD,
     STATE_TRACK,
     AnalogDrive,
@@ -33,6 +35,17 @@ DEFAULT_TRIMS = (16 << 24) | (255 << 16) | (0 << 8) | rm.TRIM_CENTER
 QUICK_REVERSALS = (1 << 16) | (2 << 8) | 1
 
 WINDOW_LIMIT = 200 * 2600
+
+# No settle event needed for a gear shift, and none enough for convergence, so every update of the
+# first windows shifts a gear
+SHIFT_EVERY_UPDATE = (1 << 16) | (255 << 8) | 0
+
+# Frames of eight cycles, so that a commit can be placed within a few cycles
+SHORT_FRAME_CYCLES = 8
+
+# Window 3 of a run is the first adjacent window, window 4 a qualifier window
+FIRST_ADJACENT_LIMIT = 20000
+IDLE_WATCH = 1000
 
 
 async def start_drive(dut, seed):
@@ -174,6 +187,77 @@ async def test_manual_trims_by_commit(dut):
                 if got != expected:
                     errors.append(f"{name}: TRIM_ACTIVE[{c}][{k}] {got}, expected {expected}")
         await wait_state(bench, STATE_IDLE, 64)
+        assert not errors, "\n".join(errors)
+    finally:
+        drive.stop()
+
+
+async def read_gears(bench):
+    """CAL_STATUS with the cycle of the read, and its gear fields as (offset, gain, skew)."""
+    cycle = bench.env.cycle()
+    status = await bench.status()
+    return cycle, (status["gear_offset"], status["gear_gain"], status["gear_skew"]), status
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_gears_kept_after_enable_falls(dut):
+    """ENABLE cleared while set 1's update of an adjacent window runs leaves every gear field as it was."""
+    env, drive = await start_drive(dut, 14)
+    try:
+        bench = CalBench(env, drive)
+        await bench.wait_stream()
+        await env.align_stop(SHORT_FRAME_CYCLES * env.num_lanes, rm.DEFAULT_MFRAME)
+        await env.cycles(64)
+        await bench.wait_stream()
+        await env.write(bench.addr(CAL_REVERSALS), SHIFT_EVERY_UPDATE)
+
+        # First run. The squares window takes every offset gear to 1, and the adjacent window then
+        # takes the offsets to 2 and the gains and trims to 1. The fields are the lowest gear over
+        # both sets, so they move as set 1 shifts.
+        first = await bench.commit(cal_ctrl())
+        offset_shift = skew_shift = None
+        while skew_shift is None:
+            cycle, gears, _ = await read_gears(bench)
+            if offset_shift is None and gears[0] >= 2:
+                offset_shift = cycle - first
+            if gears[2] >= 1:
+                skew_shift = cycle - first
+            if env.cycle() - first > FIRST_ADJACENT_LIMIT:
+                raise AssertionError(f"gear fields {gears} {env.cycle() - first} cycles after ENABLE, no skew gear shift")
+        assert offset_shift is not None and offset_shift < skew_shift - 16, (
+            f"set 1's offset gear shifted {offset_shift} and its skew gear {skew_shift} cycles after ENABLE"
+        )
+        await bench.commit(cal_ctrl(enable=False))
+        await env.cycles(1024)
+
+        # Second run, the same up to the adjacent window. ENABLE falls halfway between set 1's
+        # offset and skew gear shifts.
+        await env.write(bench.addr(CAL_WINDOWS), 0)
+        second = await bench.commit(cal_ctrl())
+        await env.write(bench.addr(CAL_CTRL), cal_ctrl(enable=False))
+        await env.until(second + (offset_shift + skew_shift) // 2 - 12)
+        cleared = await env.commit()
+        await env.until(cleared + 2)
+        _, kept, status = await read_gears(bench)
+        errors = []
+        if status["state"] != STATE_IDLE:
+            errors.append(f"CAL_STATUS.STATE {status['state']} after the commit that cleared ENABLE")
+        if kept[0] != 2 or kept[2] != 0:
+            raise AssertionError(
+                f"gear fields {kept} as ENABLE fell, {cleared - second} cycles after it rose: the commit did not land "
+                f"between set 1's offset shift ({offset_shift}) and skew shift ({skew_shift}) of the first run"
+            )
+        while env.cycle() < cleared + IDLE_WATCH:
+            cycle, gears, _ = await read_gears(bench)
+            if gears != kept and len(errors) < 4:
+                errors.append(f"gear fields {gears} in cycle {cycle - cleared} after the copy cycle, {kept} as ENABLE fell")
+        windows = await env.read(bench.addr(CAL_WINDOWS))
+        if windows != 2:
+            errors.append(f"CAL_WINDOWS {windows} after the second run, expected the qualifier and squares windows only")
+        dut._log.info(
+            f"RESULT cal_corners gears: ENABLE cleared {cleared - second} cycles into the second run, set 1 shifted offsets "
+            f"{offset_shift} and trims {skew_shift} cycles into the first, gear fields {kept}"
+        )
         assert not errors, "\n".join(errors)
     finally:
         drive.stop()
