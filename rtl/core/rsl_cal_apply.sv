@@ -22,6 +22,7 @@ module rsl_cal_apply
     input logic [TRIM_W-1:0]                              trim_min,
     input logic [TRIM_W-1:0]                              trim_max,
     input logic                                           clear_changes,
+    input logic                                           abort,
 
     // Quantity in hand: 0 offset, 1 gain, 2 skew
     input logic [1:0] quantity,
@@ -239,7 +240,7 @@ module rsl_cal_apply
       apply_index_q <= '0;
       moved_q       <= '0;
     end else begin
-      apply_q <= apply;
+      apply_q <= apply && !abort;
       if (apply) begin
         apply_index_q <= apply_index;
         moved_q       <= value_q[apply_member] - recenter_step_q;
@@ -265,7 +266,7 @@ module rsl_cal_apply
         skew_updated_q <= '0;
       end
 
-      if (apply_q) begin
+      if (apply_q && !abort) begin
         value_t moved;
         logic channel;
         logic [LANE_BITS-1:0] lane;

@@ -156,7 +156,7 @@ module rsl_cal_sequencer
 
   // Update datapath
   logic update_restart, update_drop_average;
-  logic update_start, update_active, update_done, clear_changes;
+  logic update_start, update_abort, update_active, update_done, clear_changes;
   logic run_offset, run_gain, run_skew;
   logic update_read_en;
   logic [SUBADC_W-1:0] update_read_subadc;
@@ -211,6 +211,7 @@ module rsl_cal_sequencer
       .active_offset({coef_b.active_offset, coef_a.active_offset}),
       .active_gain  ({coef_b.active_gain, coef_a.active_gain}),
       .start        (update_start),
+      .abort        (update_abort),
       .set          (set_q),
       .pair_mode    (window_pair_q),
       .shifting     (!set_track_q[set_q]),
@@ -264,10 +265,6 @@ module rsl_cal_sequencer
   assign qual_power_thresh = window_cfg_q.qual_power_thresh;
   assign qual_tone_c = window_cfg_q.qual_tone_c;
 
-  // Update requests
-  assign update_start = window_q == W_UPDATE_START;
-  assign clear_changes = qual_start;
-
   // Start conditions of the next window
   logic may_start;
 
@@ -282,20 +279,30 @@ module rsl_cal_sequencer
       window_q == W_UPDATE_WAIT || window_q == W_FINISH;
   assign dropping = drop_q || !cal_cfg.enable || pair_change;
 
+  // Update requests. A dropped window stops the update at once, so that no gear,
+  // count, coefficient, trim or partial sum moves after ENABLE falls or the pair
+  // mode changes. Results that come in as ENABLE falls start no loop either.
+  logic results_taken;
+
+  assign results_taken = qual_start && !dropping;
+  assign update_start  = window_q == W_UPDATE_START && !dropping;
+  assign update_abort  = dropping;
+  assign clear_changes = results_taken;
+
   // The loops restart as the next window finishes, and each channel loads the set
   // its correction used in the first window that its own set finishes.
   logic restart_due_q;
   logic [1:0] load_due_q, load_ready;
 
   assign load_ready = window_pair_q ? {2{stats.finished[0]}} : stats.finished;
-  assign update_init = {2{qual_start}} & load_due_q & load_ready;
-  assign update_restart = restart_due_q && qual_start;
+  assign update_init = {2{results_taken}} & load_due_q & load_ready;
+  assign update_restart = restart_due_q && results_taken;
 
   // Leaving HOLD clears the verdicts and rotation once any window in hand is done
   logic requalify_q, requalify;
 
   assign requalify = (requalify_q || hold_leave) && !processing;
-  assign update_drop_average = requalify;
+  assign update_drop_average = requalify && !dropping;
 
   // Tracking interval and gap length of the window just finished
   logic [7:0] interval;
@@ -382,7 +389,7 @@ module rsl_cal_sequencer
       evt_window_q  <= 1'b0;
 
       // Deferred restarts
-      restart_due_q <= (restart_due_q && !qual_start) || enable_rise || pair_change;
+      restart_due_q <= (restart_due_q && !results_taken) || enable_rise || pair_change;
       load_due_q    <= (load_due_q & ~update_init) | {2{enable_rise || pair_change}};
       requalify_q   <= (requalify_q || hold_leave) && !requalify;
       if (processing || window_q == W_RUN) begin
@@ -477,12 +484,14 @@ module rsl_cal_sequencer
         end
 
         W_UPDATE_START: begin
-          window_q <= W_UPDATE_WAIT;
+          window_q <= dropping ? W_FINISH : W_UPDATE_WAIT;
         end
 
         W_UPDATE_WAIT: begin
-          if (update_done) begin
-            if (last_set || dropping) begin
+          if (dropping) begin
+            window_q <= W_FINISH;
+          end else if (update_done) begin
+            if (last_set) begin
               window_q <= W_FINISH;
             end else begin
               set_q    <= 1'b1;

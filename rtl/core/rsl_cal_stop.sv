@@ -15,8 +15,9 @@ module rsl_cal_stop
     input logic clk,
     input logic rst_n,
 
-    // Clears of every set
+    // Clears of every set, and the abort of a pass that leaves the state alone
     input logic clear_all,
+    input logic abort,
 
     // Scale check, once per skew update of the set in hand
     input  logic       check,
@@ -98,6 +99,8 @@ module rsl_cal_stop
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      tag_q <= '0;
+    end else if (abort) begin
       tag_q <= '0;
     end else if (pipe_enable) begin
       tag_q <= {
@@ -296,7 +299,7 @@ module rsl_cal_stop
           hold_count_q[i] <= '0;
         end
       end
-    end else if (rule_tag.valid && rule_tag.stop) begin
+    end else if (rule_tag.valid && rule_tag.stop && !abort) begin
       direction_q[rule_tag.index]  <= direction_next;
       last_size_q[rule_tag.index]  <= last_size_next;
       hold_q[rule_tag.index]       <= hold_next;

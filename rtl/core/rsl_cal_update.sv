@@ -24,8 +24,9 @@ module rsl_cal_update
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
 
-    // One reference set per start
+    // One reference set per start, stopped by abort with no further change
     input logic     start,
+    input logic     abort,
     input logic     set,
     input logic     pair_mode,
     input logic     shifting,
@@ -236,7 +237,7 @@ module rsl_cal_update
   assign skew.xsum = phase_q == U_XSUM;
   assign skew.position = phase_q == U_POSITION;
   assign skew.esum = phase_q == U_ESUM;
-  assign skew.signs = phase_q == U_SIGN;
+  assign skew.signs = phase_q == U_SIGN && !abort;
   assign skew.signs_end = phase_q == U_SIGN && count_q == members + MOVE_START;
   assign skew.count = count_q;
   assign skew.members = members;
@@ -365,11 +366,11 @@ module rsl_cal_update
       .rst_n    (rst_n),
       .restart  (restart),
       .cfg      (cfg),
-      .count    (phase_q == U_APPLY && count_q > 7'd2 && count_q < members + 7'd3),
+      .count    (phase_q == U_APPLY && count_q > 7'd2 && count_q < members + 7'd3 && !abort),
       .quantity (quantity_q),
       .index    (apply_index),
       .sign     (sign_q[apply_member]),
-      .check    (phase_q == U_GEAR),
+      .check    (phase_q == U_GEAR && !abort),
       .set      (set_q),
       .pair_mode(pair_q),
       .shifting (shifting_q),
@@ -401,6 +402,7 @@ module rsl_cal_update
       .trim_min(cfg.trim_min),
       .trim_max(cfg.trim_max),
       .clear_changes(clear_changes),
+      .abort(abort),
       .quantity(quantity_q),
       .step(step),
       .set_bits(set_bits),
@@ -432,6 +434,9 @@ module rsl_cal_update
       run_gain_q <= 1'b0;
       run_skew_q <= 1'b0;
       done_q     <= 1'b0;
+    end else if (abort) begin
+      phase_q <= U_IDLE;
+      done_q  <= 1'b0;
     end else begin
       done_q <= 1'b0;
 
@@ -595,7 +600,8 @@ module rsl_cal_update
       .clk            (clk),
       .rst_n          (rst_n),
       .clear_all      (restart || drop_average),
-      .check          (phase_q == U_NORM && count_q == '0),
+      .abort          (abort),
+      .check          (phase_q == U_NORM && count_q == '0 && !abort),
       .set            (set_q),
       .pair           (pair_q),
       .last_gear      (skew.last_gear),

@@ -31,7 +31,7 @@ class StopBench:
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-        for name in ("clear_all", "check", "set", "last_gear", "window_log2_m10", "take", "member", "index", "value"):
+        for name in ("clear_all", "abort", "check", "set", "last_gear", "window_log2_m10", "take", "member", "index", "value"):
             getattr(dut, name).value = 0
         dut.pair.value = 1
         dut.skew_average.value = 1
