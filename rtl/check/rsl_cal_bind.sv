@@ -1,12 +1,19 @@
 // Attach the calibration sequencer checker
 bind rsl_cal_sequencer rsl_cal_chk #(
     .NUM_LANES(NUM_LANES),
-    .STEP_W   (STEP_W)
+    .STEP_W   (STEP_W),
+    .LATE_W   (LATE_W),
+    // State widths of the gear, trim stop and skew sum units. Lint reports a
+    // width change in those units that is not followed here.
+    .GEARS_W  (12 + 60 * NUM_LANES),
+    .STOP_W   (16 + 72 * NUM_LANES),
+    .AVERAGE_W(8 + 192 * NUM_LANES)
 ) u_cal_chk (
     .clk(clk),
     .rst_n(rst_n),
     .window_state(window_q),
     .processing(window_q == W_QUALIFY || window_q == W_UPDATE_START || window_q == W_UPDATE_WAIT),
+    .between_windows(window_q == W_OFF || window_q == W_WAIT),
     .trim_wait(window_q == W_TRIM_WAIT),
     .trim_applied(trim.applied),
     .window_open(window_q == W_REQUEST || window_q == W_RUN),
@@ -24,7 +31,26 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .cal_idle(group_q == G_IDLE),
     .gap_done(gap_done),
     .settle_done(settle_q == '0),
-    .cal_enable(cal_cfg.enable)
+    .cal_enable(cal_cfg.enable),
+    .pair_mode(pair_mode),
+    .set_track(set_track_q),
+    .late_count(acquire_count_q),
+    .gears({gear, u_update.u_gears.last_sign_q, u_update.u_gears.reversal_q}),
+    .offset(offset),
+    .gain(gain),
+    .coef_changed(coef_changed),
+    .trim_moves(trim_step),
+    .skew_updated(skew_updated),
+    .stop_state({
+      u_update.u_stop.scale_q,
+      u_update.u_stop.direction_q,
+      u_update.u_stop.last_size_q,
+      u_update.u_stop.hold_q,
+      u_update.u_stop.hold_count_q
+    }),
+    .average_state({
+      u_update.u_skew.skew_sum_q, u_update.u_skew.skew_count_q[0], u_update.u_skew.skew_count_q[1]
+    })
 );
 
 bind rsl_cal_skew rsl_cal_skew_chk u_cal_skew_chk (

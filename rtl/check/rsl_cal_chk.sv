@@ -4,13 +4,18 @@ module rsl_cal_chk
 #(
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned STEP_W = 5,
-    parameter int unsigned WINDOW_STATE_W = 4
+    parameter int unsigned WINDOW_STATE_W = 4,
+    parameter int unsigned LATE_W = 10,
+    parameter int unsigned GEARS_W = 1,
+    parameter int unsigned STOP_W = 1,
+    parameter int unsigned AVERAGE_W = 1
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [WINDOW_STATE_W-1:0]                            window_state,
     input logic                                                 processing,
+    input logic                                                 between_windows,
     input logic                                                 window_open,
     input logic                                                 qual_start,
     input logic                                                 update_en,
@@ -28,7 +33,20 @@ module rsl_cal_chk
     input logic                                                 cal_idle,
     input logic                                                 gap_done,
     input logic                                                 settle_done,
-    input logic                                                 cal_enable
+    input logic                                                 cal_enable,
+
+    // Loop state of both sets
+    input logic                                              pair_mode,
+    input logic [          1:0]                              set_track,
+    input logic [          1:0][   LATE_W-1:0]               late_count,
+    input logic [  GEARS_W-1:0]                              gears,
+    input logic [          1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset,
+    input logic [          1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
+    input logic [          1:0]                              coef_changed,
+    input logic [          1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_moves,
+    input logic [          1:0]                              skew_updated,
+    input logic [   STOP_W-1:0]                              stop_state,
+    input logic [AVERAGE_W-1:0]                              average_state
 );
 
   // Budget of the update enable per window
@@ -138,6 +156,52 @@ module rsl_cal_chk
 
   c_trim_wait_left_by_enable :
   cover property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_wait && !cal_enable && !trim_applied);
+
+  // ENABLE clear or a pair-mode change drops the window being processed. From
+  // the cycle the sequencer sees it until that window is left, the loop state
+  // stays as it is. ENABLE rising in between changes nothing either, because
+  // the loops restart only with the next window's results.
+  logic enable_q, pair_q, dropped_q;
+  logic pair_moved, dropping;
+
+  assign pair_moved = cal_enable && enable_q && pair_mode != pair_q && !cal_idle;
+  assign dropping   = !cal_enable || pair_moved || dropped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_q  <= 1'b0;
+      pair_q    <= 1'b0;
+      dropped_q <= 1'b0;
+    end else begin
+      enable_q  <= cal_enable;
+      pair_q    <= pair_mode;
+      dropped_q <= dropping && !between_windows;
+    end
+  end
+
+  localparam int unsigned LOOP_W = GEARS_W + 2 * NUM_LANES * (OFFSET_W + GAIN_W + STEP_W) + 4 +
+      STOP_W + AVERAGE_W;
+
+  logic [LOOP_W-1:0] loop_state;
+
+  assign loop_state = {
+    gears, offset, gain, coef_changed, trim_moves, skew_updated, stop_state, average_state
+  };
+
+  a_loop_kept_while_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) dropping |=> $stable(
+      loop_state
+  ));
+
+  a_sets_kept_in_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !cal_enable |=> $stable(
+      {set_track, late_count}
+  ));
+
+  c_update_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+      dropping
+  ) && processing && update_en);
 
   a_trim_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> step_in_range);
