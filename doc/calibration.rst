@@ -594,7 +594,9 @@ its skew update goes to the trim controller, its CAL_IRQ_CONVERGED,
 CAL_IRQ_FREEZE_ON and CAL_IRQ_FREEZE_OFF events fire and it is counted. The
 set states, late counts and FROZEN take their new values in the same cycle,
 and processing ends with it. Only the gear fields of CAL_STATUS move
-earlier, as each set's update shifts a gear.
+earlier, as each set's update shifts a gear. A window that is dropped
+instead stops its update at once (see below), and a gear that the update
+shifted before the drop keeps its new value.
 
 ENABLE rising moves the group from IDLE to RUN with every set in ACQUIRE,
 every late count clear and no verdict, and the first window is a qualifier
@@ -634,8 +636,18 @@ A window counted in the copy cycle offers its set one cycle ahead of the
 manual set. When a marker comes in between, the channel takes the window's
 set at that marker and the manual set at the next one. A trim load in
 flight completes, and a skew update that the trim controller has not yet
-taken is withdrawn, because the commit loads the manual trims. The set
-states and late counts are kept in IDLE.
+taken is withdrawn, because the commit loads the manual trims.
+
+The update of a dropped window stops in the first cycle in which the
+sequencer sees ENABLE clear. From the next cycle until ENABLE rises again,
+the gears, settle counters, coefficients and trim moves of the loops, the
+trim stop state, the partial skew sums, the set states and the late counts
+keep the values they had in that cycle, so the gear fields of CAL_STATUS do
+not move in IDLE. Results that come in as the sequencer sees ENABLE clear
+restart no loop and load no coefficients. A clear that leaving HOLD has
+deferred to the end of a count cycle is not made when the sequencer sees
+ENABLE clear in or before that cycle. ENABLE rising restarts all of this
+state anyway.
 
 HOLD moves RUN to HOLD, and no window is requested in HOLD. A window in
 progress is discarded. A window whose results are in at the latest in the
@@ -665,7 +677,10 @@ its late count, verdict, overload flag, band result and squares window
 clear, the next window is a qualifier window and the tracking gap is
 cleared. The group stays in RUN or HOLD. A window in progress is discarded,
 and a window being processed is dropped as when ENABLE falls, also in HOLD,
-unless it is counted at the latest in that cycle. The skew update of a
+unless it is counted at the latest in that cycle. Its update stops in the
+first cycle in which the sequencer sees the change, so the gears, settle
+counters, coefficients, trim moves, trim stop state and partial skew sums
+keep their values until the restart below. The skew update of a
 window counted before the change still goes to the trim controller. As
 after ENABLE rises, the gears, settle counters, partial skew sums and trim
 stop state restart in the cycle in which the results of the first window
