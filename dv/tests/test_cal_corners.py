@@ -36,14 +36,13 @@ QUICK_REVERSALS = (1 << 16) | (2 << 8) | 1
 
 WINDOW_LIMIT = 200 * 2600
 
-# No settle event needed for a gear shift, and none enough for convergence, so every update of the
-# first windows shifts a gear
+# SHIFT = 0 shifts a gear at every update, and CONVERGE = 255 keeps both sets in ACQUIRE
 SHIFT_EVERY_UPDATE = (1 << 16) | (255 << 8) | 0
 
 # Frames of eight cycles, so that a commit can be placed within a few cycles
 SHORT_FRAME_CYCLES = 8
 
-# Window 3 of a run is the first adjacent window, window 4 a qualifier window
+# The first adjacent window of a run is its third window, and an update lasts at most 496 cycles
 FIRST_ADJACENT_LIMIT = 20000
 IDLE_WATCH = 1000
 
@@ -247,10 +246,16 @@ async def test_gears_kept_after_enable_falls(dut):
                 f"gear fields {kept} as ENABLE fell, {cleared - second} cycles after it rose: the commit did not land "
                 f"between set 1's offset shift ({offset_shift}) and skew shift ({skew_shift}) of the first run"
             )
+        moved = []
         while env.cycle() < cleared + IDLE_WATCH:
             cycle, gears, _ = await read_gears(bench)
-            if gears != kept and len(errors) < 4:
-                errors.append(f"gear fields {gears} in cycle {cycle - cleared} after the copy cycle, {kept} as ENABLE fell")
+            if gears != kept:
+                moved.append((cycle - cleared, gears))
+        if moved:
+            errors.append(
+                f"gear fields {kept} as ENABLE fell and {moved[0][1]} in IDLE from cycle {moved[0][0]} after the copy cycle "
+                f"({len(moved)} reads differ)"
+            )
         windows = await env.read(bench.addr(CAL_WINDOWS))
         if windows != 2:
             errors.append(f"CAL_WINDOWS {windows} after the second run, expected the qualifier and squares windows only")
