@@ -833,3 +833,50 @@ async def manual_set_pending_on_stopped_channel(dut):
     for _ in range(8):
         await bench.window()
     assert unpack(int(dut.offer_count.value), 2, 16)[1] > offers_before, "set 1 made no offer"
+
+
+# Window states of the sequencer in which its updates run
+UPDATE_STATES = (4, 5, 6)
+DROP_STRIDE = 5
+
+
+@cocotb.test()
+async def enable_falls_in_every_pass(dut):
+    """ENABLE cleared every few cycles through an adjacent window's update at skew gear 3, in turns
+    that complete a skew sum and turns that do not. The sequencer's checker requires the gears,
+    settle counts, coefficients, trim moves, trim stop state and partial sums to stay as they were."""
+    config = cal_model.CalConfig(rev_shift=0, rev_converge=255, skew_average=2)
+    bench = Bench(dut, pair=False, config=config, seed=24)
+    await bench.start()
+    drops = 0
+    for turn in range(200):
+        await bench.enable()
+
+        # Every update shifts a gear, so gear 3 comes after three adjacent windows
+        final = turn % 2 == 1
+        for _ in range(40):
+            model = bench.model
+            ready = all(
+                ref.verdict == 0
+                and not ref.window_reasons
+                and ref.squares is not None
+                and ref.gear["skew"] == cal_model.LAST_GEAR
+                and (ref.skew_count + 1 >= config.skew_average) == final
+                for ref in model.sets
+            )
+            if model.next_kind() == cal_model.ADJACENT and ready:
+                break
+            await bench.window()
+        else:
+            raise AssertionError(f"turn {turn}: no adjacent window at skew gear 3")
+
+        await results_in(bench)
+        await ClockCycles(dut.clk, DROP_STRIDE * turn)
+        in_update = int(dut.u_sequencer.window_q.value) in UPDATE_STATES
+        await bench.disable()
+        await ClockCycles(dut.clk, 600)
+        if not in_update:
+            break
+        drops += 1
+    assert drops > 20, f"only {drops} drops inside the update"
+    dut._log.info(f"RESULT cal_sequencer drops: ENABLE cleared at {drops} points {DROP_STRIDE} cycles apart")
