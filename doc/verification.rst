@@ -105,7 +105,7 @@ reached its case. Test names are ``module.test``. Unit testbenches in
      - every bin of ``cg_irq`` (20 sources)
    * - W1C of CH_IRQ_DROP and IRQ_CONFIG_ERROR in the cycle the event fires
        and one cycle later, with ``irq``
-     - ``test_collisions.test_w1c_meets_event`` (small build)
+     - ``test_collisions.test_w1c_meets_event``
      - none, the test checks the bit and ``irq`` cycle by cycle
    * - Core reset alone in mid-traffic, APB access in the first cycle after it
      - ``test_datapath.test_core_reset_mid_traffic``,
@@ -115,7 +115,7 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        pending: TVALID low before the first edge, every status, counter and
        active register and ``trim_code`` back at reset, no request or load
        after it, and the next load held by a late ``trim_ack``
-     - ``test_collisions.test_core_reset_in_handshakes`` (small build)
+     - ``test_collisions.test_core_reset_in_handshakes``
      - none, the test checks the ports in every reset cycle
    * - ADC reset of one channel alone, APB access in the first cycle after it
      - ``test_corners.test_apb_after_adc_reset``,
@@ -147,34 +147,34 @@ reached its case. Test names are ``module.test``. Unit testbenches in
    * - ALIGN_START in SEARCH, ERROR and one-shot DIVRESET: the search and
        acknowledge timeouts count from the new command, CAUSE is cleared, and
        an illegal setting drops the request
-     - ``test_collisions.test_align_start_restarts`` (small build)
+     - ``test_collisions.test_align_start_restarts``
      - none, the test checks the cycle of each ERROR entry
    * - ALIGN_STOP between a commit and its trim load, and while a load is on
        the bus
-     - ``test_collisions.test_trim_load_meets_align_stop`` (small build)
+     - ``test_collisions.test_trim_load_meets_align_stop``
      - none, the test checks the load cycles at the port
    * - Search timeout and the N-th edge taking effect in one cycle (the
        timeout wins), and the edge one cycle ahead (DIVRESET, request due
        P/(2L) + 1 cycles after its word)
-     - ``test_collisions.test_search_timeout_meets_last_edge`` (small build)
+     - ``test_collisions.test_search_timeout_meets_last_edge``
      - none, the test checks the ERROR entry and the request cycle
    * - ``div_reset_ack`` still high when a one-shot request is due: the
        request rises in cycle n + 3 for an acknowledge that falls during
        cycle n, and the acknowledge timeout still counts from t + 1
-     - ``test_collisions.test_request_waits_for_stale_ack`` (small build)
+     - ``test_collisions.test_request_waits_for_stale_ack``
      - none, the test checks the request and ``irq`` cycle by cycle
    * - ``trim_ack`` still high 16T cycles after the load fell, for an
        acknowledge that came in time and for one that came after the load
-       timed out: CAL_IRQ_TRIM_TIMEOUT once more with ``irq`` in f + 16T + 2,
-       TRIM_ACTIVE unchanged and the next manual load held until the
-       acknowledge falls
+       timed out: CAL_IRQ_TRIM_TIMEOUT of every group once more with ``irq``
+       in f + 16T + 2, TRIM_ACTIVE unchanged and the next manual load held
+       until the acknowledge falls
      - ``test_collisions.test_trim_ack_stuck_after_load``,
-       ``test_collisions.test_trim_ack_outlasts_timeout`` (small build)
+       ``test_collisions.test_trim_ack_outlasts_timeout``
      - none, the tests check the load and ``irq`` cycle by cycle
    * - W1C of CAL_IRQ_FREEZE_ON in the cycle before the window's count
        shows (the bit stays) and in the cycle it shows (the bit clears)
-     - ``test_collisions.test_cal_w1c_meets_window`` (small build, n is
-       taken from the ``irq`` rise in n + 1 of a first run with the same seed)
+     - ``test_collisions.test_cal_w1c_meets_window`` (n is taken from the
+       ``irq`` rise in n + 1 of a first run with the same seed)
      - none, the test checks the bit after each run
    * - Core reset while LOCKED: outputs low from the first moment, every
        alignment status back at reset, free-running streams, and a clean

@@ -3,13 +3,13 @@
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from harness.analog_drive import cal_ctrl
+from harness.analog_drive import AnalogDrive, CalBench, cal_ctrl, tone_channels
 from harness.env import Env
 from model import cal_model as cm
 from model import rsl_model as rm
-from test_cal_windows import FIRST_WINDOW_LIMIT, IrqWatch, start_bench
+from test_cal_windows import FIRST_WINDOW_LIMIT, TONE, IrqWatch
 
-BUILDS = ("small",)
+BUILDS = ("small", "large")
 TIMEOUT = 600
 
 ALIGN_SEARCH = 1
@@ -126,12 +126,18 @@ async def safe_commit(env, margin=12):
     return await env.commit()
 
 
-async def set_ack_timeout(env, units, timeout_bit):
-    """ACK_TIMEOUT = units, applied by a commit whose manual load the DAC model answers, then only the timeout interrupt enabled and clear."""
-    await env.write(rm.REG_CAL + CAL_TRIM_CTRL, (units << 24) | (0xFF << 16) | rm.TRIM_CENTER)
+def trim_timeout_bits(env):
+    """CAL_IRQ_TRIM_TIMEOUT of every group."""
+    return sum(1 << (8 * g + CAL_IRQ_TRIM_TIMEOUT) for g in range(env.num_groups))
+
+
+async def set_ack_timeout(env, units, timeout_bits):
+    """ACK_TIMEOUT = units in every group, applied by a commit whose manual load the DAC model answers, then only the timeout interrupts enabled and clear."""
+    for g in range(env.num_groups):
+        await env.write(rm.REG_CAL + rm.CAL_STRIDE * g + CAL_TRIM_CTRL, (units << 24) | (0xFF << 16) | rm.TRIM_CENTER)
     copy = await safe_commit(env)
     await env.until(env.next_boundary(copy + 2) + 30)
-    await env.write(rm.REG_CAL_IRQ_ENABLE, timeout_bit)
+    await env.write(rm.REG_CAL_IRQ_ENABLE, timeout_bits)
     await env.write(rm.REG_CAL_IRQ_STATUS, 0xFFFFFFFF)
 
 
@@ -371,7 +377,8 @@ async def test_align_start_restarts(dut):
     """ALIGN_START while an alignment runs restarts it, with the search and acknowledge timeouts counted from the new command."""
     env, log, errors = await start_top(dut, 63)
     lanes = env.num_lanes
-    period = 1024
+    # P/L stays at 256 cycles on both builds, so the restart at t1 + 300 falls well inside the first timeout
+    period = 256 * lanes
     timeout = 2
     search_cycles = SEARCH_COUNT_START + timeout * period // lanes
     await env.write(rm.REG_MFRAME_LEN, period - 1)
@@ -638,10 +645,10 @@ async def test_trim_ack_outlasts_timeout(dut):
     lanes = env.num_lanes
     units = 2
     window = 16 * units
-    timeout_bit = 1 << CAL_IRQ_TRIM_TIMEOUT
+    timeout_bits = trim_timeout_bits(env)
     channels = (1 << env.num_ch) - 1
 
-    await set_ack_timeout(env, units, timeout_bit)
+    await set_ack_timeout(env, units, timeout_bits)
 
     # A load that no acknowledge answers is high in cycles n to n+16T-1, so f = n+16T
     env.trim_ack_delay = 10**7
@@ -649,11 +656,13 @@ async def test_trim_ack_outlasts_timeout(dut):
     _, copy, rise = await manual_load(env, 70)
     fall = rise + window
     await env.until(fall + 4)
-    if log.rises("load", rise, rise, 0) != [rise]:
-        errors.append(f"test setup: trim_load[0] did not rise in cycle {rise}")
-    falls = log.falls("load", rise + 1, fall + 3, 0)
-    if falls != [fall]:
-        errors.append(f"trim_load[0] fell in n+{[c - rise for c in falls]} without an acknowledge, expected n+{window}")
+    for c in range(env.num_ch):
+        if log.rises("load", rise, rise, c) != [rise]:
+            errors.append(f"test setup: trim_load[{c}] did not rise in cycle {rise}")
+            continue
+        falls = log.falls("load", rise + 1, fall + 3, c)
+        if falls != [fall]:
+            errors.append(f"trim_load[{c}] fell in n+{[f - rise for f in falls]} without an acknowledge, expected n+{window}")
     first_irq = fall + TIMEOUT_STATUS_AFTER_FALL + IRQ_AFTER_STATUS
     if log.rises("irq", rise, fall + 3) != [first_irq]:
         errors.append(f"irq rose in f+{[c - fall for c in log.rises('irq', rise, fall + 3)]} for the first CAL_IRQ_TRIM_TIMEOUT, expected f+{first_irq - fall}")
@@ -661,22 +670,22 @@ async def test_trim_ack_outlasts_timeout(dut):
     # The acknowledge comes late, inside the watch, and stays up until the next load is due
     await Timer(313, "ps")
     dut.trim_ack.value = channels
-    await env.write_in(fall + 8, rm.REG_CAL_IRQ_STATUS, timeout_bit)
+    await env.write_in(fall + 8, rm.REG_CAL_IRQ_STATUS, timeout_bits)
     second_irq = first_irq + window
     await env.until(fall + window + 24)
     rises = log.rises("irq", fall + 10, fall + window + 23)
     if rises != [second_irq]:
         errors.append(f"irq rose in f+{[c - fall for c in rises]} with trim_ack high from f+4, expected once in f+{second_irq - fall} for the second CAL_IRQ_TRIM_TIMEOUT")
     status = await env.read(rm.REG_CAL_IRQ_STATUS)
-    if not status & timeout_bit:
-        errors.append(f"CAL_IRQ_STATUS 0x{status:08X} without TRIM_TIMEOUT with trim_ack high {window} cycles after the load fell")
+    if status & timeout_bits != timeout_bits:
+        errors.append(f"CAL_IRQ_STATUS 0x{status:08X} without TRIM_TIMEOUT in every group with trim_ack high {window} cycles after the load fell")
     for c in range(env.num_ch):
         active = await read_trim_active(env, c)
         if active != before[c]:
             errors.append(f"TRIM_ACTIVE[{c}] {active} after a timed-out load and a late acknowledge, expected the old codes {before[c]}")
 
     # Cleared once, it stays clear while the acknowledge holds, and a new load waits for the fall
-    cleared = (await env.write(rm.REG_CAL_IRQ_STATUS, timeout_bit)).cycle
+    cleared = (await env.write(rm.REG_CAL_IRQ_STATUS, timeout_bits)).cycle
     third, copy, held_over = await manual_load(env, 150)
     release = held_over + 40
     await env.until(release)
@@ -707,9 +716,9 @@ async def test_trim_ack_stuck_after_load(dut):
     env, log, errors = await start_top(dut, 68)
     units = 2
     window = 16 * units
-    timeout_bit = 1 << CAL_IRQ_TRIM_TIMEOUT
+    timeout_bits = trim_timeout_bits(env)
     channels = (1 << env.num_ch) - 1
-    await set_ack_timeout(env, units, timeout_bit)
+    await set_ack_timeout(env, units, timeout_bits)
 
     # The DAC acknowledges in n+5 and never lowers the acknowledge
     env.trim_ack_delay = 10**7
@@ -719,9 +728,10 @@ async def test_trim_ack_stuck_after_load(dut):
     dut.trim_ack.value = channels
     fall = rise + 5 + LOAD_FALL_AFTER_ACK
     await env.until(fall + window + 24)
-    falls = log.falls("load", rise + 1, fall + 1, 0)
-    if falls != [fall]:
-        errors.append(f"test setup: trim_load[0] fell in n+{[c - rise for c in falls]}, expected n+{fall - rise}")
+    for c in range(env.num_ch):
+        falls = log.falls("load", rise + 1, fall + 1, c)
+        if falls != [fall]:
+            errors.append(f"test setup: trim_load[{c}] fell in n+{[f - rise for f in falls]}, expected n+{fall - rise}")
     for c in range(env.num_ch):
         if await read_trim_active(env, c) != [codes[c, k] for k in range(env.num_lanes)]:
             errors.append(f"TRIM_ACTIVE[{c}] does not hold the acknowledged codes")
@@ -730,10 +740,23 @@ async def test_trim_ack_stuck_after_load(dut):
     if rises != [expected]:
         errors.append(f"irq rose in f+{[c - fall for c in rises]} with trim_ack high from n+5 on, expected once in f+{expected - fall} for CAL_IRQ_TRIM_TIMEOUT")
     status = await env.read(rm.REG_CAL_IRQ_STATUS)
-    if not status & timeout_bit:
-        errors.append(f"CAL_IRQ_STATUS 0x{status:08X} without TRIM_TIMEOUT with trim_ack still high {window} cycles after the load fell")
+    if status & timeout_bits != timeout_bits:
+        errors.append(f"CAL_IRQ_STATUS 0x{status:08X} without TRIM_TIMEOUT in every group with trim_ack still high {window} cycles after the load fell")
     dut.trim_ack.value = 0
     assert not errors, "\n".join(errors)
+
+
+async def start_idle_bench(dut, seed):
+    """Free-running rsl_top with an idle input on every channel of the build."""
+    num_ch = len(dut.adc_rst_n)
+    lanes = len(dut.adc_ovr) // num_ch
+    channels = tone_channels(num_ch, lanes, TONE * 575e6 * lanes, seed, amplitude=0.0, offset_range=0.0)
+    env = Env(dut, seed, analog=channels)
+    drive = AnalogDrive(env, channels)
+    await drive.start()
+    bench = CalBench(env, drive)
+    await bench.wait_stream()
+    return env, drive, bench
 
 
 async def idle_window_run(dut, w1c_after_enable=None):
@@ -742,7 +765,7 @@ async def idle_window_run(dut, w1c_after_enable=None):
     Returns (irq rise, enable copy cycle, FREEZE_ON after the run), with an optional W1C of
     FREEZE_ON completing the given number of cycles after the copy cycle.
     """
-    env, drive, bench = await start_bench(dut, 5, amplitude=0.0, offset_range=0.0)
+    env, drive, bench = await start_idle_bench(dut, 5)
     try:
         bit = 1 << cm.IRQ_FREEZE_ON
         await env.write(rm.REG_CAL_IRQ_ENABLE, bit)
