@@ -364,12 +364,22 @@ async def test_ack_timeout(dut):
     bench.ack_enabled = False
     bench.source.add(periodic(bench, 60, 12))
     bench.command("align_start")
-    assert await bench.wait_state("ERROR", 2000)
-    rise = bench.req_rises[0]
+    assert await bench.wait_state("ERROR", 2000), bench.status
     error = bench.first_cycle("ERROR")
-    assert error == rise + 4 * 16, (rise, error)
+    assert bench.req_rises, f"div_reset_req never rose before ERROR with cause {bench.status['cause']} in cycle {error}"
+
+    # Request due in the cycle after the one holding e + P/2
+    command = bench.commands[0][0]
+    result = bench.model_capture()
+    last = search_edges(bench, result.edges, command + 1 + FRESH_CYCLES, bench.cycle + 1)
+    assert last is not None, "model finds no edge that ends SEARCH"
+    due = half_period_cycle(last, bench.cfg.period, bench.lanes) + 1
+    assert bench.req_rises == [due], f"div_reset_req rose in cycles {bench.req_rises}, expected once in {due}"
+
+    # Timer runs from the due cycle
+    assert error == due + 4 * 16, f"ERROR from cycle {error}, expected {due + 4 * 16}"
     assert bench.status["cause"] == "ACK_TIMEOUT"
-    assert bench.req_falls == [error]
+    assert bench.req_falls == [error], (bench.req_falls, error)
 
 
 @cocotb.test()
