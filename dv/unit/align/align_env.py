@@ -66,6 +66,9 @@ class Bench:
         self.start_points = []
         self.states = []
         self.causes = []
+        self.aligned_status = []
+        self.aligned_flag = []
+        self.running_history = []
         self.edge_reports = []
         self.boundaries = []
         self.flush_rises = []
@@ -173,6 +176,8 @@ class Bench:
         }
         self.states.append(self.status["state"])
         self.causes.append(self.status["cause"])
+        self.aligned_status.append(self.status["aligned"])
+        self.aligned_flag.append(int(dut.aligned.value))
         events = int(dut.evt_global.value)
         for bit, name in IRQ_NAMES.items():
             if events >> bit & 1:
@@ -265,6 +270,7 @@ class Bench:
         for kind, ch in self.ingress_events.get(c, []):
             masks[kind] |= 1 << ch
         dut.wr_running.value = self.running
+        self.running_history.append(self.running)
         dut.wr_flushed.value = flushed & self.running
         dut.wr_late.value = late
         dut.rd_head_first.value = self.head_first

@@ -403,6 +403,82 @@ async def test_start_late(dut):
     assert bench2.status["cause"] == "START_LATE"
 
 
+async def stop_near_release(dut, offset):
+    """Channel 0 stopped from c_rel + offset for a few cycles. Returns the bench and c_rel."""
+    bench = await setup(dut)
+    bench.source.add(periodic(bench, 60, 16))
+    bench.command("align_start")
+    assert await bench.wait_state("SETTLE", ALIGN_LIMIT), bench.status
+    result = bench.model_capture()
+    expect = expected_lock(bench, result, search_start(bench))
+    assert bench.req_rises == [expect["rise"]], (bench.req_rises, expect["rise"])
+    release = expect["release"]
+    stop = release + offset
+    assert bench.cycle + 1 < stop, f"test setup: SETTLE in cycle {bench.cycle}, too late for a stop in {stop}"
+
+    # The read side registers its lost event, so it follows the stop by one cycle
+    assert await bench.wait_for(lambda: bench.cycle + 1 == stop, ALIGN_LIMIT)
+    bench.running &= ~1
+    bench.ingress_event(stop + 1, "lost", 0)
+    await bench.cycles(6)
+    bench.running = bench.all_channels
+    await bench.cycles(40)
+
+    stopped = [c for c, running in enumerate(bench.running_history) if not running & 1]
+    assert stopped and stopped[0] == stop, f"test setup: channel 0 first stopped in {stopped[:1]}, not {stop}"
+    return bench, release
+
+
+@cocotb.test()
+async def test_stop_before_release(dut):
+    bench, release = await stop_near_release(dut, -1)
+    assert bench.states[release - 1] == "START", f"states {bench.states[release - 2:release + 2]} in c_rel - 2 to c_rel + 1"
+    assert bench.states[release] == "ERROR", f"state {bench.states[release]} in c_rel, expected ERROR"
+    assert bench.causes[release] == "START_LATE", bench.causes[release]
+    assert not bench.releases, f"release pulse in cycles {bench.releases} after a stop in c_rel - 1"
+    assert bench.irq_cycles("ALIGN_ERROR") == [release], (bench.irq_cycles("ALIGN_ERROR"), release)
+    assert not any(bench.aligned_status) and not any(bench.aligned_flag), "aligned raised without a release"
+    assert not bench.lock_events and not bench.irq_cycles("LOCKED")
+    assert bench.status["state"] == "ERROR" and bench.status["cause"] == "START_LATE", bench.status
+
+
+@cocotb.test()
+async def test_stop_at_release(dut):
+    bench, release = await stop_near_release(dut, 0)
+    assert bench.states[release] == "RELEASE", f"state {bench.states[release]} in c_rel, expected RELEASE"
+    assert bench.releases == [release], (bench.releases, release)
+
+    # Aligned for the release cycle alone
+    window = slice(release - 1, release + 3)
+    assert bench.aligned_status[window] == [0, 1, 0, 0], f"ALIGNED {bench.aligned_status[window]} in c_rel - 1 to c_rel + 2"
+    assert bench.aligned_flag[window] == [0, 1, 0, 0], f"aligned flag {bench.aligned_flag[window]} in c_rel - 1 to c_rel + 2"
+
+    assert bench.states[release + 1] == "ERROR", f"state {bench.states[release + 1]} in c_rel + 1, expected ERROR"
+    assert bench.causes[release + 1] == "START_LATE", bench.causes[release + 1]
+    assert bench.irq_cycles("ALIGN_ERROR") == [release + 1], (bench.irq_cycles("ALIGN_ERROR"), release)
+    assert not bench.lock_events and not bench.irq_cycles("LOCKED")
+    assert not bench.irq_cycles("LOCK_LOST")
+    assert bench.status["state"] == "ERROR" and bench.status["cause"] == "START_LATE", bench.status
+
+
+@cocotb.test()
+async def test_stop_after_release(dut):
+    bench, release = await stop_near_release(dut, 1)
+    assert bench.releases == [release], (bench.releases, release)
+    assert bench.states[release + 1] == "LOCKED", f"state {bench.states[release + 1]} in c_rel + 1, expected LOCKED"
+    assert bench.lock_events == [release + 1] and bench.irq_cycles("LOCKED") == [release + 1]
+
+    # A lock loss in the lost event's cycle, so the flag falls one cycle later and the FSM stays locked
+    lost = release + 2
+    assert bench.irq_cycles("LOCK_LOST") == [lost + 1], (bench.irq_cycles("LOCK_LOST"), release)
+    window = slice(release - 1, lost + 3)
+    assert bench.aligned_status[window] == [0, 1, 1, 1, 0, 0], f"ALIGNED {bench.aligned_status[window]} in c_rel - 1 to c_rel + 4"
+    assert bench.aligned_flag[window] == [0, 1, 1, 1, 0, 0], f"aligned flag {bench.aligned_flag[window]} in c_rel - 1 to c_rel + 4"
+    assert not bench.irq_cycles("ALIGN_ERROR")
+    assert "START_LATE" not in bench.causes and "ERROR" not in bench.states
+    assert bench.status["state"] == "LOCKED" and bench.status["cause"] == "LOCK_LOST", bench.status
+
+
 @cocotb.test()
 async def test_config_errors(dut):
     bench = await setup(dut)
