@@ -5,6 +5,7 @@ import pytest
 
 from model import analog
 from model import bandwidth as bw
+from model import bandwidth_rules as br
 from model import bandwidth_study as bs
 from model import cal_model as cm
 from model import cal_study as cs
@@ -330,3 +331,121 @@ def test_spread_of_one_tone(fraction):
 def test_spread_of_many_tones():
     assert bw.spread(bw.Channel.nominal(LANES, FS), bw.multi_tone()) > 8 * SPREAD_THRESHOLD
     assert window_spread(bw.MULTI_TONES, bw.PEAK / len(bw.MULTI_TONES)) > 8 * SPREAD_THRESHOLD
+
+
+# Other tap statistics
+
+KEPT = BALANCE["sign kept"][0]
+LARGE_TONES = (0.0891, 0.1945, 0.2914, 0.2983, 0.3955, 0.4702)
+
+
+def alternating_channel(lanes=LANES, rate=FS):
+    channel = bw.Channel.nominal(lanes, rate)
+    channel.bandwidths = bw.bandwidth_pattern("alternating", lanes, rate, bw.TARGET_CORNER)
+    return channel
+
+
+def test_tilt_tap_term_follows_the_input_correlations():
+    # On the small build the tap term of TILT is -1.22 times rho1 rho2 - (rho1 + rho3) / 2
+    nominal = bw.Channel.nominal(LANES, FS)
+    ratios = []
+    for fractions in [bw.MULTI_TONES] + bw.random_spectra(16):
+        tones = bw.multi_tone(fractions)
+        slope = bw.sensitivity(nominal, tones)["TILT"]["tap"][0] * 1e4
+        ratios.append(slope / br.tilt_leverage(*br.set_correlations(nominal, tones)))
+    assert np.ptp(ratios) < 0.01 and abs(np.mean(ratios) + 1.22) < 0.01
+
+
+def test_lag_weightings_against_the_image_gradient():
+    # Balance of the tap with the gain and skew loops settled, on the target input
+    channel = alternating_channel()
+    tones = bw.multi_tone()
+    rows = {}
+    for name, value in (("gradient", br.image_gradient_value(tones)), ("lag 2", br.lag_value(tones, 2)), ("lag 4", br.lag_value(tones, 4))):
+        code = br.tap_balance(channel, tones, value)
+        rows[name] = (code, br.images_with_tap(channel, tones, code))
+        print(f"{name}: tap {code:.1f}, {rows[name][1]:.1f} dBc")
+    assert abs(rows["gradient"][0] - 32.3) < 0.5 and abs(rows["gradient"][1] + 78.1) < 0.2
+    assert abs(rows["lag 2"][0] + 181.8) < 0.5 and abs(rows["lag 2"][1] + 55.0) < 0.2
+    assert abs(rows["lag 4"][0] - 78.9) < 0.5 and abs(rows["lag 4"][1] + 68.5) < 0.2
+
+
+@pytest.mark.parametrize("lanes, fractions, kind", [(LANES, bw.MULTI_TONES, "alternating"), (LANES, KEPT, "random"), (8, LARGE_TONES, "random")])
+def test_regressor_product_is_levelled_by_the_gain_and_skew_loops(lanes, fractions, kind):
+    rate = 575e6 * lanes
+    channel = bw.Channel.nominal(lanes, rate)
+    channel.bandwidths = bw.bandwidth_pattern(kind, lanes, rate, bw.TARGET_CORNER, seed=1)
+    tones = bw.multi_tone(fractions)
+    pattern = np.where(np.arange(lanes) % 2 == 1, 1, -1)
+    for code in (0, 31, -100):
+        settled = br.held_tap_balance(channel, tones, code * pattern)
+        assert br.regressor_spread(settled, tones) < 1e-12
+        assert br.regressor_spread(channel, tones) > 1e-5
+
+
+def test_regressor_window_against_loops():
+    rng = np.random.default_rng(13)
+    log2n = 4
+    y = rng.integers(-32768, 32768, 1 + LANES * 16 + LANES)
+    got = br.regressor_stats(y, log2n, LANES)
+    weight = cm.taper_weights(log2n)
+    for k in range(LANES):
+        total = 0
+        for n in range(16):
+            t = 1 + n * LANES + k
+            u = (int(weight[n]) * int(y[t]) + 32768) >> 16
+            total += u * (int(y[t - 1]) + int(y[t + 1])) - 2 * u * int(y[t])
+        assert got[k] == total
+
+
+# Closed loops of the other statistics, wide sub-ADCs odd: (rule, tones, pattern, lanes), worst image
+RULE_RUNS = {
+    "regressor, target": ("regressor", bw.MULTI_TONES, "alternating", LANES, -63.4),
+    "regressor, target, random": ("regressor", bw.MULTI_TONES, "random", LANES, -63.2),
+    "regressor, large": ("regressor", LARGE_TONES, "alternating", 8, -64.1),
+    "input sign, target": ("input sign", bw.MULTI_TONES, "alternating", LANES, -58.1),
+    "input sign, sign kept": ("input sign", KEPT, "alternating", LANES, -76.9),
+    "input sign, target, random": ("input sign", bw.MULTI_TONES, "random", LANES, -61.6),
+    "input sign, large": ("input sign", LARGE_TONES, "alternating", 8, -44.0),
+}
+
+
+@pytest.mark.parametrize("name", list(RULE_RUNS))
+def test_rule_in_closed_loop(name):
+    rule, tones, pattern, lanes, expected = RULE_RUNS[name]
+    rate = cs.SMALL_RATE if lanes == LANES else cs.LARGE_RATE
+    run = br.RuleRun(bs.BandwidthScenario(tones=tones, pattern=pattern, lanes=lanes, rate=rate), rule).run()
+    worst = run.images().max()
+    print(f"{name}: taps {run.taps[0]} {run.taps[1]}, {worst:.1f} dBc")
+    assert abs(worst - expected) < 0.5
+    if rule == "input sign" and lanes == LANES:
+        # The sign taken from the window never changes on these inputs
+        assert len(set(run.directions)) == 1
+    if expected > SPUR_TARGET:
+        plain = bs.BandwidthRun(bs.BandwidthScenario(tones=tones, pattern=pattern, lanes=lanes, rate=rate, loop=bs.TapLoop(enabled=False))).run()
+        assert worst > plain.images().max()
+
+
+@pytest.mark.parametrize("rule", ["regressor", "input sign"])
+def test_rule_holds_the_taps_on_one_tone(rule):
+    run = br.RuleRun(bs.BandwidthScenario(tones=(0.26,), windows=400), rule).run()
+    assert [list(taps) for taps in run.taps] == [[0] * LANES] * 2
+    assert run.images().max() < -89
+
+
+def test_no_fixed_mix_of_lag_2_and_lag_4_serves_every_input():
+    # A statistic mixing the lag-2 and lag-4 values settles where the mix is zero
+    channel = alternating_channel()
+    target = bw.multi_tone()
+    lines = br.weighting_lines(channel, target)
+    passing = [degrees for degrees in range(0, 180, 2) if br.images_with_tap(channel, target, br.weighted_balance(lines, np.radians(degrees))) <= SPUR_TARGET]
+    assert passing == list(range(100, 112, 2))
+
+    others = [bw.multi_tone(fractions) for fractions in bw.random_spectra(16)]
+    others = [(tones, br.weighting_lines(channel, tones)) for tones in others]
+    counts = []
+    for degrees in range(99, 113):
+        angle = np.radians(degrees)
+        counts.append(sum(br.images_with_tap(channel, tones, br.weighted_balance(lines, angle)) <= SPUR_TARGET for tones, lines in others))
+    print(f"target reached from {passing[0]} to {passing[-1]} degrees, random sets reached {counts}")
+    assert max(counts) == 11
