@@ -370,6 +370,19 @@ def test_lag_weightings_against_the_image_gradient():
     assert abs(rows["lag 4"][0] - 78.9) < 0.5 and abs(rows["lag 4"][1] + 68.5) < 0.2
 
 
+def test_image_gradient_settles_near_the_fitted_tap():
+    # Where the ideal-signal LMS loop would settle on the random sets of the balance study
+    channel = alternating_channel()
+    taps, images = [], []
+    for fractions in bw.random_spectra(16):
+        tones = bw.multi_tone(fractions)
+        taps.append(br.tap_balance(channel, tones, br.image_gradient_value(tones), bracket=(-100, 150)))
+        images.append(br.images_with_tap(channel, tones, taps[-1]))
+    print(f"taps {min(taps):.1f} to {max(taps):.1f}, images {min(images):.1f} to {max(images):.1f} dBc")
+    assert 23 < min(taps) and max(taps) < 40
+    assert max(images) <= SPUR_TARGET
+
+
 @pytest.mark.parametrize("lanes, fractions, kind", [(LANES, bw.MULTI_TONES, "alternating"), (LANES, KEPT, "random"), (8, LARGE_TONES, "random")])
 def test_regressor_product_is_levelled_by_the_gain_and_skew_loops(lanes, fractions, kind):
     rate = 575e6 * lanes
@@ -398,32 +411,44 @@ def test_regressor_window_against_loops():
         assert got[k] == total
 
 
-# Closed loops of the other statistics, wide sub-ADCs odd: (rule, tones, pattern, lanes), worst image
+# Closed loops of the other statistics, wide sub-ADCs odd: rule, tones, pattern, lanes, worst image with
+# the loop and without it (None where the loop reaches the target)
 RULE_RUNS = {
-    "regressor, target": ("regressor", bw.MULTI_TONES, "alternating", LANES, -63.4),
-    "regressor, target, random": ("regressor", bw.MULTI_TONES, "random", LANES, -63.2),
-    "regressor, large": ("regressor", LARGE_TONES, "alternating", 8, -64.1),
-    "input sign, target": ("input sign", bw.MULTI_TONES, "alternating", LANES, -58.1),
-    "input sign, sign kept": ("input sign", KEPT, "alternating", LANES, -76.9),
-    "input sign, target, random": ("input sign", bw.MULTI_TONES, "random", LANES, -61.6),
-    "input sign, large": ("input sign", LARGE_TONES, "alternating", 8, -44.0),
+    "regressor, target": ("regressor", bw.MULTI_TONES, "alternating", LANES, -63.4, -68.7),
+    "regressor, target, random": ("regressor", bw.MULTI_TONES, "random", LANES, -63.2, -70.0),
+    "regressor, large": ("regressor", LARGE_TONES, "alternating", 8, -64.1, -70.0),
+    "input sign, target": ("input sign", bw.MULTI_TONES, "alternating", LANES, -58.1, -68.7),
+    "input sign, sign kept": ("input sign", KEPT, "alternating", LANES, -76.9, None),
+    "input sign, target, random": ("input sign", bw.MULTI_TONES, "random", LANES, -61.6, -70.0),
+    "input sign, large": ("input sign", LARGE_TONES, "alternating", 8, -44.0, -70.0),
 }
 
 
 @pytest.mark.parametrize("name", list(RULE_RUNS))
 def test_rule_in_closed_loop(name):
-    rule, tones, pattern, lanes, expected = RULE_RUNS[name]
+    rule, tones, pattern, lanes, expected, without = RULE_RUNS[name]
     rate = cs.SMALL_RATE if lanes == LANES else cs.LARGE_RATE
     run = br.RuleRun(bs.BandwidthScenario(tones=tones, pattern=pattern, lanes=lanes, rate=rate), rule).run()
     worst = run.images().max()
     print(f"{name}: taps {run.taps[0]} {run.taps[1]}, {worst:.1f} dBc")
     assert abs(worst - expected) < 0.5
-    if rule == "input sign" and lanes == LANES:
+    if rule == "input sign":
         # The sign taken from the window never changes on these inputs
         assert len(set(run.directions)) == 1
-    if expected > SPUR_TARGET:
-        plain = bs.BandwidthRun(bs.BandwidthScenario(tones=tones, pattern=pattern, lanes=lanes, rate=rate, loop=bs.TapLoop(enabled=False))).run()
-        assert worst > plain.images().max()
+    if without is None:
+        assert worst <= SPUR_TARGET
+    else:
+        # A second images() call draws new noise, so each run is read once
+        plain = bs.BandwidthRun(bs.BandwidthScenario(tones=tones, pattern=pattern, lanes=lanes, rate=rate, loop=bs.TapLoop(enabled=False))).run().images().max()
+        print(f"{name}: {plain:.1f} dBc with the loop off")
+        assert abs(plain - without) < 0.5 and worst > plain
+
+
+def test_image_reading_spread():
+    run = bs.BandwidthRun(bs.BandwidthScenario(pattern="random", loop=bs.TapLoop(enabled=False))).run()
+    readings = [run.images().max() for _ in range(3)]
+    print(f"readings {[round(r, 2) for r in readings]}")
+    assert 1 < np.ptp(readings) < 2
 
 
 @pytest.mark.parametrize("rule", ["regressor", "input sign"])
