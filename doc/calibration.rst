@@ -1155,8 +1155,8 @@ tap's own shape sin^2(pi f/fs) would give. That
 shape needs the lag-1 product of a sub-ADC with itself, which no window can
 form, because a sub-ADC never takes two neighbouring samples. We therefore
 do not fix TILT_k as the bandwidth statistic, and the RTL should not be
-started on it. A statistic from more lags, or a loop that measures the
-images directly, has not been modelled.
+started on it. The other statistics we modelled are compared under Other
+statistics below.
 
 Closed-loop prototype
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1192,6 +1192,136 @@ is negative, and down suits the target input, where it is positive. The two
 channels of the group settled on different taps in some runs, which is why
 two values are given. With the spread gate held open on a single tone, the
 taps walked by 20 codes or more within 400 windows.
+
+Other statistics
+~~~~~~~~~~~~~~~~
+
+We modelled three more statistics for the tap in
+``dv/model/bandwidth_rules.py``. Each was first solved in expected values at
+the point where the gain and skew loops settle with the taps held at a given
+code (``held_tap_balance()``). The first two were then run in the
+closed-loop prototype above, with the same gears, clamp, re-centering and
+spread gate. As a yardstick
+we also solved for the tap at which the gradient of the summed image power
+with respect to s_k is level. This is where an LMS loop would settle if it
+had the ideal signal to form its error. Every input below uses the
+alternating pattern at the target corner on the small build unless the table
+says otherwise.
+
+The yardstick settles at +32.3 codes on the target input and leaves
+-78.1 dBc, close to the ideal fit. Over the 16 random sets of the balance
+study it settles between 23.3 and 39.7 codes and leaves -79.7 dBc or less
+(``test_cal_bandwidth.test_lag_weightings_against_the_image_gradient`` and
+``test_image_gradient_settles_near_the_fitted_tap``). The tap that the images
+need therefore depends mostly on the bandwidths and little on the spectrum.
+The trouble is only in measuring it blind.
+
+**Regressor product.** The tap's own regressor is
+d[n] = y[n-1] - 2 y[n] + y[n+1], and the blind form of the LMS rule compares
+D_k = sum u_k[n] d[n] of every sub-ADC with the set mean, stepping s_k up
+while D_k is below it. Its window would accumulate SUM_k, SQ_k and
+NB_k = sum u_k[n] (y[n-1] + y[n+1]), so that D_k = NB_k - 2 SQ_k. That takes
+the taper weight and two products, like the adjacent window, and one sample
+before the window's start. ``regressor_stats()`` gives D_k bit-exact
+(``test_cal_bandwidth.test_regressor_window_against_loops``).
+
+The rule cannot work, because the neighbours of sub-ADC k are sub-ADCs k-1
+and k+1, so in expected value D_k = ADJ_(k-1) + ADJ_k - 2 SQ_k. These are
+exactly the products that the gain and skew loops level. Once they settle,
+D_k is level for every tap, so the tap gets no information. In the model the
+departure of D_k from the set mean stays below 1e-12 of the power for taps
+of 0, +31 and -100 codes, on the small build with the alternating and random
+patterns and on the large build with the random pattern
+(``test_regressor_product_is_levelled_by_the_gain_and_skew_loops``). The
+true gradient differs because the ideal error of sub-ADC k holds only its own
+mismatch, while the products with its neighbours carry theirs as well, and in
+the alternating pattern those are opposite. Driving E[(y_k - mean) d_k] to
+zero is the same rule. Without the set mean, E[y_k d_k] is negative for every
+input and has no zero.
+
+**TILT_k with its sign taken from the input.** On the small build the tap
+term of TILT_k (in 1e-4 per 16 codes) equals -1.22 (rho1 rho2 - (rho1 +
+rho3)/2) over the target input and the 16 random sets, where rho3 is the
+lag-3 correlation of the set
+(``test_cal_bandwidth.test_tilt_tap_term_follows_the_input_correlations``).
+The loop can therefore set its direction from the window, stepping s_k up
+while TILT_k is above the set mean when rho1 rho2 - (rho1 + rho3)/2 is
+positive, and down otherwise. This needs a lag-3 window as well as the lag-2
+one. The direction was the same in every window of the runs below. It stops
+the run to the clamp, but the loop still settles where TILT_k is level, which
+is the balance given above, so the wrong taps remain. On the large build,
+where TILT_k keeps skew terms, the taps ran towards the clamp.
+
+**Mixes of lag 2 and lag 4.** Once the gain and skew loops settle, the
+alternating part of the bandwidths shows only in products of sub-ADCs of the
+same parity. On the small build these are the lags 0, 2 and 4, where lag 4 is
+the sub-ADC with itself as in DSQ and SSQ. Their weights over the power
+spectrum are cos(2 m w) with w = 2 pi f/fs, which are symmetric about fs/4,
+while the tap's shape 1 - cos w is not. This is the reason behind the balance
+table above. We formed V_m,k = (L_m,k - rho_m SQ_k) / P for m = 2 and 4,
+where L_m,k is the lag-m product of sub-ADC k, and solved for the tap at
+which cos(a) V_2,k + sin(a) V_4,k is level. Lag 2 alone (a = 0) settles at
+-181.8 codes and leaves -55.0 dBc on the target input, and lag 4 alone
+(a = 90 degrees) settles at +78.9 codes and leaves -68.5 dBc. On a grid of
+2 degrees the target input reaches -75 dBc only for a from 100 to 110
+degrees. Over 99 to 112 degrees in steps of 1 degree, no more than 11 of the
+16 random sets reach it
+(``test_no_fixed_mix_of_lag_2_and_lag_4_serves_every_input``). A mix whose
+angle follows the input would need a rule for the angle, which we have not
+found.
+
+The closed-loop results are given below. Each row is one run of 256 windows
+from the requirements' starting errors, and the images are read once at the
+end. Readings with fresh noise of one run with the loop off spread over
+more than 1 dB (``test_cal_bandwidth.test_image_reading_spread``), so
+differences of about a dB are not significant. The large-build tones are
+0.0891, 0.1945, 0.2914, 0.2983, 0.3955 and 0.4702 fs, because the target set
+is not alias-free there. ``make test`` runs every row
+(``test_cal_bandwidth.test_rule_in_closed_loop``).
+
+=================== ======= ============ =========== ================== ==============
+rule                build   pattern      tones       taps of the odd    worst image
+                                                     sub-ADCs (codes)   (dBc)
+=================== ======= ============ =========== ================== ==============
+loop off            small   alternating  target                         -68.7
+regressor product   small   alternating  target      wander             -63.4
+loop off            small   random       target                         -70.0
+regressor product   small   random       target      wander             -63.2
+TILT_k, input sign  small   alternating  target      -108               -58.1
+TILT_k, input sign  small   random       target      +72 and +36        -61.6
+TILT_k, input sign  small   alternating  sign kept   +44 and +47        -76.9
+loop off            large   alternating  large set                      -70.0
+regressor product   large   alternating  large set   wander             -64.1
+TILT_k, input sign  large   alternating  large set   wander, to 488     -44.0
+=================== ======= ============ =========== ================== ==============
+
+The odd sub-ADCs are the wide ones in the alternating pattern, and where
+two values are given the two channels of the group differ. "Wander" means
+that the taps did not follow any pattern. For example, with the regressor
+product on the target input one channel ended at -78, +46, +40 and -8
+codes. On one tone at 0.26 fs the spread gate held every tap at zero for 400
+windows with both rules (``test_rule_holds_the_taps_on_one_tone``).
+
+Status of the statistic
+~~~~~~~~~~~~~~~~~~~~~~~
+
+We have not found a blind statistic that works, and the RTL should not be
+started. In expected value, every product that a window can form at lags 0
+and 1 is levelled by the gain and skew loops, and on the small build the
+products at lags 2 and 4 weight the alternating bandwidth error symmetrically
+about fs/4. No fixed mix of them settles the tap near the yardstick for both
+the target input and the random sets. As far as we can see, a working
+statistic must know, tone by tone, on which side of fs/4 the power lies, and
+a few lags describe the spectrum too coarsely for that. This is reasoning
+from the cases above and not a proof. The following were not modelled:
+
+* an estimate of the bandwidth error itself from TILT_k, with its bandwidth
+  and tap terms computed from rho1 to rho4 of the set and an assumed
+  single-pole front end, from which s_k is then set. The yardstick above
+  makes this the most promising lead, but it depends on the front-end
+  shape, and on the small build it sees only the alternating part.
+* statistics of higher than second order, or a loop that measures the images
+  in frequency.
 
 Spread gate
 ~~~~~~~~~~~
