@@ -79,7 +79,8 @@ def regressor_spread(channel, tones):
 class RuleRun(bandwidth_study.BandwidthRun):
     """The lag-2 prototype with the tap statistic chosen by rule.
 
-    "regressor" replaces the lag-2 statistic by D_k = NB_k - 2 SQ_k, where NB_k sums
+    "estimate" keeps TILT_k but levels it against the tap term that the input and the assumed
+    front end predict, see estimate_values(). "regressor" replaces the lag-2 statistic by D_k = NB_k - 2 SQ_k, where NB_k sums
     u_k[n] (y[n-1] + y[n+1]). That window needs the taper weight and two products, like the
     adjacent window. s_k rises while D_k is below the set mean, the LMS direction for a wide
     sub-ADC. "input sign" keeps TILT_k and takes the sign of its tap term from the window's own
@@ -115,6 +116,12 @@ class RuleRun(bandwidth_study.BandwidthRun):
                 continue
             if self.rule == "regressor":
                 self.step_taps(channel, [-value for value in regressor_stats(y, log2n, self.lanes)])
+            elif self.rule == "estimate":
+                span = count * self.lanes
+                plain = window[: span + 4].astype(float)
+                power = float(plain[:span] @ plain[:span])
+                rho = [1.0, rho1, rho2] + [float(plain[:span] @ plain[lag : span + lag]) / power for lag in (3, 4)]
+                self.step_taps(channel, [float(value) for value in estimate_values(stats, rho, self.taps[channel], self.lanes)])
             else:
                 span = count * self.lanes
                 plain = window[: span + 3].astype(float)
@@ -145,6 +152,49 @@ class RuleRun(bandwidth_study.BandwidthRun):
         if self.gear[channel] < len(loop.gears) - 1 and self.settles[channel].min() >= loop.shift:
             self.gear[channel] += 1
             self.settles[channel][:] = 0
+
+
+# Front-end shape for the estimate
+NOMINAL_BANDWIDTH = bandwidth.TARGET_CORNER[0]  # multiple of fs
+TAP_PER_BANDWIDTH = 31 / (1 << bandwidth.TAP_FRAC) / 0.01  # ideal s_k per unit of relative bandwidth
+
+
+def shape_terms(degree=2, points=200):
+    """Cosine series p_m of the gain change per unit bandwidth, (f/B)^2 / (1 + (f/B)^2), over the band."""
+    w = 2 * np.pi * np.linspace(bandwidth.BAND[0], bandwidth.BAND[1], points)
+    ratio = w / (2 * np.pi) / NOMINAL_BANDWIDTH
+    basis = np.stack([np.cos(m * w) for m in range(degree + 1)], axis=1)
+    return np.linalg.lstsq(basis, ratio**2 / (1 + ratio**2), rcond=None)[0]
+
+
+def leverages(rho, terms=None):
+    """Bandwidth and tap terms of TILT_k / 4P from the set's rho0 .. rho4.
+
+    A gain change a(f) of one sub-ADC moves TILT_k / 4P by mean(cos 2w a) - rho2 mean(a) over the
+    power spectrum. The tap gives a(f) = -2 s (1 - cos w), and a bandwidth change u gives about
+    u sum p_m cos(m w).
+    """
+    terms = shape_terms() if terms is None else terms
+    tap = -2 * tilt_leverage(rho[1], rho[2], rho[3])
+    width = sum(p * ((rho[m + 2] + rho[abs(m - 2)]) / 2 - rho[2] * rho[m]) for m, p in enumerate(terms))
+    return width, tap
+
+
+def estimate_values(stats, rho, taps, lanes):
+    """Values that the estimate rule levels, sign(width) (TILT_k / 4P - (tap + width / kappa) s_k).
+
+    They are level where s_k = kappa times the bandwidth error that TILT_k shows, with kappa the
+    ideal tap per unit bandwidth. The division by P is exact here and would be a shift and a
+    multiply in hardware.
+    """
+    square = np.asarray(stats.square, dtype=float)
+    product = np.asarray(stats.product, dtype=float)
+    power = square.mean()
+    spacing = 2 * power * product - product.mean() * (square + np.roll(square, -2))
+    tilt = (np.roll(spacing, 2) + spacing) / (2 * power)
+    width, tap = leverages(rho)
+    real_taps = np.asarray(taps, dtype=float) / (1 << bandwidth.TAP_FRAC)
+    return np.sign(width) * (tilt / (4 * power) - (tap + width / TAP_PER_BANDWIDTH) * real_taps)
 
 
 def tilt_values(stats, lanes):

@@ -421,6 +421,9 @@ RULE_RUNS = {
     "input sign, sign kept": ("input sign", KEPT, "alternating", LANES, -76.9, None),
     "input sign, target, random": ("input sign", bw.MULTI_TONES, "random", LANES, -61.6, -70.0),
     "input sign, large": ("input sign", LARGE_TONES, "alternating", 8, -44.0, -70.0),
+    "estimate, target": ("estimate", bw.MULTI_TONES, "alternating", LANES, -76.9, None),
+    "estimate, sign kept": ("estimate", KEPT, "alternating", LANES, -76.5, None),
+    "estimate, target, random": ("estimate", bw.MULTI_TONES, "random", LANES, -72.7, -70.0),
 }
 
 
@@ -441,7 +444,7 @@ def test_rule_in_closed_loop(name):
         # A second images() call draws new noise, so each run is read once
         plain = bs.BandwidthRun(bs.BandwidthScenario(tones=tones, pattern=pattern, lanes=lanes, rate=rate, loop=bs.TapLoop(enabled=False))).run().images().max()
         print(f"{name}: {plain:.1f} dBc with the loop off")
-        assert abs(plain - without) < 0.5 and worst > plain
+        assert abs(plain - without) < 0.5 and worst > SPUR_TARGET
 
 
 def test_image_reading_spread():
@@ -451,7 +454,19 @@ def test_image_reading_spread():
     assert 1 < np.ptp(readings) < 2
 
 
-@pytest.mark.parametrize("rule", ["regressor", "input sign"])
+def test_estimate_over_random_spectra():
+    # The two sets that fail hardly show the bandwidth in TILT_k
+    spectra = bw.random_spectra(16)
+    images = [br.RuleRun(bs.BandwidthScenario(tones=fractions), "estimate").run().images().max() for fractions in spectra]
+    print(f"images {[round(level, 1) for level in images]}")
+    failed = [index for index, level in enumerate(images) if level > SPUR_TARGET]
+    assert failed == [0, 13]
+    nominal = bw.Channel.nominal(LANES, FS)
+    widths = [br.leverages(np.concatenate([[1.0], br.set_correlations(nominal, bw.multi_tone(fractions), (1, 2, 3, 4))]))[0] for fractions in spectra]
+    assert max(abs(widths[index]) for index in failed) < 1e-3 < min(abs(widths[index]) for index in range(16) if index not in failed)
+
+
+@pytest.mark.parametrize("rule", ["regressor", "input sign", "estimate"])
 def test_rule_holds_the_taps_on_one_tone(rule):
     run = br.RuleRun(bs.BandwidthScenario(tones=(0.26,), windows=400), rule).run()
     assert [list(taps) for taps in run.taps] == [[0] * LANES] * 2
