@@ -1196,12 +1196,13 @@ taps walked by 20 codes or more within 400 windows.
 Other statistics
 ~~~~~~~~~~~~~~~~
 
-We modelled three more statistics for the tap in
-``dv/model/bandwidth_rules.py``. Each was first solved in expected values at
-the point where the gain and skew loops settle with the taps held at a given
-code (``held_tap_balance()``). The first two were then run in the
-closed-loop prototype above, with the same gears, clamp, re-centering and
-spread gate. As a yardstick
+We modelled three more statistics for the tap, and a rule that estimates the
+bandwidth error from TILT_k, in ``dv/model/bandwidth_rules.py``. The
+statistics were first solved in expected values at the point where the gain
+and skew loops settle with the taps held at a given code
+(``held_tap_balance()``). The first two statistics and the estimate were then
+run in the closed-loop prototype above, with the same gears, clamp,
+re-centering and spread gate. As a yardstick
 we also solved for the tap at which the gradient of the summed image power
 with respect to s_k is level. This is where an LMS loop would settle if it
 had the ideal signal to form its error. Every input below uses the
@@ -1270,6 +1271,51 @@ degrees. Over 99 to 112 degrees in steps of 1 degree, no more than 11 of the
 angle follows the input would need a rule for the angle, which we have not
 found.
 
+**Estimate of the bandwidth error.** Since the tap that the images need is
+close to 31 codes per 1% of bandwidth whatever the spectrum, we can instead
+read the bandwidth error from TILT_k and set the tap in proportion. To first
+order, TILT_k / 4P = W u_k + T s_k, where u_k is the relative bandwidth error
+of sub-ADC k and s_k its real tap. We predict both terms from the set's
+correlations rho1 to rho4 (rho0 = 1). The tap term is
+T = -2 (rho1 rho2 - (rho1 + rho3)/2) as above. For W we fit the gain change
+per unit bandwidth of a single-pole front end at B = 2 fs,
+(f/B)^2 / (1 + (f/B)^2), over 0.02 to 0.48 fs with p0 + p1 cos w + p2 cos 2w,
+which gives p = (0.01983, -0.02339, 0.00519), and take::
+
+    W       = sum over m = 0, 1, 2 of p_m ((rho_(m+2) + rho_|m-2|) / 2 - rho2 rho_m)
+    V_k     = sign(W) (TILT_k / 4P - (T + W / kappa) s_k)
+
+with kappa = 31 / 2^18 per 1% of bandwidth (0.011826 per unit). The loop steps
+s_k up while V_k is above the set mean. V_k is level where s_k = kappa u_k,
+which is the ideal tap. In the model rho1 comes from the adjacent window,
+rho2 and P from the lag-2 window, and rho3 and rho4 from plain products of
+the same samples. Hardware would need a lag-3 window kind (taper weight and
+two products, like the others) and the lag-4 product, which on the small
+build is the same-sub-ADC product of the qualifier window. W, T and the
+division by P are set-level arithmetic once per window, but the model
+divides freely, and a form without a divider and its widths have not been
+worked out. No dead zone was modelled.
+
+In expected values at the balance of the gain and skew loops, the tap term
+of TILT_k / 4P matches T to 0.2% over the target input and the 16 random
+sets. The bandwidth term is 0.57 to 1.22 times W, so the settled tap is off
+by the same factor. Part of this comes from the three-term fit, but part
+remains with the exact shape at the tone frequencies, and we have not traced
+it
+(``test_cal_bandwidth.test_estimate_terms_against_the_balance``).
+
+On the target input the taps of the wide sub-ADCs settled at +32 and +40
+codes and the images reached -76.9 dBc. Over the 16 random sets of the
+balance study 14 reached -75 dBc
+(``test_cal_bandwidth.test_estimate_over_random_spectra``). The two that
+failed (-70.6 and -70.7 dBc) have |W| below 1e-3, against 1.4e-3 or more
+for the others, so TILT_k hardly sees the bandwidth and the taps stayed near
+zero. With the random pattern the images improved from -70.0 to -72.7 dBc
+but missed the target. The rule relies on the assumed front-end shape and
+nominal bandwidth, and on the small build it sees only the alternating part
+of the bandwidths. It is not defined on the large build, where TILT_k keeps
+skew terms and lag 4 is not a same-sub-ADC product.
+
 The closed-loop results are given below. Each row is one run of 256 windows
 from the requirements' starting errors, and the images are read once at the
 end. Readings with fresh noise of one run with the loop off spread over
@@ -1293,6 +1339,9 @@ TILT_k, input sign  small   alternating  sign kept   +44 and +47        -76.9
 loop off            large   alternating  large set                      -70.0
 regressor product   large   alternating  large set   wander             -64.1
 TILT_k, input sign  large   alternating  large set   wander, to 488     -44.0
+estimate            small   alternating  target      +32 and +40        -76.9
+estimate            small   alternating  sign kept   +32 and +34        -76.5
+estimate            small   random       target      -27 and -4         -72.7
 =================== ======= ============ =========== ================== ==============
 
 The odd sub-ADCs are the wide ones in the alternating pattern, and where
@@ -1300,26 +1349,31 @@ two values are given the two channels of the group differ. "Wander" means
 that the taps did not follow any pattern. For example, with the regressor
 product on the target input one channel ended at -78, +46, +40 and -8
 codes. On one tone at 0.26 fs the spread gate held every tap at zero for 400
-windows with both rules (``test_rule_holds_the_taps_on_one_tone``).
+windows with all three rules (``test_rule_holds_the_taps_on_one_tone``).
 
 Status of the statistic
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-We have not found a blind statistic that works, and the RTL should not be
-started. In expected value, every product that a window can form at lags 0
-and 1 is levelled by the gain and skew loops, and on the small build the
-products at lags 2 and 4 weight the alternating bandwidth error symmetrically
-about fs/4. No fixed mix of them settles the tap near the yardstick for both
-the target input and the random sets. As far as we can see, a working
-statistic must know, tone by tone, on which side of fs/4 the power lies, and
-a few lags describe the spectrum too coarsely for that. This is reasoning
-from the cases above and not a proof. The following were not modelled:
+We have not found a blind statistic that meets the target on every input, and
+the RTL should not be started. In expected value, every product that a window
+can form at lags 0 and 1 is levelled by the gain and skew loops, and on the
+small build the products at lags 2 and 4 weight the alternating bandwidth
+error symmetrically about fs/4. No fixed mix of them settles the tap near the
+yardstick for both the target input and the random sets. As far as we can
+see, a statistic that assumes nothing about the front end must know, tone by
+tone, on which side of fs/4 the power lies, and a few lags describe the
+spectrum too coarsely for that. This is reasoning from the cases above and not a proof.
 
-* an estimate of the bandwidth error itself from TILT_k, with its bandwidth
-  and tap terms computed from rho1 to rho4 of the set and an assumed
-  single-pole front end, from which s_k is then set. The yardstick above
-  makes this the most promising lead, but it depends on the front-end
-  shape, and on the small build it sees only the alternating part.
+The estimate of the bandwidth error comes closest. It meets the target on
+the target input and on 14 of 16 random sets with the alternating pattern on
+the small build. It fails where TILT_k does not see the bandwidth, fails the
+random pattern, and is not defined on the large build. The following were not
+modelled:
+
+* a gate that holds the taps while |W| is small, and a form of the
+  estimate without a divider.
+* the estimate at other front-end bandwidths, or with a front end that is
+  not a single pole.
 * statistics of higher than second order, or a loop that measures the images
   in frequency.
 

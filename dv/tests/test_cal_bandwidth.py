@@ -454,6 +454,25 @@ def test_image_reading_spread():
     assert 1 < np.ptp(readings) < 2
 
 
+def test_estimate_terms_against_the_balance():
+    # Terms of TILT_k / 4P with the gain and skew loops settled, against the ones predicted from rho
+    channel = alternating_channel()
+    pattern = np.array([-1, 1, -1, 1])
+    nominal = bw.Channel.nominal(LANES, FS)
+    taps, widths = [], []
+    for fractions in [bw.MULTI_TONES] + bw.random_spectra(16):
+        tones = bw.multi_tone(fractions)
+        width, tap = br.leverages(np.concatenate([[1.0], br.set_correlations(nominal, tones, (1, 2, 3, 4))]))
+        settled = [bw.expected_statistics(br.held_tap_balance(channel, tones, code * pattern), tones) for code in (0, 100)]
+        tilt = [(stats["TILT"] * pattern).mean() for stats in settled]
+        power = settled[0]["SQ"].mean()
+        taps.append((tilt[1] - tilt[0]) / 100 * (1 << bw.TAP_FRAC) / (4 * power * tap))
+        widths.append(tilt[0] / (4 * power * 0.01 * width))
+    print(f"tap term ratio {min(taps):.4f} to {max(taps):.4f}, bandwidth term ratio {min(widths):.3f} to {max(widths):.3f}")
+    assert np.allclose(taps, 1, atol=2e-3)
+    assert abs(min(widths) - 0.57) < 0.01 and abs(max(widths) - 1.22) < 0.01
+
+
 def test_estimate_over_random_spectra():
     # The two sets that fail hardly show the bandwidth in TILT_k
     spectra = bw.random_spectra(16)
@@ -463,7 +482,8 @@ def test_estimate_over_random_spectra():
     assert failed == [0, 13]
     nominal = bw.Channel.nominal(LANES, FS)
     widths = [br.leverages(np.concatenate([[1.0], br.set_correlations(nominal, bw.multi_tone(fractions), (1, 2, 3, 4))]))[0] for fractions in spectra]
-    assert max(abs(widths[index]) for index in failed) < 1e-3 < min(abs(widths[index]) for index in range(16) if index not in failed)
+    assert max(abs(widths[index]) for index in failed) < 1e-3
+    assert min(abs(widths[index]) for index in range(16) if index not in failed) > 1.4e-3
 
 
 @pytest.mark.parametrize("rule", ["regressor", "input sign", "estimate"])
