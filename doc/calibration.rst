@@ -1311,10 +1311,15 @@ balance study 14 reached -75 dBc
 failed (-70.6 and -70.7 dBc) have |W| below 1e-3, against 1.4e-3 or more
 for the others, so TILT_k hardly sees the bandwidth and the taps stayed near
 zero. With the random pattern the images improved from -70.0 to -72.7 dBc
-but missed the target. The rule relies on the assumed front-end shape and
-nominal bandwidth, and on the small build it sees only the alternating part
-of the bandwidths. It is not defined on the large build, where TILT_k keeps
-skew terms and lag 4 is not a same-sub-ADC product.
+but missed the target. On the small build TILT_k sees only the alternating
+part of the bandwidths, and in the second channel of that run the part at
+fs/4 dominates. There no alternating tap from -40 to +40 codes does better
+than -72.1 dBc at the balance of the gain and skew loops, while the fitted
+taps (-12, +12, +18 and -18 codes) reach -86.7 dBc
+(``test_random_pattern_needs_more_than_the_alternating_tap``). The rule also
+relies on the assumed front-end shape and nominal bandwidth. It is not
+defined on the large build, where TILT_k keeps skew terms and lag 4 is not a
+same-sub-ADC product.
 
 The closed-loop results are given below. Each row is one run of 256 windows
 from the requirements' starting errors, and the images are read once at the

@@ -473,6 +473,19 @@ def test_estimate_terms_against_the_balance():
     assert abs(min(widths) - 0.57) < 0.01 and abs(max(widths) - 1.22) < 0.01
 
 
+def test_random_pattern_needs_more_than_the_alternating_tap():
+    # Bandwidths of channel 1 in the random closed-loop row, where the part at fs/4 dominates
+    tones = bw.multi_tone()
+    channel = bw.Channel.nominal(LANES, FS)
+    channel.bandwidths = bw.bandwidth_pattern("random", LANES, FS, bw.TARGET_CORNER, seed=11)
+    pattern = np.array([-1, 1, -1, 1])
+    alternating = [bw.tone_images(br.held_tap_balance(channel, tones, code * pattern), tones).max() for code in range(-40, 41, 10)]
+    fit = bw.ideal_fit(FS, channel.bandwidths, True, quantize=True)
+    fitted = bw.tone_images(br.held_tap_balance(channel, tones, np.round(fit.taps * (1 << bw.TAP_FRAC))), tones).max()
+    print(f"alternating taps {min(alternating):.1f} dBc at best, fitted taps {np.round(fit.taps * (1 << bw.TAP_FRAC))} {fitted:.1f} dBc")
+    assert min(alternating) > -72.5 and fitted < -86
+
+
 def test_estimate_over_random_spectra():
     # The two sets that fail hardly show the bandwidth in TILT_k
     spectra = bw.random_spectra(16)
