@@ -1,4 +1,4 @@
-"""Candidate statistics for the bandwidth loop, in expected values and in one closed loop."""
+"""Candidate statistics for the bandwidth loop, in expected values and in closed loop."""
 
 import numpy as np
 from scipy.optimize import brentq
@@ -79,12 +79,13 @@ def regressor_spread(channel, tones):
 class RuleRun(bandwidth_study.BandwidthRun):
     """The lag-2 prototype with the tap statistic chosen by rule.
 
-    "estimate" keeps TILT_k but levels it against the tap term that the input and the assumed
-    front end predict, see estimate_values(). "regressor" replaces the lag-2 statistic by D_k = NB_k - 2 SQ_k, where NB_k sums
+    "regressor" replaces the lag-2 statistic by D_k = NB_k - 2 SQ_k, where NB_k sums
     u_k[n] (y[n-1] + y[n+1]). That window needs the taper weight and two products, like the
     adjacent window. s_k rises while D_k is below the set mean, the LMS direction for a wide
     sub-ADC. "input sign" keeps TILT_k and takes the sign of its tap term from the window's own
-    rho1, rho2 and rho3, which would need a lag-3 window as well.
+    rho1, rho2 and rho3. "estimate" levels TILT_k against the terms that the input and the assumed
+    front end predict, see estimate_values(). rho3 and rho4 are taken from plain products of the
+    window's samples, where hardware would need windows of their own.
     """
 
     def __init__(self, study, rule="regressor"):
@@ -121,7 +122,7 @@ class RuleRun(bandwidth_study.BandwidthRun):
                 plain = window[: span + 4].astype(float)
                 power = float(plain[:span] @ plain[:span])
                 rho = [1.0, rho1, rho2] + [float(plain[:span] @ plain[lag : span + lag]) / power for lag in (3, 4)]
-                self.step_taps(channel, [float(value) for value in estimate_values(stats, rho, self.taps[channel], self.lanes)])
+                self.step_taps(channel, [float(value) for value in estimate_values(stats, rho, self.taps[channel])])
             else:
                 span = count * self.lanes
                 plain = window[: span + 3].astype(float)
@@ -180,12 +181,12 @@ def leverages(rho, terms=None):
     return width, tap
 
 
-def estimate_values(stats, rho, taps, lanes):
+def estimate_values(stats, rho, taps):
     """Values that the estimate rule levels, sign(width) (TILT_k / 4P - (tap + width / kappa) s_k).
 
     They are level where s_k = kappa times the bandwidth error that TILT_k shows, with kappa the
-    ideal tap per unit bandwidth. The division by P is exact here and would be a shift and a
-    multiply in hardware.
+    ideal tap per unit bandwidth. The divisions are in floating point, and a form without a
+    divider is not worked out. Only the small build is meant, where k-2 and k+2 are one sub-ADC.
     """
     square = np.asarray(stats.square, dtype=float)
     product = np.asarray(stats.product, dtype=float)
