@@ -730,75 +730,84 @@ Arithmetic widths
 
 The qualifier and the update hold every value at the width that its largest
 possible magnitude needs, over w up to 20, Lr up to 16 (pair mode on the
-large build), 16-bit corrected samples, taper weights up to 65535, steps up to
-255, SKEW_AVERAGE up to 15 and c held to 18 bits signed. Every value is exact
-at its width, and a value that does not fit is a design error. In the table
-below, s marks a signed (two's complement) and u an unsigned width.
+large build), steps up to 255, SKEW_AVERAGE up to 15 and c held to 18 bits
+signed. Every value is exact at its width, and a value that does not fit is
+a design error. In the table below, s marks a signed (two's complement) and
+u an unsigned width.
 
-Two facts set most of the bounds. The weighted sample has the sign of y and
-|u| <= a/2, so with W = W10 << (w - 10) (at most 24,652,773,376) the sums
-over one sub-ADC obey |SUM_k|, |ALT_k| <= W/2 < 2^34 and
-0 <= SQ_k, |ADJ_k| <= 2^14 * W < 2^49. For the statistics of the qualifier
-window, d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2 <= 2^32 per sample pair.
+We bound each statistic by 2^w times its largest term, as the Statistics
+section does for the accumulators, and not by the taper's sum. With
+|u_k[n]| <= 32767 this gives |SUM_k|, |ALT_k| < 2^35 and
+0 <= SQ_k, |ADJ_k| < 2^50, and the widths then hold for every value the
+accumulators can report. The taper would lower the bounds of the weighted
+sums by one or two bits only.
 
 =============================== ======= ============================================
 quantity                        bits    largest value and reason
 =============================== ======= ============================================
-SUM_k, ALT_k                    35 s    W/2 < 2^34
-SQ_k                            49 u    2^14 * W < 2^49
-ADJ_k                           50 s    as SQ_k
+SUM_k, ALT_k                    36 s    2^w * 32767 < 2^35
+SQ_k                            50 u    2^w * 32767 * 32768 < 2^50, never negative
+                                        because u_k[n] has the sign of y_k[n]
+ADJ_k                           51 s    as SQ_k
 DSQ_k                           52 u    2^w * 65535^2 < 2^52
 SSQ_k                           53 u    2^w * 2^32 = 2^52, reached when every sample
                                         is -32768
 PS_k                            37 s    -2^36 <= PS_k < 2^36
-D                               56 u    Lr * DSQ_k
-S, V, D + S, D + S - V          57 u    Lr * 2^w * 2^32 = 2^56. V <= S because
-                                        PS_k^2 <= 2^w * SSQ_k
-power test                      35 u    (D + S - V) >> (w + 10 + log2 Lr) < 2^35, as
-                                        the shift is at least 22
-tone test terms                 56 u    (m * (D + S)) >> 17 <= 2^55 with
-                                        m = 2^16 - c <= 2^16 (17 bits)
-M = sum SUM_k^2, B              72 u    Lr * (W/2)^2 < 2^72
-sum SQ_k (squares window)       53 u    Lr * 2^14 * W < 2^53
-R = W10 * sum SQ_k              78 u    2^25 * 2^53
-K = (R >> (26 - w)) - M         73 s    both terms below 2^72
-band test result                74 s    (K >>> 17) - B, at least -2^72 - 2^55
-offset total T                  39 s    Lr * W/2 < 2^38
-offset e_k                      40 s    Lr * SUM_k - T is a sum of Lr - 1
-                                        differences, each below W
-offset band                     32 u    Lr * ((255 * W) >> 15) < 2^32
-gain total T = sum SQ_j         53 u    Lr * 2^14 * W < 2^53
-gain e_k                        54 s    (Lr - 1) * 2^14 * W < 2^53
-step * T                        61 u    2^8 * 2^53
-gain band                       47 u    (step * T) >> 14
-sh                              6 u     bitlength(sum SQ_j) <= 53, so sh <= 37
+D                               56 u    Lr * DSQ_k < 2^56
+S, V                            57 u    Lr * 2^w * 2^32 = 2^56, as PS_k^2 >> w
+                                        <= 2^(w+32)
+D + S                           57 u    below 2^57
+D + S - V                       58 s    above -2^56 and below 2^57
+power test                      36 s    (D + S - V) >> (w + 10 + log2 Lr), as the
+                                        shift is at least 22
+tone test                       58 s    (m * (D + S - V)) >> 17 with
+                                        m = 2^16 - c <= 2^16 (17 bits), less S - V
+M = sum SUM_k^2, B              74 u    Lr * 2^70
+sum SQ_k (squares window)       54 u    Lr * 2^50
+R = W10 * sum SQ_k              79 u    W10 < 2^25
+K = (R >> (26 - w)) - M         75 s    R >> 6 < 2^73 and M < 2^74
+band test                       76 s    (K >>> 17) - B, above -2^74 - 2^57
+offset total T                  40 s    Lr * 2^35
+offset e_k                      41 s    Lr * SUM_k - T is a sum of Lr - 1
+                                        differences, each below 2^36
+offset band                     32 u    Lr * ((255 * W) >> 15), with
+                                        W = W10 << (w - 10) < 2^35
+gain total T = sum SQ_j         54 u    Lr * 2^50
+gain e_k                        55 s    (Lr - 1) * 2^50
+step * T                        62 u    2^8 * 2^54
+gain band                       48 u    (step * T) >> 14
+sh                              6 u     bitlength(sum SQ_j) <= 54, so sh <= 38
 p                               16 u    by the choice of sh
-sum ADJ_j                       54 s    Lr * 2^14 * W < 2^53
-X_j                             69 s    2p * |ADJ_j| + 2^17 * (SQ_j + SQ_j+1)
-                                        <= 3 * 2^31 * W < 1.59e20, written Xm
-X                               73 s    Lr * Xm < 2^72
-E_k                             76 s    E_k = (Lr - k) * (X_0 + .. + X_k-1) -
+sum ADJ_j                       55 s    Lr * 2^50
+X_j                             70 s    2p * |ADJ_j| + 2^17 * (SQ_j + SQ_j+1)
+                                        < 3 * 2^67
+X                               74 s    Lr * 3 * 2^67
+E_k                             77 s    E_k = (Lr - k) * (X_0 + .. + X_k-1) -
                                         k * (X_k + .. + X_Lr-1), so
-                                        |E_k| <= Lr^2/2 * Xm < 2^75
-sum E_j, skew e_k               79 s    the coefficients of the X_j in e_k add up to
+                                        |E_k| <= Lr^2/2 * 3 * 2^67
+sum E_j, skew e_k               80 s    the coefficients of the X_j in e_k add up to
                                         1024 in magnitude for Lr = 16 (128 for
-                                        Lr = 8, 16 for Lr = 4), 1024 * Xm < 2^78
-partial skew sum                82 s    at most 14 windows of e_k, below 2^81
-skew sum a_k                    83 s    at most 15 windows of e_k, below 2^82
+                                        Lr = 8, 16 for Lr = 4), 3 * 2^77 in all
+partial skew sum, a_k           84 s    at most 15 windows of e_k, 45 * 2^77
 =============================== ======= ============================================
 
-The compare-style tests are rearranged so that none of them forms a product
-or a shifted threshold at full width. For integers x, t and s >= 0,
-x < t * 2^s holds exactly when (x >> s) < t, and t * 2^s <= x exactly when
-t <= (x >> s). So the power test compares (D + S - V) >> (w + 10 + log2 Lr)
-with CAL_QUAL_POWER, the tone tests read D <= (m * (D + S)) >> 17 and
-S - V <= (m * (D + S - V)) >> 17, and the band test reads B > K >>> 17. These
-give the same verdict as the forms in Qualifier, which the reference model
-keeps.
+The tests are rearranged so that none of them forms a product or a shifted
+threshold at full width. For integers x, t and s >= 0, x < t * 2^s holds
+exactly when (x >> s) < t, and t * 2^s <= x exactly when t <= (x >> s), with
+>> rounding toward minus infinity. So the power test compares
+(D + S - V) >> (w + 10 + log2 Lr) with CAL_QUAL_POWER, the tone tests read
+D <= (m * (D + S)) >> 17 and S - V <= (m * (D + S - V)) >> 17, and the band
+test reads B > K >>> 17. They give the same verdicts as the forms in
+Qualifier, which the reference model keeps.
+
+For example, the shifted threshold of the power test alone would need
+32 + 34 = 66 bits in pair mode with w = 20, while the shifted power is below
+2^57 >> 34 = 2^23 there.
 
 The update runs every pass on one adder of 84 bits, enough for a_k. The
-spacing registers hold X_j and then E_k at 76 bits, and the partial skew
-sums are held at 82 bits. The qualifier runs on an adder of 76 bits.
+spacing registers hold X_j and then E_k at 77 bits, and the partial skew
+sums are held at 84 bits. The qualifier runs on an adder of 76 bits, enough
+for the band test.
 
 Trim bus
 --------

@@ -2,7 +2,8 @@
 bind rsl_cal_stop rsl_cal_stop_chk #(
     .NUM_SUBADC  (NUM_SUBADC),
     .SIZE_W      (SIZE_W),
-    .HOLD_COUNT_W(HOLD_COUNT_W)
+    .HOLD_COUNT_W(HOLD_COUNT_W),
+    .MAX_LENGTH  (VALUE_W)
 ) u_cal_stop_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -2,7 +2,8 @@
 module rsl_cal_stop_chk #(
     parameter int unsigned NUM_SUBADC = 16,
     parameter int unsigned SIZE_W = 15,
-    parameter int unsigned HOLD_COUNT_W = 4
+    parameter int unsigned HOLD_COUNT_W = 4,
+    parameter int unsigned MAX_LENGTH = 96
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,6 @@ module rsl_cal_stop_chk #(
 );
 
   localparam int unsigned LEAD_BITS = 8;
-  localparam int unsigned MAX_LENGTH = 96;
   localparam logic [1:0] SIGN_ZERO = 2'b00;
   localparam logic [1:0] SIGN_INVALID = 2'b10;
 

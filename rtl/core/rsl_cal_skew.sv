@@ -3,7 +3,8 @@
 // them into positions and gives the update sequence one signed error per
 // sub-ADC, summed over SKEW_AVERAGE windows at the last gear. The passes share
 // the wide adder and the multiplier of the update, and add a second multiplier
-// for the high chunks of the spacing products.
+// for the high chunks of the spacing products. Each register has the width
+// that its largest value needs, and is sign-extended into the adder.
 module rsl_cal_skew
   import rsl_pkg::*;
 #(
@@ -22,12 +23,16 @@ module rsl_cal_skew
   localparam logic [QUANTITY_W-1:0] QUANTITY_ADJ = 3'd2;
 
   localparam int unsigned WIDE_W = bus.WIDE_W;
+  localparam int unsigned TOTAL_W = bus.TOTAL_W;
+  localparam int unsigned HIGH_W = bus.HIGH_W;
+  localparam int unsigned ADJ_TOTAL_W = 55;
+  localparam int unsigned XSUM_W = 74;
+  localparam int unsigned SPACING_W = 77;
+  localparam int unsigned ESUM_W = 80;
   localparam int unsigned WIDE_LATENCY = 5;
   localparam int unsigned MULT_LATENCY = 4;
   localparam int unsigned COUNT_W = bus.COUNT_W;
   localparam int unsigned MULT_A_W = bus.MULT_A_W;
-  localparam int unsigned MULT_B_W = bus.MULT_B_W;
-  localparam int unsigned PRODUCT_W = bus.PRODUCT_W;
   localparam int unsigned CHUNK_W = bus.CHUNK_W;
   localparam int unsigned POWER_BITS = 16;
   localparam int unsigned CROSS_MAX = 2 ** (MULT_A_W - 1) - 1;
@@ -41,12 +46,12 @@ module rsl_cal_skew
   assign members = bus.members;
 
   // High chunks of the spacing pass
-  logic signed [ MULT_B_W-1:0] mult_b_high;
-  logic signed [PRODUCT_W-1:0] product_high;
+  logic signed [         HIGH_W-1:0] mult_b_high;
+  logic signed [MULT_A_W+HIGH_W-1:0] product_high;
 
   rsl_cal_mult #(
       .A_W(MULT_A_W),
-      .B_W(MULT_B_W)
+      .B_W(HIGH_W)
   ) u_mult_high (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -57,8 +62,10 @@ module rsl_cal_skew
   );
 
   // Working registers
-  wide_t adj_total_q, xsum_q, esum_q;
-  wide_t [NUM_SUBADC-1:0] spacing_q;
+  logic signed [ADJ_TOTAL_W-1:0] adj_total_q;
+  logic signed [XSUM_W-1:0] xsum_q;
+  logic signed [ESUM_W-1:0] esum_q;
+  logic [NUM_SUBADC-1:0][SPACING_W-1:0] spacing_q;
   wide_t [NUM_SUBADC-1:0] skew_sum_q;
   logic [3:0] skew_count_q[2];
   logic [MULT_A_W-1:0] twice_power_q;
@@ -83,6 +90,10 @@ module rsl_cal_skew
   // Averaging of the estimate at the last gear
   assign bus.averaging = bus.last_gear && bus.skew_average > 4'd1;
   assign bus.average_final = 4'(skew_count_q[bus.set] + 1'b1) >= bus.skew_average;
+
+  function automatic wide_t extend_spacing(logic [SPACING_W-1:0] value);
+    return WIDE_W'($signed(value));
+  endfunction
 
   // Operands of each pass
   logic [ COUNT_W-1:0] member_e;
@@ -121,7 +132,7 @@ module rsl_cal_skew
 
       bus.mult_a = read_term_q == 2'd0 ? $signed(twice_power_q) : cross_q;
       bus.mult_b = $signed({1'b0, bus.read_data[CHUNK_W-1:0]});
-      mult_b_high = bus.read_data[CHUNK_W+MULT_B_W-1:CHUNK_W];
+      mult_b_high = bus.read_data[CHUNK_W+HIGH_W-1:CHUNK_W];
 
       // X_j = 2p * ADJ_j - c * SQ_j - c * SQ_j+1
       bus.wide_operate = product_valid_q[MULT_LATENCY-1];
@@ -135,15 +146,15 @@ module rsl_cal_skew
     if (bus.xsum || bus.esum) begin
       bus.wide_operate = count < members;
       bus.wide_load = count == '0;
-      bus.wide_x = spacing_q[SUBADC_W'(count)];
+      bus.wide_x = extend_spacing(spacing_q[SUBADC_W'(count)]);
     end
 
     if (bus.position) begin
       // E_k = E_k-1 + Lr * X_k-1 - X, for k = count + 1
       bus.wide_operate = count < members - 1'b1;
       bus.wide_load = count == '0;
-      bus.wide_x = spacing_q[SUBADC_W'(count)] << bus.set_bits;
-      bus.wide_y = xsum_q;
+      bus.wide_x = extend_spacing(spacing_q[SUBADC_W'(count)]) << bus.set_bits;
+      bus.wide_y = WIDE_W'(xsum_q);
       bus.wide_negate_y = 1'b1;
     end
 
@@ -155,8 +166,8 @@ module rsl_cal_skew
       slot_e = count == '0 ? SUBADC_W'(members - 1'b1) : SUBADC_W'(count - 1'b1);
       bus.wide_base = bus.averaging ?
           skew_sum_q[SUBADC_W'(storage(NUM_LANES, SUBADC_W'(count), bus.pair, bus.set))] : '0;
-      bus.wide_x = spacing_q[slot_e] << bus.set_bits;
-      bus.wide_y = esum_q;
+      bus.wide_x = extend_spacing(spacing_q[slot_e]) << bus.set_bits;
+      bus.wide_y = WIDE_W'(esum_q);
       bus.wide_negate_y = 1'b1;
     end
   end
@@ -172,7 +183,7 @@ module rsl_cal_skew
   always_comb begin
     logic [6:0] length;
     length = '0;
-    for (int i = 0; i < WIDE_W; i++) begin
+    for (int i = 0; i < TOTAL_W; i++) begin
       if (bus.power_total[i]) begin
         length = 7'(i + 1);
       end
@@ -189,15 +200,15 @@ module rsl_cal_skew
   end
 
   always_comb begin
-    wide_t correlation;
-    logic  fits;
+    logic signed [ADJ_TOTAL_W-1:0] correlation;
+    logic fits;
     norm_twice_power = MULT_A_W'(bus.power_total >> norm_shift_q) << 1;
-    correlation = $signed(adj_total_q) >>> norm_shift_q;
-    fits = &correlation[WIDE_W-1:MULT_A_W-1] || ~|correlation[WIDE_W-1:MULT_A_W-1];
+    correlation = adj_total_q >>> norm_shift_q;
+    fits = &correlation[ADJ_TOTAL_W-1:MULT_A_W-1] || ~|correlation[ADJ_TOTAL_W-1:MULT_A_W-1];
     norm_cross = MULT_A_W'(correlation);
     bus.cross_saturated = 1'b0;
     if (!fits) begin
-      norm_cross = correlation[WIDE_W-1] ? -MULT_A_W'(CROSS_MAX) - 1'b1 : MULT_A_W'(CROSS_MAX);
+      norm_cross = correlation[ADJ_TOTAL_W-1] ? -MULT_A_W'(CROSS_MAX) - 1'b1 : MULT_A_W'(CROSS_MAX);
       bus.cross_saturated = bus.norm && count == 7'd1;
     end
   end
@@ -257,7 +268,7 @@ module rsl_cal_skew
       cross_q       <= '0;
     end else begin
       if (bus.adj_sum && count == members + COUNT_W'(WIDE_LATENCY)) begin
-        adj_total_q <= bus.wide_result;
+        adj_total_q <= ADJ_TOTAL_W'(bus.wide_result);
       end
 
       if (bus.norm) begin
@@ -266,11 +277,11 @@ module rsl_cal_skew
       end
 
       if (bus.spacing && spacing_end_q[WIDE_LATENCY-1]) begin
-        spacing_q[SUBADC_W'(spacing_end_member_q[WIDE_LATENCY-1])] <= bus.wide_result;
+        spacing_q[SUBADC_W'(spacing_end_member_q[WIDE_LATENCY-1])] <= SPACING_W'(bus.wide_result);
       end
 
       if (bus.xsum && count == members + COUNT_W'(WIDE_LATENCY - 1)) begin
-        xsum_q <= bus.wide_result;
+        xsum_q <= XSUM_W'(bus.wide_result);
       end
 
       if (bus.position) begin
@@ -278,12 +289,12 @@ module rsl_cal_skew
           spacing_q[SUBADC_W'(members-1'b1)] <= '0;
         end
         if (count >= COUNT_W'(WIDE_LATENCY)) begin
-          spacing_q[SUBADC_W'(count-COUNT_W'(WIDE_LATENCY))] <= bus.wide_result;
+          spacing_q[SUBADC_W'(count-COUNT_W'(WIDE_LATENCY))] <= SPACING_W'(bus.wide_result);
         end
       end
 
       if (bus.esum && count == members + COUNT_W'(WIDE_LATENCY - 1)) begin
-        esum_q <= bus.wide_result;
+        esum_q <= ESUM_W'(bus.wide_result);
       end
     end
   end

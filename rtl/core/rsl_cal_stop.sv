@@ -9,8 +9,8 @@ module rsl_cal_stop
   import rsl_pkg::*;
 #(
     parameter  int unsigned NUM_LANES = 8,
-    localparam int unsigned SUBADC_W  = $clog2(2 * NUM_LANES),
-    localparam int unsigned WIDE_W    = 96
+    parameter  int unsigned VALUE_W   = 96,
+    localparam int unsigned SUBADC_W  = $clog2(2 * NUM_LANES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +31,7 @@ module rsl_cal_stop
     input logic                take,
     input logic [SUBADC_W-1:0] member,
     input logic [SUBADC_W-1:0] index,
-    input logic [  WIDE_W-1:0] value,
+    input logic [ VALUE_W-1:0] value,
 
     // Sign of each sum, four cycles after it was taken
     output logic                sign_valid,
@@ -45,7 +45,8 @@ module rsl_cal_stop
   localparam int unsigned SIZE_W = LENGTH_W + LEAD_BITS;
   localparam int unsigned HOLD_COUNT_W = 4;
   localparam int unsigned GROUP_W = 8;
-  localparam int unsigned NUM_GROUPS = WIDE_W / GROUP_W;
+  localparam int unsigned NUM_GROUPS = (VALUE_W + GROUP_W - 1) / GROUP_W;
+  localparam int unsigned WIDE_W = NUM_GROUPS * GROUP_W;
   localparam int unsigned GROUP_INDEX_W = $clog2(NUM_GROUPS);
   localparam int unsigned SCALE_W = 8;
   localparam int unsigned NUM_STAGES = 4;
@@ -109,18 +110,22 @@ module rsl_cal_stop
 
   // Stage 1: the sum and a nonzero flag per byte. The magnitude of a negative
   // sum flips every bit above its lowest one, and the byte flags keep that
-  // prefix short enough for the next cycle.
+  // prefix short enough for the next cycle. A sum that does not fill its top
+  // byte is sign-extended.
+  logic [WIDE_W-1:0] value_wide;
   logic [WIDE_W-1:0] value_q;
   logic [NUM_GROUPS-1:0] group_any_q;
+
+  assign value_wide = WIDE_W'($signed(value));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       value_q     <= '0;
       group_any_q <= '0;
     end else if (pipe_enable) begin
-      value_q <= value;
+      value_q <= value_wide;
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        group_any_q[g] <= |value[g*GROUP_W+:GROUP_W];
+        group_any_q[g] <= |value_wide[g*GROUP_W+:GROUP_W];
       end
     end
   end

@@ -64,16 +64,20 @@ module rsl_cal_update
   localparam logic [QUANTITY_W-1:0] QUANTITY_SQ = 3'd1;
   localparam logic [QUANTITY_W-1:0] QUANTITY_ADJ = 3'd2;
 
-  localparam int unsigned WIDE_W = 96;
+  localparam int unsigned WIDE_W = 84;
   localparam int unsigned WIDE_LATENCY = 5;
   localparam int unsigned MULT_LATENCY = 4;
-  localparam int unsigned LIMB_W = 32;
-  localparam int unsigned NUM_LIMBS = WIDE_W / LIMB_W;
+  localparam int unsigned TOTAL_W = 55;
+  localparam int unsigned BAND_W = 48;
+  localparam int unsigned COMPARE_W = 56;
+  localparam int unsigned LIMB_W = 28;
+  localparam int unsigned NUM_LIMBS = COMPARE_W / LIMB_W;
   localparam int unsigned COUNT_W = 7;
   localparam int unsigned MULT_A_W = 18;
   localparam int unsigned MULT_B_W = 27;
   localparam int unsigned PRODUCT_W = MULT_A_W + MULT_B_W;
   localparam int unsigned CHUNK_W = 26;
+  localparam int unsigned SKEW_READ_W = 51;
   localparam logic [1:0] LAST_GEAR = 2'd3;
 
   // The stop sign of a sum is ready four cycles after its wide result
@@ -181,9 +185,9 @@ module rsl_cal_update
   );
 
   // Comparator: |e| > band, with |e| of a negative e taken as ~e >= band. Each
-  // 32-bit limb is compared in one cycle and the limbs are combined in the next.
-  wide_t band_q;
-  wide_t magnitude;
+  // 28-bit limb is compared in one cycle and the limbs are combined in the next.
+  logic [BAND_W-1:0] band_q;
+  logic [COMPARE_W-1:0] magnitude, band_wide;
   logic result_negative;
   logic [1:0] result_sign;
   logic [NUM_LIMBS-1:0] limb_greater_q, limb_equal_q;
@@ -192,7 +196,8 @@ module rsl_cal_update
 
   assign result_negative = wide_result[WIDE_W-1];
   assign result_sign = result_negative ? 2'b11 : (wide_result != '0 ? 2'b01 : 2'b00);
-  assign magnitude = result_negative ? ~wide_result : wide_result;
+  assign magnitude = COMPARE_W'(result_negative ? ~wide_result : wide_result);
+  assign band_wide = COMPARE_W'(band_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,8 +206,8 @@ module rsl_cal_update
       compare_sign_q <= '0;
     end else if (phase_q == U_COMPARE) begin
       for (int i = 0; i < NUM_LIMBS; i++) begin
-        limb_greater_q[i] <= magnitude[i*LIMB_W+:LIMB_W] > band_q[i*LIMB_W+:LIMB_W];
-        limb_equal_q[i]   <= magnitude[i*LIMB_W+:LIMB_W] == band_q[i*LIMB_W+:LIMB_W];
+        limb_greater_q[i] <= magnitude[i*LIMB_W+:LIMB_W] > band_wide[i*LIMB_W+:LIMB_W];
+        limb_equal_q[i]   <= magnitude[i*LIMB_W+:LIMB_W] == band_wide[i*LIMB_W+:LIMB_W];
       end
       compare_sign_q <= result_sign;
     end
@@ -218,8 +223,12 @@ module rsl_cal_update
   end
 
   // Working registers
-  wide_t total_q;
+  logic signed [TOTAL_W-1:0] total_q;
+  logic [3*CHUNK_W-1:0] total_chunks;
   logic [NUM_SUBADC-1:0][1:0] sign_q;
+
+  // The gain total is never negative
+  assign total_chunks = (3 * CHUNK_W)'(unsigned'(total_q));
 
   // Read pipeline: data and tag arrive one cycle after the request
   logic read_valid_q;
@@ -248,7 +257,7 @@ module rsl_cal_update
   assign skew.clear_average = restart || drop_average;
   assign skew.power_total = total_q;
   assign skew.read_valid = read_valid_q;
-  assign skew.read_data = read_data[CHUNK_W+MULT_B_W-1:0];
+  assign skew.read_data = read_data[SKEW_READ_W-1:0];
   assign skew.wide_result = wide_result;
   assign skew.product = product;
   assign averaging = skew.averaging;
@@ -297,7 +306,7 @@ module rsl_cal_update
           // e = Lr * value - total
           wide_load = 1'b1;
           wide_base = WIDE_W'(read_data) << set_bits;
-          wide_y = total_q;
+          wide_y = WIDE_W'(total_q);
           wide_negate_y = 1'b1;
         end else begin
           wide_load = read_member_q == '0;
@@ -311,7 +320,7 @@ module rsl_cal_update
         if (quantity_q == Q_OFFSET) begin
           mult_b = TAPER_SUM;
         end else if (count_q < 7'd3) begin
-          mult_b = MULT_B_W'(total_q[CHUNK_W*count_q[1:0]+:CHUNK_W]);
+          mult_b = MULT_B_W'(total_chunks[CHUNK_W*count_q[1:0]+:CHUNK_W]);
         end
         wide_operate = quantity_q == Q_GAIN && count_q >= BAND_PRODUCT && count_q < BAND_PRODUCT + 7'd3;
         wide_load = count_q == BAND_PRODUCT;
@@ -590,7 +599,8 @@ module rsl_cal_update
       count_q >= COUNT_W'(WIDE_LATENCY) && stop_member < members;
 
   rsl_cal_stop #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .VALUE_W  (WIDE_W)
   ) u_stop (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -621,17 +631,17 @@ module rsl_cal_update
       case (phase_q)
         U_SUM: begin
           if (count_q == members + COUNT_W'(WIDE_LATENCY)) begin
-            total_q <= wide_result;
+            total_q <= TOTAL_W'(wide_result);
           end
         end
 
         U_BAND: begin
           // Lr * ((step * W10 << (w - 10)) >> 15), and (step * total) >> 14
           if (quantity_q == Q_OFFSET && count_q == BAND_PRODUCT) begin
-            band_q <= (WIDE_W'(product) >> (5'd25 - log2n)) << set_bits;
+            band_q <= BAND_W'((WIDE_W'(product) >> (5'd25 - log2n)) << set_bits);
           end
           if (quantity_q == Q_GAIN && count_q == BAND_GAIN_END) begin
-            band_q <= wide_result >> GAIN_BAND_SHIFT;
+            band_q <= BAND_W'(wide_result >> GAIN_BAND_SHIFT);
           end
         end
 

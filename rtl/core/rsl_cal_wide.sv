@@ -1,11 +1,10 @@
-// Wide adder of the calibration arithmetic, split into 24-bit limbs.
+// Wide adder of the calibration arithmetic, split into four limbs.
 // Each operation adds up to three registered operands and keeps the carries
 // between limbs in registers, so a run of operations can accumulate one term
 // per cycle. A resolve pipeline then turns that redundant form into a plain
-// two's complement result, NUM_LIMBS + 1 cycles after the operation.
+// two's complement result, five cycles after the operation.
 module rsl_cal_wide #(
-    parameter int unsigned WIDTH  = 96,
-    parameter int unsigned LIMB_W = 24
+    parameter int unsigned WIDTH = 84
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +21,13 @@ module rsl_cal_wide #(
     output logic [WIDTH-1:0] result
 );
 
-  localparam int unsigned NUM_LIMBS = WIDTH / LIMB_W;
+  // The users count on a latency of five, which four limbs give
+  localparam int unsigned NUM_LIMBS = 4;
+  localparam int unsigned LIMB_W = WIDTH / NUM_LIMBS;
+
+  if (WIDTH % NUM_LIMBS != 0) begin : g_width_check
+    $error("rsl_cal_wide: WIDTH must be a multiple of four");
+  end
   localparam int unsigned CARRY_W = 3;
   localparam int unsigned SUM_W = LIMB_W + CARRY_W;
 

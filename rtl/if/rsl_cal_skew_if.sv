@@ -6,10 +6,15 @@ interface rsl_cal_skew_if #(
   localparam int unsigned QUANTITY_W = 3;
   localparam int unsigned CHUNK_W = 26;
   localparam int unsigned COUNT_W = 7;
-  localparam int unsigned WIDE_W = 96;
+  localparam int unsigned WIDE_W = 84;
+  localparam int unsigned TOTAL_W = 55;
   localparam int unsigned MULT_A_W = 18;
   localparam int unsigned MULT_B_W = 27;
   localparam int unsigned PRODUCT_W = MULT_A_W + MULT_B_W;
+
+  // ADJ_k and SQ_k fit 51 bits signed, so the high chunk has 25
+  localparam int unsigned HIGH_W = 25;
+  localparam int unsigned READ_W = CHUNK_W + HIGH_W;
 
   // Pass in hand, one strobe per skew phase of the update
   logic                               adj_sum;
@@ -32,11 +37,10 @@ interface rsl_cal_skew_if #(
   logic                               clear_average;
   logic                               rescale;
 
-  // Power total of the adjacent window, and the shared arithmetic results. The
-  // spacing pass splits a result into two chunks and never needs its top bit.
-  logic        [          WIDE_W-1:0] power_total;
+  // Power total of the adjacent window, and the shared arithmetic results
+  logic        [         TOTAL_W-1:0] power_total;
   logic                               read_valid;
-  logic signed [CHUNK_W+MULT_B_W-1:0] read_data;
+  logic signed [          READ_W-1:0] read_data;
   logic        [          WIDE_W-1:0] wide_result;
   logic signed [       PRODUCT_W-1:0] product;
 
