@@ -47,20 +47,28 @@ module rsl_qualifier
   localparam logic [QUANTITY_W-1:0] QUANTITY_OVR = 3'd6;
   localparam logic [QUANTITY_W-1:0] QUANTITY_ALT = 3'd7;
 
-  localparam int unsigned WIDE_W = 96;
+  localparam int unsigned WIDE_W = 76;
   localparam int unsigned OVR_SUM_W = 26;
   localparam int unsigned COUNT_W = 7;
   localparam int unsigned MULT_W = 20;
   localparam int unsigned PRODUCT_W = 2 * MULT_W;
   localparam int unsigned CHUNK_W = 19;
-  localparam int unsigned PS_W = 38;
   localparam int unsigned TONE_SHIFT = 17;
 
-  // Band test: W10 in two 13-bit parts, the mean term scale and the share 2^-17
+  // Widths of the set totals
+  localparam int unsigned PS_W = 37;
+  localparam int unsigned DSQ_W = 56;
+  localparam int unsigned POWER_W = 57;
+  localparam int unsigned REST_W = 58;
+  localparam int unsigned SQ_TOTAL_W = 54;
+  localparam int unsigned SQUARES_W = 74;
+  localparam int unsigned LEVEL_W = 75;
+
+  // Band test: W10 in two 13-bit parts, and the share 2^-17 of the level
   localparam logic [24:0] TAPER_SUM = 25'd24074974;
   localparam int unsigned TAPER_PART_W = 13;
-  localparam int unsigned MEAN_SHIFT = 16;
-  localparam int unsigned BAND_SHIFT = 33;
+  localparam int unsigned BAND_SHIFT = 17;
+  localparam int unsigned LEVEL_SCALE = 26;
   localparam int unsigned WIDE_LATENCY = 5;
   localparam int unsigned MULT_LATENCY = 4;
 
@@ -138,15 +146,23 @@ module rsl_qualifier
 
   // Set totals
   logic [OVR_SUM_W-1:0] ovr_sum_q;
-  wide_t dsq_q, ssq_q, dc_q, power_q, rest_q;
-  wide_t sq_total_q, mean_sq_q, alt_sq_q, band_power_q;
+  logic [DSQ_W-1:0] dsq_q;
+  logic [POWER_W-1:0] ssq_q, dc_q, power_q;
+  logic signed [REST_W-1:0] rest_q;
+  logic [SQ_TOTAL_W-1:0] sq_total_q;
+  logic [SQUARES_W-1:0] mean_sq_q, alt_sq_q;
+  logic signed [LEVEL_W-1:0] band_level_q;
   logic signed [PS_W-1:0] ps_q;
 
   function automatic wide_t extend(logic signed [RESULT_W-1:0] value);
     return WIDE_W'(value);
   endfunction
 
-  function automatic logic signed [MULT_W-1:0] chunk(wide_t value, int unsigned index);
+  // The two lower chunks are unsigned, the top chunk takes the sign
+  function automatic logic signed [MULT_W-1:0] chunk(logic [REST_W-1:0] value, int unsigned index);
+    if (index == 2) begin
+      return MULT_W'($signed(value[REST_W-1:2*CHUNK_W]));
+    end
     return MULT_W'(value[index*CHUNK_W+:CHUNK_W]);
   endfunction
 
@@ -220,11 +236,16 @@ module rsl_qualifier
   localparam logic [COUNT_W-1:0] T_EVEN_RESULT = T_EVEN_OP + 7'd2 + 7'(WIDE_LATENCY);
   localparam logic [COUNT_W-1:0] T_ODD_RESULT = T_ODD_OP + 7'd2 + 7'(WIDE_LATENCY);
 
-  // Band schedule: six products of W10 and sum SQ, P, then B against P >>> 33
-  localparam logic [COUNT_W-1:0] B_PRODUCTS = 7'd6;
-  localparam logic [COUNT_W-1:0] B_OP = 7'(MULT_LATENCY);
-  localparam logic [COUNT_W-1:0] B_POWER = B_OP + B_PRODUCTS - 7'd1 + 7'(WIDE_LATENCY);
-  localparam logic [COUNT_W-1:0] B_TEST = B_POWER + 7'd1;
+  // Band schedule. R = W10 * sum SQ comes from six products. The two of the
+  // low chunk are summed first, because only their sum may be cut by the
+  // shift, and the other four follow once that sum is out. K is then R cut by
+  // 26 - w bits less M, and the test takes B from K >>> 17.
+  localparam logic [COUNT_W-1:0] B_LOW_OP = 7'(MULT_LATENCY);
+  localparam logic [COUNT_W-1:0] B_LOW_RESULT = B_LOW_OP + 7'd1 + 7'(WIDE_LATENCY);
+  localparam logic [COUNT_W-1:0] B_HIGH_ISSUE = B_LOW_RESULT - 7'(MULT_LATENCY);
+  localparam logic [COUNT_W-1:0] B_HIGH_OP = B_LOW_RESULT;
+  localparam logic [COUNT_W-1:0] B_LEVEL = B_HIGH_OP + 7'd3 + 7'(WIDE_LATENCY);
+  localparam logic [COUNT_W-1:0] B_TEST = B_LEVEL + 7'd1;
   localparam logic [COUNT_W-1:0] B_RESULT = B_TEST + 7'(WIDE_LATENCY);
 
   logic [5:0] power_shift;
@@ -237,20 +258,28 @@ module rsl_qualifier
   assign dc_shift_up   = phase_q == PH_PS ? 6'd20 - 6'(log2n_q) : 6'd20;
   assign dc_shift_down = phase_q == PH_PS ? 6'(log2n_q) : 6'd0;
 
-  // Band products, taper part index and SQ chunk index of each issue
+  // Band products: taper part and SQ chunk of each issue, in the order
+  // (low, 0), (high, 0), then from B_HIGH_ISSUE (low, 1), (high, 1), (low, 2)
+  // and (high, 2). The high chunks are shifted down by 26 - w as they enter.
   logic [COUNT_W-1:0] band_item, band_product_item;
-  logic band_part, band_product_part;
+  logic band_issue, band_part, band_product_part;
   logic [1:0] band_chunk, band_product_chunk;
-  logic [5:0] band_product_shift;
+  logic [6:0] band_product_shift;
+  logic [4:0] level_shift;
+  logic [REST_W-1:0] sq_total_chunks;
 
   assign band_item = count_q;
-  assign band_part = band_item >= 7'd3;
-  assign band_chunk = 2'(band_part ? band_item - 7'd3 : band_item);
-  assign band_product_item = count_q - B_OP;
-  assign band_product_part = band_product_item >= 7'd3;
-  assign band_product_chunk = 2'(band_product_part ? band_product_item - 7'd3 : band_product_item);
-  assign band_product_shift = (band_product_part ? 6'(TAPER_PART_W) : 6'd0) +
-      6'(band_product_chunk) * 6'(CHUNK_W) + 6'(log2n_q) - 6'd10;
+  assign band_issue = count_q < 7'd2 || (count_q >= B_HIGH_ISSUE && count_q < B_HIGH_ISSUE + 7'd4);
+  assign band_part = band_item[0];
+  assign band_chunk = count_q < 7'd2 ? 2'd0 : 2'(((band_item - B_HIGH_ISSUE) >> 1) + 7'd1);
+  assign band_product_item = count_q - B_LOW_OP;
+  assign band_product_part = band_product_item[0];
+  assign band_product_chunk = band_product_item < 7'd2 ? 2'd0 :
+      2'(((band_product_item - B_HIGH_ISSUE) >> 1) + 7'd1);
+  assign level_shift = 5'(LEVEL_SCALE) - log2n_q;
+  assign band_product_shift = (band_product_part ? 7'(TAPER_PART_W) : 7'd0) +
+      7'(band_product_chunk) * 7'(CHUNK_W) - (band_product_chunk != '0 ? 7'(level_shift) : 7'd0);
+  assign sq_total_chunks = REST_W'(sq_total_q);
 
   // Operands
   always_comb begin
@@ -327,38 +356,42 @@ module rsl_qualifier
       end
 
       PH_TEST: begin
-        // D + S, D + S - V, and then D + S - V - (POWER << shift)
-        wide_base = dsq_q;
-        wide_x = ssq_q;
+        // D + S, D + S - V, and then ((D + S - V) >> shift) - POWER
+        wide_base = WIDE_W'(dsq_q);
+        wide_x = WIDE_W'(ssq_q);
         wide_y = '0;
         if (count_q == T_REST) begin
-          wide_y = dc_q;
+          wide_y = WIDE_W'(dc_q);
         end else if (count_q == T_POWER) begin
-          wide_base = rest_q;
+          wide_base = WIDE_W'(rest_q >>> power_shift);
           wide_x = '0;
-          wide_y = WIDE_W'(power_thresh_q) << power_shift;
+          wide_y = WIDE_W'(power_thresh_q);
         end
         wide_operate = count_q == T_SUM || count_q == T_REST || count_q == T_POWER;
         wide_load = 1'b1;
         wide_negate_y = count_q != T_SUM;
 
-        // margin * (D + S) and margin * (D + S - V), 19 bits at a time. Three
-        // chunks are enough because D + S stays below 2^57 even for w = 20.
+        // margin * (D + S) and margin * (D + S - V), 19 bits at a time
         mult_a = MULT_W'(margin_q);
         if (count_q >= T_EVEN_MULT && count_q < T_ODD_MULT) begin
-          mult_b = chunk(power_q, 32'(count_q - T_EVEN_MULT));
+          mult_b = chunk(REST_W'(power_q), 32'(count_q - T_EVEN_MULT));
         end else if (count_q >= T_ODD_MULT && count_q < T_ODD_MULT + 7'd3) begin
           mult_b = chunk(rest_q, 32'(count_q - T_ODD_MULT));
         end
 
-        // margin * (D + S) - D << 17, and margin * (D + S - V) - (S - V) << 17
+        // (margin * (D + S)) >> 17 - D, and (margin * (D + S - V)) >> 17 - (S - V).
+        // Only the lowest chunk's product has bits below 2^17.
         if (count_q >= T_EVEN_OP && count_q < T_ODD_OP + 7'd3) begin
           index = 2'(count_q >= T_ODD_OP ? count_q - T_ODD_OP : count_q - T_EVEN_OP);
           wide_operate = 1'b1;
           wide_load = index == 2'd0;
-          wide_base = count_q == T_ODD_OP ? dc_q << TONE_SHIFT : '0;
-          wide_x = WIDE_W'(product) << (CHUNK_W * index);
-          wide_y = count_q == T_ODD_OP ? ssq_q << TONE_SHIFT : dsq_q << TONE_SHIFT;
+          wide_base = count_q == T_ODD_OP ? WIDE_W'(dc_q) : '0;
+          if (index == 2'd0) begin
+            wide_x = WIDE_W'(product) >> TONE_SHIFT;
+          end else begin
+            wide_x = WIDE_W'(product) << (CHUNK_W * index - TONE_SHIFT);
+          end
+          wide_y = count_q == T_ODD_OP ? WIDE_W'(ssq_q) : WIDE_W'(dsq_q);
           wide_negate_y = index == 2'd0;
           if (index != 2'd0) begin
             wide_y = '0;
@@ -367,27 +400,34 @@ module rsl_qualifier
       end
 
       PH_BAND: begin
-        // W10 * sum SQ in six products, shifted by w - 10
         mult_a = MULT_W'(band_part ? TAPER_SUM[24:TAPER_PART_W] : TAPER_SUM[TAPER_PART_W-1:0]);
-        if (count_q < B_PRODUCTS) begin
-          mult_b = chunk(sq_total_q, 32'(band_chunk));
+        if (band_issue) begin
+          mult_b = chunk(sq_total_chunks, 32'(band_chunk));
         end
 
-        // P = that - (sum SUM^2 << 16)
-        if (count_q >= B_OP && count_q < B_OP + B_PRODUCTS) begin
+        // Low chunk: W10 * (sum SQ mod 2^19)
+        if (count_q == B_LOW_OP || count_q == B_LOW_OP + 7'd1) begin
           wide_operate = 1'b1;
-          wide_load = count_q == B_OP;
+          wide_load = count_q == B_LOW_OP;
           wide_x = WIDE_W'(product) << band_product_shift;
-          wide_y = count_q == B_OP ? mean_sq_q << MEAN_SHIFT : '0;
-          wide_negate_y = count_q == B_OP;
         end
 
-        // (P >>> 33) - B is negative exactly when B << 33 > P
+        // K = (R >> (26 - w)) - M
+        if (count_q >= B_HIGH_OP && count_q < B_HIGH_OP + 7'd4) begin
+          wide_operate = 1'b1;
+          wide_load = count_q == B_HIGH_OP;
+          wide_base = wide_result >> level_shift;
+          wide_x = WIDE_W'(product) << band_product_shift;
+          wide_y = count_q == B_HIGH_OP ? WIDE_W'(mean_sq_q) : '0;
+          wide_negate_y = count_q == B_HIGH_OP;
+        end
+
+        // (K >>> 17) - B is negative exactly when B << 33 > P
         if (count_q == B_TEST) begin
           wide_operate = 1'b1;
           wide_load = 1'b1;
-          wide_base = WIDE_W'($signed(band_power_q) >>> BAND_SHIFT);
-          wide_y = alt_sq_q;
+          wide_base = WIDE_W'(band_level_q >>> BAND_SHIFT);
+          wide_y = WIDE_W'(alt_sq_q);
           wide_negate_y = 1'b1;
         end
       end
@@ -543,40 +583,40 @@ module rsl_qualifier
       sq_total_q   <= '0;
       mean_sq_q    <= '0;
       alt_sq_q     <= '0;
-      band_power_q <= '0;
+      band_level_q <= '0;
     end else if (arith_enable) begin
       if (phase_q == PH_OVR && data_valid) begin
         ovr_sum_q <= (data_first ? '0 : ovr_sum_q) + OVR_SUM_W'(read_data);
       end
       if (phase_q == PH_DSQ && pass_end) begin
-        dsq_q <= wide_result;
+        dsq_q <= DSQ_W'(wide_result);
       end
       if (phase_q == PH_SSQ && pass_end) begin
-        ssq_q <= wide_result;
+        ssq_q <= POWER_W'(wide_result);
       end
       if (phase_q == PH_PS && ps_end) begin
-        dc_q <= wide_result;
+        dc_q <= POWER_W'(wide_result);
       end
       if (square_pass && term == 2'd1) begin
         ps_q <= PS_W'(read_data);
       end
       if (phase_q == PH_SQ && pass_end) begin
-        sq_total_q <= wide_result;
+        sq_total_q <= SQ_TOTAL_W'(wide_result);
       end
       if (phase_q == PH_MEAN && ps_end) begin
-        mean_sq_q <= wide_result;
+        mean_sq_q <= SQUARES_W'(wide_result);
       end
       if (phase_q == PH_ALT && ps_end) begin
-        alt_sq_q <= wide_result;
+        alt_sq_q <= SQUARES_W'(wide_result);
       end
-      if (phase_q == PH_BAND && count_q == B_POWER) begin
-        band_power_q <= wide_result;
+      if (phase_q == PH_BAND && count_q == B_LEVEL) begin
+        band_level_q <= LEVEL_W'(wide_result);
       end
       if (phase_q == PH_TEST && count_q == T_SUM + 7'(WIDE_LATENCY)) begin
-        power_q <= wide_result;
+        power_q <= POWER_W'(wide_result);
       end
       if (phase_q == PH_TEST && count_q == T_REST + 7'(WIDE_LATENCY)) begin
-        rest_q <= wide_result;
+        rest_q <= REST_W'(wide_result);
       end
     end
   end
