@@ -13,13 +13,15 @@ Results
 
 These figures come from one ``make synth`` run per build of the complete
 design, calibration included. The crossing column is the worst slack over
-every clock domain crossing of the build (see below).
+every clock domain crossing of the build (see below). The large build was
+last run before the calibration arithmetic was cut to the widths of the
+calibration specification, and its row has not been measured again since.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      169,459   22,979       +142.2 ps       +631.5 ps       +513.1 ps
+small      162,894   22,115       +177.0 ps       +597.2 ps       +478.7 ps
 large      553,967   74,624       +101.3 ps       +575.6 ps       +530.8 ps
 ========== ========= ============ =============== =============== ==============
 
@@ -95,10 +97,10 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-above (23,348 um^2 against 22,979 um^2 on the small build, 75,241 um^2 against
-74,624 um^2 on the large one). The target uses the hierarchy mode of
-``read_slang``, which is marked experimental and warns about interface fields
-that two units drive in part. The figures are per instance, taken from the
+above, 22,452 um^2 against 22,115 um^2 on the small build. On the large build
+it was 75,241 um^2 against 74,624 um^2 before the widths were cut. The target
+uses the hierarchy mode of ``read_slang``, which is marked experimental and
+warns about interface fields that two units drive in part. The figures are per instance, taken from the
 first instance where instances differ by a few cells. The trim stop sits
 inside the update, so it is counted in the sequencer row.
 
@@ -117,17 +119,20 @@ correction                         per       8,374 / 1,118    16,422 / 2,166
                                    channel
 framer (even / odd channel)        per       331 / 58         836 / 117,
                                    channel                    1,242 / 172
-SYSREF capture                     one       1,164 / 168      1,297 / 186
-alignment FSM with timebase        one       6,657 / 920      6,726 / 933
-skew monitor                       one       1,393 / 200      2,643 / 378
+SYSREF capture                     one       1,133 / 166      1,267 / 184
+alignment FSM with timebase        one       6,676 / 925      6,696 / 930
+skew monitor                       one       1,393 / 200      2,577 / 374
 register block                     one       6,347 / 1,022    15,863 / 2,577
-statistics engine                  per group 70,042 / 9,058   136,396 / 17,679
-qualifier                          per group 15,091 / 2,040   15,088 / 2,042
-sequencer with update              per group 38,279 / 5,245   52,632 / 7,352
+statistics engine                  per group 70,042 / 9,058   136,302 / 17,673
+qualifier                          per group 13,335 / 1,751   13,291 / 1,747
+sequencer with update              per group 33,545 / 4,633   46,166 / 6,516
 trim controller                    per group 2,300 / 308      4,098 / 548
 top-level wiring                   one       469 / 41         1,860 / 160
-sum                                          172,531 / 23,348 557,648 / 75,241
+sum                                          166,058 / 22,452 541,076 / 72,969
 ================================== ========= ================ ================
+
+The other units' sources did not change with the calibration widths, and
+their cell counts moved by up to 3% between the runs before and after.
 
 Per channel, with every instance counted, each group's units split over its
 two channels and the shared units over every channel, the area comes to:
@@ -135,13 +140,13 @@ two channels and the shared units over every channel, the area comes to:
 ======================================== ============ ============
 share per channel (um^2)                 small build  large build
 ======================================== ============ ============
-data path (ingress, correction, framer)  2,173        3,949
-calibration                              8,326        13,803
-shared units                             1,175        1,059
+data path (ingress, correction, framer)  2,174        3,949
+calibration                              7,875        13,237
+shared units                             1,177        1,057
 ======================================== ============ ============
 
-The calibration takes 71% of the area on the small build and 73% on the
-large one, about 3.8 and 3.5 times the data path of the channels it serves.
+The calibration takes 70% of the area on the small build and 73% on the
+large one, about 3.6 and 3.4 times the data path of the channels it serves.
 The reasons follow.
 
 Statistics engine
@@ -157,17 +162,59 @@ Statistics engine
    area.
 
 Calibration sequencer
-   The update unit works on 96-bit two's complement values in 24-bit limbs,
-   with two multipliers, and keeps a spacing sum and a skew sum of 96 bits for
-   every sub-ADC. The per-sub-ADC sums alone are 1,536 flops on the small
-   build, about 560 um^2 per group. The unit runs once per window, so this is
-   where a narrower design would save most. Whether the sums need 96 bits has
-   not been checked.
+   The update unit works on 84-bit two's complement values in four 21-bit
+   limbs, with two multipliers, and keeps a spacing register of 77 bits and a
+   skew sum of 84 bits for every sub-ADC. Those sums are 1,288 flops on the
+   small build and 2,576 on the large one. Every width is the one derived in
+   Arithmetic widths of the calibration specification, and the skew sums,
+   which add up to 15 windows of position errors, set the widest. Until the
+   widths were cut, every value was 96 bits wide and the sums alone took
+   1,536 flops on the small build.
+
+   We kept the limbs, because every pass is scheduled around their
+   five-cycle latency. Whether a single 84-bit adder would meet the clock has
+   not been measured. The sums stay in flops. In the sign pass they are read
+   at two places and written at a third in one cycle, which a register file
+   with one port cannot do without a slower schedule, and at 2,576 bits or
+   less they are below the 4,096 bits from which the platform would map a
+   RAM macro. A register-file wrapper was not synthesized for comparison.
 
 Qualifier
-   The qualifier has its own 96-bit adder and multiplier (about
-   1,000 um^2 on the small build). It also runs once per window. Whether one
-   set of wide arithmetic could serve both units has not been checked.
+   The qualifier has its own 76-bit adder and a 20 x 20 multiplier. Its
+   tests compare shifted values instead of full products, so no value needs
+   more than 76 bits. Before, it ran on a 96-bit adder.
+
+   The qualifier and the update never run at the same time, because the
+   sequencer starts the update of a window only when the qualifier is done.
+   One 84-bit adder and one 20 x 27 multiplier per group could therefore
+   serve both, with the operands chosen by the qualifier's busy signal as the
+   result bank already is, and the qualifier would lose most of its
+   arithmetic. Each unit starts every sum with a load and has no operation in
+   flight when it reports done, so nothing needs clearing at the hand-over.
+   That change needs operand and result ports through the sequencer and the
+   top level and has not been made.
+
+The table below gives the two units before and after the widths were cut,
+from ``make units-small`` and ``make units-large`` on the sources before and
+after.
+
+================================ ================ ================
+unit, cells / um^2               small build      large build
+================================ ================ ================
+qualifier, 96 bits               15,091 / 2,040   15,088 / 2,042
+qualifier, 76 bits               13,335 / 1,751   13,291 / 1,747
+sequencer with update, 96 bits   38,279 / 5,245   52,632 / 7,352
+sequencer with update, 84 bits   33,545 / 4,633   46,166 / 6,516
+both units, change in area       -12.4%           -12.0%
+================================ ================ ================
+
+The target for the two units together is a cut of one third, and the
+widths alone miss it. The width table shows why narrower arithmetic cannot
+do much more, because the skew sums, the spacings and the band test need 74
+to 84 bits, not far below 96. The two units also hold the control, the
+register copy, the offsets and gains, the gears and the trim stop state,
+which the widths do not touch. Sharing the qualifier's arithmetic with the
+update is the next step.
 
 Ingress
    The 16-word elastic buffer is built from flops, about 680 um^2 per
