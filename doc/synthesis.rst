@@ -171,9 +171,10 @@ Calibration sequencer
    widths were cut, every value was 96 bits wide and the sums alone took
    1,536 flops on the small build.
 
-   We kept the limbs, because every pass is scheduled around their
-   five-cycle latency. Whether a single 84-bit adder would meet the clock has
-   not been measured. The sums stay in flops. In the sign pass they are read
+   We kept the limbs. A plain registered 84-bit adder of three operands,
+   synthesized alone with the same libraries and abc settings (not a make
+   target), missed the clock by far, and every pass is scheduled around the
+   five-cycle latency of the limbs. The sums stay in flops. In the sign pass they are read
    at two places and written at a third in one cycle, which a register file
    with one port cannot do without a slower schedule, and at 2,576 bits or
    less they are below the 4,096 bits from which the platform would map a
