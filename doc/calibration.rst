@@ -125,10 +125,10 @@ qualifier   PS_k         y_k[n+1] + y_k[n]
 
 The weighted sample is ``u_k[n] = (a[n] * y_k[n] + 2^15) >>> 16``, where
 ``a[n] = TAPER[n >> (w - 10)]`` is the taper weight, the same for every
-sub-ADC. u_k[n] fits in 16 bits. All accumulators are exact. For w = 20,
-SQ_k and ADJ_k need 51 bits signed, DSQ_k 52 bits and SSQ_k 53 bits unsigned
-(SSQ_k reaches 2^52 when every sample is -32768), PS_k 38
-bits, and SUM_k and ALT_k 36 bits signed. ALT_k needs no multiplier,
+sub-ADC. u_k[n] fits in 16 bits. All accumulators are exact and at least
+as wide as the values they hold, whose widths are given in Arithmetic
+widths below. The accumulator of PS_k is one bit wider than its value (38
+bits). ALT_k needs no multiplier,
 because it sums the weighted sample that SUM_k already uses. It is kept in
 the accumulator of ADJ_k, which squares windows leave idle, so each sub-ADC
 only gains a negated copy of the weighted sample and its register.
@@ -735,8 +735,8 @@ signed. Every value is exact at its width, and a value that does not fit is
 a design error. In the table below, s marks a signed (two's complement) and
 u an unsigned width.
 
-We bound each statistic by 2^w times its largest term, as the Statistics
-section does for the accumulators, and not by the taper's sum. With
+We bound each statistic by 2^w times its largest term, and not by the
+taper's sum. With
 |u_k[n]| <= 32767 this gives |SUM_k|, |ALT_k| < 2^35 and
 0 <= SQ_k, |ADJ_k| < 2^50, and the widths then hold for every value the
 accumulators can report. The taper would lower the bounds of the weighted
@@ -745,6 +745,7 @@ sums by one or two bits only.
 =============================== ======= ============================================
 quantity                        bits    largest value and reason
 =============================== ======= ============================================
+*statistics*
 SUM_k, ALT_k                    36 s    2^w * 32767 < 2^35
 SQ_k                            50 u    2^w * 32767 * 32768 < 2^50, never negative
                                         because u_k[n] has the sign of y_k[n]
@@ -753,48 +754,75 @@ DSQ_k                           52 u    2^w * 65535^2 < 2^52
 SSQ_k                           53 u    2^w * 2^32 = 2^52, reached when every sample
                                         is -32768
 PS_k                            37 s    -2^36 <= PS_k < 2^36
+*qualifier*
 D                               56 u    Lr * DSQ_k < 2^56
-S, V                            57 u    Lr * 2^w * 2^32 = 2^56, as PS_k^2 >> w
-                                        <= 2^(w+32)
+PS_k^2                          73 u    at most 2^72, never formed whole
+PS_k^2 >> w                     53 u    at most 2^(w+32)
+S, V                            57 u    Lr * 2^(w+32) = 2^56
 D + S                           57 u    below 2^57
 D + S - V                       58 s    above -2^56 and below 2^57
 power test                      36 s    (D + S - V) >> (w + 10 + log2 Lr), as the
                                         shift is at least 22
-tone test                       58 s    (m * (D + S - V)) >> 17 with
-                                        m = 2^16 - c <= 2^16 (17 bits), less S - V
+m = 2^16 - c                    17 u    1 to 2^16
+multiplier product              40 s    20 x 20 bits
+m * (D + S), m * (D + S - V)    74 s    2^16 * 2^57, never formed whole
+(m * (D + S - V)) >> 17         57 s    below 2^56, likewise for D + S
+tone test                       58 s    that less D, or less S - V
+SUM_k^2, ALT_k^2                70 u    below 2^70
 M = sum SUM_k^2, B              74 u    Lr * 2^70
 sum SQ_k (squares window)       54 u    Lr * 2^50
-R = W10 * sum SQ_k              79 u    W10 < 2^25
-K = (R >> (26 - w)) - M         75 s    R >> 6 < 2^73 and M < 2^74
+W10 * (sum SQ_k mod 2^19)       44 u    W10 < 2^25
+R = W10 * sum SQ_k              79 u    never formed whole
+R >> (26 - w)                   73 u    R >> 6 < 2^73
+K = (R >> (26 - w)) - M         75 s    above -2^74
 band test                       76 s    (K >>> 17) - B, above -2^74 - 2^57
-offset total T                  40 s    Lr * 2^35
+*update*
+Lr * SUM_k, offset T            40 s    Lr * 2^35
 offset e_k                      41 s    Lr * SUM_k - T is a sum of Lr - 1
                                         differences, each below 2^36
-offset band                     32 u    Lr * ((255 * W) >> 15), with
-                                        W = W10 << (w - 10) < 2^35
+step * W10                      33 u    2^8 * 2^25
+offset band                     32 u    Lr * ((step * W10) >> (25 - w))
+multiplier products             45 s    18 x 27 bits, and 43 s for 18 x 25 bits
 gain total T = sum SQ_j         54 u    Lr * 2^50
+Lr * SQ_k                       55 s    as T, held signed
 gain e_k                        55 s    (Lr - 1) * 2^50
 step * T                        62 u    2^8 * 2^54
 gain band                       48 u    (step * T) >> 14
 sh                              6 u     bitlength(sum SQ_j) <= 54, so sh <= 38
-p                               16 u    by the choice of sh
+p, 2p                           16 u,   by the choice of sh
+                                17 u
+c                               18 s    held to 18 bits
 sum ADJ_j                       55 s    Lr * 2^50
 X_j                             70 s    2p * |ADJ_j| + 2^17 * (SQ_j + SQ_j+1)
-                                        < 3 * 2^67
-X                               74 s    Lr * 3 * 2^67
+                                        < 3 * 2^67, written Xm
+X, Lr * X_j                     74 s    Lr * Xm
 E_k                             77 s    E_k = (Lr - k) * (X_0 + .. + X_k-1) -
                                         k * (X_k + .. + X_Lr-1), so
-                                        |E_k| <= Lr^2/2 * 3 * 2^67
+                                        |E_k| <= Lr^2/2 * Xm
+Lr * E_k                        81 s    2048 * Xm = 3 * 2^78, approached at Lr = 16
+                                        with X_j = Xm for j < 8 and -Xm for the rest
 sum E_j, skew e_k               80 s    the coefficients of the X_j in e_k add up to
                                         1024 in magnitude for Lr = 16 (128 for
-                                        Lr = 8, 16 for Lr = 4), 3 * 2^77 in all
+                                        Lr = 8, 16 for Lr = 4), 1024 * Xm
 partial skew sum, a_k           84 s    at most 15 windows of e_k, 45 * 2^77
 =============================== ======= ============================================
 
-The tests are rearranged so that none of them forms a product or a shifted
-threshold at full width. For integers x, t and s >= 0, x < t * 2^s holds
-exactly when (x >> s) < t, and t * 2^s <= x exactly when t <= (x >> s), with
->> rounding toward minus infinity. So the power test compares
+Three of these values are never formed whole. PS_k^2 >> w is the sum of
+the three partial products of the 18-bit high and the 19-bit low part of
+PS_k, each shifted into place, and only the low one is shifted right,
+because w <= 20 leaves the others whole. The products m * (D + S) and
+m * (D + S - V) are formed as three products of m and a 19-bit chunk, and
+only the lowest has bits below 2^17, so
+(p0 >> 17) + (p1 << 2) + (p2 << 21) gives the shifted product exactly. R is
+the sum of six products of a 13-bit part of W10 and a 19-bit chunk of
+sum SQ_k. The two products of the low chunk are summed first, and that sum
+is shifted right by 26 - w once it is out. The other four products have no
+bits below 2^19 and enter already shifted, which gives R >> (26 - w) exactly.
+
+The tests are rearranged so that none of them compares full products or
+shifted thresholds. For integers x, t and s >= 0, x < t * 2^s holds exactly
+when (x >> s) < t, and t * 2^s <= x exactly when t <= (x >> s), with >>
+rounding toward minus infinity. So the power test compares
 (D + S - V) >> (w + 10 + log2 Lr) with CAL_QUAL_POWER, the tone tests read
 D <= (m * (D + S)) >> 17 and S - V <= (m * (D + S - V)) >> 17, and the band
 test reads B > K >>> 17. They give the same verdicts as the forms in
