@@ -127,8 +127,7 @@ The weighted sample is ``u_k[n] = (a[n] * y_k[n] + 2^15) >>> 16``, where
 ``a[n] = TAPER[n >> (w - 10)]`` is the taper weight, the same for every
 sub-ADC. u_k[n] fits in 16 bits. All accumulators are exact and at least
 as wide as the values they hold, whose widths are given in Arithmetic
-widths below. The accumulator of PS_k is one bit wider than its value (38
-bits). ALT_k needs no multiplier,
+widths below. ALT_k needs no multiplier,
 because it sums the weighted sample that SUM_k already uses. It is kept in
 the accumulator of ADJ_k, which squares windows leave idle, so each sub-ADC
 only gains a negated copy of the weighted sample and its register.
