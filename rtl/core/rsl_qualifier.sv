@@ -236,10 +236,10 @@ module rsl_qualifier
   localparam logic [COUNT_W-1:0] T_EVEN_RESULT = T_EVEN_OP + 7'd2 + 7'(WIDE_LATENCY);
   localparam logic [COUNT_W-1:0] T_ODD_RESULT = T_ODD_OP + 7'd2 + 7'(WIDE_LATENCY);
 
-  // Band schedule. R = W10 * sum SQ comes from six products. The two of the
-  // low chunk are summed first, because only their sum may be cut by the
-  // shift, and the other four follow once that sum is out. K is then R cut by
-  // 26 - w bits less M, and the test takes B from K >>> 17.
+  // Band schedule. The two products of the low SQ chunk are summed first and
+  // cut by 26 - w bits once their sum is out, since only they have bits below
+  // the cut. The other four follow already shifted, less M, which leaves K,
+  // and the test then compares B with K >>> 17.
   localparam logic [COUNT_W-1:0] B_LOW_OP = 7'(MULT_LATENCY);
   localparam logic [COUNT_W-1:0] B_LOW_RESULT = B_LOW_OP + 7'd1 + 7'(WIDE_LATENCY);
   localparam logic [COUNT_W-1:0] B_HIGH_ISSUE = B_LOW_RESULT - 7'(MULT_LATENCY);
