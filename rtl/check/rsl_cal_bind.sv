@@ -7,7 +7,7 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     // width change in those units that is not followed here.
     .GEARS_W  (12 + 60 * NUM_LANES),
     .STOP_W   (16 + 72 * NUM_LANES),
-    .AVERAGE_W(8 + 192 * NUM_LANES)
+    .AVERAGE_W(8 + 168 * NUM_LANES)
 ) u_cal_chk (
     .clk(clk),
     .rst_n(rst_n),
