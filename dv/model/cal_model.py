@@ -55,6 +55,9 @@ LATE_WINDOWS = 512  # windows finished in ACQUIRE after which a set is late
 # In-band level that freezes a squares window, 2^-17 of its tapered power
 BAND_LOG2 = 17
 
+# Drift level that freezes a squares window, see drift_content()
+DRIFT_LOG2 = 28
+
 
 def taper_table():
     """Four-term Blackman-Harris taper, 1024 unsigned 16-bit words, symmetric about 511.5."""
@@ -111,6 +114,7 @@ class WindowStats:
     product: list = field(default_factory=list)  # weighted square or weighted adjacent product
     square: list = field(default_factory=list)  # weighted square of the adjacent window
     alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
+    ramp: list = field(default_factory=list)  # sum over n of the running sum of u, squares window
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
     pair_sum: list = field(default_factory=list)
@@ -156,6 +160,7 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     if kind == SQUARES:
         alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
         stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
+        stats.ramp = [int(v) for v in np.cumsum(weighted, axis=0).sum(axis=0)]
     return stats
 
 
@@ -185,6 +190,21 @@ def band_content(stats):
     band = sum(a * a for a in stats.alternating)
     power = (taper_sum(TAPER_BITS) * sum(stats.product) << (stats.log2n - TAPER_BITS)) - (sum(t * t for t in stats.total) << 16)
     return band << (16 + BAND_LOG2) > power
+
+
+def drift_content(stats, lanes):
+    """True when the sub-ADC sums of a squares window turn inside it, as a tone near an even band centre does.
+
+    MOM_k = (N + 1) SUM_k - 2 RAMP_k is the sum of (2n - N + 1) u_k[n]. It is zero for a constant,
+    because the taper is symmetric, and it removes the common part of the sub-ADCs.
+    """
+    log2n = stats.log2n
+    moment = [(t << log2n) + t - 2 * r for t, r in zip(stats.total, stats.ramp)]
+    common = sum(moment)
+    spread = sum(abs(lanes * m - common) for m in moment)
+    power = sum(stats.product)
+    scale = 3 * log2n + 3 * (lanes.bit_length() - 1) - DRIFT_LOG2
+    return leading(spread) ** 2 > leading(power) << scale
 
 
 @dataclass
@@ -556,7 +576,7 @@ class CalSequencer:
             before = (list(ref.offset), list(ref.gain), list(ref.trim))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
             if kind == SQUARES:
-                ref.in_band = band_content(window)
+                ref.in_band = band_content(window) or drift_content(window, ref.lanes)
             done = False
             if kind == QUAL:
                 ref.verdict = qualify(window, ref.lanes, config)
