@@ -115,6 +115,7 @@ all         OVR_k        overrange bits of the window samples
 squares     SUM_k        u_k[n]
 squares     SQ_k         u_k[n] * y_k[n]
 squares     ALT_k        (-1)^n * u_k[n]
+squares     RAMP_k       u_k[0] + u_k[1] + ... + u_k[n]
 adjacent    SUM_k        u_k[n]
 adjacent    SQ_k         u_k[n] * y_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
@@ -132,6 +133,11 @@ bits, and SUM_k and ALT_k 36 bits signed. ALT_k needs no multiplier,
 because it sums the weighted sample that SUM_k already uses. It is kept in
 the accumulator of ADJ_k, which squares windows leave idle, so each sub-ADC
 only gains a negated copy of the weighted sample and its register.
+
+RAMP_k sums the running value of SUM_k once per sample, so it needs an
+adder and a 54-bit signed register per sub-ADC (w = 20) but no multiplier.
+The running value is read from the SUM_k accumulator together with its
+pending carry, so no copy of the sum is kept.
 
 The squares window uses two multipliers per sub-ADC, one for u_k[n] and one
 for SQ_k. The adjacent window uses a third for its second product, so SQ_k
@@ -201,23 +207,29 @@ gives::
 and the squares window gives::
 
     B = sum ALT_k^2      P = ((W10 * sum SQ_k) << (w - 10)) - ((sum SUM_k^2) << 16)
+    M_k = ((SUM_k << w) + SUM_k) - (RAMP_k << 1)
+    E = sum |Lr * M_k - sum M_j|      Q = sum SQ_k
 
-=========== ======================================================= ==============
-reason      freeze when                                             window
-=========== ======================================================= ==============
-overload    sum OVR_k > CAL_QUAL_OVR                                every window
-power       D + S - V < CAL_QUAL_POWER << (w + 10 + log2 Lr)        qualifier
-tone        2^17 * D <= (2^16 - c) * (D + S), or                    qualifier
-            2^17 * (S - V) <= (2^16 - c) * (D + S - V)
-tone (band) B << 33 > P                                             squares
-=========== ======================================================= ==============
+============ ====================================================== ==============
+reason       freeze when                                            window
+============ ====================================================== ==============
+overload     sum OVR_k > CAL_QUAL_OVR                               every window
+power        D + S - V < CAL_QUAL_POWER << (w + 10 + log2 Lr)       qualifier
+tone         2^17 * D <= (2^16 - c) * (D + S), or                   qualifier
+             2^17 * (S - V) <= (2^16 - c) * (D + S - V)
+tone (band)  B << 33 > P                                            squares
+tone (drift) lead8(E)^2 > lead8(Q) << (3w + 3 log2 Lr - 28)         squares
+============ ====================================================== ==============
 
 All terms are exact integers. The multiplications run once per window and can
-be done serially. A squares window frozen by overload or by the band test
+be done serially. lead8 is the function of the skew stop rule (see Skew). A
+squares window frozen by overload, by the band test or by the drift test
 makes no update, so the gain and skew updates of its turn are skipped.
 
-A set that fails the band test stays frozen, with the tone bit of
-FREEZE_REASON set, until a squares window passes the test. That squares
+A set fails the band test when the band or the drift condition holds, and
+what follows holds for both. A set that fails the band test stays frozen,
+with the tone bit of FREEZE_REASON set, until a squares window passes the
+test. That squares
 window makes its own updates when the verdict allows. The qualifier and
 adjacent windows of a band-frozen set make no update. The squares windows
 keep running for such a set, because the rotation only stays on qualifier
@@ -336,16 +348,107 @@ Band
    louder. Multi-tone and band-limited signals with nothing near an odd band
    centre are not affected.
 
-   Note that the band test does not look at even multiples. A weak tone at an
-   even multiple reads as a per-sub-ADC offset. Exactly on the multiple the
-   offset loop takes it out of the output and the images stay below -86 dBc,
-   but when the tone is 1 or 2 sub-ADC bins off and keeps its phase from one
-   window start to the next, it parks the offsets. With the second tone 30 dB
-   down at fs/4 or fs/2 and F = 8192, the model showed spurs of -33 and
-   -30 dBc 1 bin off fs/4 and fs/2, and -44 and -40 dBc 2 bins off. The
-   error follows the tone level about one for one and depends on F and on
-   the tone's phase, and a second tone 50 dB down still gave -59.6 dBc
-   (2 bins off fs/2, F = 8192). This case is open.
+Drift
+   A weak tone near an even multiple k fs/(2M) lands in every sub-ADC as a
+   slow tone a few window bins from DC, at a phase of its own in each
+   sub-ADC. Its tapered sums then differ between the sub-ADCs like offsets,
+   and the offset loop parks on them. With a second tone 30 dB below a
+   -1 dBFS tone at 0.2 fs and F = 8192, the model left images of -33 dBc
+   one bin off fs/4 and -30 dBc one bin off fs/2 (-44 and -40 dBc two bins
+   off), and a tone 50 dB down still -59.6 dBc. The band test cannot see
+   this, and comparing the sums of successive windows does not help either,
+   because windows start on frame markers. On the small build with
+   F = 8192 a tone 0.5, 1 or 2 bins off the multiple is at the same phase at
+   every marker, so every window sees the same sums.
+
+   We therefore look for the turn of the tone inside one window.
+   M_k is the sum of (2n - N + 1) u_k[n], a ramp under the taper. Because
+   the taper is symmetric, M_k is exactly zero for a constant, whatever the
+   offset and gain of the sub-ADC. A slow tone gives M_k in proportion to
+   the sine of its phase at the window centre. The response peaks near one
+   bin, is about 4 dB lower at 0.5 and 2 bins, and falls under the taper's
+   leakage four bins out. E is the spread of M_k over the set, so a slow
+   tone common to every sub-ADC (near DC) is not counted, and Q is the
+   tapered power. E^2 / (Q 2^(3w) Lr^3) is the share of the window that
+   turns, and the test freezes when it exceeds 2^-28 (-84.3 dB). lead8
+   keeps the comparison to an 8 x 8 bit square, at the price of about
+   0.1 dB of uncertainty in the threshold.
+
+   A tone exactly on an even multiple is a constant in every sub-ADC, and
+   no test can tell it from an offset. The drift test does not freeze it.
+   The offset loop takes the tone's pattern as offsets and removes it, so
+   the tone disappears from the output while it lasts and the images of
+   the other tones are unaffected. In ACQUIRE the offsets settle on it
+   with the rest. In TRACK they move one gear-3 step per update, so the
+   tone is absorbed gradually, and when it goes the offsets return at the
+   same rate, with the offset spur at the tone's former level meanwhile.
+   In the model a tone 30 dB down exactly on fs/4 took 150 windows to
+   reach -75 dBc on the small build, and one on fs/8 took 350 windows on
+   the large build (40 windows at 50 dB down). Exactly on fs/2 the size of
+   the pattern depends on the tone's phase against the sampling instants.
+   For k = 0 the pattern is common to every sub-ADC and the offset loop
+   ignores it.
+
+   Near fs/2 the test has a blind spot. There the sub-ADCs see the tone at
+   phases 0 and pi only, so every M_k vanishes when the tone's phase at the
+   window centre is 0 or pi, which is just when its sums pull the offsets
+   hardest. Near every other even multiple the sub-ADC phases are spread
+   round the circle and some M_k is always large. In the model the test
+   missed the tone for 1.7% of its phases at 30 dB down and for 8 to 14%
+   at 50 dB down (0.5 to 2 bins off, both builds). When the windows are
+   frame locked the phase stays in the blind spot and the tone parks the
+   offsets as before. A symmetric test (a parabola under the taper) would
+   close the spot, but it needs a third 74-bit accumulator per sub-ADC and
+   a constant multiplier, and is not built.
+
+   The share of a white input is about 2^-15 at w = 10, so a broadband
+   floor fails the drift test at short windows, as it fails the band test.
+   With 0.5 LSB rms of noise, a lone tone at w = 10 starts to fail it below
+   about -28 dBFS, and on the small build 30% of the squares windows froze
+   at -31 dBFS and 75% at -34 dBFS. Longer windows lower that level.
+
+   The drift test runs in the statistics engine (``rsl_stats_drift``) as
+   soon as the results of a squares window are in, over one set and then
+   the other, in two passes that read one sub-ADC per cycle. It takes
+   2 Lr + 24 cycles per set, and the qualifier takes its flag when it has
+   finished that set's band test, which it reaches later. The timing of
+   the window is therefore unchanged. No register field is added, because
+   the threshold is fixed like that of the band test.
+
+   The test costs, per sub-ADC, the RAMP_k register of 54 bits with its
+   adder (55 flops with the carry between its halves), that is 440 flops on
+   the small build and 1,760 on the large build. Each group adds the drift
+   unit with about 680 flops, three wide adders (54 and 58 bits), three
+   split accumulators (57, 57 and 61 bits), two 61-bit leading-one
+   detectors and an 8 x 8 bit squarer. No 17 x 17 multiplier is added.
+   The widths follow from the bounds at w = 20. The sum of |u_k[n]| over a
+   window is below 2^33.6, so RAMP_k stays below 2^52.6 and M_k below 2^52.
+   With Lr = 16, Lr M_k and sum M_j stay below 2^56 and half of E below
+   2^60, and Q is below 2^55.
+
+   The table gives the outcome of the filed cases in the closed-loop model
+   (``dv/model/cal_study.py``) with a -1 dBFS tone at 0.2 fs, a second tone
+   30 or 50 dB below it at phase 0.1 rad (1.1 rad on channel 2g+1), w = 10,
+   F = 1024 and 8192, arriving in ACQUIRE (128 windows from reset) or in
+   TRACK (after 240 windows, then 60 windows with the tone). Images are
+   read with the second tone removed from the input, except on the
+   multiple, where it stays and its own bins are left out. A case passes
+   when each channel is frozen in every squares window with the tone or
+   ends at -75 dBc or lower. Bins are window bins of the sub-ADC rate.
+
+   ================= ========================= ===============================
+   second tone       outcome                   misses (best figure)
+   ================= ========================= ===============================
+   0.5, 1, 2 bins    frozen in every squares   none
+   off fs/M          window, released by the
+                     first squares window after
+                     the tone goes
+   0.5, 1, 2 bins    as above, unless in the   30 dB: none. 50 dB: 11 of 24,
+   off fs/2          blind spot                one channel each, -46.1 to
+                                               -66.3 dBc
+   on fs/M or fs/2   not frozen, absorbed      none in ACQUIRE. In TRACK see
+                                               the figures above
+   ================= ========================= ===============================
 
 Updates
 -------

@@ -100,8 +100,8 @@ Everything below is in both builds unless marked, and is exercised by
 - Calibration per channel pair: statistics engine (6L pipelined multipliers
   per group, Blackman-Harris tapered windows of 2^10 to 2^20 samples, only
   the running channels taking part), qualifier (overload, mean-removed low
-  power, tone near k fs/(2M) and a band test for weak tones at odd
-  multiples), sign-sign LMS sequencer with gears, a gear-3 trim stop,
+  power, tone near k fs/(2M), a band test for weak tones at odd
+  multiples and a drift test for weak tones near even ones), sign-sign LMS sequencer with gears, a gear-3 trim stop,
   re-centering that yields at a trim limit, per-channel ACQUIRE and TRACK
   states and duty-cycled TRACK, and the trim controller with step limit,
   clamp and the four-phase trim bus driven from flops, with acknowledge
@@ -191,9 +191,13 @@ Open items, each with its reason. Tests that fail and may land are listed in
   large build's netlist, several netlists aligning to one SYSREF, the search
   timeout, configuration and occupancy errors, relock after a lock loss and
   ADC reset hold have not been simulated at gate level.
-- The band test looks at odd multiples of fs/(2M) only. A weak tone one or two
-  sub-ADC bins from fs/4 or fs/2 pulls the offsets (model: -33 dBc with the
-  tone 30 dB down, -59.6 dBc at 50 dB down).
+- The drift test for weak tones near even multiples of fs/(2M) is blind near
+  fs/2 while the tone's phase at the window centre is close to 0 or pi. With
+  frame-locked windows a tone 50 dB down then still parks the offsets (model:
+  -46.1 to -66.3 dBc in 11 of 24 cases 0.5 to 2 bins off fs/2). A tone
+  exactly on an even multiple is taken as an offset pattern and removed.
+- The drift test freezes a lone tone below about -28 dBFS at w = 10 with
+  0.5 LSB rms of noise, because the noise then hides a turning tone 50 dB down.
 - A broadband input fails the band test in nearly every squares window up
   to w = 16 and in some at w = 18 (model), so gains and trims hold at the
   default w = 10. One window cannot tell a broadband floor from a tone 51 dB
