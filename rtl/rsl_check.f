@@ -17,6 +17,8 @@ rtl/check/rsl_trim_ctrl_chk.sv
 rtl/check/rsl_trim_ctrl_bind.sv
 rtl/check/rsl_stats_engine_chk.sv
 rtl/check/rsl_stats_engine_bind.sv
+rtl/check/rsl_stats_drift_chk.sv
+rtl/check/rsl_stats_drift_bind.sv
 rtl/check/rsl_cal_chk.sv
 rtl/check/rsl_cal_skew_chk.sv
 rtl/check/rsl_cal_stop_chk.sv

@@ -29,8 +29,10 @@ rtl/core/rsl_trim_ctrl.sv
 rtl/lib/rsl_mult.sv
 rtl/core/rsl_taper_rom.sv
 rtl/core/rsl_stats_acc.sv
+rtl/core/rsl_stats_ramp.sv
 rtl/core/rsl_stats_lane.sv
 rtl/core/rsl_stats_window.sv
+rtl/core/rsl_stats_drift.sv
 rtl/core/rsl_stats_engine.sv
 rtl/core/rsl_qualifier.sv
 rtl/core/rsl_cal_mult.sv

@@ -31,6 +31,10 @@ module rsl_qualifier
     output logic        [QUANTITY_W-1:0] read_quantity,
     input  logic signed [  RESULT_W-1:0] read_data,
 
+    // Drift test of the statistics engine, taken at the end of each set's band test
+    input logic       drift_busy,
+    input logic [1:0] drift,
+
     // Verdict per reference set: bit 0 overload, bit 1 power, bit 2 tone
     output logic            busy,
     output logic            done,
@@ -494,7 +498,9 @@ module rsl_qualifier
         end
 
         PH_NEXT: begin
-          if (!pair_q && !set_q) begin
+          if (drift_busy) begin
+            phase_q <= PH_NEXT;
+          end else if (!pair_q && !set_q) begin
             set_q   <= 1'b1;
             phase_q <= PH_OVR;
           end else begin
@@ -525,6 +531,9 @@ module rsl_qualifier
       end
 
       if (phase_q == PH_BAND && count_q == B_RESULT && wide_result[WIDE_W-1]) begin
+        reasons_q[set_q][2] <= 1'b1;
+      end
+      if (phase_q == PH_NEXT && band_q && !drift_busy && drift[set_q]) begin
         reasons_q[set_q][2] <= 1'b1;
       end
     end

@@ -4,7 +4,7 @@
 // runs every beat through one lane per sub-ADC. A taking channel that misses a
 // beat or loses its take bit drops out alone. The results stay in the lane
 // accumulators, which the sequencer reads one value at a time until the next
-// window starts.
+// window starts. After a squares window the drift unit reads them as well.
 module rsl_stats_engine
   import rsl_pkg::*;
 #(
@@ -29,6 +29,7 @@ module rsl_stats_engine
   // SSQ shares this accumulator and reaches 2^52 when every sample is -32768
   localparam int unsigned ADJ_W = 53;
   localparam int unsigned SUM_W = 38;
+  localparam int unsigned RAMP_W = 54;
   localparam int unsigned OVR_W = 21;
   localparam int unsigned PRODUCT_VALUE_W = 51;
   localparam int unsigned WEIGHT_W = 16;
@@ -61,6 +62,8 @@ module rsl_stats_engine
   logic        [           1:0]                           window_abandon;
   logic                                                   all_dropped;
   logic        [           3:0]                           window_log2_m10;
+  logic        [           3:0]                           window_log2_m10_q;
+  logic                                                   drift_start;
   logic                                                   accept;
   logic                                                   cancel;
   logic                                                   discard;
@@ -98,6 +101,7 @@ module rsl_stats_engine
   logic        [NUM_SUBADC-1:0][     SQ_W-1:0]            lane_sq;
   logic        [NUM_SUBADC-1:0][    ADJ_W-1:0]            lane_adj;
   logic        [NUM_SUBADC-1:0][    SUM_W-1:0]            lane_sum;
+  logic        [NUM_SUBADC-1:0][   RAMP_W-1:0]            lane_ramp;
   logic        [NUM_SUBADC-1:0][    OVR_W-1:0]            lane_ovr;
 
   // Observed by the bound checker only
@@ -108,6 +112,7 @@ module rsl_stats_engine
   logic        [NUM_SUBADC-1:0]                           lane_active;
   logic        [NUM_SUBADC-1:0]                           lane_square_update;
   logic        [NUM_SUBADC-1:0]                           lane_square_active;
+  logic                                                   drift_done;
   // verilator lint_on UNUSEDSIGNAL
 
   // Read port
@@ -206,9 +211,11 @@ module rsl_stats_engine
     if (!rst_n) begin
       kind_q <= stats.KIND_QUAL;
       pair_q <= 1'b0;
+      window_log2_m10_q <= '0;
     end else if (accept) begin
       kind_q <= stats.kind;
       pair_q <= stats.pair_mode;
+      window_log2_m10_q <= window_log2_m10;
     end
   end
 
@@ -346,6 +353,7 @@ module rsl_stats_engine
           .SQ_W    (SQ_W),
           .ADJ_W   (ADJ_W),
           .SUM_W   (SUM_W),
+          .RAMP_W  (RAMP_W),
           .OVR_W   (OVR_W)
       ) u_lane (
           .clk          (clk),
@@ -363,6 +371,7 @@ module rsl_stats_engine
           .acc_sq       (lane_sq[INDEX]),
           .acc_adj      (lane_adj[INDEX]),
           .acc_sum      (lane_sum[INDEX]),
+          .acc_ramp     (lane_ramp[INDEX]),
           .acc_ovr      (lane_ovr[INDEX]),
           .acc_update   (lane_update[INDEX]),
           .square_update(lane_square_update[INDEX]),
@@ -371,6 +380,28 @@ module rsl_stats_engine
       );
     end
   end
+
+  // Drift test, started in the cycle done rises after a squares window
+  assign drift_start = drain_end && stats.enable && kind_q == stats.KIND_SQUARES;
+
+  rsl_stats_drift #(
+      .NUM_LANES(NUM_LANES),
+      .SUM_W    (SUM_W),
+      .RAMP_W   (RAMP_W),
+      .SQ_W     (SQ_W)
+  ) u_drift (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (drift_start),
+      .pair_mode      (pair_q),
+      .window_log2_m10(window_log2_m10_q),
+      .lane_sum       (lane_sum),
+      .lane_ramp      (lane_ramp),
+      .lane_sq        (lane_sq),
+      .busy           (stats.drift_busy),
+      .done           (drift_done),
+      .drift          (stats.drift)
+  );
 
   // Result read, sub-ADC first and then the quantity's extension
   assign read_sq  = lane_sq[stats.read_subadc];

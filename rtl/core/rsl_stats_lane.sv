@@ -4,14 +4,16 @@
 // window also multiplies the weighted sample by the sample in the third, so its SQ and ADJ
 // come from the same samples. A qualifier window squares the difference and the sum of two
 // consecutive samples in the first two multipliers. A squares window also sums the weighted
-// sample with alternating sign in the adjacent accumulator, which is idle then. Every stage
-// register is enabled by the valid bit travelling with it.
+// sample with alternating sign in the adjacent accumulator, which is idle then, and the
+// running value of its sum in the ramp accumulator. Every stage register is enabled by the
+// valid bit travelling with it.
 module rsl_stats_lane #(
     parameter int unsigned SAMPLE_W = 16,
     parameter int unsigned WEIGHT_W = 16,
     parameter int unsigned SQ_W = 52,
     parameter int unsigned ADJ_W = 53,
     parameter int unsigned SUM_W = 38,
+    parameter int unsigned RAMP_W = 54,
     parameter int unsigned OVR_W = 21
 ) (
     input  logic                clk,
@@ -29,6 +31,7 @@ module rsl_stats_lane #(
     output logic [    SQ_W-1:0] acc_sq,
     output logic [   ADJ_W-1:0] acc_adj,
     output logic [   SUM_W-1:0] acc_sum,
+    output logic [  RAMP_W-1:0] acc_ramp,
     output logic [   OVR_W-1:0] acc_ovr,
     output logic                acc_update,
     output logic                square_update,
@@ -45,6 +48,7 @@ module rsl_stats_lane #(
   localparam int unsigned STAGE_FIRST_PRODUCT = 2;
   localparam int unsigned STAGE_WEIGHTED = 3;
   localparam int unsigned STAGE_SECOND_PRODUCT = 5;
+  localparam int unsigned STAGE_RAMP = STAGE_WEIGHTED + 1;
 
   logic        [    DEPTH-1:0] valid_q;
   logic signed [OPERAND_W-1:0] sample_wide;
@@ -78,6 +82,8 @@ module rsl_stats_lane #(
   logic                        sq_carry;
   logic                        adj_carry;
   logic                        sum_carry;
+  logic                        ramp_enable;
+  logic                        ramp_carry;
 
   // Window kind. Each copy loads while its own lane is idle, which keeps the copies
   // apart in synthesis. The engine changes the kind only between windows, and every
@@ -228,6 +234,7 @@ module rsl_stats_lane #(
   assign adj_enable = squares_mode ? valid_q[STAGE_WEIGHTED] : valid_q[STAGE_SECOND_PRODUCT];
   assign adj_addend = squares_mode ? PRODUCT_W'(alternated_q) : second_product;
   assign sum_enable = valid_q[STAGE_WEIGHTED];
+  assign ramp_enable = squares_mode & valid_q[STAGE_RAMP];
   assign ovr_enable = valid_q[STAGE_OPERAND] & overrange_q;
 
   rsl_stats_acc #(
@@ -272,6 +279,22 @@ module rsl_stats_lane #(
       .carry_pending(sum_carry)
   );
 
+  // Ramp, one cycle behind the sum so that it adds the sum after each sample
+  rsl_stats_ramp #(
+      .WIDTH(RAMP_W),
+      .SUM_W(SUM_W)
+  ) u_acc_ramp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .flush        (flush),
+      .enable       (ramp_enable),
+      .sum_total    (acc_sum),
+      .sum_carry    (sum_carry),
+      .total        (acc_ramp),
+      .carry_pending(ramp_carry)
+  );
+
   always_ff @(posedge clk) begin
     if (clear) begin
       acc_ovr <= '0;
@@ -280,8 +303,8 @@ module rsl_stats_lane #(
     end
   end
 
-  assign acc_update = sq_enable | adj_enable | sum_enable | ovr_enable | sq_carry | adj_carry |
-      sum_carry;
+  assign acc_update = sq_enable | adj_enable | sum_enable | ramp_enable | ovr_enable | sq_carry |
+      adj_carry | sum_carry | ramp_carry;
   assign active = take | (|valid_q) | acc_update;
 
   // Seen by the bound checker

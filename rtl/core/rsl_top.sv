@@ -295,6 +295,8 @@ module rsl_top
       .read_subadc(qual_read_subadc),
       .read_quantity(qual_read_quantity),
       .read_data(qual_read_data),
+      .drift_busy(stats_bus.drift_busy),
+      .drift(stats_bus.drift),
       .busy(qual_busy),
       .done(qual_done),
       .reasons(qual_reasons)

@@ -56,6 +56,12 @@ interface rsl_stats_if #(
   // every taking channel has dropped out.
   logic        [           1:0] finished;
 
+  // Drift test of the last squares window, one flag per reference set. Busy rises
+  // with done, and the flags are valid while it is low until the next squares
+  // window's test starts.
+  logic                         drift_busy;
+  logic        [           1:0] drift;
+
   // Result bank, registered read with one cycle of latency
   logic                         read_en;
   logic        [  SUBADC_W-1:0] read_subadc;
@@ -77,8 +83,12 @@ interface rsl_stats_if #(
       input read_en,
       input read_subadc,
       input read_quantity,
-      output read_data
+      output read_data,
+      output drift_busy,
+      output drift
   );
+
+  modport qual(input drift_busy, input drift);
 
   modport seq(
       output enable,

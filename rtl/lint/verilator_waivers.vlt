@@ -12,5 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_align_if.sv" -match "*'wr_writing
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'first'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'ramp'*"
 
-// The statistics engine and its lanes take a squares window as neither qualifier nor adjacent, so only the sequencer writes this code
-lint_off -rule UNUSEDPARAM -file "*rtl/if/rsl_stats_if.sv" -match "*'KIND_SQUARES'*"

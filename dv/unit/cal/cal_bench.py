@@ -242,6 +242,7 @@ class Bench:
         dut.bank_write.value = 0
         dut.bank_address.value = 0
         dut.bank_data.value = 0
+        dut.drift.value = 0
         dut.stats_busy.value = 0
         dut.stats_started.value = 0
         dut.stats_done.value = 0
@@ -362,6 +363,14 @@ class Bench:
                     dut.bank_data.value = int(value) & mask
                     await RisingEdge(dut.clk)
         dut.bank_write.value = 0
+
+        # The engine's drift unit judges each set of a squares window on its own
+        if any(window is not None and window.kind == cal_model.SQUARES for window in stats):
+            flags = 0
+            for s, window in enumerate(stats):
+                if window is not None and cal_model.drift_content(window, self.set_lanes):
+                    flags |= 1 << s
+            dut.drift.value = flags
 
     async def pulse(self, signal, cycles=1):
         signal.value = 1

@@ -18,6 +18,9 @@ module rsl_cal_tb
     input logic [ 7:0] bank_address,
     input logic [53:0] bank_data,
 
+    // Drift flags of the last squares window, as the statistics engine gives them
+    input logic [1:0] drift,
+
     // Statistics engine played by the test
     output logic       request,
     output logic [1:0] kind,
@@ -127,6 +130,8 @@ module rsl_cal_tb
       .read_subadc      (qual_read_subadc),
       .read_quantity    (qual_read_quantity),
       .read_data        (qual_read_data),
+      .drift_busy       (1'b0),
+      .drift            (drift),
       .busy             (qual_busy),
       .done             (qual_done),
       .reasons          (qual_reasons)

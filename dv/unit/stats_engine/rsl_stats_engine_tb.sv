@@ -32,7 +32,9 @@ module rsl_stats_engine_tb
     input  logic                           read_en,
     input  logic [$clog2(2*NUM_LANES)-1:0] read_subadc,
     input  logic [                    2:0] read_quantity,
-    output logic [                   53:0] read_data
+    output logic [                   53:0] read_data,
+    output logic                           drift_busy,
+    output logic [                    1:0] drift
 );
 
   rsl_beat_if #(
@@ -89,6 +91,8 @@ module rsl_stats_engine_tb
   assign discarded = stats.discarded;
   assign finished = stats.finished;
   assign read_data = stats.read_data;
+  assign drift_busy = stats.drift_busy;
+  assign drift = stats.drift;
 
   rsl_stats_engine #(
       .NUM_LANES(NUM_LANES),

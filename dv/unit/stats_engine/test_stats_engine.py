@@ -5,7 +5,8 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from model import cal_model
+from model import analog, cal_model
+from model import cal_study
 
 TOPLEVEL = "rsl_stats_engine_tb"
 SOURCES = [
@@ -16,12 +17,16 @@ SOURCES = [
     "rtl/lib/rsl_mult.sv",
     "rtl/core/rsl_taper_rom.sv",
     "rtl/core/rsl_stats_acc.sv",
+    "rtl/core/rsl_stats_ramp.sv",
     "rtl/core/rsl_stats_lane.sv",
     "rtl/core/rsl_stats_window.sv",
+    "rtl/core/rsl_stats_drift.sv",
     "rtl/core/rsl_stats_engine.sv",
     "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_stats_engine_chk.sv",
     "rtl/check/rsl_stats_engine_bind.sv",
+    "rtl/check/rsl_stats_drift_chk.sv",
+    "rtl/check/rsl_stats_drift_bind.sv",
     "dv/unit/stats_engine/rsl_stats_engine_tb.sv",
 ]
 PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
@@ -29,6 +34,9 @@ TIMEOUT = 900
 
 SAMPLE_W = 16
 RESULT_W = 54
+RAMP_W = 54
+DRIFT_TEST_PHASE = 3
+DRIFT_LIMIT = 600
 
 KIND_CODE = {cal_model.QUAL: 0, cal_model.SQUARES: 1, cal_model.ADJACENT: 2}
 QUANTITY = {"SUM": 0, "SQ": 1, "ADJ": 2, "DSQ": 3, "SSQ": 4, "PS": 5, "OVR": 6, "ALT": 7}
@@ -129,6 +137,7 @@ class Bench:
         self.discarded_at = []
         self.active_idle = 0
         self.watch_idle = False
+        self.drift_totals = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -169,6 +178,9 @@ class Bench:
             self.discarded_at.append(self.cycle)
         if self.watch_idle and not d.busy.value and int(d.u_engine.lane_active.value) != 0:
             self.active_idle += 1
+        drift = d.u_engine.u_drift
+        if d.drift_busy.value and int(drift.phase_q.value) == DRIFT_TEST_PHASE and int(drift.count_q.value) == 1:
+            self.drift_totals.append((int(drift.set_q.value), int(drift.spread_total.value), int(drift.power_total.value)))
         for name, channel in zip(("a", "b"), self.channels):
             beat = self.cycle
             present = beat < channel.beats and channel.valid[beat]
@@ -252,10 +264,51 @@ def start_beats(bench, request_beat, pair):
     return start_a, start_b
 
 
+def drift_totals(stats, lanes):
+    """Half of E and Q of one set, as the drift unit forms them."""
+    moment = [(t << stats.log2n) + t - 2 * r for t, r in zip(stats.total, stats.ramp)]
+    common = sum(moment)
+    return sum(max(lanes * m - common, 0) for m in moment), sum(stats.product)
+
+
+async def check_drift(bench, sets, pair, finished, label, recorded):
+    """RAMP of every finished sub-ADC, the drift unit's totals and its flags against the model."""
+    d = bench.dut
+    lanes = bench.lanes
+    set_lanes = 2 * lanes if pair else lanes
+    await bench.until(lambda: not d.drift_busy.value, DRIFT_LIMIT)
+    totals = bench.drift_totals[recorded:]
+    assert len(totals) == len(sets), f"{label}: drift unit tested {len(totals)} sets, expected {len(sets)}"
+
+    packed = int(d.u_engine.lane_ramp.value)
+    ramps = [signed(packed >> (RAMP_W * i), RAMP_W) for i in range(2 * lanes)]
+    errors = []
+    want_flags = 0
+    for s, stats in enumerate(sets):
+        if not pair and not (finished >> s) & 1:
+            continue
+        for k in range(set_lanes):
+            index = (k % 2) * lanes + k // 2 if pair else s * lanes + k
+            if ramps[index] != stats.ramp[k]:
+                errors.append(f"{label} RAMP[{index}]: got {ramps[index]}, expected {stats.ramp[k]}")
+        spread, power = drift_totals(stats, set_lanes)
+        got_set, got_spread, got_power = totals[s]
+        if (got_set, got_spread, got_power) != (s, spread, power):
+            errors.append(f"{label} set {s}: E/2 {got_spread} and Q {got_power}, expected {spread} and {power}")
+        want_flags |= int(cal_model.drift_content(stats, set_lanes)) << s
+    mask = 0b01 if pair else finished & 0b11
+    got_flags = int(d.drift.value) & mask
+    if got_flags != want_flags:
+        errors.append(f"{label}: drift 0b{got_flags:02b}, expected 0b{want_flags:02b}")
+    assert not errors, "\n".join(errors[:12])
+    return want_flags
+
+
 async def run_and_check(bench, kind, log2n, pair=False, label="", finished=0b11):
     # Request only where no marker falls within the guard
     while any(bench.cycle <= m < bench.cycle + ARM_GUARD for ch in bench.channels for m in ch.marks):
         await bench.tick()
+    recorded = len(bench.drift_totals)
     request_beat = await bench.window(kind, log2n, pair)
     got = int(bench.dut.finished.value)
     want = finished & (0b01 if pair else 0b11)
@@ -265,6 +318,8 @@ async def run_and_check(bench, kind, log2n, pair=False, label="", finished=0b11)
     lanes = bench.channels[0].lanes
     only = None if pair else [c * lanes + k for c in range(2) if (finished >> c) & 1 for k in range(lanes)]
     await bench.check(expected, label or f"{kind} w={log2n}", only)
+    if kind == cal_model.SQUARES:
+        await check_drift(bench, sets, pair, finished, label or f"{kind} w={log2n}", recorded)
     return expected, sets
 
 
@@ -633,3 +688,52 @@ async def test_abort_and_reset(dut):
     assert not d.busy.value and not d.done.value
     await bench.until(lambda: bench.cycle >= 3 * spacing + 5, spacing)
     await run_and_check(bench, cal_model.ADJACENT, 10, label="after reset")
+
+
+def tone_channels(lanes, tones_a, tones_b, beats, seed, pair=False):
+    """Corrected samples of two channels from the analog model. In pair mode both are one
+    converter of 2L sub-ADCs split into its even and odd merged samples."""
+    rate = cal_study.SMALL_RATE if lanes == cal_study.SMALL_LANES else cal_study.LARGE_RATE
+    rng = np.random.default_rng(seed)
+
+    def channel(count, speed, tones, offset_seed):
+        adc = analog.TiAdc(count, speed, [analog.Tone(*t) for t in tones], noise=0.5, seed=offset_seed,
+                           offsets=rng.uniform(-32, 32, count), gains=1 + rng.uniform(-0.02, 0.02, count))
+        codes, over = adc.words(beats)
+        return cal_model.correct(codes, 0, cal_model.GAIN_UNITY), over.astype(np.int64)
+
+    if pair:
+        merged, over = channel(2 * lanes, 2 * rate, tones_a, seed)
+        merged, over = merged.reshape(-1), over.reshape(-1)
+        return (Channel(merged[0::2].reshape(beats, lanes), over[0::2].reshape(beats, lanes)),
+                Channel(merged[1::2].reshape(beats, lanes), over[1::2].reshape(beats, lanes)))
+    first = channel(lanes, rate, tones_a, seed)
+    second = channel(lanes, rate, tones_b, seed + 1)
+    return Channel(*first), Channel(*second)
+
+
+@cocotb.test()
+async def test_drift_flags(dut):
+    """A weak tone one bin off an even multiple sets its set's drift flag, a clean tone does not."""
+    lanes = len(dut.a_ovr)
+    rate = cal_study.SMALL_RATE if lanes == cal_study.SMALL_LANES else cal_study.LARGE_RATE
+    loud = (cal_study.TONE_AMPLITUDE, 0.2 * rate, 0.7)
+    for log2n, pair, base in ((10, False, 0.25), (11, False, 0.5), (10, True, 0.25)):
+        bench, rng = await setup(dut, 200 + log2n + 10 * pair)
+        length = 1 << log2n
+        speed = 2 * rate if pair else rate
+        weak = (cal_study.TONE_AMPLITUDE * 10 ** (-50 / 20), base * speed + speed / (lanes * (2 if pair else 1)) / length, 1.2)
+        beats = 3 * (length + 300)
+        a, b = tone_channels(lanes, (loud, weak), (loud,), beats, seed=5 + log2n, pair=pair)
+        place_marks(a, rng, 30, length + 200, 2)
+        place_marks(b, rng, 41, length + 200, 2)
+        bench.load(a, b)
+        label = f"w={log2n}{' pair' if pair else ''}"
+        _, sets = await run_and_check(bench, cal_model.SQUARES, log2n, pair=pair, label=label)
+        assert cal_model.drift_content(sets[0], len(sets[0].total)), f"{label}: the model misses the weak tone"
+        if not pair:
+            assert not cal_model.drift_content(sets[1], lanes), f"{label}: the model flags the clean tone"
+        await bench.ticks(int(rng.integers(1, 20)))
+        await run_and_check(bench, cal_model.ADJACENT, log2n, pair=pair, label=label + " adjacent")
+        flags = int(dut.drift.value) & (0b01 if pair else 0b11)
+        assert flags == 0b01, f"{label}: drift flags 0b{flags:02b} did not hold over the adjacent window"
