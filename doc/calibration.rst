@@ -427,14 +427,18 @@ Drift
    2^60, and Q is below 2^55.
 
    The table gives the outcome of the filed cases in the closed-loop model
-   (``dv/model/cal_study.py``) with a -1 dBFS tone at 0.2 fs, a second tone
-   30 or 50 dB below it at phase 0.1 rad (1.1 rad on channel 2g+1), w = 10,
-   F = 1024 and 8192, arriving in ACQUIRE (128 windows from reset) or in
-   TRACK (after 240 windows, then 60 windows with the tone). Images are
-   read with the second tone removed from the input, except on the
-   multiple, where it stays and its own bins are left out. A case passes
-   when each channel is frozen in every squares window with the tone or
-   ends at -75 dBc or lower. Bins are window bins of the sub-ADC rate.
+   (``test_cal_model.test_even_tone_off_the_multiple`` and
+   ``test_even_tone_on_the_multiple``, run by ``make test``) with a -1 dBFS
+   tone at 0.2 fs and a second tone 30 or 50 dB below it at phase 0.1 rad
+   (1.1 rad on channel 2g+1), w = 10 and F = 1024 and 8192. The second
+   tone arrives in ACQUIRE (128 windows from reset) or in TRACK (after 240
+   windows, then 60 windows with the tone). Images are read with the
+   second tone removed from the input, except on the multiple, where it
+   stays and its own bins are left out. A case passes when each channel is
+   frozen in every squares window with the tone or ends at -75 dBc or
+   lower. On the multiple in TRACK the images must reach -75 dBc within
+   400 windows of the tone's arrival and again within 400 windows of its
+   departure. Bins are window bins of the sub-ADC rate.
 
    ================= ========================= ===============================
    second tone       outcome                   misses (best figure)
@@ -443,11 +447,9 @@ Drift
    off fs/M          window, released by the
                      first squares window after
                      the tone goes
-   0.5, 1, 2 bins    as above, unless in the   30 dB: none. 50 dB: 11 of 24,
-   off fs/2          blind spot                one channel each, -46.1 to
-                                               -66.3 dBc
-   on fs/M or fs/2   not frozen, absorbed      none in ACQUIRE. In TRACK see
-                                               the figures above
+   0.5, 1, 2 bins    as above, unless in the   30 dB: none. 50 dB: 11 of 24
+   off fs/2          blind spot                (-46.1 to -66.3 dBc)
+   on fs/M or fs/2   not frozen, absorbed      none
    ================= ========================= ===============================
 
 Updates

@@ -883,3 +883,182 @@ def test_large_build_spurs_over_seeds(tone, pair):
         scenario = cs.Scenario(frequency=tone * rate, seed=seed, lanes=cs.LARGE_LANES, rate=cs.LARGE_RATE, pair=pair)
         worst[seed] = round(cs.acquire(scenario).worst(), 1)
     assert max(worst.values()) <= SPUR_TARGET, worst
+
+
+# Drift test near even multiples
+
+BUILD_SHAPES = {"small": (cs.SMALL_LANES, cs.SMALL_RATE), "large": (cs.LARGE_LANES, cs.LARGE_RATE)}
+
+
+def even_window(build, tones, noise=0.5, seed=3, log2n=10, offsets=32.0):
+    lanes, rate = BUILD_SHAPES[build]
+    adc = analog.TiAdc(lanes, rate, [analog.Tone(a, f, p) for a, f, p in tones],
+                       offsets=np.random.default_rng(seed).uniform(-offsets, offsets, lanes), noise=noise, seed=seed)
+    codes, over = adc.words((1 << log2n) + 1)
+    return cm.window_stats(unity(codes.reshape(-1)), over.reshape(-1), 0, log2n, lanes, cm.SQUARES)
+
+
+def even_tone(build, below, multiple, bins, phase, log2n=10):
+    lanes, rate = BUILD_SHAPES[build]
+    base = rate / lanes if multiple == "sub" else rate / 2
+    return (cs.TONE_AMPLITUDE * 10 ** (-below / 20), base + bins * rate / lanes / (1 << log2n), phase)
+
+
+def test_drift_moment_against_loops():
+    window = even_window("small", ((cs.TONE_AMPLITUDE, 0.2 * FS, 0.7), even_tone("small", 30, "sub", 1, 0.4)))
+    adc = analog.TiAdc(LANES, FS, [analog.Tone(cs.TONE_AMPLITUDE, 0.2 * FS, 0.7), analog.Tone(*even_tone("small", 30, "sub", 1, 0.4))],
+                       offsets=np.random.default_rng(3).uniform(-32, 32, LANES), noise=0.5, seed=3)
+    codes, _ = adc.words((1 << 10) + 1)
+    y = unity(codes.reshape(-1))
+    weights = cm.taper_weights(10)
+    for k in range(LANES):
+        u = [(int(a) * int(v) + 32768) >> 16 for a, v in zip(weights, y[k : (1 << 10) * LANES : LANES])]
+        running, ramp, moment = 0, 0, 0
+        for n, value in enumerate(u):
+            running += value
+            ramp += running
+            moment += (2 * n - (1 << 10) + 1) * value
+        assert window.ramp[k] == ramp
+        assert (window.total[k] << 10) + window.total[k] - 2 * window.ramp[k] == moment
+
+
+def test_drift_moment_is_zero_for_offsets():
+    # Offsets and gains alone, no signal and no noise
+    window = even_window("small", (), noise=0.0, offsets=120.0)
+    assert all((t << 10) + t - 2 * r == 0 for t, r in zip(window.total, window.ramp))
+    assert not cm.drift_content(window, LANES)
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_drift_test_finds_turning_even_tones(build):
+    lanes = BUILD_SHAPES[build][0]
+    loud = (cs.TONE_AMPLITUDE, 0.2 * BUILD_SHAPES[build][1], 0.7)
+    for below in (30, 50):
+        for bins in (0.5, 1, 2):
+            # Near fs/M every phase is seen, near fs/2 a phase a quarter turn from the blind spot
+            for phase in (0.0, 0.8, 1.6, 2.4):
+                assert cm.drift_content(even_window(build, (loud, even_tone(build, below, "sub", bins, phase))), lanes)
+            phase = 1.57 if bins == 0.5 else 0.0
+            assert cm.drift_content(even_window(build, (loud, even_tone(build, below, "half", bins, phase))), lanes)
+        # Exactly on the multiple the tone is an offset pattern
+        for multiple in ("sub", "half"):
+            assert not cm.drift_content(even_window(build, (loud, even_tone(build, below, multiple, 0, 0.4))), lanes)
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_drift_test_passes_lone_and_far_tones(build):
+    lanes, rate = BUILD_SHAPES[build]
+    for frequency in (0.003, 0.02, 0.2087, 0.3131, 0.4413, 0.48, 1 / lanes + 0.0026, 0.5 - 0.0026):
+        assert not cm.drift_content(even_window(build, ((cs.TONE_AMPLITUDE, frequency * rate, 0.7),)), lanes), frequency
+    # A second tone five window bins or more off the multiple does not turn within the window
+    loud = (cs.TONE_AMPLITUDE, 0.2 * rate, 0.7)
+    for bins in (5, 8, -6):
+        assert not cm.drift_content(even_window(build, (loud, even_tone(build, 30, "sub", bins, 0.3))), lanes)
+    multi = ((600.0, 0.07 * rate, 0.1), (500.0, 0.2 * rate, 0.9), (400.0, 0.31 * rate, 2.0), (300.0, 0.44 * rate, 3.0))
+    assert not cm.drift_content(even_window(build, multi), lanes)
+
+
+def test_drift_test_level_and_white_input():
+    # A lone tone down to -25 dBFS passes at w = 10, a white input does not
+    for level in (-1, -10, -20, -25):
+        amplitude = 2048 * 10 ** (level / 20)
+        for seed in range(6):
+            assert not cm.drift_content(even_window("small", ((amplitude, 0.2087 * FS, 0.3 + seed),), seed=seed), LANES), level
+    assert cm.drift_content(even_window("small", (), noise=300.0), LANES)
+
+
+@pytest.mark.parametrize("below, limit", [(30, 0.02), (50, 0.15)])
+def test_drift_blind_spot_near_half_rate(below, limit):
+    # Share of tone phases that one window misses near fs/2, as the specification gives it
+    loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
+    phases = np.linspace(0, np.pi, 90, endpoint=False)
+    for bins in (0.5, 1, 2):
+        missed = sum(not cm.drift_content(even_window("small", (loud, even_tone("small", below, "half", bins, p)), seed=int(p * 100)), LANES) for p in phases)
+        assert 0 < missed / len(phases) <= limit, (bins, missed)
+
+
+def images_without(run, extra):
+    # Worst interleave spur of every channel with the second tone taken out of the input
+    for adc in run.adcs:
+        adc.tones[1].amplitude = 0.0
+    worst = [max(level.values()) for level in run.measure()]
+    for adc in run.adcs:
+        adc.tones[1].amplitude = extra
+    return worst
+
+
+def images_beside(run, frequency):
+    # Worst interleave spur of every channel, leaving out the bins of the second tone
+    return [max(v for f, v in level.items() if abs(f - frequency) > 16 * run.rate / 65536) for level in run.measure()]
+
+
+def even_run(build, below, multiple, bins, frame, mode):
+    lanes, rate = BUILD_SHAPES[build]
+    amplitude, frequency, phase = even_tone(build, below, multiple, bins, 0.1)
+    scenario = cs.Scenario(frequency=0.2 * rate, frame=frame, windows=0, lanes=lanes, rate=rate,
+                           extra_tones=((amplitude if mode == "acquire" else 0.0, frequency, phase),))
+    run = cs.LoopRun(scenario)
+    if mode == "track":
+        for _ in range(240):
+            run.run_window()
+        assert run.seq.state == cm.TRACK
+        for adc in run.adcs:
+            adc.tones[1].amplitude = amplitude
+    return run, amplitude, frequency
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+@pytest.mark.parametrize("below", [30, 50])
+@pytest.mark.parametrize("multiple", ["sub", "half"])
+def test_even_tone_off_the_multiple(build, below, multiple):
+    """0.5, 1 and 2 bins off fs/M or fs/2, F = 1024 and 8192, in ACQUIRE and TRACK: every channel is
+    frozen in every squares window with the tone or ends at -75 dBc, and the updates resume when the
+    tone goes."""
+    misses = []
+    for bins in (0.5, 1, 2):
+        for frame in (1024, 8192):
+            for mode in ("acquire", "track"):
+                run, amplitude, _ = even_run(build, below, multiple, bins, frame, mode)
+                results = [run.run_window() for _ in range(128 if mode == "acquire" else 60)]
+                squares = [r for r in results if r.kind == cm.SQUARES]
+                frozen = [all(r.reasons[c] & cm.FREEZE_TONE for r in squares) for c in range(2)]
+                images = images_without(run, amplitude)
+                for channel in range(2):
+                    if not frozen[channel] and images[channel] > SPUR_TARGET:
+                        misses.append(f"{bins} bins F {frame} {mode} channel {channel}: {images[channel]:.1f} dBc")
+                for adc in run.adcs:
+                    adc.tones[1].amplitude = 0.0
+                after = [run.run_window() for _ in range(6)]
+                released = [any(r.updated[c] for r in after if r.kind == cm.SQUARES) for c in range(2)]
+                assert all(released), f"{bins} bins F {frame} {mode}: no update after the tone went"
+    assert not misses, "; ".join(misses)
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+@pytest.mark.parametrize("below", [30, 50])
+def test_even_tone_on_the_multiple(build, below):
+    """Exactly on fs/M or fs/2 the tone is never frozen. In ACQUIRE the offsets take it with the
+    rest, in TRACK they absorb it within 400 windows and let it go within 400 windows."""
+    for multiple in ("sub", "half"):
+        for frame in (1024, 8192):
+            for mode in ("acquire", "track"):
+                run, amplitude, frequency = even_run(build, below, multiple, 0, frame, mode)
+                results = [run.run_window() for _ in range(128 if mode == "acquire" else 40)]
+                assert not any(any(v & cm.FREEZE_TONE for v in r.reasons) for r in results)
+                if mode == "track":
+                    for _ in range(36):
+                        if max(images_beside(run, frequency)) <= SPUR_TARGET:
+                            break
+                        results += [run.run_window() for _ in range(10)]
+                    assert not any(any(v & cm.FREEZE_TONE for v in r.reasons) for r in results)
+                worst = max(images_beside(run, frequency))
+                assert worst <= SPUR_TARGET, f"{multiple} F {frame} {mode}: {worst:.1f} dBc with the tone"
+                if mode == "track":
+                    for adc in run.adcs:
+                        adc.tones[1].amplitude = 0.0
+                    for _ in range(40):
+                        if run.worst() <= SPUR_TARGET:
+                            break
+                        for _ in range(10):
+                            run.run_window()
+                    assert run.worst() <= SPUR_TARGET, f"{multiple} F {frame}: {run.worst():.1f} dBc after the tone went"
