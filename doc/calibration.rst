@@ -219,6 +219,7 @@ tone         2^17 * D <= (2^16 - c) * (D + S), or                   qualifier
              2^17 * (S - V) <= (2^16 - c) * (D + S - V)
 tone (band)  B << 33 > P                                            squares
 tone (drift) lead8(E)^2 > lead8(Q) << (3w + 3 log2 Lr - 28)         squares
+             and Q >= 2^(w + log2 Lr + 18)
 ============ ====================================================== ==============
 
 All terms are exact integers. The multiplications run once per window and can
@@ -402,17 +403,26 @@ Drift
    a constant multiplier, and is not built.
 
    The share of a white input is about 2^-15 at w = 10, so a broadband
-   floor fails the drift test at short windows, as it fails the band test.
-   With 0.5 LSB rms of noise, a lone tone at w = 10 starts to fail it below
-   about -28 dBFS, and on the small build 30% of the squares windows froze
-   at -31 dBFS and 75% at -34 dBFS. Longer windows lower that level.
+   floor of full power fails the drift test at short windows, as it fails
+   the band test. A quiet signal has the same problem, because the noise
+   then carries a larger share. We therefore judge the test only when Q
+   is at least 2^(w + log2 Lr + 18), which a lone tone reaches at about
+   -29 dBFS, and leave quieter signals to the power test. In the model
+   with 0.5 LSB rms of noise at w = 10, a lone tone at -25 dBFS or louder
+   never failed the test, and one at -28 dBFS failed it in one of 20
+   squares windows on the small build. A weak tone near an even multiple
+   under a carrier below about -29 dBFS is not caught. Offsets of more
+   than about 32 LSB add to Q as well and can lift a quieter signal over
+   the floor until they have been taken out.
 
    The drift test runs in the statistics engine (``rsl_stats_drift``) as
    soon as the results of a squares window are in, over one set and then
    the other, in two passes that read one sub-ADC per cycle. It takes
    2 Lr + 24 cycles per set, and the qualifier takes its flag when it has
-   finished that set's band test, which it reaches later. The timing of
-   the window is therefore unchanged. No register field is added, because
+   finished that set's band test, which it reaches later (8 Lr + 49
+   cycles after its start). The timing of the window is therefore
+   unchanged, and since the drift unit works while the qualifier does, it
+   adds no cycles to the enable duty of TRACK. No register field is added, because
    the threshold is fixed like that of the band test.
 
    The test costs, per sub-ADC, the RAMP_k register of 54 bits with its

@@ -55,8 +55,10 @@ LATE_WINDOWS = 512  # windows finished in ACQUIRE after which a set is late
 # In-band level that freezes a squares window, 2^-17 of its tapered power
 BAND_LOG2 = 17
 
-# Drift level that freezes a squares window, see drift_content()
+# Drift level that freezes a squares window, and the tapered power below which the drift
+# test is not judged, 2^18 per sample of each sub-ADC (about -29 dBFS), see drift_content()
 DRIFT_LOG2 = 28
+DRIFT_FLOOR_LOG2 = 18
 
 
 def taper_table():
@@ -199,11 +201,14 @@ def drift_content(stats, lanes):
     because the taper is symmetric, and it removes the common part of the sub-ADCs.
     """
     log2n = stats.log2n
+    lane_bits = lanes.bit_length() - 1
     moment = [(t << log2n) + t - 2 * r for t, r in zip(stats.total, stats.ramp)]
     common = sum(moment)
     spread = sum(abs(lanes * m - common) for m in moment)
     power = sum(stats.product)
-    scale = 3 * log2n + 3 * (lanes.bit_length() - 1) - DRIFT_LOG2
+    if power < 1 << (log2n + lane_bits + DRIFT_FLOOR_LOG2):
+        return False
+    scale = 3 * log2n + 3 * lane_bits - DRIFT_LOG2
     return leading(spread) ** 2 > leading(power) << scale
 
 

@@ -959,12 +959,14 @@ def test_drift_test_passes_lone_and_far_tones(build):
 
 
 def test_drift_test_level_and_white_input():
-    # A lone tone down to -25 dBFS passes at w = 10, a white input does not
-    for level in (-1, -10, -20, -25):
+    # A lone tone down to -25 dBFS passes at w = 10, and below the floor (about -29 dBFS) the
+    # test is not judged. A white input of full power fails it, a quiet one is below the floor.
+    for level in (-1, -10, -20, -25, -31, -35, -45):
         amplitude = 2048 * 10 ** (level / 20)
         for seed in range(6):
             assert not cm.drift_content(even_window("small", ((amplitude, 0.2087 * FS, 0.3 + seed),), seed=seed), LANES), level
     assert cm.drift_content(even_window("small", (), noise=300.0), LANES)
+    assert not cm.drift_content(even_window("small", (), noise=30.0), LANES)
 
 
 @pytest.mark.parametrize("below, limit", [(30, 0.02), (50, 0.15)])

@@ -43,6 +43,7 @@ module rsl_stats_drift #(
   localparam int unsigned LENGTH_W = 7;
   localparam int unsigned LEAD_BITS = 8;
   localparam int unsigned DRIFT_LOG2 = 28;
+  localparam int unsigned DRIFT_FLOOR_LOG2 = 18;
 
   // Cycles from the last read until the pass totals are exact
   localparam int unsigned PASS_TAIL = 8;
@@ -222,6 +223,12 @@ module rsl_stats_drift #(
   // Scale of the compare, 3w + 3 log2 Lr - 28, less 2 because E is twice the spread total
   assign scale = LENGTH_W'(3 * log2n_q) + LENGTH_W'(3 * set_bits) - LENGTH_W'(DRIFT_LOG2 + 2);
 
+  // Q of at least 2^(w + log2 Lr + 18), which is a bit length above that exponent
+  logic [LENGTH_W-1:0] floor_length;
+  logic power_floor_q;
+
+  assign floor_length = LENGTH_W'(log2n_q) + LENGTH_W'(set_bits) + LENGTH_W'(DRIFT_FLOOR_LOG2);
+
   localparam logic [COUNT_W-1:0] T_LENGTH = COUNT_W'(1);
   localparam logic [COUNT_W-1:0] T_LEAD = COUNT_W'(2);
   localparam logic [COUNT_W-1:0] T_SQUARE = COUNT_W'(3);
@@ -234,6 +241,7 @@ module rsl_stats_drift #(
         power_length_q  <= bit_length(SPREAD_W'(power_total));
       end
       if (count_q == T_LEAD) begin
+        power_floor_q <= power_length_q > floor_length;
         spread_lead_q <= lead(spread_total, spread_length_q);
         power_lead_q <= lead(SPREAD_W'(power_total), power_length_q);
         spread_exponent_q <= exponent(spread_length_q);
@@ -317,7 +325,7 @@ module rsl_stats_drift #(
         PH_TEST: begin
           count_q <= count_q + 1'b1;
           if (count_q == T_RESULT) begin
-            drift_q[set_q] <= compare_result;
+            drift_q[set_q] <= compare_result && power_floor_q;
             count_q <= '0;
             phase_q <= PH_NEXT;
           end

@@ -58,7 +58,7 @@ interface rsl_stats_if #(
 
   // Drift test of the last squares window, one flag per reference set. Busy rises
   // with done, and the flags are valid while it is low until the next squares
-  // window's test starts.
+  // window's test starts. The qualifier reads them directly.
   logic                         drift_busy;
   logic        [           1:0] drift;
 
@@ -87,8 +87,6 @@ interface rsl_stats_if #(
       output drift_busy,
       output drift
   );
-
-  modport qual(input drift_busy, input drift);
 
   modport seq(
       output enable,

@@ -737,3 +737,28 @@ async def test_drift_flags(dut):
         await run_and_check(bench, cal_model.ADJACENT, log2n, pair=pair, label=label + " adjacent")
         flags = int(dut.drift.value) & (0b01 if pair else 0b11)
         assert flags == 0b01, f"{label}: drift flags 0b{flags:02b} did not hold over the adjacent window"
+
+
+@cocotb.test()
+async def test_drift_floor(dut):
+    """A quiet white input turns enough to fail the drift test but lies below its power floor."""
+    lanes = len(dut.a_ovr)
+    bench, rng = await setup(dut, 230)
+    length = 1 << 10
+    beats = 3 * (length + 300)
+    a, b = tone_channels(lanes, (), (), beats, seed=17)
+    for channel, scale in ((a, 320.0), (b, 4800.0)):
+        noise = rng.normal(0.0, scale, channel.samples.shape)
+        channel.samples = np.clip(channel.samples + np.round(noise).astype(np.int64), -32768, 32767)
+        channel.words = [pack(row, SAMPLE_W) for row in channel.samples]
+    place_marks(a, rng, 30, length + 200, 2)
+    place_marks(b, rng, 41, length + 200, 2)
+    bench.load(a, b)
+    _, sets = await run_and_check(bench, cal_model.SQUARES, 10, label="white")
+    floor = cal_model.DRIFT_FLOOR_LOG2
+    try:
+        cal_model.DRIFT_FLOOR_LOG2 = 0
+        assert cal_model.drift_content(sets[0], lanes), "the quiet input would not fail the test without the floor"
+    finally:
+        cal_model.DRIFT_FLOOR_LOG2 = floor
+    assert not cal_model.drift_content(sets[0], lanes) and cal_model.drift_content(sets[1], lanes)

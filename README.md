@@ -196,8 +196,11 @@ Open items, each with its reason. Tests that fail and may land are listed in
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
   -46.1 to -66.3 dBc in 11 of 24 cases 0.5 to 2 bins off fs/2). A tone
   exactly on an even multiple is taken as an offset pattern and removed.
-- The drift test freezes a lone tone below about -28 dBFS at w = 10 with
-  0.5 LSB rms of noise, because the noise then hides a turning tone 50 dB down.
+- The drift test is judged only above a fixed power floor (a lone tone at
+  about -29 dBFS), because below it the noise hides a turning tone 50 dB
+  down. A weak tone near an even multiple under a quieter carrier is not
+  caught, and just above the floor a lone tone still fails the test in a
+  few windows (one in 20 at -28 dBFS in the model).
 - A broadband input fails the band test in nearly every squares window up
   to w = 16 and in some at w = 18 (model), so gains and trims hold at the
   default w = 10. One window cannot tell a broadband floor from a tone 51 dB
