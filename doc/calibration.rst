@@ -115,7 +115,7 @@ all         OVR_k        overrange bits of the window samples
 squares     SUM_k        u_k[n]
 squares     SQ_k         u_k[n] * y_k[n]
 squares     ALT_k        (-1)^n * u_k[n]
-squares     RAMP_k       u_k[0] + u_k[1] + ... + u_k[n]
+squares     RAMP_k       u_k[0] + ... + u_k[n] at the last n of each taper step
 adjacent    SUM_k        u_k[n]
 adjacent    SQ_k         u_k[n] * y_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
@@ -134,10 +134,11 @@ because it sums the weighted sample that SUM_k already uses. It is kept in
 the accumulator of ADJ_k, which squares windows leave idle, so each sub-ADC
 only gains a negated copy of the weighted sample and its register.
 
-RAMP_k sums the running value of SUM_k once per sample, so it needs an
-adder and a 54-bit signed register per sub-ADC (w = 20) but no multiplier.
-The running value is read from the SUM_k accumulator together with its
-pending carry, so no copy of the sum is kept.
+RAMP_k adds the running value of SUM_k once per taper step, after the
+last sample of the step (n with its low w - 10 bits all ones, every sample
+at w = 10). It needs an adder and a 44-bit signed register per sub-ADC but
+no multiplier. The running value is read from the SUM_k accumulator
+together with its pending carry, so no copy of the sum is kept.
 
 The squares window uses two multipliers per sub-ADC, one for u_k[n] and one
 for SQ_k. The adjacent window uses a third for its second product, so SQ_k
@@ -207,7 +208,7 @@ gives::
 and the squares window gives::
 
     B = sum ALT_k^2      P = ((W10 * sum SQ_k) << (w - 10)) - ((sum SUM_k^2) << 16)
-    M_k = ((SUM_k << w) + SUM_k) - (RAMP_k << 1)
+    M_k = ((SUM_k << 10) + SUM_k) - (RAMP_k << 1)
     E = sum |Lr * M_k - sum M_j|      Q = sum SQ_k
 
 ============ ====================================================== ==============
@@ -218,8 +219,8 @@ power        D + S - V < CAL_QUAL_POWER << (w + 10 + log2 Lr)       qualifier
 tone         2^17 * D <= (2^16 - c) * (D + S), or                   qualifier
              2^17 * (S - V) <= (2^16 - c) * (D + S - V)
 tone (band)  B << 33 > P                                            squares
-tone (drift) lead8(E)^2 > lead8(Q) << (3w + 3 log2 Lr - 28)         squares
-             and Q >= 2^(w + log2 Lr + 18)
+tone (drift) lead8(E)^2 > lead8(Q) << (w + 3 log2 Lr - 8 + h)       squares
+             and Q >= 2^(w + log2 Lr + 18), h = (w - 10) >> 1
 ============ ====================================================== ==============
 
 All terms are exact integers. The multiplications run once per window and can
@@ -363,17 +364,21 @@ Drift
    every marker, so every window sees the same sums.
 
    We therefore look for the turn of the tone inside one window.
-   M_k is the sum of (2n - N + 1) u_k[n], a ramp under the taper. Because
-   the taper is symmetric, M_k is exactly zero for a constant, whatever the
-   offset and gain of the sub-ADC. A slow tone gives M_k in proportion to
-   the sine of its phase at the window centre. The response peaks near one
-   bin, is about 4 dB lower at 0.5 and 2 bins, and falls under the taper's
-   leakage four bins out. E is the spread of M_k over the set, so a slow
-   tone common to every sub-ADC (near DC) is not counted, and Q is the
-   tapered power. E^2 / (Q 2^(3w) Lr^3) is the share of the window that
-   turns, and the test freezes when it exceeds 2^-28 (-84.3 dB). lead8
-   keeps the comparison to an 8 x 8 bit square, at the price of about
-   0.1 dB of uncertainty in the threshold.
+   M_k is the sum of (2 (n >> (w - 10)) - 1023) u_k[n], a ramp under the
+   taper that steps with it. Because the taper is symmetric, M_k is
+   exactly zero for a constant, whatever the offset and gain of the
+   sub-ADC. A slow tone gives M_k in proportion to the sine of its phase at
+   the window centre. The response peaks near one bin, is about 4 dB lower
+   at 0.5 and 2 bins, and falls under the taper's leakage four bins out.
+   The ramp must step with the taper. A ramp that rises inside each taper
+   step leaves a sawtooth in the weight for w > 10, and a lone -1 dBFS
+   tone at 0.1875 fs then failed the test at w = 12 in the model. E is the
+   spread of M_k over the set, so a slow tone common to every sub-ADC (near
+   DC) is not counted, and Q is the tapered power.
+   E^2 / (Q 2^(w + 20) Lr^3) is the share of the window that turns, and
+   the test freezes when it exceeds 2^-(28 - h) (-84.3 dB at w = 10 and
+   w = 11, -69.2 dB at w = 20). lead8 keeps the comparison to an 8 x 8 bit
+   square, at the price of about 0.1 dB of uncertainty in the threshold.
 
    A tone exactly on an even multiple is a constant in every sub-ADC, and
    no test can tell it from an offset. The drift test does not freeze it.
@@ -390,6 +395,15 @@ Drift
    For k = 0 the pattern is common to every sub-ADC and the offset loop
    ignores it.
 
+   Between the multiple and the 0.5 bin of the filed cases the response
+   falls in proportion to the distance. At w = 10 the test caught a tone
+   30 dB down from 0.02 bin off fs/4 in every window of the model, and one
+   50 dB down from 0.2 bin (two thirds of the windows at 0.15 bin). Closer
+   in, the tone acts like one on the multiple whose pattern turns slowly,
+   and the offsets follow it with a lag. A tone 30 dB down 0.01 bin off
+   fs/4 (F = 8192) left -53.7 dBc with the tone present after 128 windows
+   in ACQUIRE and -84.3 dBc 60 windows after its arrival in TRACK.
+
    Near fs/2 the test has a blind spot. There the sub-ADCs see the tone at
    phases 0 and pi only, so every M_k vanishes when the tone's phase at the
    window centre is 0 or pi, which is just when its sums pull the offsets
@@ -402,9 +416,14 @@ Drift
    close the spot, but it needs a third 74-bit accumulator per sub-ADC and
    a constant multiplier, and is not built.
 
-   The share of a white input is about 2^-15 at w = 10, so a broadband
-   floor of full power fails the drift test at short windows, as it fails
-   the band test. A quiet signal has the same problem, because the noise
+   The share of a white input is about 2^-15 at w = 10 and falls by about
+   a bit per step of w, so a broadband floor of full power fails the drift
+   test at short windows, as it fails the band test. The threshold rises
+   with w so that such an input passes at long windows. In the model a
+   white input froze every squares window up to w = 16 and one in six at
+   w = 18 and none at w = 20, where the band test passes it too. A tone
+   50 dB down at 1 bin is caught up to w = 16, and one 30 dB down at every
+   w. A quiet signal has the same problem, because the noise
    then carries a larger share. We therefore judge the test only when Q
    is at least 2^(w + log2 Lr + 18), which a lone tone reaches at about
    -29 dBFS, and leave quieter signals to the power test. In the model
@@ -421,20 +440,27 @@ Drift
    2 Lr + 24 cycles per set, and the qualifier takes its flag when it has
    finished that set's band test, which it reaches later (8 Lr + 49
    cycles after its start). The timing of the window is therefore
-   unchanged, and since the drift unit works while the qualifier does, it
-   adds no cycles to the enable duty of TRACK. No register field is added, because
-   the threshold is fixed like that of the band test.
+   unchanged. The drift unit always finishes the test of a window whose
+   results are in, also when HOLD or a cleared ENABLE stops the engine,
+   so a window processed in HOLD has its flag. A window that is dropped
+   drops its flag with it. The drift unit's registers are enabled only
+   while it is busy, at most 4 Lr + 48 cycles per squares window, and
+   these cycles lie within the processing of the window, while the
+   qualifier also works. ``test_cal_track.test_track_power`` does not
+   count them. No register field is added, because the threshold is fixed
+   like that of the band test.
 
-   The test costs, per sub-ADC, the RAMP_k register of 54 bits with its
-   adder (55 flops with the carry between its halves), that is 440 flops on
-   the small build and 1,760 on the large build. Each group adds the drift
-   unit with about 680 flops, three wide adders (54 and 58 bits), three
-   split accumulators (57, 57 and 61 bits), two 61-bit leading-one
+   The test costs, per sub-ADC, the RAMP_k register of 44 bits with its
+   adder, two carry flops between its halves and five flops that carry the
+   step end beside the valid bits, 51 flops in all, that is 408 flops on
+   the small build and 1,632 on the large build. Each group adds the drift
+   unit with about 600 flops, three wide adders (44 to 48 bits), three
+   split accumulators (47, 57 and 51 bits), two 57-bit leading-one
    detectors and an 8 x 8 bit squarer. No 17 x 17 multiplier is added.
    The widths follow from the bounds at w = 20. The sum of |u_k[n]| over a
-   window is below 2^33.6, so RAMP_k stays below 2^52.6 and M_k below 2^52.
-   With Lr = 16, Lr M_k and sum M_j stay below 2^56 and half of E below
-   2^60, and Q is below 2^55.
+   window is below 2^33.6, so RAMP_k stays below 2^42.6 and M_k below
+   2^41.4. With Lr = 16, Lr M_k and sum M_j stay below 2^45.4 and half of
+   E below 2^49.4, and Q is below 2^55.
 
    The table gives the outcome of the filed cases in the closed-loop model
    (``test_cal_model.test_even_tone_off_the_multiple`` and

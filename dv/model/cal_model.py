@@ -55,8 +55,9 @@ LATE_WINDOWS = 512  # windows finished in ACQUIRE after which a set is late
 # In-band level that freezes a squares window, 2^-17 of its tapered power
 BAND_LOG2 = 17
 
-# Drift level that freezes a squares window, and the tapered power below which the drift
-# test is not judged, 2^18 per sample of each sub-ADC (about -29 dBFS), see drift_content()
+# Drift level that freezes a squares window at w = 10, rising by 2^1 for every two steps
+# of w, and the tapered power below which the drift test is not judged, 2^18 per sample
+# of each sub-ADC (about -29 dBFS), see drift_content()
 DRIFT_LOG2 = 28
 DRIFT_FLOOR_LOG2 = 18
 
@@ -116,7 +117,7 @@ class WindowStats:
     product: list = field(default_factory=list)  # weighted square or weighted adjacent product
     square: list = field(default_factory=list)  # weighted square of the adjacent window
     alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
-    ramp: list = field(default_factory=list)  # sum over n of the running sum of u, squares window
+    ramp: list = field(default_factory=list)  # running sum of u at the end of each taper step, summed
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
     pair_sum: list = field(default_factory=list)
@@ -162,7 +163,8 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     if kind == SQUARES:
         alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
         stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
-        stats.ramp = [int(v) for v in np.cumsum(weighted, axis=0).sum(axis=0)]
+        hold = 1 << (log2n - TAPER_BITS)
+        stats.ramp = [int(v) for v in np.cumsum(weighted, axis=0)[hold - 1 :: hold].sum(axis=0)]
     return stats
 
 
@@ -197,18 +199,20 @@ def band_content(stats):
 def drift_content(stats, lanes):
     """True when the sub-ADC sums of a squares window turn inside it, as a tone near an even band centre does.
 
-    MOM_k = (N + 1) SUM_k - 2 RAMP_k is the sum of (2n - N + 1) u_k[n]. It is zero for a constant,
-    because the taper is symmetric, and it removes the common part of the sub-ADCs.
+    M_k = 1025 SUM_k - 2 RAMP_k is the sum of (2 (n >> (w - 10)) - 1023) u_k[n], a ramp that steps
+    with the taper. It is zero for a constant, because the taper is symmetric, and the spread over
+    the sub-ADCs leaves out their common part.
     """
     log2n = stats.log2n
+    steps = log2n - TAPER_BITS
     lane_bits = lanes.bit_length() - 1
-    moment = [(t << log2n) + t - 2 * r for t, r in zip(stats.total, stats.ramp)]
+    moment = [(t << TAPER_BITS) + t - 2 * r for t, r in zip(stats.total, stats.ramp)]
     common = sum(moment)
     spread = sum(abs(lanes * m - common) for m in moment)
     power = sum(stats.product)
     if power < 1 << (log2n + lane_bits + DRIFT_FLOOR_LOG2):
         return False
-    scale = 3 * log2n + 3 * lane_bits - DRIFT_LOG2
+    scale = log2n + 2 * TAPER_BITS + 3 * lane_bits - DRIFT_LOG2 + (steps >> 1)
     return leading(spread) ** 2 > leading(power) << scale
 
 

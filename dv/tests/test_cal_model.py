@@ -956,6 +956,32 @@ def test_drift_test_passes_lone_and_far_tones(build):
         assert not cm.drift_content(even_window(build, (loud, even_tone(build, 30, "sub", bins, 0.3))), lanes)
     multi = ((600.0, 0.07 * rate, 0.1), (500.0, 0.2 * rate, 0.9), (400.0, 0.31 * rate, 2.0), (300.0, 0.44 * rate, 3.0))
     assert not cm.drift_content(even_window(build, multi), lanes)
+    # Longer windows, where a ramp that rose inside each taper step leaked these tones
+    cases = {"small": ((12, (0.0625, 0.1875, 0.3125, 0.4375)), (16, (0.246094,)), (18, (0.251953,))),
+             "large": ((13, (0.109375,)),)}[build]
+    for log2n, tones in cases:
+        for frequency in tones:
+            for seed, phase in enumerate((0.1, 1.7)):
+                window = even_window(build, ((cs.TONE_AMPLITUDE, frequency * rate, phase),), seed=seed, log2n=log2n)
+                assert not cm.drift_content(window, lanes), (log2n, frequency, phase)
+
+
+@pytest.mark.parametrize("log2n", [12, 16])
+def test_drift_test_at_longer_windows(log2n):
+    loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
+    for below in (30, 50):
+        for phase in (0.1, 1.7):
+            window = even_window("small", (loud, even_tone("small", below, "sub", 1, phase, log2n=log2n)), log2n=log2n)
+            assert cm.drift_content(window, LANES), (below, phase)
+
+
+def test_drift_edge_near_the_multiple():
+    # The response falls with the distance from the multiple, as the specification gives it
+    loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
+    for below, bins, caught in ((30, 0.02, True), (50, 0.2, True), (50, 0.05, False)):
+        for seed, phase in enumerate((0.3, 2.0, 4.1)):
+            window = even_window("small", (loud, even_tone("small", below, "sub", bins, phase)), seed=seed)
+            assert cm.drift_content(window, LANES) == caught, (below, bins, phase)
 
 
 def test_drift_test_level_and_white_input():
@@ -967,6 +993,10 @@ def test_drift_test_level_and_white_input():
             assert not cm.drift_content(even_window("small", ((amplitude, 0.2087 * FS, 0.3 + seed),), seed=seed), LANES), level
     assert cm.drift_content(even_window("small", (), noise=300.0), LANES)
     assert not cm.drift_content(even_window("small", (), noise=30.0), LANES)
+
+    # The threshold rises with w, so a full-power white input passes at w = 20
+    assert all(cm.drift_content(even_window("small", (), noise=300.0, seed=seed, log2n=16), LANES) for seed in range(3))
+    assert not any(cm.drift_content(even_window("small", (), noise=300.0, seed=seed, log2n=20), LANES) for seed in range(3))
 
 
 @pytest.mark.parametrize("below, limit", [(30, 0.02), (50, 0.15)])

@@ -1,12 +1,12 @@
 // Drift test of one calibration group, run after every squares window. For each
-// reference set it forms M_k = ((SUM_k << w) + SUM_k) - (RAMP_k << 1) from the lane
-// accumulators, then E = sum |Lr * M_k - sum M_j| and Q = sum SQ_k, and flags the set
-// when lead8(E)^2 > lead8(Q) << (3w + 3 log2 Lr - 28). Two serial passes read one
-// sub-ADC per cycle, the first for sum M and Q and the second for E.
+// reference set it forms M_k = 1025 SUM_k - 2 RAMP_k from the lane accumulators, then
+// E = sum |Lr * M_k - sum M_j| and Q = sum SQ_k, and flags the set when Q is above the
+// floor and lead8(E)^2 > lead8(Q) << (w + 3 log2 Lr - 8 + (w - 10) / 2). Two serial
+// passes read one sub-ADC per cycle, the first for sum M and Q and the second for E.
 module rsl_stats_drift #(
     parameter  int unsigned NUM_LANES  = 8,
     parameter  int unsigned SUM_W      = 38,
-    parameter  int unsigned RAMP_W     = 54,
+    parameter  int unsigned RAMP_W     = 44,
     parameter  int unsigned SQ_W       = 52,
     localparam int unsigned NUM_SUBADC = 2 * NUM_LANES
 ) (
@@ -33,12 +33,13 @@ module rsl_stats_drift #(
   localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
   localparam int unsigned COUNT_W = SUBADC_W + 4;
 
-  // M_k is below 2^52 in magnitude, so the terms that form it can be kept modulo
-  // 2^MOMENT_W. Lr * M_k and sum M_j are below 2^56, E / 2 below 2^60.
-  localparam int unsigned MOMENT_W = 54;
-  localparam int unsigned MEAN_W = 57;
-  localparam int unsigned DEVIATION_W = 58;
-  localparam int unsigned SPREAD_W = 61;
+  // M_k is below 2^41.4 in magnitude, so the terms that form it can be kept modulo
+  // 2^MOMENT_W. Lr * M_k and sum M_j are below 2^45.4, E / 2 below 2^49.4.
+  localparam int unsigned TAPER_LOG2 = 10;
+  localparam int unsigned MOMENT_W = 44;
+  localparam int unsigned MEAN_W = 47;
+  localparam int unsigned DEVIATION_W = 48;
+  localparam int unsigned SPREAD_W = 51;
   localparam int unsigned POWER_W = SQ_W + 5;
   localparam int unsigned LENGTH_W = 7;
   localparam int unsigned LEAD_BITS = 8;
@@ -79,7 +80,7 @@ module rsl_stats_drift #(
   assign pass_end = count_q == COUNT_W'(members) + COUNT_W'(PASS_TAIL);
   assign pass_start = (phase_q == PH_MEAN || phase_q == PH_SPREAD) && count_q == '0;
 
-  // Read, with SUM_k shifted by w on the way
+  // Read, with SUM_k shifted by 10 on the way
   logic [SUBADC_W-1:0] read_index;
   logic [2:0] valid_q;
   logic signed [MOMENT_W-1:0] shifted_q, ramp_q, part_q, moment_q;
@@ -98,7 +99,7 @@ module rsl_stats_drift #(
 
   always_ff @(posedge clk) begin
     if (pass_read) begin
-      shifted_q <= MOMENT_W'($signed(lane_sum[read_index])) <<< log2n_q;
+      shifted_q <= MOMENT_W'($signed(lane_sum[read_index])) <<< TAPER_LOG2;
       sum_q     <= $signed(lane_sum[read_index]);
       ramp_q    <= MOMENT_W'($signed(lane_ramp[read_index]));
       sq_q      <= lane_sq[read_index];
@@ -191,16 +192,16 @@ module rsl_stats_drift #(
   );
 
   // Test, bit lengths, eight leading bits, then the compare
-  function automatic logic [LENGTH_W-1:0] bit_length(logic [SPREAD_W-1:0] value);
+  function automatic logic [LENGTH_W-1:0] bit_length(logic [POWER_W-1:0] value);
     bit_length = '0;
-    for (int i = 0; i < SPREAD_W; i++) begin
+    for (int i = 0; i < POWER_W; i++) begin
       if (value[i]) begin
         bit_length = LENGTH_W'(i + 1);
       end
     end
   endfunction
 
-  function automatic logic [LEAD_BITS-1:0] lead(logic [SPREAD_W-1:0] value,
+  function automatic logic [LEAD_BITS-1:0] lead(logic [POWER_W-1:0] value,
                                                 logic [LENGTH_W-1:0] length);
     if (length > LENGTH_W'(LEAD_BITS)) begin
       lead = LEAD_BITS'(value >> (length - LENGTH_W'(LEAD_BITS)));
@@ -219,9 +220,13 @@ module rsl_stats_drift #(
   logic [2*LEAD_BITS-1:0] square_q;
   logic signed [LENGTH_W+1:0] distance_q;
   logic [LENGTH_W-1:0] scale;
+  logic [4:0] steps;
 
-  // Scale of the compare, 3w + 3 log2 Lr - 28, less 2 because E is twice the spread total
-  assign scale = LENGTH_W'(3 * log2n_q) + LENGTH_W'(3 * set_bits) - LENGTH_W'(DRIFT_LOG2 + 2);
+  // Scale of the compare, w + 20 + 3 log2 Lr - 28 + (w - 10) / 2, less 2 because E is
+  // twice the spread total
+  assign steps = log2n_q - 5'd10;
+  assign scale = LENGTH_W'(log2n_q) + LENGTH_W'(3 * set_bits) + LENGTH_W'(steps >> 1) +
+      LENGTH_W'(2 * TAPER_LOG2) - LENGTH_W'(DRIFT_LOG2 + 2);
 
   // Q of at least 2^(w + log2 Lr + 18), which is a bit length above that exponent
   logic [LENGTH_W-1:0] floor_length;
@@ -237,13 +242,13 @@ module rsl_stats_drift #(
   always_ff @(posedge clk) begin
     if (phase_q == PH_TEST) begin
       if (count_q == T_LENGTH) begin
-        spread_length_q <= bit_length(spread_total);
-        power_length_q  <= bit_length(SPREAD_W'(power_total));
+        spread_length_q <= bit_length(POWER_W'(spread_total));
+        power_length_q  <= bit_length(power_total);
       end
       if (count_q == T_LEAD) begin
         power_floor_q <= power_length_q > floor_length;
-        spread_lead_q <= lead(spread_total, spread_length_q);
-        power_lead_q <= lead(SPREAD_W'(power_total), power_length_q);
+        spread_lead_q <= lead(POWER_W'(spread_total), spread_length_q);
+        power_lead_q <= lead(power_total, power_length_q);
         spread_exponent_q <= exponent(spread_length_q);
         power_exponent_q <= exponent(power_length_q);
       end

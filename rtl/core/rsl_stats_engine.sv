@@ -29,7 +29,7 @@ module rsl_stats_engine
   // SSQ shares this accumulator and reaches 2^52 when every sample is -32768
   localparam int unsigned ADJ_W = 53;
   localparam int unsigned SUM_W = 38;
-  localparam int unsigned RAMP_W = 54;
+  localparam int unsigned RAMP_W = 44;
   localparam int unsigned OVR_W = 21;
   localparam int unsigned PRODUCT_VALUE_W = 51;
   localparam int unsigned WEIGHT_W = 16;
@@ -85,6 +85,8 @@ module rsl_stats_engine
   logic        [           1:0][NUM_LANES-1:0]            window_late;
   logic        [           1:0][ WEIGHT_W-1:0]            window_weight_now;
   logic        [           1:0][ WEIGHT_W-1:0]            window_weight_prev;
+  logic        [           1:0]                           window_step_end_now;
+  logic        [           1:0]                           window_step_end_prev;
   logic        [           1:0]                           window_finished;
   logic        [           1:0]                           window_missing;
 
@@ -272,6 +274,8 @@ module rsl_stats_engine
         .late           (window_late[c]),
         .weight_now     (window_weight_now[c]),
         .weight_prev    (window_weight_prev[c]),
+        .step_end_now   (window_step_end_now[c]),
+        .step_end_prev  (window_step_end_prev[c]),
         .waiting        (window_waiting[c]),
         .finished       (window_finished[c]),
         .missing        (window_missing[c])
@@ -308,6 +312,7 @@ module rsl_stats_engine
       logic [   OUT_W-1:0] follower_own;
       logic [   OUT_W-1:0] follower_pair;
       logic [WEIGHT_W-1:0] weight;
+      logic                step_end;
       logic                control;
       logic                pair_lane_q;
       logic [         1:0] now_select;
@@ -338,12 +343,15 @@ module rsl_stats_engine
       // Taper weight of the window that runs this lane. The window gives the weight of
       // the beat at the tap, and the lane registers it with the sample at the take.
       always_comb begin
-        weight = '0;
+        weight   = '0;
+        step_end = 1'b0;
         for (int w = 0; w < 2; w++) begin
           now_select[w]  = 1'(w) == control && !window_late[w][k];
           prev_select[w] = 1'(w) == control && window_late[w][k];
           weight = weight | ({WEIGHT_W{now_select[w]}} & window_weight_now[w]) |
               ({WEIGHT_W{prev_select[w]}} & window_weight_prev[w]);
+          step_end = step_end | (now_select[w] & window_step_end_now[w]) |
+              (prev_select[w] & window_step_end_prev[w]);
         end
       end
 
@@ -367,6 +375,7 @@ module rsl_stats_engine
           .successor    (tap_sample[c][k]),
           .overrange    (hold_ovr_q[c][k]),
           .weight       (weight),
+          .step_end     (step_end),
           .clear        (lane_clear[INDEX]),
           .acc_sq       (lane_sq[INDEX]),
           .acc_adj      (lane_adj[INDEX]),

@@ -5,15 +5,15 @@
 // come from the same samples. A qualifier window squares the difference and the sum of two
 // consecutive samples in the first two multipliers. A squares window also sums the weighted
 // sample with alternating sign in the adjacent accumulator, which is idle then, and the
-// running value of its sum in the ramp accumulator. Every stage register is enabled by the
-// valid bit travelling with it.
+// running value of its sum at the end of each taper step in the ramp accumulator. Every
+// stage register is enabled by the valid bit travelling with it.
 module rsl_stats_lane #(
     parameter int unsigned SAMPLE_W = 16,
     parameter int unsigned WEIGHT_W = 16,
     parameter int unsigned SQ_W = 52,
     parameter int unsigned ADJ_W = 53,
     parameter int unsigned SUM_W = 38,
-    parameter int unsigned RAMP_W = 54,
+    parameter int unsigned RAMP_W = 44,
     parameter int unsigned OVR_W = 21
 ) (
     input  logic                clk,
@@ -27,6 +27,7 @@ module rsl_stats_lane #(
     input  logic [SAMPLE_W-1:0] successor,
     input  logic                overrange,
     input  logic [WEIGHT_W-1:0] weight,
+    input  logic                step_end,
     input  logic                clear,
     output logic [    SQ_W-1:0] acc_sq,
     output logic [   ADJ_W-1:0] acc_adj,
@@ -83,6 +84,7 @@ module rsl_stats_lane #(
   logic                        adj_carry;
   logic                        sum_carry;
   logic                        ramp_enable;
+  logic        [ STAGE_RAMP:0] step_end_q;
   logic                        ramp_carry;
 
   // Window kind. Each copy loads while its own lane is idle, which keeps the copies
@@ -100,12 +102,14 @@ module rsl_stats_lane #(
 
   assign squares_mode = !qual_mode_q && !adjacent_mode_q;
 
-  // Valid pipeline
+  // Valid pipeline, with the taper step end of each sample beside it
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       valid_q <= '0;
+      step_end_q <= '0;
     end else begin
       valid_q <= {valid_q[DEPTH-2:0], take};
+      step_end_q <= {step_end_q[STAGE_RAMP-1:0], take & step_end};
     end
   end
 
@@ -234,7 +238,7 @@ module rsl_stats_lane #(
   assign adj_enable = squares_mode ? valid_q[STAGE_WEIGHTED] : valid_q[STAGE_SECOND_PRODUCT];
   assign adj_addend = squares_mode ? PRODUCT_W'(alternated_q) : second_product;
   assign sum_enable = valid_q[STAGE_WEIGHTED];
-  assign ramp_enable = squares_mode & valid_q[STAGE_RAMP];
+  assign ramp_enable = squares_mode & step_end_q[STAGE_RAMP];
   assign ovr_enable = valid_q[STAGE_OPERAND] & overrange_q;
 
   rsl_stats_acc #(
@@ -279,7 +283,8 @@ module rsl_stats_lane #(
       .carry_pending(sum_carry)
   );
 
-  // Ramp, one cycle behind the sum so that it adds the sum after each sample
+  // Ramp, one cycle behind the sum so that it adds the sum after the last sample of each
+  // taper step
   rsl_stats_ramp #(
       .WIDTH(RAMP_W),
       .SUM_W(SUM_W)

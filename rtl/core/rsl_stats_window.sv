@@ -24,6 +24,8 @@ module rsl_stats_window #(
     output logic [NUM_LANES-1:0] late,
     output logic [ WEIGHT_W-1:0] weight_now,
     output logic [ WEIGHT_W-1:0] weight_prev,
+    output logic                 step_end_now,
+    output logic                 step_end_prev,
     output logic                 waiting,
     output logic                 finished,
     output logic                 missing
@@ -183,6 +185,20 @@ module rsl_stats_window #(
   always_ff @(posedge clk) begin
     if (consume) begin
       weight_prev <= weight_now;
+    end
+  end
+
+  // Last sample of a taper step, for the ramp accumulators
+  logic [TAPER_LOG2-1:0] step_mask;
+
+  assign step_mask = ~({TAPER_LOG2{1'b1}} << shift_q);
+  assign step_end_now = (position_q[TAPER_LOG2-1:0] & step_mask) == step_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_end_prev <= 1'b0;
+    end else if (consume) begin
+      step_end_prev <= step_end_now;
     end
   end
 

@@ -34,7 +34,7 @@ TIMEOUT = 900
 
 SAMPLE_W = 16
 RESULT_W = 54
-RAMP_W = 54
+RAMP_W = 44
 DRIFT_TEST_PHASE = 3
 DRIFT_LIMIT = 600
 
@@ -266,7 +266,7 @@ def start_beats(bench, request_beat, pair):
 
 def drift_totals(stats, lanes):
     """Half of E and Q of one set, as the drift unit forms them."""
-    moment = [(t << stats.log2n) + t - 2 * r for t, r in zip(stats.total, stats.ramp)]
+    moment = [(t << cal_model.TAPER_BITS) + t - 2 * r for t, r in zip(stats.total, stats.ramp)]
     common = sum(moment)
     return sum(max(lanes * m - common, 0) for m in moment), sum(stats.product)
 
@@ -714,11 +714,12 @@ def tone_channels(lanes, tones_a, tones_b, beats, seed, pair=False):
 
 @cocotb.test()
 async def test_drift_flags(dut):
-    """A weak tone one bin off an even multiple sets its set's drift flag, a clean tone does not."""
+    """A weak tone one bin off an even multiple sets its set's drift flag, a clean tone does not,
+    also at w = 11 and 12, where the ramp steps with the taper."""
     lanes = len(dut.a_ovr)
     rate = cal_study.SMALL_RATE if lanes == cal_study.SMALL_LANES else cal_study.LARGE_RATE
     loud = (cal_study.TONE_AMPLITUDE, 0.2 * rate, 0.7)
-    for log2n, pair, base in ((10, False, 0.25), (11, False, 0.5), (10, True, 0.25)):
+    for log2n, pair, base in ((10, False, 0.25), (11, False, 0.5), (12, False, 0.25), (10, True, 0.25)):
         bench, rng = await setup(dut, 200 + log2n + 10 * pair)
         length = 1 << log2n
         speed = 2 * rate if pair else rate
