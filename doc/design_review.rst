@@ -18,7 +18,10 @@ fixes changed the RTL, and R6-3 and R6-7 also changed the specification.
 Rows R6-8 to R6-18 come from a fresh reading of the changed calibration
 specification (States, Collisions and the trim load handshake). Most of them
 changed the specifications only. R6-11 also changed the sequencer, and
-R6-16 to R6-18 the trim controller.
+R6-16 to R6-18 the trim controller. A fresh reading of the drift test for
+weak tones near even multiples (the Drift part of the calibration
+specification) gave the rows marked R7. R7-1 and R7-2 changed the model,
+the RTL and the specification, the others the specification only.
 
 .. list-table::
    :header-rows: 1
@@ -558,3 +561,52 @@ R6-16 to R6-18 the trim controller.
        acknowledges.
      - unit tests ``test_trim_ctrl.stuck_acknowledge_outside_pair`` and
        ``pair_drop_when_blocked``
+   * - R7-1
+     - A lone -1 dBFS tone far from every multiple failed the drift test at
+       w = 12 to 18 (0.1875 fs at w = 12 on the small build). The ramp rose
+       inside each taper step, so the ramp-times-taper weight carried a
+       sawtooth at multiples of 2^(10 - w) of the sub-ADC rate.
+     - high
+     - RAMP_k adds the running sum once per taper step, so the ramp steps
+       with the taper, M_k = 1025 SUM_k - 2 RAMP_k and the scale of the test
+       is w + 3 log2 Lr - 8 + h. RAMP_k shrinks from 54 to 44 bits.
+     - model test ``test_cal_model.test_drift_test_passes_lone_and_far_tones``,
+       unit test ``test_stats_engine.test_drift_flags`` (w = 11 and 12) and
+       every squares window at w = 11 in that unit test
+   * - R7-2
+     - A white input of full power failed the drift test at every window
+       length, so software could no longer calibrate a broadband input at
+       w = 20 as the band test allows.
+     - medium
+     - The threshold rises by 2^1 for every two steps of w (h above). In the
+       model a white input passes at w = 20, a tone 50 dB down at 1 bin is
+       caught up to w = 16 and one 30 dB down at every w.
+     - model tests ``test_cal_model.test_drift_test_level_and_white_input``
+       and ``test_drift_test_at_longer_windows``
+   * - R7-3
+     - HOLD stops the statistics engine, but a window whose results are in
+       is processed in HOLD and needs the drift flag of its squares window.
+     - medium
+     - The drift unit has no stop input and always finishes the test of a
+       window whose results are in. A dropped window drops its flag. The
+       specification says so.
+     - checker ``rsl_stats_drift_chk`` (the unit ends within its bound once
+       started), no test holds the group during the drift pass
+   * - R7-4
+     - The enable bound of TRACK did not count the drift unit, which is
+       busy for up to 4 Lr + 48 cycles after the results of a squares
+       window are in.
+     - low
+     - The specification gives those cycles and places them within the
+       processing of the window, while the qualifier works. The bound of
+       the Tracking rate section is not changed.
+     - not measured, ``test_cal_track.test_track_power`` does not count the
+       drift unit
+   * - R7-5
+     - The specification did not say what a tone between the multiple and
+       0.5 bin off it does. One 30 dB down 0.01 bin off fs/4 is not frozen.
+     - low
+     - The specification gives the edge of the test (0.02 bin at 30 dB
+       down, 0.2 bin at 50 dB down at w = 10) and the lag of the offsets
+       inside it, with the model's figures.
+     - model test ``test_cal_model.test_drift_edge_near_the_multiple``
