@@ -413,8 +413,10 @@ Drift
    at 50 dB down (0.5 to 2 bins off, both builds). When the windows are
    frame locked the phase stays in the blind spot and the tone parks the
    offsets as before. A symmetric test (a parabola under the taper) would
-   close the spot, but it needs a third 74-bit accumulator per sub-ADC and
-   a constant multiplier, and is not built.
+   narrow the spot. In a study on the model it caught the 1 and 2 bin
+   cases 50 dB down, but the 0.5 bin cases only with a threshold at which
+   lone tones at -25 dBFS froze. It needs a further accumulator per
+   sub-ADC and a constant multiplier, and is not built.
 
    The share of a white input is about 2^-15 at w = 10 and falls by about
    a bit per step of w, so a broadband floor of full power fails the drift
@@ -423,10 +425,10 @@ Drift
    white input froze every squares window up to w = 16 and one in six at
    w = 18 and none at w = 20, where the band test passes it too. A tone
    50 dB down at 1 bin is caught up to w = 16, and one 30 dB down at every
-   w. A quiet signal has the same problem, because the noise
-   then carries a larger share. We therefore judge the test only when Q
-   is at least 2^(w + log2 Lr + 18), which a lone tone reaches at about
-   -29 dBFS, and leave quieter signals to the power test. In the model
+   w. A quiet signal has the same problem, because the noise then carries
+   a larger share. We therefore judge the test only when Q is at least
+   2^(w + log2 Lr + 18), which a lone tone reaches at about -29 dBFS, and
+   leave quieter signals to the power test. In the model
    with 0.5 LSB rms of noise at w = 10, a lone tone at -25 dBFS or louder
    never failed the test, and one at -28 dBFS failed it in one of 20
    squares windows on the small build. A weak tone near an even multiple
