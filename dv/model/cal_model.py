@@ -55,6 +55,12 @@ LATE_WINDOWS = 512  # windows finished in ACQUIRE after which a set is late
 # In-band level that freezes a squares window, 2^-17 of its tapered power
 BAND_LOG2 = 17
 
+# Drift level that freezes a squares window at w = 10, rising by 2^1 for every two steps
+# of w, and the tapered power below which the drift test is not judged, 2^18 per sample
+# of each sub-ADC (about -29 dBFS), see drift_content()
+DRIFT_LOG2 = 28
+DRIFT_FLOOR_LOG2 = 18
+
 
 def taper_table():
     """Four-term Blackman-Harris taper, 1024 unsigned 16-bit words, symmetric about 511.5."""
@@ -111,6 +117,7 @@ class WindowStats:
     product: list = field(default_factory=list)  # weighted square or weighted adjacent product
     square: list = field(default_factory=list)  # weighted square of the adjacent window
     alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
+    ramp: list = field(default_factory=list)  # running sum of u at the end of each taper step, summed
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
     pair_sum: list = field(default_factory=list)
@@ -156,6 +163,8 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     if kind == SQUARES:
         alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
         stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
+        hold = 1 << (log2n - TAPER_BITS)
+        stats.ramp = [int(v) for v in np.cumsum(weighted, axis=0)[hold - 1 :: hold].sum(axis=0)]
     return stats
 
 
@@ -185,6 +194,26 @@ def band_content(stats):
     band = sum(a * a for a in stats.alternating)
     power = (taper_sum(TAPER_BITS) * sum(stats.product) << (stats.log2n - TAPER_BITS)) - (sum(t * t for t in stats.total) << 16)
     return band << (16 + BAND_LOG2) > power
+
+
+def drift_content(stats, lanes):
+    """True when the sub-ADC sums of a squares window turn inside it, as a tone near an even band centre does.
+
+    M_k = 1025 SUM_k - 2 RAMP_k is the sum of (2 (n >> (w - 10)) - 1023) u_k[n], a ramp that steps
+    with the taper. It is zero for a constant, because the taper is symmetric, and the spread over
+    the sub-ADCs leaves out their common part.
+    """
+    log2n = stats.log2n
+    steps = log2n - TAPER_BITS
+    lane_bits = lanes.bit_length() - 1
+    moment = [(t << TAPER_BITS) + t - 2 * r for t, r in zip(stats.total, stats.ramp)]
+    common = sum(moment)
+    spread = sum(abs(lanes * m - common) for m in moment)
+    power = sum(stats.product)
+    if power < 1 << (log2n + lane_bits + DRIFT_FLOOR_LOG2):
+        return False
+    scale = log2n + 2 * TAPER_BITS + 3 * lane_bits - DRIFT_LOG2 + (steps >> 1)
+    return leading(spread) ** 2 > leading(power) << scale
 
 
 @dataclass
@@ -556,7 +585,7 @@ class CalSequencer:
             before = (list(ref.offset), list(ref.gain), list(ref.trim))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
             if kind == SQUARES:
-                ref.in_band = band_content(window)
+                ref.in_band = band_content(window) or drift_content(window, ref.lanes)
             done = False
             if kind == QUAL:
                 ref.verdict = qualify(window, ref.lanes, config)
