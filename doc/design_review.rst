@@ -20,8 +20,9 @@ specification (States, Collisions and the trim load handshake). Most of them
 changed the specifications only. R6-11 also changed the sequencer, and
 R6-16 to R6-18 the trim controller. A fresh reading of the drift test for
 weak tones near even multiples (the Drift part of the calibration
-specification) gave the rows marked R7. R7-1 and R7-2 changed the model,
-the RTL and the specification, the others the specification only.
+specification) and of the table of arithmetic widths gave the rows marked
+R7. R7-1 and R7-2 changed the model, the RTL and the specification, the
+others the specification only.
 
 Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
 corrector before any of its design. The corrector is not yet built, so
@@ -673,8 +674,8 @@ the reference model, and the tests that need the RTL are not written yet.
      - The specification gives those cycles and places them within the
        processing of the window, while the qualifier works. The bound of
        the Tracking rate section is not changed.
-     - not measured, ``test_cal_track.test_track_power`` does not count the
-       drift unit
+     - ``test_cal_track.test_track_power``, which counts the drift unit's
+       busy span with the other enables (5.10% on the small build)
    * - R7-5
      - The specification did not say what a tone between the multiple and
        0.5 bin off it does. One 30 dB down 0.01 bin off fs/4 is not frozen.
@@ -683,3 +684,34 @@ the reference model, and the tests that need the RTL are not written yet.
        down, 0.2 bin at 50 dB down at w = 10) and the lag of the offsets
        inside it, with the model's figures.
      - model test ``test_cal_model.test_drift_edge_near_the_multiple``
+   * - R7-6
+     - The Statistics section gave the accumulators other widths (SUM_k 36,
+       SQ_k 51, PS_k 38 bits) than the width table, which calls a value that
+       does not fit its width a design error.
+     - low
+     - Statistics refers to the width table, and the table says which
+       widths belong to the statistics engine's accumulators.
+     - model range assertions at every width of the table, run by
+       ``test_cal_widths``
+   * - R7-7
+     - R = W10 * sum SQ_k reaches 2^77.04, but the text said the qualifier
+       runs on a 76-bit adder.
+     - low
+     - The table says that R is never formed whole (the band test compares
+       shifted parts) and gives the width of every part.
+     - ``test_cal_widths`` and ``test_cal_bands.test_band_freeze``
+   * - R7-8
+     - The text said that no compare forms a product at full width, but the
+       tone tests formed m (D + S) and m (D + S - V) at 73 bits.
+     - low
+     - The tone products are formed in chunks, and the table lists them.
+     - ``test_cal_widths`` and ``test_cal_qualifier.test_band_centre_inside_outside``
+   * - R7-9
+     - The table left out intermediates that the RTL holds: m (D + S),
+       PS_k^2, SUM_k^2, ALT_k^2, step * W and Lr * E_k. Lr * E_k reaches
+       2048 Xm (2^78.1) with X_j = +Xm for j < 8 and -Xm for j >= 8 at
+       Lr = 16, wider than e_k.
+     - low
+     - Every intermediate is in the table with its bound (Lr * E_k 81 bits
+       signed), inside the update's 84-bit adder.
+     - ``test_cal_widths`` (the split-sign pattern at Lr = 16)

@@ -29,12 +29,13 @@ TRACK_TONES = (0.3131, 5 / 24, 0.4413) if LONG else (0.3131,)
 # Sub-ADC 1 of every channel drifts late at 0.05 ps per ms of sample time
 DRIFT = 0.05e-12 / 1e-3
 
-# Flop enables of the statistics lanes and the enables of the update and qualifier arithmetic, below
-# rsl_top. RSL_CAL_ENABLES (comma separated) replaces them. The engine's run enable on the statistics
+# Flop enables of the statistics lanes, the drift unit's busy span and the enables of the update and
+# qualifier arithmetic, below rsl_top. RSL_CAL_ENABLES (comma separated) replaces them. The engine's run enable on the statistics
 # interface is left out because it may stay high while the lanes are idle.
 ENABLE_SIGNALS = (
     "g_group[0].u_stats.lane_active",
     "g_group[0].u_stats.lane_update",
+    "g_group[0].u_stats.u_drift.busy",
     "g_group[0].u_cal_sequencer.update_en",
     "g_group[0].u_qualifier.arith_enable",
 )
