@@ -100,6 +100,77 @@ def deadband_sign(value, band):
     return sign(value) if abs(value) > band else 0
 
 
+# Qualifier and update widths as (bits, signed), from the calibration Arithmetic widths table
+WIDTHS = {
+    "SUM_k": (36, True),
+    "ALT_k": (36, True),
+    "SQ_k": (50, False),
+    "ADJ_k": (51, True),
+    "DSQ_k": (52, False),
+    "SSQ_k": (53, False),
+    "PS_k": (37, True),
+    "PS_k^2": (73, False),
+    "D": (56, False),
+    "S": (57, False),
+    "V": (57, False),
+    "D + S": (57, False),
+    "D + S - V": (58, True),
+    "power test": (36, True),
+    "m": (17, False),
+    "m * (D + S)": (73, False),
+    "m * (D + S - V)": (73, False),
+    "tone test": (58, True),
+    "SUM_k^2": (68, False),
+    "ALT_k^2": (68, False),
+    "M": (74, False),
+    "B": (74, False),
+    "sum SQ_k": (54, False),
+    "R": (78, False),
+    "K": (75, True),
+    "band test": (76, True),
+    "offset T": (40, True),
+    "offset e_k": (41, True),
+    "step * W": (43, False),
+    "offset band": (32, False),
+    "gain T": (54, False),
+    "gain e_k": (55, True),
+    "step * T": (62, False),
+    "gain band": (48, False),
+    "sh": (6, False),
+    "p": (16, False),
+    "sum ADJ_j": (55, True),
+    "X_j": (70, True),
+    "X": (74, True),
+    "E_k": (77, True),
+    "Lr * E_k": (80, True),
+    "sum E_j": (80, True),
+    "skew e_k": (80, True),
+    "a_k": (84, True),
+}
+
+
+class WidthError(AssertionError):
+    def __init__(self, quantity, value):
+        bits, signed = WIDTHS[quantity]
+        super().__init__(f"{quantity} = {value} does not fit {bits} bits {'signed' if signed else 'unsigned'}")
+        self.quantity = quantity
+
+
+def fits(value, bits, signed):
+    if signed:
+        return -(1 << (bits - 1)) <= value < 1 << (bits - 1)
+    return 0 <= value < 1 << bits
+
+
+def check_width(quantity, *values):
+    """Raises WidthError unless every value fits the width of quantity."""
+    # Raised rather than asserted, so the checks stay on under python -O
+    bits, signed = WIDTHS[quantity]
+    for value in values:
+        if not fits(value, bits, signed):
+            raise WidthError(quantity, value)
+
+
 @dataclass
 class WindowStats:
     """Results of one window for one reference set, indexed by sub-ADC."""
@@ -144,6 +215,9 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
         stats.diff_sq = [int(v) for v in (diff * diff).sum(axis=0)]
         stats.sum_sq = [int(v) for v in (pair * pair).sum(axis=0)]
         stats.pair_sum = [int(v) for v in pair.sum(axis=0)]
+        check_width("DSQ_k", *stats.diff_sq)
+        check_width("SSQ_k", *stats.sum_sq)
+        check_width("PS_k", *stats.pair_sum)
         return stats
 
     weight = taper_weights(log2n)[:, None]
@@ -156,6 +230,10 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     if kind == SQUARES:
         alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
         stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
+    check_width("SUM_k", *stats.total)
+    check_width("SQ_k" if kind == SQUARES else "ADJ_k", *stats.product)
+    check_width("SQ_k", *stats.square)
+    check_width("ALT_k", *stats.alternating)
     return stats
 
 
@@ -169,10 +247,21 @@ def qualify(stats, lanes, config):
     pair = sum(stats.sum_sq)
     power = diff + pair
     dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
+    check_width("PS_k^2", *(t * t for t in stats.pair_sum))
+    check_width("D", diff)
+    check_width("S", pair)
+    check_width("V", dc)
+    check_width("D + S", power)
+    check_width("D + S - V", power - dc)
+    check_width("power test", (power - dc) >> (stats.log2n + 10 + (lanes.bit_length() - 1)))
     if power - dc < config.qual_power << (stats.log2n + 10 + (lanes.bit_length() - 1)):
         reasons |= FREEZE_POWER
 
     margin = (1 << 16) - config.qual_tone_c
+    check_width("m", margin)
+    check_width("m * (D + S)", margin * power)
+    check_width("m * (D + S - V)", margin * (power - dc))
+    check_width("tone test", ((margin * power) >> 17) - diff, ((margin * (power - dc)) >> 17) - (pair - dc))
     even = (diff << 17) <= margin * power
     odd = ((pair - dc) << 17) <= margin * (power - dc)
     if even or odd:
@@ -184,6 +273,18 @@ def band_content(stats):
     """True when a squares window holds more than 2^-17 of its power near an odd band centre."""
     band = sum(a * a for a in stats.alternating)
     power = (taper_sum(TAPER_BITS) * sum(stats.product) << (stats.log2n - TAPER_BITS)) - (sum(t * t for t in stats.total) << 16)
+
+    # Shifted form of the test
+    mean_square = sum(t * t for t in stats.total)
+    scaled = taper_sum(TAPER_BITS) * sum(stats.product)
+    check_width("SUM_k^2", *(t * t for t in stats.total))
+    check_width("ALT_k^2", *(a * a for a in stats.alternating))
+    check_width("M", mean_square)
+    check_width("B", band)
+    check_width("sum SQ_k", sum(stats.product))
+    check_width("R", scaled)
+    check_width("K", (scaled >> (26 - stats.log2n)) - mean_square)
+    check_width("band test", (((scaled >> (26 - stats.log2n)) - mean_square) >> BAND_LOG2) - band)
     return band << (16 + BAND_LOG2) > power
 
 
@@ -291,6 +392,10 @@ class ReferenceSet:
         step = config.gear_offset[self.gear["offset"]]
         total = sum(stats.total)
         band = self.lanes * ((step * taper_sum(stats.log2n)) >> 15)
+        check_width("offset T", total)
+        check_width("offset e_k", *(self.lanes * s - total for s in stats.total))
+        check_width("step * W", step * taper_sum(stats.log2n))
+        check_width("offset band", band)
         signs = [deadband_sign(self.lanes * s - total, band) for s in stats.total]
         value = [o + step * s for o, s in zip(self.offset, signs)]
         common = sum(value)
@@ -303,6 +408,10 @@ class ReferenceSet:
         step = config.gear_gain[self.gear["gain"]]
         total = sum(powers)
         band = (step * total) >> 14
+        check_width("gain T", total)
+        check_width("gain e_k", *(self.lanes * p - total for p in powers))
+        check_width("step * T", step * total)
+        check_width("gain band", band)
         signs = [deadband_sign(self.lanes * p - total, band) for p in powers]
         value = [g - step * s for g, s in zip(self.gain, signs)]
         common = sum(value) - self.lanes * GAIN_UNITY
@@ -325,6 +434,16 @@ class ReferenceSet:
         for k in range(1, n):
             position[k] = position[k - 1] + n * spacing[k - 1] - total
         mean = sum(position)
+        check_width("sum SQ_k", sum(power))
+        check_width("sh", shift)
+        check_width("p", p)
+        check_width("sum ADJ_j", sum(corr))
+        check_width("X_j", *spacing)
+        check_width("X", total)
+        check_width("E_k", *position)
+        check_width("Lr * E_k", *(n * e for e in position))
+        check_width("sum E_j", mean)
+        check_width("skew e_k", *(n * e - mean for e in position))
         return [n * e - mean for e in position]
 
     def stop_signs(self, sums):
@@ -374,6 +493,7 @@ class ReferenceSet:
         if self.gear["skew"] == LAST_GEAR:
             if config.skew_average > 1:
                 self.skew_sum = [a + e for a, e in zip(self.skew_sum, error)]
+                check_width("a_k", *self.skew_sum)
                 self.skew_count += 1
                 if self.skew_count < config.skew_average:
                     return False
