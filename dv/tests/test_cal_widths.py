@@ -25,7 +25,7 @@ def patterns(lanes, count):
     t = np.arange(count, dtype=np.int64)
     lane = t % lanes
 
-    # A late sub-ADC pattern: neighbours agree in sign over the first half of the set only
+    # Neighbours agree in sign over the first half of the set and differ over the rest, which spreads the X_j
     lane_sign = np.ones(lanes, dtype=np.int64)
     lane_sign[lanes // 2 + 1 :: 2] = -1
     rng = np.random.default_rng(5)
