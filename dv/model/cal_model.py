@@ -109,40 +109,51 @@ WIDTHS = {
     "DSQ_k": (52, False),
     "SSQ_k": (53, False),
     "PS_k": (37, True),
-    "PS_k^2": (73, False),
     "D": (56, False),
+    "PS_k^2": (73, False),
+    "PS_k^2 >> w": (53, False),
     "S": (57, False),
     "V": (57, False),
     "D + S": (57, False),
     "D + S - V": (58, True),
     "power test": (36, True),
     "m": (17, False),
-    "m * (D + S)": (73, False),
-    "m * (D + S - V)": (73, False),
+    "m * (D + S)": (74, True),
+    "m * (D + S - V)": (74, True),
+    "(m * (D + S)) >> 17": (57, True),
+    "(m * (D + S - V)) >> 17": (57, True),
     "tone test": (58, True),
-    "SUM_k^2": (68, False),
-    "ALT_k^2": (68, False),
+    "SUM_k^2": (70, False),
+    "ALT_k^2": (70, False),
     "M": (74, False),
     "B": (74, False),
     "sum SQ_k": (54, False),
-    "R": (78, False),
+    "W10 * (sum SQ_k mod 2^19)": (44, False),
+    "R": (79, False),
+    "R >> (26 - w)": (73, False),
     "K": (75, True),
     "band test": (76, True),
+    "Lr * SUM_k": (40, True),
     "offset T": (40, True),
     "offset e_k": (41, True),
-    "step * W": (43, False),
+    "step * W10": (33, False),
     "offset band": (32, False),
     "gain T": (54, False),
+    "Lr * SQ_k": (55, True),
     "gain e_k": (55, True),
     "step * T": (62, False),
     "gain band": (48, False),
     "sh": (6, False),
     "p": (16, False),
+    "2p": (17, False),
+    # The RTL holds c to 18 bits and the model does not, so only the width test checks it
+    "c": (18, True),
     "sum ADJ_j": (55, True),
     "X_j": (70, True),
     "X": (74, True),
+    "Lr * X_j": (74, True),
     "E_k": (77, True),
-    "Lr * E_k": (80, True),
+    "Lr * E_k": (81, True),
     "sum E_j": (80, True),
     "skew e_k": (80, True),
     "a_k": (84, True),
@@ -248,6 +259,7 @@ def qualify(stats, lanes, config):
     power = diff + pair
     dc = sum((t * t) >> stats.log2n for t in stats.pair_sum)
     check_width("PS_k^2", *(t * t for t in stats.pair_sum))
+    check_width("PS_k^2 >> w", *((t * t) >> stats.log2n for t in stats.pair_sum))
     check_width("D", diff)
     check_width("S", pair)
     check_width("V", dc)
@@ -261,6 +273,8 @@ def qualify(stats, lanes, config):
     check_width("m", margin)
     check_width("m * (D + S)", margin * power)
     check_width("m * (D + S - V)", margin * (power - dc))
+    check_width("(m * (D + S)) >> 17", (margin * power) >> 17)
+    check_width("(m * (D + S - V)) >> 17", (margin * (power - dc)) >> 17)
     check_width("tone test", ((margin * power) >> 17) - diff, ((margin * (power - dc)) >> 17) - (pair - dc))
     even = (diff << 17) <= margin * power
     odd = ((pair - dc) << 17) <= margin * (power - dc)
@@ -282,7 +296,9 @@ def band_content(stats):
     check_width("M", mean_square)
     check_width("B", band)
     check_width("sum SQ_k", sum(stats.product))
+    check_width("W10 * (sum SQ_k mod 2^19)", taper_sum(TAPER_BITS) * (sum(stats.product) % (1 << 19)))
     check_width("R", scaled)
+    check_width("R >> (26 - w)", scaled >> (26 - stats.log2n))
     check_width("K", (scaled >> (26 - stats.log2n)) - mean_square)
     check_width("band test", (((scaled >> (26 - stats.log2n)) - mean_square) >> BAND_LOG2) - band)
     return band << (16 + BAND_LOG2) > power
@@ -392,9 +408,10 @@ class ReferenceSet:
         step = config.gear_offset[self.gear["offset"]]
         total = sum(stats.total)
         band = self.lanes * ((step * taper_sum(stats.log2n)) >> 15)
+        check_width("Lr * SUM_k", *(self.lanes * s for s in stats.total))
         check_width("offset T", total)
         check_width("offset e_k", *(self.lanes * s - total for s in stats.total))
-        check_width("step * W", step * taper_sum(stats.log2n))
+        check_width("step * W10", step * taper_sum(TAPER_BITS))
         check_width("offset band", band)
         signs = [deadband_sign(self.lanes * s - total, band) for s in stats.total]
         value = [o + step * s for o, s in zip(self.offset, signs)]
@@ -409,6 +426,7 @@ class ReferenceSet:
         total = sum(powers)
         band = (step * total) >> 14
         check_width("gain T", total)
+        check_width("Lr * SQ_k", *(self.lanes * p for p in powers))
         check_width("gain e_k", *(self.lanes * p - total for p in powers))
         check_width("step * T", step * total)
         check_width("gain band", band)
@@ -437,9 +455,11 @@ class ReferenceSet:
         check_width("sum SQ_k", sum(power))
         check_width("sh", shift)
         check_width("p", p)
+        check_width("2p", 2 * p)
         check_width("sum ADJ_j", sum(corr))
         check_width("X_j", *spacing)
         check_width("X", total)
+        check_width("Lr * X_j", *(n * x for x in spacing))
         check_width("E_k", *position)
         check_width("Lr * E_k", *(n * e for e in position))
         check_width("sum E_j", mean)

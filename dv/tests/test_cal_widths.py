@@ -13,7 +13,6 @@ WIDEST_LOG2N = 20
 PAIR_LANES = 16
 SKEW_AVERAGE_MAX = 15
 STEP_MAX = 255
-C_BITS = 18
 
 
 def full_scale(signs):
@@ -60,11 +59,10 @@ def drive(samples, lanes, log2n):
     flags = np.zeros(count, dtype=np.int64)
     stats = {kind: cm.window_stats(samples[:count], flags, 0, log2n, lanes, kind) for kind in cm.ROTATION}
 
-    # The skew rule holds c to 18 bits, which the model does not do, so it must fit here
+    # The model leaves c unheld, so we check it here
     power = sum(stats[cm.ADJACENT].square)
     shift = max(power.bit_length() - 16, 0)
-    c = sum(stats[cm.ADJACENT].product) >> shift
-    assert cm.fits(c, C_BITS, True), f"c = {c} does not fit {C_BITS} bits signed"
+    cm.check_width("c", sum(stats[cm.ADJACENT].product) >> shift)
 
     # Qualifier and band
     for tone_c in (0, 65503, 65535):
@@ -138,7 +136,7 @@ def test_widths_hold_at_the_extremes(monkeypatch):
     missed = sorted(set(cm.WIDTHS) - set(widest))
     assert not missed, f"never checked: {missed}"
     for quantity, (bits, value) in sorted(widest.items()):
-        print(f"{quantity:16} {bits:3} of {cm.WIDTHS[quantity][0]:3} bits  {value}")
+        print(f"{quantity:28} {bits:3} of {cm.WIDTHS[quantity][0]:3} bits  {value}")
 
 
 # Each check sees its own value
