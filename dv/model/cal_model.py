@@ -236,15 +236,14 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
     other = block if kind == SQUARES else following
     stats.total = [int(v) for v in weighted.sum(axis=0)]
     stats.product = [int(v) for v in (weighted * other).sum(axis=0)]
+    check_width("SUM_k", *stats.total)
+    check_width("SQ_k" if kind == SQUARES else "ADJ_k", *stats.product)
     if kind == ADJACENT:
         stats.square = [int(v) for v in (weighted * block).sum(axis=0)]
+        check_width("SQ_k", *stats.square)
     if kind == SQUARES:
         alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
         stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
-    check_width("SUM_k", *stats.total)
-    check_width("SQ_k" if kind == SQUARES else "ADJ_k", *stats.product)
-    check_width("SQ_k", *stats.square)
-    check_width("ALT_k", *stats.alternating)
     return stats
 
 
@@ -291,6 +290,7 @@ def band_content(stats):
     # Shifted form of the test
     mean_square = sum(t * t for t in stats.total)
     scaled = taper_sum(TAPER_BITS) * sum(stats.product)
+    check_width("ALT_k", *stats.alternating)
     check_width("SUM_k^2", *(t * t for t in stats.total))
     check_width("ALT_k^2", *(a * a for a in stats.alternating))
     check_width("M", mean_square)
