@@ -40,8 +40,9 @@ MULTIPLES = {"fs/M": 1 / LANES, "fs/2": 0.5}
 ACQUIRE_WINDOWS = 128
 TRACK_WINDOWS = 8
 
-# The drift test judges squares windows, one in three. The window under way when the tone comes or
-# goes can hold part of it, so the first full squares window ends at most four windows later.
+# The drift test judges squares windows, one in three. After ENABLE the second window is the first
+# squares window. In TRACK the window under way when the tone comes or goes can hold part of it, so
+# the first full squares window ends at most four windows later.
 FREEZE_WINDOWS = {ACQUIRE: 2, TRACK: 4}
 RELEASE_WINDOWS = 4
 HELD_WINDOWS = 2
@@ -136,6 +137,7 @@ class GroupCase:
         self.gone = None  # CAL_WINDOWS when it went
         self.frozen_at = None
         self.released_at = None
+        self.irq_present = self.irq_released = 0
         self.snapshots = {}
         self.statuses = []  # (CAL_WINDOWS, CAL_STATUS) while the tone is present
         self.notes = []
