@@ -243,6 +243,12 @@ def check_frozen(case):
     if held.any():
         case.fail(f"offsets moved by {held.tolist()} quarter LSB under the freeze")
 
+    # A frozen set makes no update at all
+    frozen, end = case.snapshots["frozen"], case.snapshots["end"]
+    others = ce.gains_moved(frozen, end, case.channel) + [key for _, key in ce.moved(frozen, end, case.channel, 1)]
+    if others:
+        case.fail(f"gains or trims of (channel, sub-ADC) {others[:6]} changed under the freeze")
+
     if case.released_at is None:
         case.fail(f"still frozen {RELEASE_WINDOWS + RESUME_WINDOWS} windows after the tone went")
         return
