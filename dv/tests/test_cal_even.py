@@ -130,7 +130,8 @@ class GroupCase:
         self.frequency = second_tone(multiple, bins)
         self.amplitude = cs.TONE_AMPLITUDE * 10 ** (-level / 20)
         self.on_multiple = bins == 0
-        self.label = f"group {bench.group} {level} dB {bins} bins off {multiple} ({self.frequency:.6f} fs)"
+        where = f"on {multiple}" if bins == 0 else f"{bins} bin{'s' if bins > 1 else ''} off {multiple}"
+        self.label = f"group {bench.group} {level} dB {where} ({self.frequency:.6f} fs)"
         self.phase = PRESENT
         self.tracking = False
         self.arrived = None  # CAL_WINDOWS when the tone came
