@@ -232,8 +232,10 @@ reached its case. Test names are ``module.test``. Unit testbenches in
      - ``cg_freeze`` (reason against on and off), ``c_tone_pass_near_even``,
        ``c_tone_pass_near_odd``, ``cg_irq`` bins ``freeze_on``, ``freeze_off``
    * - Drift test near even multiples of fs/(2M): RAMP_k, the drift unit's
-       totals and flags, the filed cases on the model (no top-level test yet)
-     - ``stats_engine/test_stats_engine.test_drift_flags``,
+       totals and flags, the filed cases on the model and at the top level
+     - ``test_cal_even.test_even_tone`` (five runs on the small build and
+       three on the large, every case of the matrix with ``RSL_LONG=1``),
+       ``stats_engine/test_stats_engine.test_drift_flags``,
        ``test_drift_floor`` and every squares window of that unit test,
        ``test_cal_model.test_even_tone_off_the_multiple``,
        ``test_cal_model.test_even_tone_on_the_multiple``
