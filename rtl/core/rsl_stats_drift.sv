@@ -25,7 +25,6 @@ module rsl_stats_drift #(
 
     // Flags per reference set, valid while busy is low
     output logic       busy,
-    output logic       done,
     output logic [1:0] drift
 );
 
@@ -64,6 +63,11 @@ module rsl_stats_drift #(
   logic   [         4:0] log2n_q;
   logic   [         1:0] drift_q;
   logic                  done_q;
+
+  // Observed by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic                  done;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Set geometry
   logic   [  SUBADC_W:0] members;

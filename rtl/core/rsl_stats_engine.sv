@@ -114,7 +114,6 @@ module rsl_stats_engine
   logic        [NUM_SUBADC-1:0]                           lane_active;
   logic        [NUM_SUBADC-1:0]                           lane_square_update;
   logic        [NUM_SUBADC-1:0]                           lane_square_active;
-  logic                                                   drift_done;
   // verilator lint_on UNUSEDSIGNAL
 
   // Read port
@@ -140,7 +139,10 @@ module rsl_stats_engine
   end
 
   // Request and window state
-  assign accept = state_q == IDLE && stats.enable && stats.request && !request_hold_q;
+  // The drift test reads the lanes of the last squares window, so no window may
+  // clear them before it ends. That only delays a window requested at once after
+  // a dropped one, because the qualifier outlasts the drift test.
+  assign accept = state_q == IDLE && !stats.drift_busy && stats.enable && stats.request && !request_hold_q;
   assign cancel = state_q == ACTIVE && !opened_q && !stats.request;
   assign discard = state_q == ACTIVE && stats.enable && all_dropped;
   assign all_finished = channel_done[0] && channel_done[1] && !all_dropped;
@@ -233,7 +235,7 @@ module rsl_stats_engine
     end
   end
 
-  assign stats.busy = state_q != IDLE;
+  assign stats.busy = state_q != IDLE || stats.drift_busy;
   assign stats.started = started_q;
   assign stats.done = done_q;
   assign stats.discarded = discarded_q;
@@ -346,7 +348,7 @@ module rsl_stats_engine
         weight   = '0;
         step_end = 1'b0;
         for (int w = 0; w < 2; w++) begin
-          now_select[w]  = 1'(w) == control && !window_late[w][k];
+          now_select[w] = 1'(w) == control && !window_late[w][k];
           prev_select[w] = 1'(w) == control && window_late[w][k];
           weight = weight | ({WEIGHT_W{now_select[w]}} & window_weight_now[w]) |
               ({WEIGHT_W{prev_select[w]}} & window_weight_prev[w]);
@@ -408,7 +410,6 @@ module rsl_stats_engine
       .lane_ramp      (lane_ramp),
       .lane_sq        (lane_sq),
       .busy           (stats.drift_busy),
-      .done           (drift_done),
       .drift          (stats.drift)
   );
 

@@ -763,3 +763,30 @@ async def test_drift_floor(dut):
     finally:
         cal_model.DRIFT_FLOOR_LOG2 = floor
     assert not cal_model.drift_content(sets[0], lanes) and cal_model.drift_content(sets[1], lanes)
+
+
+@cocotb.test()
+async def test_window_waits_for_drift(dut):
+    """A window requested as soon as a squares window is done waits until the drift test has read the lanes."""
+    bench, rng = await setup(dut, 77)
+    lanes = len(dut.a_ovr)
+    spacing = 2 * ARM_GUARD + 3
+    beats = 3 * (1024 + 60) + 200
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 16, spacing, beats // spacing - 2)
+    place_marks(b, rng, 23, spacing, beats // spacing - 2)
+    bench.load(a, b)
+    await bench.window(cal_model.SQUARES, 10)
+    busy_at_done = int(dut.drift_busy.value)
+    assert busy_at_done, "the drift test was not running when the squares window ended"
+    before = int(dut.u_engine.lane_sum.value)
+    dut.kind.value = KIND_CODE[cal_model.QUAL]
+    dut.request.value = 1
+    changed_while_busy = None
+    for _ in range(200):
+        await bench.tick()
+        if dut.drift_busy.value and int(dut.u_engine.lane_sum.value) != before and changed_while_busy is None:
+            changed_while_busy = bench.cycle
+    dut.request.value = 0
+    assert changed_while_busy is None, f"lane_sum changed at cycle {changed_while_busy} while drift_busy"
