@@ -183,7 +183,7 @@ pulse to every enabled read side. The cause START_LATE is set in three cases:
   the cycle after its first SETTLE cycle at or after c_rel - 1
 * an enabled write side reports in START that it had already passed its
   start point
-* an enabled write side is seen stopped in any cycle from the one after
+* an enabled write side is seen stopped in any cycle from the one in which
   ``div_reset_req`` rises to c_rel - 1, and the FSM enters ERROR in c_rel
   without a release pulse
 

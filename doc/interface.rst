@@ -838,7 +838,7 @@ ADC reset of a disabled channel while     CH_IRQ_LOST of that channel only; the
 LOCKED                                    FSM stays in LOCKED and the enabled
                                           channels keep TUSER.ALIGN
 ADC reset of an enabled channel seen      ERROR with cause START_LATE from
-from the cycle after ``div_reset_req``    c_rel, or from c_rel+1 when first
+from the cycle in which ``div_reset_req`` c_rel, or from c_rel+1 when first
 rises until c_rel                         seen in c_rel, also when the write
                                           side runs again in time (see SETTLE,
                                           START and RELEASE in Alignment

@@ -890,3 +890,30 @@ async def test_check_random_lengths(dut):
         bench.command("align_stop")
         await bench.cycles(2)
     assert legal_count >= 20
+
+
+async def stop_in_rise_cycle(dut, rise):
+    """Align with channel 0 seen stopped for 6 cycles from cycle rise, or find the rise when rise is None."""
+    bench = await setup(dut)
+    bench.source.add(periodic(bench, 60, 16))
+    bench.command("align_start")
+    if rise is None:
+        assert await bench.wait_state("SETTLE", ALIGN_LIMIT), bench.status
+        return bench
+    assert await bench.wait_for(lambda: bench.cycle + 1 == rise, ALIGN_LIMIT)
+    bench.running &= ~1
+    await bench.cycles(6)
+    bench.running = bench.all_channels
+    await bench.cycles(3000)
+    return bench
+
+
+@cocotb.test()
+async def test_stop_in_request_rise_cycle(dut):
+    """A write side seen stopped in the cycle div_reset_req rises fails the start with START_LATE."""
+    rise = (await stop_in_rise_cycle(dut, None)).req_rises[0]
+    bench = await stop_in_rise_cycle(dut, rise)
+    stopped = [cycle for cycle, running in enumerate(bench.running_history) if not running & 1]
+    assert bench.req_rises[:1] == [rise], f"request rose in {bench.req_rises}, expected {rise}"
+    assert stopped[:1] == [rise], f"channel 0 first seen stopped in {stopped[:1]}, expected {rise}"
+    assert "START_LATE" in bench.causes, f"no START_LATE for a stop seen in the rise cycle {rise}: {bench.status}"
