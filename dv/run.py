@@ -32,6 +32,7 @@ MODULE_KEYS = ("TOPLEVEL", "SOURCES", "PARAMETERS", "BUILDS", "EXTRA_SOURCES", "
 BUILD_SECONDS = 120.0
 UNKNOWN_SECONDS = 20.0
 SPLIT_SECONDS = 30.0
+DEFAULT_TIMEOUT = 900.0
 BUILD_CORES = 2
 
 
@@ -205,7 +206,7 @@ def discover(selected_builds, timeout):
     modules = sorted((REPO / "dv" / "tests").glob("test_*.py")) + sorted((REPO / "dv" / "unit").glob("*/test_*.py"))
     for path in modules:
         settings, uses_cocotb = module_settings(path)
-        limit = float(settings.get("TIMEOUT", timeout))
+        limit = timeout if timeout is not None else float(settings.get("TIMEOUT", DEFAULT_TIMEOUT))
         top_level = path.parent.name == "tests"
         builds = [build for build in settings.get("BUILDS", BUILDS if not top_level else ()) if build in selected_builds]
         if top_level and "BUILDS" not in settings:
@@ -571,7 +572,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=min(cores, 4), help="compile jobs per model")
     parser.add_argument("--parallel", type=int, default=cores, help="cores for builds and test processes")
     parser.add_argument("--seed", default="1", help="seed for cocotb and for the initial state of the model")
-    parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per module in seconds")
+    parser.add_argument("--timeout", type=float, help="wall-clock limit per module in seconds, in place of the module's own TIMEOUT")
     parser.add_argument("--long", action="store_true", help="set RSL_LONG=1 for the long variants that CI leaves out")
     parser.add_argument("--coverage", action="store_true", help="build with line and user coverage into build/coverage, pytest modules still run")
     parser.add_argument("--no-split", action="store_true", help="run every module in one process, which stops at the first failed assertion")
