@@ -444,12 +444,17 @@ Drift
    unchanged. The drift unit always finishes the test of a window whose
    results are in, also when HOLD or a cleared ENABLE stops the engine,
    so a window processed in HOLD has its flag. A window that is dropped
-   drops its flag with it. The drift unit's registers are enabled only
-   while it is busy, at most 4 Lr + 48 cycles per squares window, and
-   these cycles lie within the processing of the window, while the
-   qualifier also works. ``test_cal_track.test_track_power`` does not
-   count them. No register field is added, because the threshold is fixed
-   like that of the band test.
+   drops its flag with it. The engine takes no window request while the
+   drift unit runs, because the test reads the lane accumulators that the
+   next window clears. That only delays a window requested at once after a
+   dropped squares window (for example HOLD set in the squares window's
+   last cycle and cleared two cycles later), by at most 4 Lr + 48 cycles.
+   The drift unit's registers are enabled only while it is busy, at most
+   4 Lr + 48 cycles per squares window, and these cycles lie within the
+   processing of the window, while the qualifier also works.
+   ``test_cal_track.test_track_power`` counts them with the other enables.
+   No register field is added, because the threshold is fixed like that of
+   the band test.
 
    The test costs, per sub-ADC, the RAMP_k register of 44 bits with its
    adder, two carry flops between its halves and five flops that carry the
