@@ -22,7 +22,9 @@ R6-16 to R6-18 the trim controller. A fresh reading of the drift test for
 weak tones near even multiples (the Drift part of the calibration
 specification) and of the table of arithmetic widths gave the rows marked
 R7. R7-1 and R7-2 changed the model, the RTL and the specification, the
-others the specification only.
+others the specification only. A code review of the changed calibration and
+alignment RTL and an audit of the collisions that the interface
+specification left open gave the rows marked R8.
 
 Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
 corrector before any of its design. The corrector is not yet built, so
@@ -715,3 +717,49 @@ the reference model, and the tests that need the RTL are not written yet.
      - Every intermediate is in the table with its bound (Lr * E_k 81 bits
        signed), inside the update's 84-bit adder.
      - ``test_cal_widths`` (the split-sign pattern at Lr = 16)
+   * - R8-1
+     - An enabled write side in ADC reset during START (stopped at c_rel - 20
+       and running again before c_rel) let the FSM lock with ALIGNED set
+       while that channel ran free at a wrong index (221 expected, 213 seen,
+       small build, four-chip testbench).
+     - high
+     - The FSM latches a stop of an enabled write side from the request to
+       the release and fails the start with START_LATE.
+     - ``test_align_collisions.test_adc_reset_in_flush_and_settle``, unit
+       tests ``test_align_fsm.test_stop_before_release``,
+       ``test_stop_at_release``, ``test_stop_after_release``
+   * - R8-2
+     - A stop seen in the very cycle in which ``div_reset_req`` rises gave
+       START_LATE in the RTL, while the specification counted stops only
+       from the cycle after the rise.
+     - low
+     - The specification counts the rise cycle, as the FSM does.
+     - unit test ``test_align_fsm.test_stop_in_request_rise_cycle``
+   * - R8-3
+     - After a dropped squares window (HOLD set in its last cycle and
+       cleared two cycles later) the engine accepted the next request while
+       the drift unit still read the lane accumulators, and the new window
+       cleared them (the drift checker's lane-hold assertion fired).
+     - medium
+     - The engine takes no request and reports busy while the drift unit
+       runs.
+     - unit test ``test_stats_engine.test_window_waits_for_drift`` and the
+       drift checker
+   * - R8-4
+     - The drift checker sampled the mean one cycle after the drift unit
+       reads it, so a carry left in the mean's accumulator in the read cycle
+       would not fire it.
+     - low
+     - The checker looks at the read cycle.
+     - ``rsl_stats_drift_chk`` in every drift unit test
+   * - R8-5
+     - When ENABLE fell or the pair mode changed while a set's update ran,
+       the update finished and could shift a gear, so the CAL_STATUS gear
+       fields changed in IDLE (from 74 cycles after the copy cycle on the
+       small build).
+     - medium
+     - A dropped window aborts its update at once, with no further change to
+       gears, counts, coefficients, trims, stop state or partial sums.
+     - ``test_cal_corners.test_gears_kept_after_enable_falls``, unit test
+       ``test_cal_sequencer.enable_falls_in_every_pass`` and the sequencer
+       checker
