@@ -22,6 +22,7 @@ module rsl_offer_formal
   rsl_stats_if #(.NUM_LANES(NUM_LANES)) stats ();
   rsl_coef_if #(.NUM_LANES(NUM_LANES)) coef[2] ();
   rsl_trim_if #(.NUM_LANES(NUM_LANES)) trim ();
+  rsl_cal_arith_if qual_arith ();
 
   logic                 qual_start;
   logic                 qual_full;
@@ -61,6 +62,7 @@ module rsl_offer_formal
       .qual_busy           (qual_busy),
       .qual_done           (qual_done),
       .qual_reasons        (qual_reasons),
+      .qual_arith          (qual_arith.owner),
       .cal_status          (cal_status),
       .evt_cal             (evt_cal),
       .evt_window          (evt_window)

@@ -19,6 +19,8 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .window_open(window_q == W_REQUEST || window_q == W_RUN),
     .qual_start(qual_start),
     .update_en(update_en),
+    .qual_arith_request(qual_arith.request),
+    .update_arith_request(update_arith.request),
     .coef_update({coef_b.update, coef_a.update}),
     .request(stats.request),
     .started(stats.started),

@@ -19,6 +19,8 @@ module rsl_cal_chk
     input logic                                                 window_open,
     input logic                                                 qual_start,
     input logic                                                 update_en,
+    input logic                                                 qual_arith_request,
+    input logic                                                 update_arith_request,
     input logic [               1:0]                            coef_update,
     input logic                                                 request,
     input logic                                                 started,
@@ -104,6 +106,9 @@ module rsl_cal_chk
 
   a_update_only_while_processing :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) update_en |-> processing);
+
+  a_arith_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !(qual_arith_request && update_arith_request));
 
   a_update_budget :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) busy_cycles_q <= 10'(UPDATE_BUDGET));

@@ -50,6 +50,7 @@ module rsl_cal_sequencer
     input  logic                              qual_busy,
     input  logic                              qual_done,
     input  logic        [           1:0][2:0] qual_reasons,
+    rsl_cal_arith_if.owner                    qual_arith,
 
     // Status and events
     output cal_status_t                 cal_status,
@@ -59,6 +60,11 @@ module rsl_cal_sequencer
 
   // Signed trim step width of the trim interface
   localparam int unsigned STEP_W = 5;
+
+  // Shared adder at the update's width, multiplier wide enough for both users
+  localparam int unsigned ARITH_WIDE_W = 84;
+  localparam int unsigned ARITH_MULT_A_W = 20;
+  localparam int unsigned ARITH_MULT_B_W = 27;
 
   localparam int unsigned SETTLE_CYCLES = 256;
   localparam int unsigned SETTLE_W = 9;
@@ -200,6 +206,12 @@ module rsl_cal_sequencer
   assign run_skew = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
       window_cfg_q.skew_en;
 
+  rsl_cal_arith_if #(
+      .WIDE_W  (ARITH_WIDE_W),
+      .MULT_A_W(ARITH_MULT_A_W),
+      .MULT_B_W(ARITH_MULT_B_W)
+  ) update_arith ();
+
   rsl_cal_update #(
       .NUM_LANES(NUM_LANES)
   ) u_update (
@@ -224,6 +236,7 @@ module rsl_cal_sequencer
       .read_en      (update_read_en),
       .read_subadc  (update_read_subadc),
       .read_quantity(update_read_quantity),
+      .arith        (update_arith.user),
       .read_data    (stats.read_data),
       .active       (update_active),
       .done         (update_done),
@@ -246,6 +259,60 @@ module rsl_cal_sequencer
   assign stats.read_subadc = qual_busy ? qual_read_subadc : update_read_subadc;
   assign stats.read_quantity = qual_busy ? qual_read_quantity : update_read_quantity;
   assign qual_read_data = stats.read_data;
+
+  // Shared adder and multiplier. The qualifier owns them while its busy flop is
+  // set, and the update only starts after the qualifier's done, so the two
+  // never ask for them in the same cycle.
+  logic arith_enable;
+  logic arith_operate, arith_load, arith_negate_x, arith_negate_y;
+  logic [ARITH_WIDE_W-1:0] arith_base, arith_x, arith_y, arith_result;
+  logic signed [ARITH_MULT_A_W-1:0] arith_mult_a;
+  logic signed [ARITH_MULT_B_W-1:0] arith_mult_b;
+  logic signed [ARITH_MULT_A_W+ARITH_MULT_B_W-1:0] arith_product;
+
+  assign arith_enable = qual_busy ? qual_arith.request : update_arith.request;
+  assign arith_operate = qual_busy ? qual_arith.operate : update_arith.operate;
+  assign arith_load = qual_busy ? qual_arith.load : update_arith.load;
+  assign arith_base = qual_busy ? qual_arith.base : update_arith.base;
+  assign arith_x = qual_busy ? qual_arith.x : update_arith.x;
+  assign arith_negate_x = qual_busy ? qual_arith.negate_x : update_arith.negate_x;
+  assign arith_y = qual_busy ? qual_arith.y : update_arith.y;
+  assign arith_negate_y = qual_busy ? qual_arith.negate_y : update_arith.negate_y;
+  assign arith_mult_a = qual_busy ? qual_arith.mult_a : update_arith.mult_a;
+  assign arith_mult_b = qual_busy ? qual_arith.mult_b : update_arith.mult_b;
+
+  rsl_cal_wide #(
+      .WIDTH(ARITH_WIDE_W)
+  ) u_wide (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enable  (arith_enable),
+      .operate (arith_operate),
+      .load    (arith_load),
+      .base    (arith_base),
+      .x       (arith_x),
+      .negate_x(arith_negate_x),
+      .y       (arith_y),
+      .negate_y(arith_negate_y),
+      .result  (arith_result)
+  );
+
+  rsl_cal_mult #(
+      .A_W(ARITH_MULT_A_W),
+      .B_W(ARITH_MULT_B_W)
+  ) u_mult (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .enable (arith_enable),
+      .a      (arith_mult_a),
+      .b      (arith_mult_b),
+      .product(arith_product)
+  );
+
+  assign qual_arith.result = arith_result;
+  assign qual_arith.product = arith_product;
+  assign update_arith.result = arith_result;
+  assign update_arith.product = arith_product;
 
   // Window requests. A set that stops while its window runs drops out of it.
   assign stats.enable = running;

@@ -3,8 +3,9 @@
 // This module sequences the passes and makes the offset and gain decisions.
 // The skew estimate sits in rsl_cal_skew, the gear-3 trim stop in
 // rsl_cal_stop, and the new values are formed in rsl_cal_apply. The work is
-// serial over the set's sub-ADCs on one wide adder, one comparator and a pair
-// of narrow multipliers, and every flop enable is low outside an update.
+// serial over the set's sub-ADCs on the sequencer's shared adder and multiplier,
+// one comparator and a narrow multiplier of our own, and every flop enable is
+// low outside an update.
 module rsl_cal_update
   import rsl_pkg::*;
 #(
@@ -40,6 +41,9 @@ module rsl_cal_update
     input logic     clear_changes,
 
     input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
+
+    // Shared adder and multiplier
+    rsl_cal_arith_if.user arith,
 
     // Result bank
     output logic                         read_en,
@@ -157,33 +161,19 @@ module rsl_cal_update
   logic signed [ MULT_B_W-1:0] mult_b;
   logic signed [PRODUCT_W-1:0] product;
 
-  rsl_cal_wide #(
-      .WIDTH(WIDE_W)
-  ) u_wide (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (active),
-      .operate (wide_operate),
-      .load    (wide_load),
-      .base    (wide_base),
-      .x       (wide_x),
-      .negate_x(wide_negate_x),
-      .y       (wide_y),
-      .negate_y(wide_negate_y),
-      .result  (wide_result)
-  );
-
-  rsl_cal_mult #(
-      .A_W(MULT_A_W),
-      .B_W(MULT_B_W)
-  ) u_mult (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .enable (active),
-      .a      (mult_a),
-      .b      (mult_b),
-      .product(product)
-  );
+  // The shared multiplier is wider than ours, so its product is cut back here
+  assign arith.request = active;
+  assign arith.operate = wide_operate;
+  assign arith.load = wide_load;
+  assign arith.base = wide_base;
+  assign arith.x = wide_x;
+  assign arith.negate_x = wide_negate_x;
+  assign arith.y = wide_y;
+  assign arith.negate_y = wide_negate_y;
+  assign arith.mult_a = arith.MULT_A_W'(mult_a);
+  assign arith.mult_b = mult_b;
+  assign wide_result = arith.result;
+  assign product = arith.product[PRODUCT_W-1:0];
 
   // Comparator: |e| > band, with |e| of a negative e taken as ~e >= band. Each
   // 28-bit limb is compared in one cycle and the limbs are combined in the next.

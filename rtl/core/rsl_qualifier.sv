@@ -2,8 +2,9 @@
 // overrange counts of each reference set. After a qualifier window it also forms
 // D, S and V from the result bank and runs the power and tone tests, and after a
 // squares window it forms B and P and runs the band test, all with exact integer
-// arithmetic. The work is serial over the set's sub-ADCs on one wide adder and
-// one narrow multiplier, because it runs once per window.
+// arithmetic. The work is serial over the set's sub-ADCs on the adder and
+// multiplier that the sequencer shares between us and the update, which we hold
+// for as long as busy is high.
 module rsl_qualifier
   import rsl_pkg::*;
 #(
@@ -30,6 +31,9 @@ module rsl_qualifier
     output logic        [  SUBADC_W-1:0] read_subadc,
     output logic        [QUANTITY_W-1:0] read_quantity,
     input  logic signed [  RESULT_W-1:0] read_data,
+
+    // Shared adder and multiplier
+    rsl_cal_arith_if.user arith,
 
     // Verdict per reference set: bit 0 overload, bit 1 power, bit 2 tone
     output logic            busy,
@@ -107,42 +111,29 @@ module rsl_qualifier
   assign first_member = (!pair_q && set_q) ? SUBADC_W'(NUM_LANES) : '0;
   assign set_bits = pair_q ? (LANE_BITS + 2)'(LANE_BITS + 1) : (LANE_BITS + 2)'(LANE_BITS);
 
-  // Wide adder and multiplier
+  // Shared adder and multiplier, used at 76 and 20 x 20 bits
   logic wide_operate, wide_load, wide_negate_x, wide_negate_y;
   wide_t wide_base, wide_x, wide_y, wide_result;
   logic signed [MULT_W-1:0] mult_a, mult_b;
   logic signed [PRODUCT_W-1:0] product;
   logic arith_enable;
+  logic busy_q;
 
-  assign arith_enable = phase_q != PH_IDLE;
+  assign arith_enable = busy_q;
 
-  rsl_cal_wide #(
-      .WIDTH(WIDE_W)
-  ) u_wide (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (arith_enable),
-      .operate (wide_operate),
-      .load    (wide_load),
-      .base    (wide_base),
-      .x       (wide_x),
-      .negate_x(wide_negate_x),
-      .y       (wide_y),
-      .negate_y(wide_negate_y),
-      .result  (wide_result)
-  );
-
-  rsl_cal_mult #(
-      .A_W(MULT_W),
-      .B_W(MULT_W)
-  ) u_mult (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .enable (arith_enable),
-      .a      (mult_a),
-      .b      (mult_b),
-      .product(product)
-  );
+  // Zero-extended operands leave the low 76 bits of every sum as they were
+  assign arith.request = arith_enable;
+  assign arith.operate = wide_operate;
+  assign arith.load = wide_load;
+  assign arith.base = arith.WIDE_W'(wide_base);
+  assign arith.x = arith.WIDE_W'(wide_x);
+  assign arith.negate_x = wide_negate_x;
+  assign arith.y = arith.WIDE_W'(wide_y);
+  assign arith.negate_y = wide_negate_y;
+  assign arith.mult_a = arith.MULT_A_W'(mult_a);
+  assign arith.mult_b = arith.MULT_B_W'(mult_b);
+  assign wide_result = arith.result[WIDE_W-1:0];
+  assign product = arith.product[PRODUCT_W-1:0];
 
   // Set totals
   logic [OVR_SUM_W-1:0] ovr_sum_q;
@@ -455,6 +446,7 @@ module rsl_qualifier
       margin_q       <= '0;
       reasons_q      <= '0;
       done_q         <= 1'b0;
+      busy_q         <= 1'b0;
     end else begin
       done_q <= 1'b0;
 
@@ -471,6 +463,7 @@ module rsl_qualifier
             set_q          <= 1'b0;
             reasons_q      <= '0;
             count_q        <= '0;
+            busy_q         <= 1'b1;
             phase_q        <= PH_OVR;
           end
         end
@@ -539,12 +532,14 @@ module rsl_qualifier
             phase_q <= PH_OVR;
           end else begin
             done_q  <= 1'b1;
+            busy_q  <= 1'b0;
             phase_q <= PH_IDLE;
           end
         end
 
         default: begin
           phase_q <= PH_IDLE;
+          busy_q  <= 1'b0;
         end
       endcase
 
@@ -621,7 +616,9 @@ module rsl_qualifier
     end
   end
 
-  assign busy = phase_q != PH_IDLE;
+  // Busy comes straight from a flop, since it selects the owner of the shared
+  // arithmetic in the sequencer
+  assign busy = busy_q;
   assign done = done_q;
   assign reasons = reasons_q;
 

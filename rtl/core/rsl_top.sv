@@ -278,6 +278,8 @@ module rsl_top
       .stats(stats_bus.engine)
     );
 
+    rsl_cal_arith_if qual_arith ();
+
     rsl_qualifier #(
       .NUM_LANES(NUM_LANES)
     ) u_qualifier (
@@ -295,6 +297,7 @@ module rsl_top
       .read_subadc(qual_read_subadc),
       .read_quantity(qual_read_quantity),
       .read_data(qual_read_data),
+      .arith(qual_arith.user),
       .busy(qual_busy),
       .done(qual_done),
       .reasons(qual_reasons)
@@ -330,6 +333,7 @@ module rsl_top
       .qual_busy(qual_busy),
       .qual_done(qual_done),
       .qual_reasons(qual_reasons),
+      .qual_arith(qual_arith.owner),
       .cal_status(csr.cal_status[g]),
       .evt_cal(seq_evt_cal),
       .evt_window(csr.evt_cal_window[g])

@@ -74,6 +74,7 @@ module rsl_cal_tb
   logic [2:0] qual_read_quantity;
   logic signed [53:0] qual_read_data;
   logic [1:0][2:0] qual_reasons;
+  rsl_cal_arith_if qual_arith ();
 
   rsl_cal_sequencer #(
       .NUM_LANES(NUM_LANES),
@@ -105,6 +106,7 @@ module rsl_cal_tb
       .qual_busy           (qual_busy),
       .qual_done           (qual_done),
       .qual_reasons        (qual_reasons),
+      .qual_arith          (qual_arith.owner),
       .cal_status          (cal_status),
       .evt_cal             (evt_cal),
       .evt_window          (evt_window)
@@ -127,6 +129,7 @@ module rsl_cal_tb
       .read_subadc      (qual_read_subadc),
       .read_quantity    (qual_read_quantity),
       .read_data        (qual_read_data),
+      .arith            (qual_arith.user),
       .busy             (qual_busy),
       .done             (qual_done),
       .reasons          (qual_reasons)

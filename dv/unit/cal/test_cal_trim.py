@@ -14,6 +14,7 @@ SOURCES = [
     "rtl/if/rsl_coef_if.sv",
     "rtl/if/rsl_trim_if.sv",
     "rtl/if/rsl_cal_skew_if.sv",
+    "rtl/if/rsl_cal_arith_if.sv",
     "rtl/if/rsl_csr_if.sv",
     "rtl/lib/rsl_sync.sv",
     "rtl/core/rsl_cal_wide.sv",
