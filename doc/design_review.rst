@@ -18,7 +18,11 @@ fixes changed the RTL, and R6-3 and R6-7 also changed the specification.
 Rows R6-8 to R6-18 come from a fresh reading of the changed calibration
 specification (States, Collisions and the trim load handshake). Most of them
 changed the specifications only. R6-11 also changed the sequencer, and
-R6-16 to R6-18 the trim controller.
+R6-16 to R6-18 the trim controller. A fresh reading of the drift test for
+weak tones near even multiples (the Drift part of the calibration
+specification) and of the table of arithmetic widths gave the rows marked
+R7. R7-1 and R7-2 changed the model, the RTL and the specification, the
+others the specification only.
 
 Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
 corrector before any of its design. The corrector is not yet built, so
@@ -631,3 +635,83 @@ the reference model, and the tests that need the RTL are not written yet.
      - model test ``test_cal_bandwidth.test_tap_against_plain_integers``
        (a coefficient set per sample). The manual commit test across the
        marker is not written, because the corrector is not yet built.
+   * - R7-1
+     - A lone -1 dBFS tone far from every multiple failed the drift test at
+       w = 12 to 18 (0.1875 fs at w = 12 on the small build). The ramp rose
+       inside each taper step, so the ramp-times-taper weight carried a
+       sawtooth at multiples of 2^(10 - w) of the sub-ADC rate.
+     - high
+     - RAMP_k adds the running sum once per taper step, so the ramp steps
+       with the taper, M_k = 1025 SUM_k - 2 RAMP_k and the scale of the test
+       is w + 3 log2 Lr - 8 + h. RAMP_k shrinks from 54 to 44 bits.
+     - model test ``test_cal_model.test_drift_test_passes_lone_and_far_tones``,
+       unit test ``test_stats_engine.test_drift_flags`` (w = 11 and 12) and
+       every squares window at w = 11 in that unit test
+   * - R7-2
+     - A white input of full power failed the drift test at every window
+       length, so software could no longer calibrate a broadband input at
+       w = 20 as the band test allows.
+     - medium
+     - The threshold rises by 2^1 for every two steps of w (h above). In the
+       model a white input passes at w = 20, a tone 50 dB down at 1 bin is
+       caught up to w = 16 and one 30 dB down at every w.
+     - model tests ``test_cal_model.test_drift_test_level_and_white_input``
+       and ``test_drift_test_at_longer_windows``
+   * - R7-3
+     - HOLD stops the statistics engine, but a window whose results are in
+       is processed in HOLD and needs the drift flag of its squares window.
+     - medium
+     - The drift unit has no stop input and always finishes the test of a
+       window whose results are in. A dropped window drops its flag. The
+       specification says so.
+     - checker ``rsl_stats_drift_chk`` (the unit ends within its bound once
+       started), no test holds the group during the drift pass
+   * - R7-4
+     - The enable bound of TRACK did not count the drift unit, which is
+       busy for up to 4 Lr + 48 cycles after the results of a squares
+       window are in.
+     - low
+     - The specification gives those cycles and places them within the
+       processing of the window, while the qualifier works. The bound of
+       the Tracking rate section is not changed.
+     - ``test_cal_track.test_track_power``, which counts the drift unit's
+       busy span with the other enables (5.10% on the small build)
+   * - R7-5
+     - The specification did not say what a tone between the multiple and
+       0.5 bin off it does. One 30 dB down 0.01 bin off fs/4 is not frozen.
+     - low
+     - The specification gives the edge of the test (0.02 bin at 30 dB
+       down, 0.2 bin at 50 dB down at w = 10) and the lag of the offsets
+       inside it, with the model's figures.
+     - model test ``test_cal_model.test_drift_edge_near_the_multiple``
+   * - R7-6
+     - The Statistics section gave the accumulators other widths (SUM_k 36,
+       SQ_k 51, PS_k 38 bits) than the width table, which calls a value that
+       does not fit its width a design error.
+     - low
+     - Statistics refers to the width table, and the table says which
+       widths belong to the statistics engine's accumulators.
+     - model range assertions at every width of the table, run by
+       ``test_cal_widths``
+   * - R7-7
+     - R = W10 * sum SQ_k reaches 2^77.04, but the text said the qualifier
+       runs on a 76-bit adder.
+     - low
+     - The table says that R is never formed whole (the band test compares
+       shifted parts) and gives the width of every part.
+     - ``test_cal_widths`` and ``test_cal_bands.test_band_freeze``
+   * - R7-8
+     - The text said that no compare forms a product at full width, but the
+       tone tests formed m (D + S) and m (D + S - V) at 73 bits.
+     - low
+     - The tone products are formed in chunks, and the table lists them.
+     - ``test_cal_widths`` and ``test_cal_qualifier.test_band_centre_inside_outside``
+   * - R7-9
+     - The table left out intermediates that the RTL holds: m (D + S),
+       PS_k^2, SUM_k^2, ALT_k^2, step * W and Lr * E_k. Lr * E_k reaches
+       2048 Xm (2^78.1) with X_j = +Xm for j < 8 and -Xm for j >= 8 at
+       Lr = 16, wider than e_k.
+     - low
+     - Every intermediate is in the table with its bound (Lr * E_k 81 bits
+       signed), inside the update's 84-bit adder.
+     - ``test_cal_widths`` (the split-sign pattern at Lr = 16)
