@@ -991,8 +991,23 @@ For example, the shifted threshold of the power test alone would need
 
 The update runs every pass on one adder of 84 bits, enough for a_k. The
 spacing registers hold X_j and then E_k at 77 bits, and the partial skew
-sums are held at 84 bits. The qualifier runs on an adder of 76 bits, enough
-for the band test.
+sums are held at 84 bits. The qualifier needs 76 bits, enough for the band
+test.
+
+The qualifier and the update take turns on one 84-bit adder and one
+20 x 27 multiplier per group, which sit in the sequencer. The qualifier
+owns them from the cycle after its start until the cycle after its done,
+which is exactly while its ``busy`` flop is set, and the update owns them
+at every other time. The two never meet, because the sequencer starts the
+update of a window only after the qualifier's done, and starts the next
+qualifier only after the last update of the window has finished or been
+aborted. The hand-over needs no clearing, since each user starts every sum
+with a load and reads a result only after operations of its own. The
+qualifier's adder operands are zero-extended to 84 bits and its multiplier
+operands sign-extended, so the low 76 bits of every sum and the low 40 bits
+of every product are the ones that its own 76-bit adder and 20 x 20
+multiplier would give. The sequencer's checker asserts that the two never
+request the arithmetic in the same cycle.
 
 Trim bus
 --------

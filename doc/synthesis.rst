@@ -13,17 +13,29 @@ Results
 
 These figures come from one ``make synth`` run per build of the complete
 design, calibration included. The crossing column is the worst slack over
-every clock domain crossing of the build (see below). The large build was
-last run before the calibration arithmetic was cut to the widths of the
-calibration specification, and its row has not been measured again since.
+every clock domain crossing of the build (see below). The small row was
+measured with the shared calibration arithmetic and the drift test in the
+statistics engine. The large build was last run before the calibration
+arithmetic was cut to the widths of the calibration specification, and its
+row has not been measured again since.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      162,894   22,115       +177.0 ps       +597.2 ps       +478.7 ps
+small      167,786   22,602       -25.7 ps        +656.3 ps       +546.0 ps
 large      553,967   74,624       +101.3 ps       +575.6 ps       +530.8 ps
 ========== ========= ============ =============== =============== ==============
+
+The small build misses ``clk`` by 25.7 ps. The five worst paths all lie in
+the drift unit of the statistics engine (``u_drift``), from ``ramp_q`` to
+``part_q`` through one adder. That unit came with the drift test and has
+not been changed for timing, and the miss stands until it is. The
+calibration arithmetic meets ``clk``. On the ``make synth-small`` netlist,
+with OpenSTA limited to those flops, the worst path ending in the sequencer
+has +96.6 ps (into the slice products of the shared multiplier), the worst
+ending in the shared adder +345.0 ps, and the worst ending in the qualifier
++468.7 ps.
 
 Before the first multiplicand of each statistics lane was registered, the
 large build missed clk by 2.2 ps on that operand path. The taper table's
@@ -97,7 +109,7 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-above, 22,452 um^2 against 22,115 um^2 on the small build. On the large build
+above, 22,962 um^2 against 22,602 um^2 on the small build. On the large build
 it was 75,241 um^2 against 74,624 um^2 before the widths were cut. The target
 uses the hierarchy mode of ``read_slang``, which is marked experimental and
 warns about interface fields that two units drive in part. The figures are per instance, taken from the
@@ -113,26 +125,28 @@ The table comes from one run each of ``make units-small`` and
 unit                               instances small build      large build
                                              cells / um^2     cells / um^2
 ================================== ========= ================ ================
-ingress                            per       6,710 / 998      10,764 / 1,634
+ingress                            per       6,710 / 998      10,868 / 1,642
                                    channel
 correction                         per       8,374 / 1,118    16,422 / 2,166
                                    channel
 framer (even / odd channel)        per       331 / 58         836 / 117,
                                    channel                    1,242 / 172
-SYSREF capture                     one       1,133 / 166      1,267 / 184
-alignment FSM with timebase        one       6,676 / 925      6,696 / 930
-skew monitor                       one       1,393 / 200      2,577 / 374
-register block                     one       6,347 / 1,022    15,863 / 2,577
-statistics engine                  per group 70,042 / 9,058   136,302 / 17,673
-qualifier                          per group 13,335 / 1,751   13,291 / 1,747
-sequencer with update              per group 33,545 / 4,633   46,166 / 6,516
-trim controller                    per group 2,300 / 308      4,098 / 548
+SYSREF capture                     one       1,139 / 167      1,275 / 185
+alignment FSM with timebase        one       6,729 / 928      6,774 / 937
+skew monitor                       one       1,393 / 200      2,582 / 374
+register block                     one       6,355 / 1,022    15,839 / 2,576
+statistics engine                  per group 79,182 / 10,252  150,357 / 19,464
+qualifier                          per group 7,520 / 912      7,565 / 913
+sequencer with update              per group 35,062 / 4,798   48,902 / 6,738
+trim controller                    per group 2,185 / 294      3,907 / 522
 top-level wiring                   one       469 / 41         1,860 / 160
-sum                                          166,058 / 22,452 541,076 / 72,969
+sum                                          170,837 / 22,962 562,238 / 75,263
 ================================== ========= ================ ================
 
-The other units' sources did not change with the calibration widths, and
-their cell counts moved by up to 3% between the runs before and after.
+The statistics engine grew with the drift test, and the qualifier and the
+sequencer changed with the shared arithmetic. The sources of the other units
+did not change, and their cell counts moved by up to 5% (the trim controller)
+between this run and the one before it.
 
 Per channel, with every instance counted, each group's units split over its
 two channels and the shared units over every channel, the area comes to:
@@ -140,13 +154,13 @@ two channels and the shared units over every channel, the area comes to:
 ======================================== ============ ============
 share per channel (um^2)                 small build  large build
 ======================================== ============ ============
-data path (ingress, correction, framer)  2,174        3,949
-calibration                              7,875        13,237
-shared units                             1,177        1,057
+data path (ingress, correction, framer)  2,174        3,951
+calibration                              8,129        13,807
+shared units                             1,179        1,058
 ======================================== ============ ============
 
-The calibration takes 70% of the area on the small build and 73% on the
-large one, about 3.6 and 3.4 times the data path of the channels it serves.
+The calibration takes 71% of the area on the small build and 73% on the
+large one, about 3.7 and 3.5 times the data path of the channels it serves.
 The reasons follow.
 
 Statistics engine
@@ -162,10 +176,12 @@ Statistics engine
    area.
 
 Calibration sequencer
-   The update unit works on 84-bit two's complement values in four 21-bit
-   limbs, with two multipliers, and keeps a spacing register of 77 bits and a
-   skew sum of 84 bits for every sub-ADC. Those sums are 1,288 flops on the
-   small build and 2,576 on the large one. Every width is the one derived in
+   The sequencer holds the group's 84-bit adder in four 21-bit limbs and its
+   20 x 27 multiplier, which the update and the qualifier take in turns.
+   The update has one narrower multiplier of its own in the skew estimate,
+   and keeps a spacing register of 77 bits and a skew sum of 84 bits for
+   every sub-ADC. Those sums are 1,288 flops on the small build and 2,576
+   on the large one. Every width is the one derived in
    Arithmetic widths of the calibration specification, and the skew sums,
    which add up to 15 windows of position errors, set the widest. Until the
    widths were cut, every value was 96 bits wide and the sums alone took
@@ -181,41 +197,46 @@ Calibration sequencer
    RAM macro. A register-file wrapper was not synthesized for comparison.
 
 Qualifier
-   The qualifier has its own 76-bit adder and a 20 x 20 multiplier. Its
-   tests compare shifted values instead of full products, so no value needs
-   more than 76 bits. Before, it ran on a 96-bit adder.
+   The qualifier has no adder or multiplier of its own. Its tests compare
+   shifted values instead of full products, so no value needs more than 76
+   bits, and it runs on the sequencer's 84-bit adder and 20 x 27 multiplier
+   while its ``busy`` flop is set. The schedule is given in Arithmetic widths
+   of the calibration specification. The operands and results pass through
+   an interface (``rsl_cal_arith_if``), and the sequencer selects the
+   qualifier's or the update's operands with ``busy``, as it already did for
+   the result bank. Before the widths were cut, the qualifier ran on a 96-bit
+   adder of its own, and after the cut on a 76-bit adder and a 20 x 20
+   multiplier of its own.
 
-   The qualifier and the update never run at the same time, because the
-   sequencer starts the update of a window only when the qualifier is done.
-   One 84-bit adder and one 20 x 27 multiplier per group could therefore
-   serve both, with the operands chosen by the qualifier's busy signal as the
-   result bank already is, and the qualifier would lose most of its
-   arithmetic. Each unit starts every sum with a load and has no operation in
-   flight when it reports done, so nothing needs clearing at the hand-over.
-   That change needs operand and result ports through the sequencer and the
-   top level and has not been made.
+   Sharing takes 839 um^2 out of the qualifier on the small build and
+   834 um^2 on the large one. The sequencer grows by 165 and 222 um^2 for
+   the operand select and the wider multiplier (20 x 27 instead of 18 x 27),
+   so the two units save 674 and 612 um^2 together.
 
-The table below gives the two units before and after the widths were cut,
-from ``make units-small`` and ``make units-large`` on the sources before and
-after.
+The table below gives the two units at 96 bits, after the widths were cut,
+and with the shared arithmetic, from ``make units-small`` and
+``make units-large`` on the sources of each step. The changes in area are
+against the 96-bit design.
 
-================================ ================ ================
-unit, cells / um^2               small build      large build
-================================ ================ ================
-qualifier, 96 bits               15,091 / 2,040   15,088 / 2,042
-qualifier, 76 bits               13,335 / 1,751   13,291 / 1,747
-sequencer with update, 96 bits   38,279 / 5,245   52,632 / 7,352
-sequencer with update, 84 bits   33,545 / 4,633   46,166 / 6,516
-both units, change in area       -12.4%           -12.0%
-================================ ================ ================
+========================================= ================ ================
+unit, cells / um^2                        small build      large build
+========================================= ================ ================
+qualifier, 96 bits                        15,091 / 2,040   15,088 / 2,042
+qualifier, 76 bits                        13,335 / 1,751   13,291 / 1,747
+qualifier, shared arithmetic              7,520 / 912      7,565 / 913
+sequencer with update, 96 bits            38,279 / 5,245   52,632 / 7,352
+sequencer with update, 84 bits            33,545 / 4,633   46,166 / 6,516
+sequencer with update, shared arithmetic  35,062 / 4,798   48,902 / 6,738
+both units, widths cut                    -12.4%           -12.0%
+both units, shared arithmetic             -21.6%           -18.6%
+========================================= ================ ================
 
-The target for the two units together is a cut of one third, and the
-widths alone miss it. The width table shows why narrower arithmetic cannot
-do much more, because the skew sums, the spacings and the band test need 74
-to 84 bits, not far below 96. The two units also hold the control, the
-register copy, the offsets and gains, the gears and the trim stop state,
-which the widths do not touch. Sharing the qualifier's arithmetic with the
-update is the next step.
+The target for the two units together is a cut of one third, and it is
+still missed with the shared arithmetic. The width table shows why narrower
+arithmetic cannot do much more, because the skew sums, the spacings and the
+band test need 74 to 84 bits, not far below 96. The two units also hold the
+control, the register copy, the offsets and gains, the gears and the trim
+stop state, which neither step touches.
 
 Ingress
    The 16-word elastic buffer is built from flops, about 680 um^2 per

@@ -3,9 +3,9 @@
 // This module sequences the passes and makes the offset and gain decisions.
 // The skew estimate sits in rsl_cal_skew, the gear-3 trim stop in
 // rsl_cal_stop, and the new values are formed in rsl_cal_apply. The work is
-// serial over the set's sub-ADCs on the sequencer's shared adder and multiplier,
-// one comparator and a narrow multiplier of our own, and every flop enable is
-// low outside an update.
+// serial over the set's sub-ADCs on the adder and multiplier that the sequencer
+// shares with the qualifier, one comparator and the skew estimate's narrow
+// multiplier, and every flop enable is low outside an update.
 module rsl_cal_update
   import rsl_pkg::*;
 #(

@@ -2,8 +2,8 @@
 // overrange counts of each reference set. After a qualifier window it also forms
 // D, S and V from the result bank and runs the power and tone tests, and after a
 // squares window it forms B and P and runs the band test, all with exact integer
-// arithmetic. The work is serial over the set's sub-ADCs on the adder and
-// multiplier that the sequencer shares between us and the update, which we hold
+// arithmetic. The work is serial over the set's sub-ADCs on the sequencer's
+// adder and multiplier, which the qualifier shares with the update and holds
 // for as long as busy is high.
 module rsl_qualifier
   import rsl_pkg::*;
