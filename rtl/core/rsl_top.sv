@@ -278,6 +278,8 @@ module rsl_top
       .stats(stats_bus.engine)
     );
 
+    rsl_cal_arith_if qual_arith ();
+
     rsl_qualifier #(
       .NUM_LANES(NUM_LANES)
     ) u_qualifier (
@@ -297,6 +299,7 @@ module rsl_top
       .read_data(qual_read_data),
       .drift_busy(stats_bus.drift_busy),
       .drift(stats_bus.drift),
+      .arith(qual_arith.user),
       .busy(qual_busy),
       .done(qual_done),
       .reasons(qual_reasons)
@@ -332,6 +335,7 @@ module rsl_top
       .qual_busy(qual_busy),
       .qual_done(qual_done),
       .qual_reasons(qual_reasons),
+      .qual_arith(qual_arith.owner),
       .cal_status(csr.cal_status[g]),
       .evt_cal(seq_evt_cal),
       .evt_window(csr.evt_cal_window[g])

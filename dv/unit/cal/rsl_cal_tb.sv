@@ -77,6 +77,7 @@ module rsl_cal_tb
   logic [2:0] qual_read_quantity;
   logic signed [53:0] qual_read_data;
   logic [1:0][2:0] qual_reasons;
+  rsl_cal_arith_if qual_arith ();
 
   rsl_cal_sequencer #(
       .NUM_LANES(NUM_LANES),
@@ -108,6 +109,7 @@ module rsl_cal_tb
       .qual_busy           (qual_busy),
       .qual_done           (qual_done),
       .qual_reasons        (qual_reasons),
+      .qual_arith          (qual_arith.owner),
       .cal_status          (cal_status),
       .evt_cal             (evt_cal),
       .evt_window          (evt_window)
@@ -132,6 +134,7 @@ module rsl_cal_tb
       .read_data        (qual_read_data),
       .drift_busy       (1'b0),
       .drift            (drift),
+      .arith            (qual_arith.user),
       .busy             (qual_busy),
       .done             (qual_done),
       .reasons          (qual_reasons)
