@@ -15,7 +15,7 @@ bind rsl_stats_drift rsl_stats_drift_chk #(
     .busy(busy),
     .done(done),
     .drift(drift),
-    .mean_used(valid_q[2] && phase_q == PH_SPREAD),
+    .mean_used(valid_q[3] && phase_q == PH_SPREAD),
     .mean_carry(mean_carry),
     .totals_used(phase_q == PH_TEST && count_q == T_LENGTH),
     .power_carry(power_carry),

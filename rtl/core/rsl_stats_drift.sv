@@ -46,7 +46,7 @@ module rsl_stats_drift #(
   localparam int unsigned DRIFT_FLOOR_LOG2 = 18;
 
   // Cycles from the last read until the pass totals are exact
-  localparam int unsigned PASS_TAIL = 8;
+  localparam int unsigned PASS_TAIL = 9;
 
   typedef enum logic [2:0] {
     PH_IDLE,
@@ -84,11 +84,18 @@ module rsl_stats_drift #(
   assign pass_end = count_q == COUNT_W'(members) + COUNT_W'(PASS_TAIL);
   assign pass_start = (phase_q == PH_MEAN || phase_q == PH_SPREAD) && count_q == '0;
 
-  // Read, with SUM_k shifted by 10 on the way
+  // Read, then M_k = (SUM_k << 10) + SUM_k - 2 RAMP_k. One 44-bit carry chain does
+  // not fit in a cycle, so we compress the three terms into a carry-save pair and add
+  // the pair in two halves with a registered carry.
+  localparam int unsigned HALF_W = MOMENT_W / 2;
+  localparam int unsigned UPPER_W = MOMENT_W - HALF_W;
+
   logic [SUBADC_W-1:0] read_index;
-  logic [2:0] valid_q;
-  logic signed [MOMENT_W-1:0] shifted_q, ramp_q, part_q, moment_q;
-  logic signed [SUM_W-1:0] sum_q, sum_delay_q;
+  logic [3:0] valid_q;
+  logic signed [MOMENT_W-1:0] shifted_q, sum_q, ramp_q, moment_q;
+  logic [MOMENT_W-1:0] term_a, term_b, term_c, save_q, carry_q;
+  logic [HALF_W:0] low_q;
+  logic [UPPER_W-1:0] save_upper_q, carry_upper_q;
   logic [SQ_W-1:0] sq_q;
 
   assign read_index = first_member + SUBADC_W'(count_q);
@@ -97,23 +104,39 @@ module rsl_stats_drift #(
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], pass_read};
+      valid_q <= {valid_q[2:0], pass_read};
     end
   end
+
+  // -2 RAMP_k is the complement of 2 RAMP_k plus one, and the one goes into the
+  // free low bit of the carry word
+  assign term_a = shifted_q;
+  assign term_b = sum_q;
+  assign term_c = ~(ramp_q <<< 1);
 
   always_ff @(posedge clk) begin
     if (pass_read) begin
       shifted_q <= MOMENT_W'($signed(lane_sum[read_index])) <<< TAPER_LOG2;
-      sum_q     <= $signed(lane_sum[read_index]);
+      sum_q     <= MOMENT_W'($signed(lane_sum[read_index]));
       ramp_q    <= MOMENT_W'($signed(lane_ramp[read_index]));
       sq_q      <= lane_sq[read_index];
     end
     if (valid_q[0]) begin
-      part_q <= shifted_q - (ramp_q <<< 1);
-      sum_delay_q <= sum_q;
+      save_q <= term_a ^ term_b ^ term_c;
+      carry_q <= {
+        (term_a[MOMENT_W-2:0] & term_b[MOMENT_W-2:0]) |
+                  (term_a[MOMENT_W-2:0] & term_c[MOMENT_W-2:0]) |
+                  (term_b[MOMENT_W-2:0] & term_c[MOMENT_W-2:0]),
+        1'b1
+      };
     end
     if (valid_q[1]) begin
-      moment_q <= part_q + MOMENT_W'(sum_delay_q);
+      low_q         <= {1'b0, save_q[HALF_W-1:0]} + {1'b0, carry_q[HALF_W-1:0]};
+      save_upper_q  <= save_q[MOMENT_W-1:HALF_W];
+      carry_upper_q <= carry_q[MOMENT_W-1:HALF_W];
+    end
+    if (valid_q[2]) begin
+      moment_q <= {save_upper_q + carry_upper_q + UPPER_W'(low_q[HALF_W]), low_q[HALF_W-1:0]};
     end
   end
 
@@ -127,7 +150,7 @@ module rsl_stats_drift #(
   logic mean_carry, power_carry, spread_carry;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign mean_enable  = valid_q[2] && phase_q == PH_MEAN;
+  assign mean_enable  = valid_q[3] && phase_q == PH_MEAN;
   assign power_enable = valid_q[0] && phase_q == PH_MEAN;
 
   rsl_stats_acc #(
@@ -166,7 +189,7 @@ module rsl_stats_drift #(
   logic [SPREAD_W-1:0] spread_total;
 
   always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
+    if (valid_q[3]) begin
       deviation_q <= (DEVIATION_W'(moment_q) <<< set_bits) - DEVIATION_W'($signed(mean_total));
     end
   end
@@ -175,7 +198,7 @@ module rsl_stats_drift #(
     if (!rst_n) begin
       spread_valid_q <= 1'b0;
     end else begin
-      spread_valid_q <= valid_q[2] && phase_q == PH_SPREAD;
+      spread_valid_q <= valid_q[3] && phase_q == PH_SPREAD;
     end
   end
 
