@@ -1,55 +1,72 @@
-// Layout wrapper: calibration sequencer with its update datapath, and trim
-// controller of one group, with flat ports
+// Layout wrapper: calibration sequencer with its update datapath and the
+// shared adder and multiplier, and trim controller of one group, with flat ports
 module rsl_pnr_seq
   import rsl_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = 4
+    parameter  int unsigned NUM_LANES = 4,
+    localparam int unsigned WIDE_W    = 84,
+    localparam int unsigned MULT_A_W  = 20,
+    localparam int unsigned MULT_B_W  = 27
 ) (
     input logic clk,
     input logic rst_n,
 
     // Statistics engine
-    output logic                            stats_enable,
-    output logic                            stats_request,
-    output logic [                     1:0] stats_kind,
-    output logic [                     3:0] stats_window_log2_m10,
-    output logic                            stats_pair_mode,
-    output logic [                     1:0] stats_take,
-    input  logic                            stats_busy,
-    input  logic                            stats_started,
-    input  logic                            stats_done,
-    input  logic                            stats_discarded,
-    input  logic [                     1:0] stats_finished,
-    output logic                            stats_read_en,
-    output logic [$clog2(2*NUM_LANES)-1:0]  stats_read_subadc,
-    output logic [                     2:0] stats_read_quantity,
-    input  logic [                    53:0] stats_read_data,
+    output logic                           stats_enable,
+    output logic                           stats_request,
+    output logic [                    1:0] stats_kind,
+    output logic [                    3:0] stats_window_log2_m10,
+    output logic                           stats_pair_mode,
+    output logic [                    1:0] stats_take,
+    input  logic                           stats_busy,
+    input  logic                           stats_started,
+    input  logic                           stats_done,
+    input  logic                           stats_discarded,
+    input  logic [                    1:0] stats_finished,
+    output logic                           stats_read_en,
+    output logic [$clog2(2*NUM_LANES)-1:0] stats_read_subadc,
+    output logic [                    2:0] stats_read_quantity,
+    input  logic [                   53:0] stats_read_data,
 
     // Qualifier
-    output logic                            qual_start,
-    output logic                            qual_full,
-    output logic                            qual_band,
-    output logic                            qual_pair_mode,
-    output logic [                     3:0] qual_window_log2_m10,
-    output logic [                    15:0] qual_ovr_thresh,
-    output logic [                    31:0] qual_power_thresh,
-    output logic [                    15:0] qual_tone_c,
-    input  logic                            qual_read_en,
-    input  logic [$clog2(2*NUM_LANES)-1:0]  qual_read_subadc,
-    input  logic [                     2:0] qual_read_quantity,
-    output logic [                    53:0] qual_read_data,
-    input  logic                            qual_busy,
-    input  logic                            qual_done,
-    input  logic [                1:0][2:0] qual_reasons,
+    output logic                                qual_start,
+    output logic                                qual_full,
+    output logic                                qual_band,
+    output logic                                qual_pair_mode,
+    output logic [                    3:0]      qual_window_log2_m10,
+    output logic [                   15:0]      qual_ovr_thresh,
+    output logic [                   31:0]      qual_power_thresh,
+    output logic [                   15:0]      qual_tone_c,
+    input  logic                                qual_read_en,
+    input  logic [$clog2(2*NUM_LANES)-1:0]      qual_read_subadc,
+    input  logic [                    2:0]      qual_read_quantity,
+    output logic [                   53:0]      qual_read_data,
+    input  logic                                qual_busy,
+    input  logic                                qual_done,
+    input  logic [                    1:0][2:0] qual_reasons,
+
+    // Qualifier side of the shared adder and multiplier
+    input  logic                                qual_arith_request,
+    input  logic                                qual_arith_operate,
+    input  logic                                qual_arith_load,
+    input  logic        [           WIDE_W-1:0] qual_arith_base,
+    input  logic        [           WIDE_W-1:0] qual_arith_x,
+    input  logic                                qual_arith_negate_x,
+    input  logic        [           WIDE_W-1:0] qual_arith_y,
+    input  logic                                qual_arith_negate_y,
+    input  logic signed [         MULT_A_W-1:0] qual_arith_mult_a,
+    input  logic signed [         MULT_B_W-1:0] qual_arith_mult_b,
+    output logic        [           WIDE_W-1:0] qual_arith_result,
+    output logic signed [MULT_A_W+MULT_B_W-1:0] qual_arith_product,
 
     // Coefficient offers to the two corrections
-    output logic [1:0]                               coef_update,
-    output logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0]  coef_offset,
-    output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0]  coef_gain,
-    input  logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0]  coef_active_offset,
-    input  logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0]  coef_active_gain,
-    input  logic [1:0]                               coef_pending,
-    input  logic [1:0]                               coef_swapped,
+    output logic [1:0]                              coef_update,
+    output logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_offset,
+    output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] coef_gain,
+    input  logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_active_offset,
+    input  logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] coef_active_gain,
+    input  logic [1:0]                              coef_pending,
+    input  logic [1:0]                              coef_swapped,
 
     // Trim load buses
     output logic [1:0]                            trim_load,
@@ -57,17 +74,18 @@ module rsl_pnr_seq
     input  logic [1:0]                            trim_ack,
 
     // Register block
-    input  logic                                  pair_mode,
-    input  logic        [1:0]                     ch_enabled,
-    input  logic        [1:0]                     ch_running,
-    input  cal_cfg_t                              cal_cfg,
-    input  logic        [1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_trim_code,
-    input  logic                                  commit_applied,
-    input  logic                                  frame_boundary,
-    output logic        [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_active,
-    output cal_status_t                           cal_status,
-    output logic        [CAL_IRQ_W-1:0]           evt_cal,
-    output logic                                  evt_window
+    input  logic                                                   pair_mode,
+    input  logic        [          1:0]                            ch_enabled,
+    input  logic        [          1:0]                            ch_running,
+    input  cal_cfg_t                                               cal_cfg,
+    input  logic        [          1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_trim_code,
+    input  logic                                                   commit_applied,
+    input  logic                                                   frame_boundary,
+    input  logic                                                   frame_boundary_ahead,
+    output logic        [          1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_active,
+    output cal_status_t                                            cal_status,
+    output logic        [CAL_IRQ_W-1:0]                            evt_cal,
+    output logic                                                   evt_window
 );
 
   rsl_stats_if #(.NUM_LANES(NUM_LANES)) stats_bus ();
@@ -82,7 +100,13 @@ module rsl_pnr_seq
       .NUM_LANES(NUM_LANES)
   ) csr ();
 
-  logic        [ CAL_IRQ_W-1:0]   seq_evt_cal;
+  rsl_cal_arith_if #(
+      .WIDE_W  (WIDE_W),
+      .MULT_A_W(MULT_A_W),
+      .MULT_B_W(MULT_B_W)
+  ) qual_arith ();
+
+  logic [CAL_IRQ_W-1:0] seq_evt_cal;
 
   // Statistics engine side
   assign stats_enable          = stats_bus.enable;
@@ -102,21 +126,35 @@ module rsl_pnr_seq
   assign stats_bus.read_data   = stats_read_data;
 
   for (genvar side = 0; side < 2; side++) begin : g_side
-    assign coef_update[side]             = coef_bus[side].update;
-    assign coef_offset[side]             = coef_bus[side].offset;
-    assign coef_gain[side]               = coef_bus[side].gain;
-    assign coef_bus[side].active_offset  = coef_active_offset[side];
-    assign coef_bus[side].active_gain    = coef_active_gain[side];
-    assign coef_bus[side].pending        = coef_pending[side];
-    assign coef_bus[side].swapped        = coef_swapped[side];
+    assign coef_update[side]            = coef_bus[side].update;
+    assign coef_offset[side]            = coef_bus[side].offset;
+    assign coef_gain[side]              = coef_bus[side].gain;
+    assign coef_bus[side].active_offset = coef_active_offset[side];
+    assign coef_bus[side].active_gain   = coef_active_gain[side];
+    assign coef_bus[side].pending       = coef_pending[side];
+    assign coef_bus[side].swapped       = coef_swapped[side];
   end
 
+  // Qualifier side of the arithmetic
+  assign qual_arith.request            = qual_arith_request;
+  assign qual_arith.operate            = qual_arith_operate;
+  assign qual_arith.load               = qual_arith_load;
+  assign qual_arith.base               = qual_arith_base;
+  assign qual_arith.x                  = qual_arith_x;
+  assign qual_arith.negate_x           = qual_arith_negate_x;
+  assign qual_arith.y                  = qual_arith_y;
+  assign qual_arith.negate_y           = qual_arith_negate_y;
+  assign qual_arith.mult_a             = qual_arith_mult_a;
+  assign qual_arith.mult_b             = qual_arith_mult_b;
+  assign qual_arith_result             = qual_arith.result;
+  assign qual_arith_product            = qual_arith.product;
+
   // Register block side
-  assign csr.cal_cfg[0]     = cal_cfg;
-  assign csr.trim_code      = manual_trim_code;
-  assign csr.commit_applied = commit_applied;
-  assign csr.frame_boundary = frame_boundary;
-  assign trim_active        = csr.trim_active;
+  assign csr.cal_cfg[0]                = cal_cfg;
+  assign csr.trim_code                 = manual_trim_code;
+  assign csr.commit_applied            = commit_applied;
+  assign csr.frame_boundary            = frame_boundary;
+  assign trim_active                   = csr.trim_active;
 
   assign evt_cal[CAL_IRQ_CONVERGED]    = seq_evt_cal[CAL_IRQ_CONVERGED];
   assign evt_cal[CAL_IRQ_FREEZE_ON]    = seq_evt_cal[CAL_IRQ_FREEZE_ON];
@@ -154,6 +192,7 @@ module rsl_pnr_seq
       .qual_busy           (qual_busy),
       .qual_done           (qual_done),
       .qual_reasons        (qual_reasons),
+      .qual_arith          (qual_arith.owner),
       .cal_status          (cal_status),
       .evt_cal             (seq_evt_cal),
       .evt_window          (evt_window)
@@ -163,13 +202,14 @@ module rsl_pnr_seq
       .NUM_LANES(NUM_LANES),
       .GROUP    (0)
   ) u_trim_ctrl (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .seq      (trim_bus.ctrl),
-      .csr      (csr.trim),
-      .trim_load(trim_load),
-      .trim_code(trim_code),
-      .trim_ack (trim_ack)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq                 (trim_bus.ctrl),
+      .csr                 (csr.trim),
+      .frame_boundary_ahead(frame_boundary_ahead),
+      .trim_load           (trim_load),
+      .trim_code           (trim_code),
+      .trim_ack            (trim_ack)
   );
 
 endmodule
