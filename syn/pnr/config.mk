@@ -5,15 +5,8 @@ PROJECT_DIR := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(UNIT)
 
-# The qualifier has flat ports and needs no wrapper
-ifeq ($(UNIT),qual)
-export DESIGN_NAME = rsl_qualifier
-export VERILOG_TOP_PARAMS = NUM_LANES 4
-WRAPPER :=
-else
 export DESIGN_NAME = rsl_pnr_$(UNIT)
 WRAPPER := $(PROJECT_DIR)/syn/pnr/rsl_pnr_$(UNIT).sv
-endif
 
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^//' $(PROJECT_DIR)/rtl/rsl_sources.f)) $(WRAPPER)
 
