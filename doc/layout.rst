@@ -22,15 +22,32 @@ align       ``rsl_pnr_align``        SYSREF capture, alignment FSM with its time
                                      skew monitor
 stats       ``rsl_pnr_stats``        statistics engine of one group, two lanes per
                                      channel
-qual        ``rsl_qualifier``        qualifier of one group
-seq         ``rsl_pnr_seq``          sequencer with its update datapath, trim
-                                     controller of one group
+qual        ``rsl_pnr_qual``         qualifier of one group, without the adder and
+                                     multiplier it uses
+seq         ``rsl_pnr_seq``          sequencer with its update datapath and the
+                                     shared adder and multiplier, trim controller
+                                     of one group
 =========== ======================== ================================================
 
 The channel wrapper builds one ingress with ``NUM_CH`` set to 1, which only
 changes the width of the status vectors it writes. Its framer has no partner
-beat, because the small build has no pair mode. The qualifier has flat ports
-of its own and is laid out without a wrapper.
+beat, because the small build has no pair mode.
+
+The qualifier and the update share one 84-bit adder and one 20 x 27
+multiplier per group, which sit in the sequencer. They are laid out with the
+seq unit, so the qual unit holds the qualifier's control, its set totals and
+its tests, and nothing of the arithmetic. Both wrappers bring the qualifier's
+side of the shared arithmetic (``rsl_cal_arith_if``) out as flat ports at the
+interface's full widths: the operands leave the qual unit and enter the seq
+unit, and the result and product go the other way. Tying these ports off
+instead would let synthesis remove the qualifier's operand logic and fold
+away its use of the results. The qual unit has 581 port bits, 435 of them
+for the arithmetic, and it still runs at 45% utilization. The alignment unit
+needed 25% for about 450 ports, so the qual unit may need a lower figure too.
+The flow's ``synth`` target, run with the arguments that ``make pnr`` passes,
+maps the qual unit to 9,462 cells (1,099 um^2) and the seq unit to 34,787
+cells (4,401 um^2). The qual and seq rows under Results come from layouts
+made before the arithmetic moved, and neither unit has been laid out since.
 
 One group's statistics engine maps to about 58,000 cells at four lanes per
 channel, more than routes here in an hour, so it is laid out at two lanes per
