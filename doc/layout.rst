@@ -49,6 +49,15 @@ maps the qual unit to 9,462 cells (1,099 um^2) and the seq unit to 34,787
 cells (4,401 um^2). The qual and seq rows under Results come from layouts
 made before the arithmetic moved, and neither unit has been laid out since.
 
+The stats wrapper brings out the drift test flags (``drift_busy`` and
+``drift``) that the qualifier reads, and the align wrapper brings out the
+early frame boundary (``frame_boundary_ahead``) that the trim controller
+reads. Without these ports synthesis removes the logic behind them. The
+flow's ``synth`` target maps the stats unit to 52,017 cells (6,437 um^2) with
+the drift flags brought out and to 44,601 cells (5,528 um^2) without them, so
+the stats row under Results, from the sources before the drift test, does not
+contain the drift unit. The stats unit has not been laid out with it.
+
 One group's statistics engine maps to about 58,000 cells at four lanes per
 channel, more than routes here in an hour, so it is laid out at two lanes per
 channel. Note that this halves the fanout of the window settings, which are
