@@ -34,7 +34,7 @@ changes the width of the status vectors it writes. Its framer has no partner
 beat, because the small build has no pair mode.
 
 The qualifier and the update share one 84-bit adder and one 20 x 27
-multiplier per group, which sit in the sequencer. They are laid out with the
+multiplier per group, which sit in the sequencer. Both are laid out with the
 seq unit, so the qual unit holds the qualifier's control, its set totals and
 its tests, and nothing of the arithmetic. Both wrappers bring the qualifier's
 side of the shared arithmetic (``rsl_cal_arith_if``) out as flat ports at the
@@ -43,10 +43,10 @@ unit, and the result and product go the other way. Tying these ports off
 instead would let synthesis remove the qualifier's operand logic and fold
 away its use of the results. The qual unit has 581 port bits, 435 of them
 for the arithmetic, and it still runs at 45% utilization. The alignment unit
-needed 25% for about 450 ports, so the qual unit may need a lower figure too.
+needed 25% for about 430 ports, so the qual unit may need a lower figure too.
 The flow's ``synth`` target, run with the arguments that ``make pnr`` passes,
-maps the qual unit to 9,462 cells (1,099 um^2) and the seq unit to 34,787
-cells (4,401 um^2). The qual and seq rows under Results come from layouts
+maps the qual unit to 9,462 cells (1,099 um^2) and the seq unit, at two lanes
+per channel, to 34,787 cells (4,401 um^2). The qual and seq rows under Results come from layouts
 made before the arithmetic moved, and neither unit has been laid out since.
 
 The stats wrapper brings out the drift test flags (``drift_busy`` and
