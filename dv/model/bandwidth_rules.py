@@ -133,27 +133,6 @@ class RuleRun(bandwidth_study.BandwidthRun):
         self.cycle += count + bandwidth_study.cal_study.STATS_LATENCY + bandwidth_study.cal_study.UPDATE_LATENCY
         self.total_windows += 1
 
-    def step_taps(self, channel, values):
-        """One sign-sign step of every s_k, up while its value is above the set mean."""
-        loop = self.study.loop
-        n = self.lanes
-        step = loop.gears[self.gear[channel]]
-        signs = np.array([cal_model.sign(n * value - sum(values)) for value in values]) * loop.direction
-        taps = self.taps[channel] + step * signs
-        common = int(taps.sum())
-        if abs(common) >= n * step:
-            taps -= step * cal_model.sign(common)
-        self.taps[channel] = np.clip(taps, -loop.clamp, loop.clamp)
-
-        # Gear shift on settle events
-        last = self.last_sign[channel]
-        settled = (signs == 0) | ((last != 0) & (signs != last))
-        self.settles[channel] += settled
-        self.last_sign[channel] = np.where(signs != 0, signs, last)
-        if self.gear[channel] < len(loop.gears) - 1 and self.settles[channel].min() >= loop.shift:
-            self.gear[channel] += 1
-            self.settles[channel][:] = 0
-
 
 # Front-end shape for the estimate
 NOMINAL_BANDWIDTH = bandwidth.TARGET_CORNER[0]  # multiple of fs

@@ -107,15 +107,20 @@ class BandwidthRun(cal_study.LoopRun):
         self.total_windows += 1
 
     def update_taps(self, channel, stats):
-        loop = self.study.loop
         n = self.lanes
-        step = loop.gears[self.gear[channel]]
         shift = max(sum(stats.square).bit_length() - 16, 0)
         p = sum(stats.square) >> shift
         c = sum(stats.product) >> shift
         spacing = [2 * p * stats.product[j] - c * (stats.square[j] + stats.square[(j + 2) % n]) for j in range(n)]
         tilt = [spacing[(k - 2) % n] + spacing[k] for k in range(n)]
-        signs = np.array([cal_model.sign(n * t - sum(tilt)) for t in tilt]) * loop.direction
+        self.step_taps(channel, tilt)
+
+    def step_taps(self, channel, values):
+        """One sign-sign step of every s_k, up while its value is above the set mean."""
+        loop = self.study.loop
+        n = self.lanes
+        step = loop.gears[self.gear[channel]]
+        signs = np.array([cal_model.sign(n * value - sum(values)) for value in values]) * loop.direction
         taps = self.taps[channel] + step * signs
         common = int(taps.sum())
         if abs(common) >= n * step:
