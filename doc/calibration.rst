@@ -438,7 +438,7 @@ Drift
    The drift test runs in the statistics engine (``rsl_stats_drift``) as
    soon as the results of a squares window are in, over one set and then
    the other, in two passes that read one sub-ADC per cycle. It takes
-   2 Lr + 26 cycles per set, and the qualifier takes its flag when it has
+   2 Lr + 28 cycles per set, and the qualifier takes its flag when it has
    finished that set's band test, which it reaches later (8 Lr + 49
    cycles after its start). The timing of the window is therefore
    unchanged. The drift unit always finishes the test of a window whose
@@ -448,9 +448,9 @@ Drift
    drift unit runs, because the test reads the lane accumulators that the
    next window clears. That only delays a window requested at once after a
    dropped squares window (for example HOLD set in the squares window's
-   last cycle and cleared two cycles later), by at most 4 Lr + 52 cycles.
+   last cycle and cleared two cycles later), by at most 4 Lr + 56 cycles.
    The drift unit's registers are enabled only while it is busy, at most
-   4 Lr + 52 cycles per squares window, and these cycles lie within the
+   4 Lr + 56 cycles per squares window, and these cycles lie within the
    processing of the window, while the qualifier also works.
    ``test_cal_track.test_track_power`` counts them with the other enables.
    No register field is added, because the threshold is fixed like that of

@@ -670,7 +670,7 @@ the reference model, and the tests that need the RTL are not written yet.
        started), no test holds the group during the drift pass
    * - R7-4
      - The enable bound of TRACK did not count the drift unit, which is
-       busy for up to 4 Lr + 52 cycles after the results of a squares
+       busy for up to 4 Lr + 56 cycles after the results of a squares
        window are in.
      - low
      - The specification gives those cycles and places them within the

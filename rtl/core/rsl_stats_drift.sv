@@ -46,7 +46,7 @@ module rsl_stats_drift #(
   localparam int unsigned DRIFT_FLOOR_LOG2 = 18;
 
   // Cycles from the last read until the pass totals are exact
-  localparam int unsigned PASS_TAIL = 9;
+  localparam int unsigned PASS_TAIL = 10;
 
   typedef enum logic [2:0] {
     PH_IDLE,
@@ -91,7 +91,7 @@ module rsl_stats_drift #(
   localparam int unsigned UPPER_W = MOMENT_W - HALF_W;
 
   logic [SUBADC_W-1:0] read_index;
-  logic [3:0] valid_q;
+  logic [4:0] valid_q;
   logic signed [MOMENT_W-1:0] shifted_q, sum_q, ramp_q, moment_q;
   logic [MOMENT_W-1:0] term_a, term_b, term_c, save_q, carry_q;
   logic [HALF_W:0] low_q;
@@ -104,7 +104,7 @@ module rsl_stats_drift #(
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:0], pass_read};
+      valid_q <= {valid_q[3:0], pass_read};
     end
   end
 
@@ -183,14 +183,35 @@ module rsl_stats_drift #(
 
   // Second pass, E / 2 as the sum of the positive deviations. The deviations of a
   // set sum to zero, so their positive part is half their absolute sum.
+  // The subtraction is split in two halves with a registered carry, like M_k,
+  // and takes the complement of the mean with a carry in of one. The mean does
+  // not change during the pass.
+  localparam int unsigned DEVIATION_HALF_W = DEVIATION_W / 2;
+  localparam int unsigned DEVIATION_UPPER_W = DEVIATION_W - DEVIATION_HALF_W;
+
   logic signed [DEVIATION_W-1:0] deviation_q;
+  logic [DEVIATION_W-1:0] scaled, mean_complement;
+  logic [DEVIATION_HALF_W:0] deviation_low_q;
+  logic [DEVIATION_UPPER_W-1:0] scaled_upper_q;
   logic spread_valid_q;
   logic spread_enable;
   logic [SPREAD_W-1:0] spread_total;
 
+  assign scaled = DEVIATION_W'(moment_q) <<< set_bits;
+  assign mean_complement = ~DEVIATION_W'($signed(mean_total));
+
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      deviation_q <= (DEVIATION_W'(moment_q) <<< set_bits) - DEVIATION_W'($signed(mean_total));
+      deviation_low_q <= {1'b0, scaled[DEVIATION_HALF_W-1:0]} +
+          {1'b0, mean_complement[DEVIATION_HALF_W-1:0]} + (DEVIATION_HALF_W + 1)'(1);
+      scaled_upper_q <= scaled[DEVIATION_W-1:DEVIATION_HALF_W];
+    end
+    if (valid_q[4]) begin
+      deviation_q <= {
+        scaled_upper_q + mean_complement[DEVIATION_W-1:DEVIATION_HALF_W] +
+            DEVIATION_UPPER_W'(deviation_low_q[DEVIATION_HALF_W]),
+        deviation_low_q[DEVIATION_HALF_W-1:0]
+      };
     end
   end
 
@@ -198,7 +219,7 @@ module rsl_stats_drift #(
     if (!rst_n) begin
       spread_valid_q <= 1'b0;
     end else begin
-      spread_valid_q <= valid_q[3] && phase_q == PH_SPREAD;
+      spread_valid_q <= valid_q[4] && phase_q == PH_SPREAD;
     end
   end
 
