@@ -106,25 +106,25 @@ Results
 
 The figures below come from one run of ``bash .ci/run`` on a fresh clone,
 with an empty HOME, at seed 1: ``make test COVERAGE=1`` on both builds and
-then ``make coverage RERUN=0``. All 544 tests passed and 24 were skipped by
-their modules (tests of the other build, and the ``RSL_LONG=1`` runs). The
-small build merged 77 runs and the large build 82. Paths are relative to
-``rtl/``.
+then ``make coverage RERUN=0``. All 724 tests passed, 2 listed known issues
+failed as listed, and 24 were skipped by their modules (tests of the other
+build, and the ``RSL_LONG=1`` runs). The small build merged 83 runs and the
+large build 88. Paths are relative to ``rtl/``.
 
 ==================================  ============  ======  ============  ======  ============  ======  ============  ======
 file                                small lines   %       branches      %       large lines   %       branches      %
 ==================================  ============  ======  ============  ======  ============  ======  ============  ======
-``core/rsl_align_fsm.sv``           53/53         100.0   110/112       98.2    53/53         100.0   106/112       94.6
+``core/rsl_align_fsm.sv``           55/55         100.0   112/114       98.2    55/55         100.0   112/114       98.2
 ``core/rsl_align_setup.sv``         11/11         100.0   30/30         100.0   11/11         100.0   30/30         100.0
 ``core/rsl_apb_config.sv``          21/21         100.0   34/34         100.0   21/21         100.0   34/34         100.0
 ``core/rsl_apb_regs.sv``            49/49         100.0   36/36         100.0   49/49         100.0   36/36         100.0
 ``core/rsl_cal_apply.sv``           21/24         87.5    60/64         93.8    21/24         87.5    60/64         93.8
 ``core/rsl_cal_gears.sv``           8/8           100.0   18/18         100.0   8/8           100.0   17/18         94.4
 ``core/rsl_cal_mult.sv``            3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
-``core/rsl_cal_sequencer.sv``       34/34         100.0   100/104       96.2    34/34         100.0   101/104       97.1
-``core/rsl_cal_skew.sv``            16/16         100.0   62/62         100.0   16/16         100.0   62/62         100.0
-``core/rsl_cal_stop.sv``            36/36         100.0   34/34         100.0   36/36         100.0   34/34         100.0
-``core/rsl_cal_update.sv``          46/47         97.9    70/70         100.0   46/47         97.9    70/70         100.0
+``core/rsl_cal_sequencer.sv``       35/35         100.0   121/126       96.0    35/35         100.0   123/126       97.6
+``core/rsl_cal_skew.sv``            17/17         100.0   62/62         100.0   17/17         100.0   62/62         100.0
+``core/rsl_cal_stop.sv``            37/37         100.0   34/34         100.0   37/37         100.0   34/34         100.0
+``core/rsl_cal_update.sv``          49/50         98.0    68/68         100.0   49/50         98.0    68/68         100.0
 ``core/rsl_cal_wide.sv``            12/12         100.0   18/18         100.0   12/12         100.0   18/18         100.0
 ``core/rsl_corr_lane.sv``           10/10         100.0   10/10         100.0   10/10         100.0   10/10         100.0
 ``core/rsl_correction.sv``          8/8           100.0   14/14         100.0   8/8           100.0   14/14         100.0
@@ -133,29 +133,31 @@ file                                small lines   %       branches      %       
 ``core/rsl_ingress_rd.sv``          32/33         97.0    51/52         98.1    32/33         97.0    51/52         98.1
 ``core/rsl_ingress_wr.sv``          27/27         100.0   46/46         100.0   27/27         100.0   46/46         100.0
 ``core/rsl_irq_reg.sv``             3/3           100.0   6/6           100.0   3/3           100.0   6/6           100.0
-``core/rsl_qualifier.sv``           47/47         100.0   100/100       100.0   47/47         100.0   100/100       100.0
+``core/rsl_qualifier.sv``           49/50         98.0    105/106       99.1    49/50         98.0    105/106       99.1
 ``core/rsl_reg_counter.sv``         3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
 ``core/rsl_skew_monitor.sv``        8/8           100.0   23/24         95.8    8/8           100.0   23/24         95.8
 ``core/rsl_stats_acc.sv``           4/4           100.0   10/10         100.0   4/4           100.0   10/10         100.0
+``core/rsl_stats_drift.sv``         18/20         90.0    52/52         100.0   18/20         90.0    52/52         100.0
 ``core/rsl_stats_engine.sv``        27/28         96.4    39/40         97.5    27/28         96.4    40/40         100.0
 ``core/rsl_stats_lane.sv``          11/11         100.0   40/40         100.0   11/11         100.0   40/40         100.0
-``core/rsl_stats_window.sv``        15/16         93.8    24/24         100.0   15/16         93.8    24/24         100.0
+``core/rsl_stats_ramp.sv``          4/4           100.0   12/12         100.0   4/4           100.0   12/12         100.0
+``core/rsl_stats_window.sv``        17/18         94.4    26/26         100.0   17/18         94.4    26/26         100.0
 ``core/rsl_sysref_capture.sv``      19/19         100.0   22/22         100.0   19/19         100.0   22/22         100.0
 ``core/rsl_taper_rom.sv``           514/514       100.0   2/2           100.0   514/514       100.0   2/2           100.0
 ``core/rsl_timebase.sv``            22/22         100.0   6/6           100.0   22/22         100.0   6/6           100.0
 ``core/rsl_top.sv``                 1/1           100.0   8/8           100.0   1/1           100.0   8/8           100.0
-``core/rsl_trim_ctrl.sv``           44/44         100.0   49/50         98.0    44/44         100.0   49/50         98.0
+``core/rsl_trim_ctrl.sv``           49/49         100.0   45/46         97.8    49/49         100.0   45/46         97.8
 ``lib/rsl_dc_ram.sv``               1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
 ``lib/rsl_mult.sv``                 2/2           100.0   4/4           100.0   2/2           100.0   4/4           100.0
 ``lib/rsl_sync.sv``                 1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
-total                               1113/1120     99.4    1042/1056     98.7    1114/1121     99.4    1051/1068     98.4
+total                               1152/1162     99.1    1130/1146     98.6    1153/1163     99.1    1144/1158     98.8
 ==================================  ============  ======  ============  ======  ============  ======  ============  ======
 
-Both builds meet the line and branch goal, with 99.4% and 98.7% on the small
-build and 99.4% and 98.4% on the large build. Note that the generated taper
-table holds about half of the line points. The small build hits all 91 of
+Both builds meet the line and branch goal, with 99.1% and 98.6% on the small
+build and 99.1% and 98.8% on the large build. Note that the generated taper
+table holds about half of the line points. The small build hits all 95 of
 its cover points, with the pair-mode points excluded, and the large build
-all 109 of its own. The small build's pair-mode branch of the sequencer is
+all 113 of its own. The small build's pair-mode branch of the sequencer is
 now reached by the sequencer unit test
 (``test_cal_sequencer.pair_change_during_update``), whose bench drives the
 pair mode on four lanes.
@@ -173,30 +175,39 @@ that would reach each. Line numbers are those of that run.
    * - where
      - what is not reached
      - test that would reach it
-   * - ``rsl_cal_sequencer.sv`` 585 to 586 (small build)
+   * - ``rsl_cal_sequencer.sv`` 661 to 662 (small build)
      - A pair-mode change while a window is requested or runs.
      - A pair change in the sequencer unit test timed inside a window
        request.
-   * - ``rsl_cal_update.sv`` 453 to 455
+   * - ``rsl_cal_update.sv`` 457 to 459
      - An update round for the skew quantity alone.
      - Adjacent window with the offset and gain updates disabled.
-   * - ``rsl_cal_apply.sv`` 277 and 278
-     - An offset move that leaves -512..511.
-     - An offset preset at a limit with the loop pushing past it.
    * - ``rsl_ingress_rd.sv`` 234 to 236
      - The write side stopping while the read side resumes after a flush.
      - Ingress unit test with an ADC reset at the end of a flush.
-   * - ``rsl_stats_window.sv`` 114 to 115
+   * - ``rsl_qualifier.sv`` 158 to 159
+     - The signed top chunk in the function that splits a multiplicand.
+       Every tone test reads that chunk, so this may be a function arm
+       that Verilator does not count, like the ``return`` arms below. We
+       have not checked which.
+     - none named yet
+   * - ``rsl_qualifier.sv`` 534 to 535
+     - The qualifier waiting for the drift unit after a set's band test.
+     - None in normal timing, because the qualifier outlasts the drift
+       test. A qualifier unit bench with a slowed drift flag would reach it.
+   * - ``rsl_stats_drift.sv`` 335 to 336
+     - A drift test with Q of zero (no power) but a nonzero spread.
+     - Statistics unit test with one sub-ADC turning and the others silent.
+   * - ``rsl_stats_window.sv`` 116 to 117
      - A beat missing while a window runs, seen by the window unit itself.
      - Statistics unit test that drops one beat mid-window on that path.
    * - ``rsl_trim_ctrl.sv`` 63 to 64
      - A trim acknowledge timeout of zero.
      - One directed case in the trim unit test.
-   * - ``rsl_align_fsm.sv`` 336, 569 and 640 to 643 (large build)
-     - N = 1 in periodic mode, the state timer at its saturation value, and
-       an ALIGN_STOP in the cycle that copies the settings.
-     - Alignment with ALIGN_CTRL.N = 1, a state held past the timer range,
-       and an ALIGN_STOP timed on the copy.
+   * - ``rsl_align_fsm.sv`` 336 and 578 (large build)
+     - N = 1 in periodic mode and the state timer at its saturation value.
+     - Alignment with ALIGN_CTRL.N = 1 and a state held past the timer
+       range.
 
-The three ``return`` arms in ``rsl_cal_apply.sv`` (88 to 90) are reached but
+The three ``return`` arms in ``rsl_cal_apply.sv`` (89 to 91) are reached but
 not counted by Verilator.

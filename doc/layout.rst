@@ -108,26 +108,33 @@ Results
 -------
 
 These figures come from the runs of this flow on the units above, with
-``syn/pnr_report.py``. The statistics engine and the qualifier were run on
-the release sources. The channel, register block and alignment units were
-run before three small changes: TUSER.ALIGN cleared on disabled channels,
-the SKEW_AVERAGE reset value, and the timebase's announcement of frame
-boundaries a cycle ahead for the trim bus. The sequencer unit is described
-below. Slack is in picoseconds, and a cell count includes tap
-cells and the buffers that layout added but not the fillers. Every unit listed
-has every net routed and no violation left in the router.
+``syn/pnr_report.py``. The channel and register block rows come from the
+present sources of those units. The alignment row comes from the present
+RTL, but its wrapper did not yet bring out the early frame boundary, so
+synthesis removed the few flops of the timebase behind it. The qualifier row
+comes from the sources with the narrowed arithmetic and the drift test, one
+change before the qualifier's adder and multiplier moved into the sequencer,
+so it contains that arithmetic (about 5,800 cells by ``make units``).
+The statistics engine and sequencer rows are older and are described below.
+Slack is in picoseconds, and a cell count includes tap cells and the buffers
+that layout added but not the fillers. Every unit listed has every net routed
+and no violation left in the router.
 
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC setup BC hold  BC hold
                     (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
-channel     20,033  2,540      65.1     0        46.3     0        728.9    0        21.5     0
-regs        11,456  1,371      417.5    0        52.9     0        647.9    0        22.7     0
-align       12,891  1,565      181.2    0        42.0     0        811.3    0        21.0     0
-qual        19,216  2,407      168.6    0        47.8     0        795.7    0        22.7     0
+channel     19,943  2,529      162.5    0        51.7     0        712.3    0        27.5     0
+regs        11,308  1,354      347.8    0        52.2     0        625.8    0        22.5     0
+align       12,538  1,513      332.0    0        59.8     0        854.5    0        28.4     0
+qual        17,257  2,107      214.6    0        51.4     0        813.5    0        25.1     0
 stats       45,290  5,548      9.6      0        85.2     0        659.9    0        38.4     0
 seq         46,135  5,452      65.9     0        89.8     0        565.5    0        42.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+
+The channel, register block and alignment units ran one after the other
+with three cores each, beside other jobs, in about 65, 45 and 35 minutes.
+The qualifier ran with two cores in about 60 minutes.
 
 The qualifier was laid out at production size. The statistics engine is
 laid out at two lanes per channel, and the sequencer with its update datapath
@@ -145,7 +152,7 @@ register. The taper index of the next beat now comes from a flop. The run on tho
 sources, the release sources, met setup after global routing (-68.8 ps
 before the repair, on an accumulator path), and its router cleared every
 violation in four passes (5,875, 829, 11 and then 0 left). Its row above
-comes from that run.
+comes from that run, which has no drift test.
 
 The sequencer unit's first run, at 45% utilization and a placement density
 of 0.60, left about 10,800 router violations after the first pass and was
@@ -155,7 +162,9 @@ second pass. Its row above comes from the sources before the fixes of the
 release code review (rows R6-1 to R6-7 of the design review), which
 changed the sequencer's window control, the skew step limit and the trim
 controller's acknowledge handling by a few dozen flops. The unit was not laid
-out again after them.
+out again after them, nor after the narrowed and shared calibration
+arithmetic, the abort of a dropped window's update and the trim
+controller's watch state.
 
 The worst setup path of the channel runs from the ``frame_len_m1`` port to
 the write side's marker counter in the ADC clock domain, one of the
@@ -225,22 +234,24 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 These runs used Icarus Verilog 13.0 and cocotb 2.1 with seed 1, on a machine
-shared with two layout runs and other jobs. A wall time covers the simulation alone, without
-the Icarus build of 15 to 30 seconds before it.
+shared with other jobs, on the netlist of the present sources less the last
+timing change of the drift unit (its deviation subtraction in two halves),
+which only the calibration uses. A wall time covers the simulation alone,
+without the Icarus build of 15 to 30 seconds before it.
 
 =================================================== ====== ========== =========
 check                                               result simulated  wall time
 =================================================== ====== ========== =========
-reset from X, seven control outputs                 pass   256 cycles 35 s
-``test_datapath.test_ramp``                         pass   10.2 us    384 s
-``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    145 s
-``test_align.test_error_retry_relock``              pass   1.26 us    69 s
-``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    75 s
+reset from X, seven control outputs                 pass   256 cycles
+``test_datapath.test_ramp``                         pass   10.2 us    725 s
+``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    124 s
+``test_align.test_error_retry_relock``              pass   1.26 us    51 s
+``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    61 s
 =================================================== ====== ========== =========
 
-The whole of ``make gate``, with the netlist already built, took 13 minutes
-and at most 1.9 GB of memory. The synthesis before it took 3 minutes 28
-seconds and 0.8 GB. The tests simulate the netlist at 25 to 28 ns of
+An earlier ``make gate`` on the release sources, with the netlist already
+built, took 13 minutes and at most 1.9 GB of memory, and the synthesis before
+it 3 minutes 28 seconds and 0.8 GB. The tests simulate the netlist at 25 to 28 ns of
 simulated time per second, or about 15 core cycles a second, and this rate
 drops when the machine is busy. A test that starts a new simulation spends
 about 17 s loading the netlist before its first cycle.

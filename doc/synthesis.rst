@@ -13,29 +13,32 @@ Results
 
 These figures come from one ``make synth`` run per build of the complete
 design, calibration included. The crossing column is the worst slack over
-every clock domain crossing of the build (see below). The small row was
-measured with the shared calibration arithmetic and the drift test in the
-statistics engine. The large build was last run before the calibration
-arithmetic was cut to the widths of the calibration specification, and its
-row has not been measured again since.
+every clock domain crossing of the build (see below). Both rows were
+measured on the present design, with the calibration arithmetic at the
+widths of the calibration specification and shared between the qualifier
+and the update, and with the drift test in the statistics engine.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      167,786   22,602       -25.7 ps        +656.3 ps       +546.0 ps
-large      553,967   74,624       +101.3 ps       +575.6 ps       +530.8 ps
+small      167,547   22,647       +124.7 ps       +648.4 ps       +530.0 ps
+large      558,344   74,878       +168.8 ps       +625.3 ps       +533.9 ps
 ========== ========= ============ =============== =============== ==============
 
-The small build misses ``clk`` by 25.7 ps. The five worst paths all lie in
-the drift unit of the statistics engine (``u_drift``), from ``ramp_q`` to
-``part_q`` through one adder. That unit came with the drift test and has
-not been changed for timing, and the miss stands until it is. The
-calibration arithmetic meets ``clk``. On the ``make synth-small`` netlist,
-with OpenSTA limited to those flops, the worst path ending in the sequencer
-has +96.6 ps (into the slice products of the shared multiplier), the worst
-ending in the shared adder +345.0 ps, and the worst ending in the qualifier
-+468.7 ps.
+The first run with the drift test missed ``clk`` by 25.7 ps on the small
+build. The five worst paths ran from ``ramp_q`` to ``part_q`` in the drift
+unit, through one 44-bit subtractor that formed M_k. The drift unit now
+compresses the three terms of M_k into a carry-save pair and adds it in two
+22-bit halves with a registered carry. The large build then missed ``clk``
+by 165.9 ps on the drift unit's deviation (Lr M_k - sum M_j, a shift by the
+set size and a 48-bit subtraction), which now also runs in two halves with
+a registered carry. Each pass of the drift test is two cycles longer for
+the two changes. On the
+netlist before that change, with OpenSTA limited to those flops, the worst
+path ending in the sequencer had +96.6 ps (into the slice products of the
+shared multiplier), the worst ending in the shared adder +345.0 ps, and the
+worst ending in the qualifier +468.7 ps.
 
 Before the first multiplicand of each statistics lane was registered, the
 large build missed clk by 2.2 ps on that operand path. The taper table's

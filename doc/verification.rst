@@ -508,25 +508,21 @@ The last check ran every row once with its named test. No mutant survived
 and none is waived.
 
 ==================================================  ===========
-measurement (``make mutants-ci MUTANT_JOBS=4``)     result
+measurement (``make mutants-ci`` in ``.ci/run``)    result
 ==================================================  ===========
-rows killed by their named test                     30 of 30
-longest named test on its mutant                    1.4 s
-longest row (copy, model build and test)            84 s
-wall time                                           420 s
+rows killed by their named test                     32 of 32
+longest named test on its mutant                    1.0 s
+longest row (copy, model build and test)            25 s
+wall time, four rows at a time                      162 s
 ==================================================  ===========
 
-The machine had eight cores and was shared with other jobs, at a load average
-between 13 and 19. Nearly all of the time goes into the model builds.
+The machine had eight cores, and two syntheses ran beside the CI run. Nearly
+all of the time goes into the model builds. An earlier check of the first 30
+rows, with seven other jobs on the machine (load average 13 to 19), took
+420 s and at most 84 s a row.
 
 Open items
 ----------
-
-On the small build every cover point is hit. On the large build the 16 cover
-points of the qualifier (``cg_freeze``, the freeze bins of ``cg_irq`` and the
-two tone cover points) are not hit, because the qualifier's top-level tests
-run on the small build only, so ``make coverage`` fails there until a
-large-build qualifier test is added.
 
 An earlier form of the trim proof let a late acknowledge rise at any time
 after its load and failed at step 25: the acknowledge of a timed-out load

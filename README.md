@@ -25,15 +25,19 @@ loops through the correction coefficients and the analog delay trims.
 
 ## Release
 
-This is release 1.0. Every feature of the requirements is in both builds
-(pair mode in the large build only), and the three requirement targets are met
-in simulation. Both full-size builds meet 575 MHz before placement, and every
-unit of the small build, laid out one by one at the sizes given below, meets
-setup and hold at both corners with every net routed and no DRC violation.
-The statistics engine and qualifier were laid out from the release sources,
-the other four units from sources a few small changes older (see the known
+This is release 1.0 with its follow-up work: the calibration arithmetic at
+the widths its ranges need, one adder and multiplier per group shared by the
+qualifier and the update, a drift test for weak tones near even multiples of
+fs/(2M), and the fixes listed in the design review table. Every feature of the
+first release is in both builds (pair mode in the large build only), and the
+three requirement targets are met in simulation. Both full-size builds meet
+575 MHz before placement. The channel, register block and alignment units
+were laid out from the present sources and meet setup and hold at both
+corners with every net routed and no DRC violation. The statistics engine,
+qualifier and sequencer units changed after their last layout (see the known
 issues). Each figure below names the make target that measured it, and the
-known issues at the end list what was not run.
+known issues at the end list what was not run. The bandwidth-mismatch
+corrector of the later work is not built yet.
 
 ## Builds
 
@@ -101,12 +105,15 @@ Everything below is in both builds unless marked, and is exercised by
   per group, Blackman-Harris tapered windows of 2^10 to 2^20 samples, only
   the running channels taking part), qualifier (overload, mean-removed low
   power, tone near k fs/(2M), a band test for weak tones at odd
-  multiples and a drift test for weak tones near even ones), sign-sign LMS sequencer with gears, a gear-3 trim stop,
+  multiples and a drift test for weak tones near even ones), sign-sign LMS
+  sequencer with gears, a gear-3 trim stop, one wide adder and multiplier
+  per group shared by the qualifier and the update,
   re-centering that yields at a trim limit, per-channel ACQUIRE and TRACK
   states and duty-cycled TRACK, and the trim controller with step limit,
   clamp and the four-phase trim bus driven from flops, with acknowledge
   timeouts, a watch for late acknowledges and a stuck acknowledge blocking
-  only its own channel.
+  only its own channel. A dropped window stops its update at once, so no
+  loop state moves after ENABLE falls.
 
 ## Measured results
 
@@ -121,19 +128,23 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | worst spur with clipping during acquisition, small build | -75 dBc | -87.6 dBc | `make test` (`test_cal_spurs.test_spur_clipping`) |
 | calibration bit-exact against the reference model, small build | exact | 128 windows replayed, every register read equal | `make test` (`test_cal_spurs.test_loop_bit_exact`) |
 | spur just outside an exclusion band, k = 1 / 2 / 3, small build | -75 dBc | -89.7 / -85.6 / -90.5 dBc | `make test` (`test_cal_bands.test_band_edge_spurs`) |
+| weak second tone 30 or 50 dB down, 0.5 to 2 bins off fs/M or fs/2, F = 1024 and 8192, arriving in ACQUIRE or TRACK, both builds | images at -75 dBc or lower, or updates frozen | eight runs pass: frozen within 2 windows of the tone, released within 4 after it goes; on the multiple -83 to -92 dBc | `make test` (`test_cal_even.test_even_tone`); all 128 cases pass with `RSL_LONG=1` |
+| the same cases on the reference model, 24 phases each near fs/2 | as above | 30 dB: none missed; 50 dB: 11 of 24 missed near fs/2, best -66.3 dBc (see the known issues) | `make test` (`test_cal_model.test_even_tone_off_the_multiple`) |
+| every calibration value within its width in the width table, model at the extremes of w, Lr, steps and SKEW_AVERAGE | fits | fits, each check shown live one bit narrower | `make test` (`test_cal_widths`) |
+| ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the later bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
 | qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
 | worst spur, large build without pair mode, 5fs/24 | -75 dBc | -89.1 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
 | worst spur at window 128 and over 16 TRACK windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -84.4 / -81.3 dBc at window 128 (0.02 fs: over windows 128 to 143 in ACQUIRE), -84.4 / -84.4 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
 | worst merged spur in pair mode, tone 0.02 / 5/24 / 0.48 of 9.2 GS/s, large build | -75 dBc | -90.1 / -88.0 / -83.4 dBc | `make test` (`test_pair_cal.test_pair_spur_target`) |
 | reference model, 36 seeds per tone: small 0.02 to 0.48 fs, large 0.02 to 0.48 fs, pair mode 0.02 to 0.48 of 9.2 GS/s | -75 dBc | worst -81.6 / -80.0 / -77.7 dBc, no seed missed | model sweep recorded in the calibration document (Results); `make test` runs twelve seeds of the large build and pair mode (`test_cal_model.test_large_build_spurs_over_seeds`) |
-| tracking: statistics and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.09% | `make test` (`test_cal_track.test_track_power`) |
+| tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.10% | `make test` (`test_cal_track.test_track_power`) |
 | tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -87.7 dBc | `make test` (`test_cal_track.test_track_power`) |
 | enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.4% / 98.7%, large 99.4% / 98.4% | `make coverage` |
-| test-plan cover points | all hit | small 91 of 91, large 109 of 109 | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 30 of 30, none waived | `make mutants-ci` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.1% / 98.6%, large 99.1% / 98.8% | `make coverage` |
+| test-plan cover points | all hit | small 95 of 95, large 113 of 113 | `make coverage` |
+| mutants killed | 30 of 30 (at most two waived) | 32 of 32, none waived, each by the one test its row names | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
 | divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
@@ -141,15 +152,15 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +142.2 / +101.3 ps | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +631.5 / +575.6 ps, crossings +513.1 / +530.8 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +65.1 / +417.5 / +181.2 / +168.6 / +9.6 / +65.9 ps, worst hold +21.0 ps, 0 DRC, 0 unrouted (four units from slightly older sources, see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +124.7 / +168.8 ps | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +648.4 / +625.3 ps, crossings +530.0 / +533.9 ps | `make synth` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +162.5 / +347.8 / +332.0 / +214.6 / +9.6 / +65.9 ps, worst hold +22.5 ps, 0 DRC, 0 unrouted (the last three units from older sources, see the known issues) | `make pnr` |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (sources before the drift unit's last timing change) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 28 minutes (1,681 s): suite with coverage 16 min, formal 18 min beside it (the trim proof alone 1,074 s), mutants 10 min. Layout and synthesis runs shared the machine throughout | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 23 minutes (1,353 s): suite with coverage 18 min (724 pass, 2 known, 24 skipped), formal 20 min beside it (the trim proof alone 1,191 s), mutants 162 s. Two syntheses shared the machine | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
@@ -164,61 +175,77 @@ The test plan and its cover points are in `doc/verification.rst`.
 Open items, each with its reason. Tests that fail and may land are listed in
 `dv/known_issues.txt`.
 
-- Four unit layouts predate small RTL changes and were not run again. The
-  sequencer unit was laid out before the release review's fixes to the
-  sequencer, the skew step limit and the trim controller (a few dozen
-  flops). The channel, register block and alignment units were laid out
-  before TUSER.ALIGN was cleared on disabled channels, the SKEW_AVERAGE
-  reset value changed and the timebase began announcing frame boundaries a
-  cycle ahead for the trim bus. `make synth` on the release sources meets
-  every clock with the margins above.
-- When ENABLE falls while a set's update is running, the update still
-  finishes, and the gear logic can shift a gear then. The CAL_STATUS gear
-  fields can therefore change in IDLE for up to about 500 cycles after
-  ENABLE falls. The window itself is dropped with no offer, trim move or
-  count, as specified. This was found by reading the RTL and has not been
-  shown in simulation.
-- The interface specification leaves five outcomes open that the
-  top-level collision tests accept within a range: the alignment's outcome
-  when an enabled channel's ADC reset comes after the divider-reset request
-  (the RTL enters ERROR with cause START_LATE), the cycle in which
-  TUSER.ALIGN clears after ALIGN_START from LOCKED, the exact rise of a
-  request delayed by a high acknowledge, the cycle of the second
-  CAL_IRQ_TRIM_TIMEOUT, and the cycle in which a window's events fire.
-- Gate level covers one chip of the small build, without delays and on few
-  seeds. Of the alignment's error paths only an acknowledge timeout with its
-  retry, and a missing and a late SYSREF edge after lock, run there. The
-  large build's netlist, several netlists aligning to one SYSREF, the search
-  timeout, configuration and occupancy errors, relock after a lock loss and
-  ADC reset hold have not been simulated at gate level.
+- The bandwidth-mismatch corrector, the first of the later features, is not
+  built. Its planned statistic fails in the reference model: the sign of the
+  tap's effect on the lag-2 statistic depends on the input spectrum and is
+  reversed on the target input, so a prototype loop ran the taps to their
+  clamp (-48.4 dBc against -68.7 dBc with no tap). No blind statistic tried
+  so far meets the target on every input (best -76.9 dBc on the alternating
+  pattern and -72.7 dBc on a random one). The calibration document
+  (Bandwidth mismatch) records the study.
+- The statistics engine, qualifier and sequencer units have not been laid
+  out on the present sources. The statistics engine gained the drift test,
+  and the calibration arithmetic moved from the qualifier into the sequencer
+  unit after their last layouts. The qualifier's latest layout (met at both
+  corners) still contained that arithmetic. The alignment unit's
+  layout wrapper left the early frame boundary unconnected until after its
+  last layout, so that run did not contain the logic behind it (a few flops
+  of the timebase).
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
-  -46.1 to -66.3 dBc in 11 of 24 cases 0.5 to 2 bins off fs/2). A tone
-  exactly on an even multiple is taken as an offset pattern and removed.
+  -46.1 to -66.3 dBc in 11 of 24 cases 0.5 to 2 bins off fs/2, listed in
+  `dv/known_issues.txt`). A second statistic (a parabola under the taper)
+  was tried in the model and either missed the 0.5-bin cases or froze lone
+  tones at -25 dBFS. A tone exactly on an even multiple is taken as an
+  offset pattern and removed, which takes up to 150 windows (small) or 350
+  (large) in TRACK.
 - The drift test is judged only above a fixed power floor (a lone tone at
   about -29 dBFS), because below it the noise hides a turning tone 50 dB
   down. A weak tone near an even multiple under a quieter carrier is not
   caught, and just above the floor a lone tone still fails the test in a
-  few windows (one in 20 at -28 dBFS in the model).
+  few windows (one in 20 at -28 dBFS in the model). No top-level test holds
+  the group in HOLD while the drift unit runs.
 - A broadband input fails the band test in nearly every squares window up
-  to w = 16 and in some at w = 18 (model), so gains and trims hold at the
-  default w = 10. One window cannot tell a broadband floor from a tone 51 dB
-  down.
+  to w = 16 and in some at w = 18, and the drift test up to w = 16 (model),
+  so gains and trims hold at the default w = 10. One window cannot tell a
+  broadband floor from a tone 51 dB down.
+- The qualifier and the sequencer with update are 21.6% (small) and 18.6%
+  (large) smaller than with the 96-bit arithmetic, not a third. The skew
+  sums, spacings and band test need 74 to 84 bits by the width table, and
+  the rest of the two units is control and loop state that widths do not
+  touch (synthesis document, Area by unit). Several rows of the width table
+  are a few bits wider than the tightest bound (for example X at 74 bits
+  where 58 suffice while c is not held), and the drift test's own widths
+  are in the calibration document's Drift section, not in the table. The
+  skew term c is asserted at 18 bits in `test_cal_widths` only, because two
+  unit tests feed the model made-up windows where c is larger.
 - The long pair-mode run that shows the 25-bit index at P = 2^24
   (`RSL_LONG=1`, `test_pair_mode.test_pair_index_25_bits`) has not passed.
-  Its one complete run reached its final sampling step after 3.1 million
-  cycles and 1 h 56 min on a busy machine, then failed in the testbench
-  itself, which waited for the sampling cycle twice. That error is fixed but the run has not been repeated.
-  The formal proof of the merge covers every legal P.
-- The coefficient-offer select in `rsl_top` is checked by assertions in
-  simulation only, not in a proof, and the proof of the sequencer's offers
-  cuts the update datapath and frees the settle counter.
+  Its latest run reached 2.62 million of about 3.1 million cycles in 2 hours
+  on a busy machine and was stopped by the module's own 2-hour limit. An
+  explicit `--timeout` of `dv/run.py` now replaces that limit. The formal
+  proof of the merge covers every legal P.
+- The window-count collision test (`test_collisions.test_cal_w1c_meets_window`)
+  takes the count cycle from the `irq` rise of a first run, because the
+  specification states that cycle against the ports, not against the
+  window's last sample.
+- Gate level covers one chip of the small build, without delays and on few
+  seeds, on the sources before the last timing change of the drift unit. Of
+  the alignment's
+  error paths only an acknowledge timeout with its retry, and a missing and a
+  late SYSREF edge after lock, run there. The large build's netlist, several
+  netlists aligning to one SYSREF, the search timeout, configuration and
+  occupancy errors, relock after a lock loss and ADC reset hold have not
+  been simulated at gate level.
+- The coefficient-offer select in `rsl_top` and the one-user rule of the
+  shared calibration arithmetic are checked by assertions in simulation
+  only, not in a proof, and the proof of the sequencer's offers cuts the
+  update datapath and frees the settle counter.
 - The elastic buffer proof is bounded (depth 32 with resets, 52 without);
   unbounded induction did not converge.
-- Calibration is 71% of the area of the small build and 73% of the large.
-  The update unit's 96-bit sums and the qualifier's wide adder and multiplier
-  look larger than a once-per-window job needs, and have not been reduced.
 - `make units` uses the experimental `--keep-hierarchy` option of
   `read_slang`, and its total area is 1.6% (small) and 0.8% (large) above the
   flat netlist.
+- `make lint` and `make elab` read `rsl_top` only, not the layout wrappers in
+  `syn/pnr`.
