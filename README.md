@@ -32,8 +32,9 @@ fs/(2M), and the fixes listed in the design review table. Every feature of the
 first release is in both builds (pair mode in the large build only), and the
 three requirement targets are met in simulation. Both full-size builds meet
 575 MHz before placement. The channel, register block and alignment units
-were laid out from the present sources and meet setup and hold at both
-corners with every net routed and no DRC violation. The statistics engine,
+were laid out from the present RTL (the alignment unit less the few timebase
+flops that its wrapper then left unconnected) and meet setup and hold at
+both corners with every net routed and no DRC violation. The statistics engine,
 qualifier and sequencer units changed after their last layout (see the known
 issues). Each figure below names the make target that measured it, and the
 known issues at the end list what was not run. The bandwidth-mismatch
