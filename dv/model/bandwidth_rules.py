@@ -94,7 +94,6 @@ class RuleRun(bandwidth_study.BandwidthRun):
         self.directions = []
 
     def lag2_window(self):
-        loop = self.study.loop
         log2n = self.scenario.config.log2n
         count = 1 << log2n
         start = self._next_marker(self.cycle * self.lanes)
@@ -105,15 +104,8 @@ class RuleRun(bandwidth_study.BandwidthRun):
             # One sample ahead of the window for the earlier neighbour, lanes after it for the products
             y, over = self._samples(channel, start - 1, count * self.lanes + self.lanes + 1, self.scenario.amplitude)
             window, flags = y[1:], over[1:]
-            stats = bandwidth.lag2_stats(window, flags, 0, log2n, self.lanes)
-            adjacent = cal_model.window_stats(window, flags, 0, log2n, self.lanes, cal_model.ADJACENT)
-            rho1 = sum(adjacent.product) / sum(adjacent.square)
-            rho2 = sum(stats.product) / sum(stats.square)
-            spread = rho2 - 2 * rho1**2 + 1
-            self.spreads.append(spread)
-            if ref.verdict != 0 or ref.window_reasons or sum(stats.ovr) > self.scenario.config.qual_ovr:
-                continue
-            if spread <= loop.spread_threshold:
+            stats, rho1, rho2 = self.gated_stats(ref, window, flags)
+            if stats is None:
                 continue
             if self.rule == "regressor":
                 self.step_taps(channel, [-value for value in regressor_stats(y, log2n, self.lanes)])

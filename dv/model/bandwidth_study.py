@@ -84,7 +84,6 @@ class BandwidthRun(cal_study.LoopRun):
         return y[1:-1], over[1:-1]
 
     def lag2_window(self):
-        loop = self.study.loop
         log2n = self.scenario.config.log2n
         count = 1 << log2n
         start = self._next_marker(self.cycle * self.lanes)
@@ -92,19 +91,26 @@ class BandwidthRun(cal_study.LoopRun):
             if not self.seq.running[channel]:
                 continue
             y, over = self._samples(channel, start, count * self.lanes + self.lanes, self.scenario.amplitude)
-            stats = bandwidth.lag2_stats(y, over, 0, log2n, self.lanes)
-            adjacent = cal_model.window_stats(y, over, 0, log2n, self.lanes, cal_model.ADJACENT)
-            rho1 = sum(adjacent.product) / sum(adjacent.square)
-            rho2 = sum(stats.product) / sum(stats.square)
-            spread = rho2 - 2 * rho1**2 + 1
-            self.spreads.append(spread)
-            if ref.verdict != 0 or ref.window_reasons or sum(stats.ovr) > self.scenario.config.qual_ovr:
-                continue
-            if spread <= loop.spread_threshold:
-                continue
-            self.update_taps(channel, stats)
+            stats, _, _ = self.gated_stats(ref, y, over)
+            if stats is not None:
+                self.update_taps(channel, stats)
         self.cycle += count + cal_study.STATS_LATENCY + cal_study.UPDATE_LATENCY
         self.total_windows += 1
+
+    def gated_stats(self, ref, y, over):
+        """The lag-2 window's statistics with rho1 and rho2, or None when the verdict or the spread gate stops the update."""
+        log2n = self.scenario.config.log2n
+        stats = bandwidth.lag2_stats(y, over, 0, log2n, self.lanes)
+        adjacent = cal_model.window_stats(y, over, 0, log2n, self.lanes, cal_model.ADJACENT)
+        rho1 = sum(adjacent.product) / sum(adjacent.square)
+        rho2 = sum(stats.product) / sum(stats.square)
+        spread = rho2 - 2 * rho1**2 + 1
+        self.spreads.append(spread)
+        if ref.verdict != 0 or ref.window_reasons or sum(stats.ovr) > self.scenario.config.qual_ovr:
+            return None, rho1, rho2
+        if spread <= self.study.loop.spread_threshold:
+            return None, rho1, rho2
+        return stats, rho1, rho2
 
     def update_taps(self, channel, stats):
         n = self.lanes
