@@ -5,11 +5,15 @@
 module rsl_correction
   import rsl_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = 8
+    parameter int unsigned NUM_LANES = 8,
+    parameter bit          PAIR_EN   = 1'b1,
+    parameter bit          UPPER     = 1'b0
 ) (
     input logic           clk,
     input logic           rst_n,
+    input logic           pair_mode,
           rsl_beat_if.rx  din,
+          rsl_beat_if.rx  partner,
           rsl_beat_if.tx  dout,
           rsl_coef_if.dst coef
 );

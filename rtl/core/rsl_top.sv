@@ -184,11 +184,15 @@ module rsl_top
     );
 
     rsl_correction #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .PAIR_EN(PAIR_EN),
+      .UPPER(1'(c % 2))
     ) u_correction (
       .clk(clk),
       .rst_n(rst_n),
+      .pair_mode(pair_mode[c/2]),
       .din(raw_beat[c].rx),
+      .partner(raw_beat[PARTNER].rx),
       .dout(out_beat[c].tx),
       .coef(coef_bus[c].dst)
     );

@@ -8,10 +8,12 @@ interface rsl_coef_if #(
   logic                                  update;
   logic [NUM_LANES-1:0][OFFSET_W-1:0]    offset;
   logic [NUM_LANES-1:0][GAIN_W-1:0]      gain;
+  logic [NUM_LANES-1:0][TAP_W-1:0]       tap;
 
   // Active set, and a pulse in the cycle the last pending set became active in every lane
   logic [NUM_LANES-1:0][OFFSET_W-1:0]    active_offset;
   logic [NUM_LANES-1:0][GAIN_W-1:0]      active_gain;
+  logic [NUM_LANES-1:0][TAP_W-1:0]       active_tap;
   logic                                  pending;
   logic                                  swapped;
 
@@ -19,8 +21,10 @@ interface rsl_coef_if #(
     output update,
     output offset,
     output gain,
+    output tap,
     input  active_offset,
     input  active_gain,
+    input  active_tap,
     input  pending,
     input  swapped
   );
@@ -29,8 +33,10 @@ interface rsl_coef_if #(
     input  update,
     input  offset,
     input  gain,
+    input  tap,
     output active_offset,
     output active_gain,
+    output active_tap,
     output pending,
     output swapped
   );

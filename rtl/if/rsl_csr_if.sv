@@ -19,6 +19,7 @@ interface rsl_csr_if #(
   skew_cfg_t                                      skew_cfg;
   logic [NUM_CH-1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_offset;
   logic [NUM_CH-1:0][NUM_LANES-1:0][GAIN_W-1:0]   coef_gain;
+  logic [NUM_CH-1:0][NUM_LANES-1:0][TAP_W-1:0]    coef_tap;
   logic [NUM_CH-1:0][NUM_LANES-1:0][TRIM_W-1:0]   trim_code;
   cal_cfg_t [NUM_GROUPS-1:0]                      cal_cfg;
 
@@ -35,6 +36,7 @@ interface rsl_csr_if #(
   skew_stat_t [NUM_CH-1:0]                        skew_stat;
   logic [NUM_CH-1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_active_offset;
   logic [NUM_CH-1:0][NUM_LANES-1:0][GAIN_W-1:0]   coef_active_gain;
+  logic [NUM_CH-1:0][NUM_LANES-1:0][TAP_W-1:0]    coef_active_tap;
   logic [NUM_CH-1:0][NUM_LANES-1:0][TRIM_W-1:0]   trim_active;
   cal_status_t [NUM_GROUPS-1:0]                   cal_status;
 
@@ -57,6 +59,7 @@ interface rsl_csr_if #(
     output skew_cfg,
     output coef_offset,
     output coef_gain,
+    output coef_tap,
     output trim_code,
     output cal_cfg,
     output commit_applied,
@@ -67,6 +70,7 @@ interface rsl_csr_if #(
     input  skew_stat,
     input  coef_active_offset,
     input  coef_active_gain,
+    input  coef_active_tap,
     input  trim_active,
     input  cal_status,
     input  evt_global,
@@ -111,6 +115,7 @@ interface rsl_csr_if #(
     input  commit_applied,
     input  coef_offset,
     input  coef_gain,
+    input  coef_tap,
     output cal_status,
     output evt_cal,
     output evt_cal_window

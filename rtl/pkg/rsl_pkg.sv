@@ -12,6 +12,9 @@ package rsl_pkg;
   localparam int unsigned OFFSET_W = 10;
   localparam int unsigned GAIN_W = 16;
   localparam int unsigned TRIM_W = 8;
+  localparam int unsigned TAP_W = 12;  // s_k, code / 2^18
+  localparam int unsigned TAP_H_W = 14;  // h_k, the tap folded with the gain
+  localparam int unsigned TAP_D_W = 14;  // second difference of raw samples
   localparam logic [GAIN_W-1:0] GAIN_UNITY = 16'd16384;
   localparam logic [TRIM_W-1:0] TRIM_CENTER = 8'd128;
 
@@ -147,7 +150,9 @@ package rsl_pkg;
   localparam logic [15:0] REG_SKEW_STAT_BASE = 16'h00A0;  // + 4*c
   localparam logic [15:0] REG_DROP_COUNT_BASE = 16'h00C0;  // + 4*c
   localparam logic [15:0] REG_COEF_BASE = 16'h0100;  // + 4*(8*c + lane)
+  localparam logic [15:0] REG_TAP_BASE = 16'h0180;  // + 4*(8*c + lane)
   localparam logic [15:0] REG_COEF_ACTIVE_BASE = 16'h0200;  // + 4*(8*c + lane)
+  localparam logic [15:0] REG_TAP_ACTIVE_BASE = 16'h0280;  // + 4*(8*c + lane)
   localparam logic [15:0] REG_TRIM_BASE = 16'h0300;  // + 4*(8*c + lane)
   localparam logic [15:0] REG_TRIM_ACTIVE_BASE = 16'h0380;  // + 4*(8*c + lane)
   localparam logic [15:0] REG_CAL_BASE = 16'h0400;  // + 0x40*g
