@@ -5,6 +5,7 @@ import pytest
 
 from model import analog
 from model import bandwidth as bw
+from model import bandwidth_estimate as be
 from model import bandwidth_rules as br
 from model import bandwidth_study as bs
 from model import cal_model as cm
@@ -522,3 +523,105 @@ def test_no_fixed_mix_of_lag_2_and_lag_4_serves_every_input():
         counts.append(sum(br.images_with_tap(channel, tones, br.weighted_balance(lines, angle)) <= SPUR_TARGET for tones, lines in others))
     print(f"target reached from {passing[0]} to {passing[-1]} degrees, random sets reached {counts}")
     assert max(counts) == 11
+
+
+# Identifiability without a front-end model
+
+def test_image_side_is_not_identifiable():
+    # An alternating gain error on the tone at 0.1 fs, or the same error on the one at 0.4 fs
+    fractions = np.array([0.1, 0.2, 0.4])
+    tones = [(1000.0, f) for f in fractions]
+    pattern = np.array([-1, 1, -1, 1])
+    error = 1e-3
+    responses = {}
+    for name, row in (("low", 0), ("high", 2)):
+        responses[name] = np.ones((len(fractions), LANES))
+        responses[name][row] += error * pattern
+
+    # Every sub-ADC departs from the set mean alike at every lag
+    lags = range(9)
+    departures = {}
+    for name, response in responses.items():
+        table = be.response_products(response, tones, lags)
+        departures[name] = table - table.mean(axis=1, keepdims=True)
+    assert np.abs(departures["low"]).max() > 0.1
+    assert np.allclose(departures["low"], departures["high"], rtol=0, atol=1e-9)
+
+    # Best alternating gain and tap for the images, least squares over the tones
+    basis = np.stack([np.ones(len(fractions)), -2 * (1 - np.cos(2 * np.pi * fractions))], axis=1)
+    taps = {name: np.linalg.lstsq(basis, -(responses[name][:, 1] - 1), rcond=None)[0][1] for name in responses}
+    print(f"best taps {taps}")
+    assert taps["low"] < 0 < taps["high"]
+
+
+# Model rule
+
+def model_case(lanes, fractions, kind, seed):
+    rate = 575e6 * lanes
+    channel = bw.Channel.nominal(lanes, rate)
+    channel.bandwidths = bw.bandwidth_pattern(kind, lanes, rate, bw.TARGET_CORNER, seed)
+    return channel, bw.multi_tone(fractions)
+
+
+@pytest.mark.parametrize("lanes, fractions", [(LANES, bw.MULTI_TONES), (LANES, KEPT), (8, LARGE_TONES)])
+def test_model_terms_against_the_expected_statistics(lanes, fractions):
+    # First-order terms of X_k(m) from the exact spectral means, against central differences
+    channel = bw.Channel.nominal(lanes, 575e6 * lanes)
+    tones = bw.multi_tone(fractions)
+    rho = be.set_rho(channel, tones, be.FIT_DEGREE)
+    terms = be.lag_terms(rho, lanes, be.spectral_means(rho, lanes=lanes, tones=tones))
+    units = {"u": ("bandwidth", 1.0), "s": ("tap", 1.0), "tau": ("skew", 1 / channel.rate)}
+    for key, (parameter, unit) in units.items():
+        for j in range(lanes):
+            step = 1e-5
+
+            def x(amount):
+                return be.lag_statistics(be.expected_products(channel.moved(parameter, j, amount * unit), tones, lanes))
+
+            up, down = x(step), x(-step)
+            for m in terms:
+                slope = (up[m] - down[m]) / (2 * step)
+                expected = be.centred(terms[m][key])[:, j]
+                assert np.allclose(slope - slope.mean(), expected, rtol=0, atol=1e-6 * np.abs(expected).max() + 1e-12), (key, j, m)
+
+
+def estimate_cases():
+    cases = [(LANES, fractions, "alternating", 0) for fractions in [bw.MULTI_TONES] + bw.random_spectra(16)]
+    cases += [(LANES, bw.MULTI_TONES, "random", seed) for seed in range(8)]
+    cases += [(8, LARGE_TONES, "alternating", 0)] + [(8, LARGE_TONES, "random", seed) for seed in range(8)]
+    return cases
+
+
+def test_least_squares_estimate_at_the_balance():
+    # Bandwidth errors read from the lag products where the gain and skew loops settle with the taps at zero
+    errors, images = [], []
+    for lanes, fractions, kind, seed in estimate_cases():
+        channel, tones = model_case(lanes, fractions, kind, seed)
+        truth = channel.bandwidths / (bw.TARGET_CORNER[0] * channel.rate) - 1
+        truth -= truth.mean()
+        settled = br.held_tap_balance(channel, tones, np.zeros(lanes))
+        rho = be.set_rho(settled, tones, be.FIT_DEGREE)
+        estimate = be.least_squares_estimate(be.expected_products(settled, tones, lanes), rho, np.zeros(lanes), lanes)
+        errors.append(np.abs(estimate - truth).max() / np.abs(truth).max())
+        codes = np.round(be.TAP_PER_BANDWIDTH * estimate * (1 << bw.TAP_FRAC))
+        images.append(bw.tone_images(br.held_tap_balance(channel, tones, codes), tones).max())
+    print(f"{len(errors)} cases, error at most {max(errors):.3f} of the largest, images {max(images):.1f} dBc at worst")
+    assert abs(max(errors) - 0.0197) < 0.002
+    assert abs(max(images) + 77.6) < 0.2
+
+
+def test_mode_gains_hold_single_tones():
+    for lanes in (LANES, 8):
+        rate = 575e6 * lanes
+        nominal = bw.Channel.nominal(lanes, rate)
+        table = be.weight_table(lanes)
+
+        def gains(tones):
+            return be.mode_gains(be.set_rho(nominal, tones, be.FIT_DEGREE), lanes, table)
+
+        single = max(gains([(bw.PEAK, f)]).max() for f in (0.02, 5 / 24, 0.2475, 0.26, 0.48, 0.1, 0.4))
+        spectra = [bw.MULTI_TONES] + bw.random_spectra(16, lanes)
+        many = min(gains(bw.multi_tone(fractions)).min() for fractions in spectra)
+        print(f"{lanes} sub-ADCs: single tones up to {single:.2e}, sets down to {many:.2e}")
+        assert single < be.MODE_GAIN_THRESHOLD / 2
+        assert many > 1.5 * be.MODE_GAIN_THRESHOLD
