@@ -1,5 +1,7 @@
 """Bandwidth mismatch in the reference model: front end, tap arithmetic, ideal reach and statistics."""
 
+import os
+
 import numpy as np
 import pytest
 
@@ -12,6 +14,9 @@ from model import cal_model as cm
 from model import cal_study as cs
 
 BUILDS = ("small",)
+
+# RSL_LONG=1 adds random-pattern seeds to the model rule's closed-loop runs
+LONG = os.environ.get("RSL_LONG") == "1"
 
 FS = 2.3e9
 LANES = 4
@@ -625,3 +630,60 @@ def test_mode_gains_hold_single_tones():
         print(f"{lanes} sub-ADCs: single tones up to {single:.2e}, sets down to {many:.2e}")
         assert single < be.MODE_GAIN_THRESHOLD / 2
         assert many > 1.5 * be.MODE_GAIN_THRESHOLD
+
+
+# Model rule in closed loop: tones, pattern, lanes, seed, worst image with the loop and without it
+MODEL_RUNS = {
+    "target": (bw.MULTI_TONES, "alternating", LANES, 1, -75.3, -68.7),
+    "target, random 1": (bw.MULTI_TONES, "random", LANES, 1, -77.2, -70.0),
+    "target, random 2": (bw.MULTI_TONES, "random", LANES, 2, -78.4, -74.2),
+    "target, random 3": (bw.MULTI_TONES, "random", LANES, 3, -77.9, -73.7),
+    "large, alternating 1": (LARGE_TONES, "alternating", 8, 1, -76.8, -70.0),
+    "large, alternating 2": (LARGE_TONES, "alternating", 8, 2, -76.0, -70.3),
+    "large, random 1": (LARGE_TONES, "random", 8, 1, -78.2, -73.1),
+}
+if LONG:
+    MODEL_RUNS["target, random 4"] = (bw.MULTI_TONES, "random", LANES, 4, -76.8, -72.1)
+
+
+def model_scenario(fractions, pattern, lanes, seed, **options):
+    rate = cs.SMALL_RATE if lanes == LANES else cs.LARGE_RATE
+    return bs.BandwidthScenario(tones=fractions, pattern=pattern, lanes=lanes, rate=rate, seed=seed, **options)
+
+
+def model_run(fractions, pattern, lanes, seed, windows=256):
+    return be.ModelRun(model_scenario(fractions, pattern, lanes, seed, windows=windows)).run()
+
+
+@pytest.mark.parametrize("name", list(MODEL_RUNS))
+def test_model_rule_in_closed_loop(name):
+    fractions, pattern, lanes, seed, expected, without = MODEL_RUNS[name]
+    run = model_run(fractions, pattern, lanes, seed)
+    worst = run.images().max()
+    plain = bs.BandwidthRun(model_scenario(fractions, pattern, lanes, seed, loop=bs.TapLoop(enabled=False))).run().images().max()
+    print(f"{name}: taps {run.taps[0]} {run.taps[1]}, {worst:.1f} dBc, {plain:.1f} dBc with the loop off")
+    assert abs(worst - expected) < 0.5 and abs(plain - without) < 0.5
+    assert worst <= SPUR_TARGET
+
+
+def test_model_rule_over_random_spectra():
+    images = [model_run(fractions, "alternating", LANES, 1).images().max() for fractions in bw.random_spectra(16)]
+    print(f"images {[round(level, 1) for level in images]}")
+    assert max(images) <= SPUR_TARGET
+
+
+def test_ideal_taps_on_the_worst_random_spectrum():
+    # The gain and skew loops alone leave little margin on this set, even with the taps held at +-31 codes
+    run = bs.BandwidthRun(model_scenario(bw.random_spectra(16)[10], "alternating", LANES, 1, loop=bs.TapLoop(enabled=False)))
+    run.taps = [np.array([-31, 31, -31, 31])] * 2
+    run.run()
+    readings = [run.images().max() for _ in range(3)]
+    print(f"readings {[round(level, 1) for level in readings]}")
+    assert -77.8 < min(readings) and max(readings) < -75.5
+
+
+@pytest.mark.parametrize("fraction", [0.2475, 0.26])
+def test_model_rule_holds_the_taps_on_one_tone(fraction):
+    run = model_run((fraction,), "alternating", LANES, 1, windows=400)
+    assert [list(taps) for taps in run.taps] == [[0] * LANES] * 2
+    assert run.images().max() < -88
