@@ -661,25 +661,36 @@ def test_model_rule_in_closed_loop(name):
     run = model_run(fractions, pattern, lanes, seed)
     worst = run.images().max()
     plain = bs.BandwidthRun(model_scenario(fractions, pattern, lanes, seed, loop=bs.TapLoop(enabled=False))).run().images().max()
-    print(f"{name}: taps {run.taps[0]} {run.taps[1]}, {worst:.1f} dBc, {plain:.1f} dBc with the loop off")
+    ideal = [be.TAP_PER_BANDWIDTH * (1 << bw.TAP_FRAC) * (adc.bandwidths / (bw.TARGET_CORNER[0] * run.rate) - 1) for adc in run.adcs]
+    ideal = [np.round(codes - codes.mean()) for codes in ideal]
+    print(f"{name}: taps {run.taps[0]} {run.taps[1]} against kappa u {ideal[0]} {ideal[1]}")
+    print(f"{name}: {worst:.1f} dBc, {plain:.1f} dBc with the loop off")
     assert abs(worst - expected) < 0.5 and abs(plain - without) < 0.5
     assert worst <= SPUR_TARGET
 
 
 def test_model_rule_over_random_spectra():
-    images = [model_run(fractions, "alternating", LANES, 1).images().max() for fractions in bw.random_spectra(16)]
-    print(f"images {[round(level, 1) for level in images]}")
+    images = []
+    for index, fractions in enumerate(bw.random_spectra(16)):
+        run = model_run(fractions, "alternating", LANES, 1)
+        images.append(run.images().max())
+        print(f"set {index}: taps {run.taps[0]} {run.taps[1]}, {images[-1]:.1f} dBc")
     assert max(images) <= SPUR_TARGET
 
 
 def test_ideal_taps_on_the_worst_random_spectrum():
     # The gain and skew loops alone leave little margin on this set, even with the taps held at +-31 codes
-    run = bs.BandwidthRun(model_scenario(bw.random_spectra(16)[10], "alternating", LANES, 1, loop=bs.TapLoop(enabled=False)))
-    run.taps = [np.array([-31, 31, -31, 31])] * 2
+    fractions = bw.random_spectra(16)[10]
+    taps = np.array([-31, 31, -31, 31])
+    run = bs.BandwidthRun(model_scenario(fractions, "alternating", LANES, 1, loop=bs.TapLoop(enabled=False)))
+    run.taps = [taps] * 2
     run.run()
     readings = [run.images().max() for _ in range(3)]
-    print(f"readings {[round(level, 1) for level in readings]}")
+    tones = bw.multi_tone(fractions)
+    expected = bw.tone_images(br.held_tap_balance(alternating_channel(), tones, taps), tones).max()
+    print(f"readings {[round(level, 1) for level in readings]}, {expected:.1f} dBc at the expected balance")
     assert -77.8 < min(readings) and max(readings) < -75.5
+    assert abs(expected + 80.2) < 0.2
 
 
 @pytest.mark.parametrize("fraction", [0.2475, 0.26])
