@@ -1652,31 +1652,190 @@ product on the target input one channel ended at -78, +46, +40 and -8
 codes. On one tone at 0.26 fs the spread gate held every tap at zero for 400
 windows with all three rules (``test_rule_holds_the_taps_on_one_tone``).
 
-Status of the statistic
-~~~~~~~~~~~~~~~~~~~~~~~
+Limit of a blind statistic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We have not found a blind statistic that meets the target on every input, and
-the RTL should not be started. In expected value, every product that a window
-can form at lags 0 and 1 is levelled by the gain and skew loops, and on the
-small build the products at lags 2 and 4 weight the alternating bandwidth
-error symmetrically about fs/4. No fixed mix of them settles the tap near the
-yardstick for both the target input and the random sets. As far as we can
-see, a statistic that assumes nothing about the front end must know, tone by
-tone, on which side of fs/4 the power lies, and a few lags describe the
-spectrum too coarsely for that. This is reasoning from the cases above and not a proof.
+Take the gain error of sub-ADC k at w = 2 pi f/fs as a_k(w), its phase error
+as b_k(w) and the power spectrum of the set as P(w). To first order the lag-m
+product of sub-ADC k is::
 
-The estimate of the bandwidth error comes closest. It meets the target on
-the target input and on 14 of 16 random sets with the alternating pattern on
-the small build. It fails where TILT_k does not see the bandwidth, fails the
-random pattern, and is not defined on the large build. The following were not
-modelled:
+    R_k(m) = sum over w of P(w) [cos(m w) (1 + a_k + a_(k+m)) + sin(m w) (b_k - b_(k+m))]
 
-* a gate that holds the taps while |W| is small, and a form of the
-  estimate without a divider.
-* the estimate at other front-end bandwidths, or with a front end that is
-  not a single pole.
-* statistics of higher than second order, or a loop that measures the images
-  in frequency.
+For an alternating error a_k(w) = (-1)^k a(w) the odd lags see no gain term,
+and every even lag departs from the set mean by 2 (-1)^k sum P(w) a(w)
+cos(m w). Because cos(m w) = cos(m (pi - w)) for even m, the spectrum and the
+error enter only as P(w) a(w) + P(pi - w) a(pi - w). No second-order
+statistic of the samples can tell an error at f from the same error at
+fs/2 - f, and the tap that the images need can have opposite signs in the two
+cases. For example, take equal tones at 0.1, 0.2 and 0.4 fs and an
+alternating gain error of 1e-3 on the tone at 0.1 fs, or on the one at 0.4 fs
+instead. Every sub-ADC departs from the set mean alike at lags 0 to 8 in both
+cases, while the best tap of sub-ADC 1 is -67 codes in the first and +87 codes
+in the second (``test_cal_bandwidth.test_image_side_is_not_identifiable``).
+This is why the statistics above fail on some inputs. A rule can only pick
+the side from a model of how the error depends on frequency.
+
+Model rule
+~~~~~~~~~~
+
+The rule assumes the single-pole front end of the model, with a nominal
+bandwidth B held in a register (2 fs here) and an unknown relative error u_k
+per sub-ADC. With x = f/B, a sub-ADC's gain then changes by u_k c(w) and its
+phase by u_k d(w), where c = x^2/(1 + x^2) and d = x/(1 + x^2). The tap adds
+-2 s_k (1 - cos w) to the gain, and a delay of tau_k samples adds tau_k w to
+the phase. Every mean over the spectrum that the rule needs, such as the mean
+of cos(m w) c(w), is replaced by a cosine series in w fitted over 0.02 to
+0.48 fs. Each mean is then a fixed row of constants times the set's
+correlations rho_0 to rho_12, where rho_j = C_j / C_0 and C_j is the sum of
+the set's lag-j products. ``weight_table()`` gives the rows. The delay's
+weighting w sin(m w) has a kink at fs/2, so its series converges slowly,
+which is why we fit to degree 12.
+
+From the window's products R_k(m), with P and C_m the means of R_k(0) and
+R_k(m) over k, we form::
+
+    X_k(m) = 2 P R_k(m) - C_m (R_k(0) + R_(k+m)(0))
+    Y_k(m) = A_1 X_k(m) - A_m (X_k(1) + X_(k+1)(1) + ... + X_(k+m-1)(1))
+
+where A_m is the mean of w sin(m w). X has no gain term, as in the skew rule,
+and Y has no delay term either. To first order Y_m = 2 P^2 (G_m u + H_m s),
+where G_m and H_m are circulant matrices over the sub-ADCs whose entries
+follow from rho and the rows (``lag_terms()`` and ``skew_free()``). The lags m
+are 2, 3 and 4 on the small build, where lag 4 pairs a sub-ADC with itself,
+and 2 and 3 on the large build. The central differences of the expected
+statistics match these terms to 1e-6
+(``test_model_terms_against_the_expected_statistics``).
+
+The taps are right when s = kappa u, with kappa = 31 codes per 1% of
+bandwidth. The loop compares the measured Y with the Y predicted for that
+case at the present taps::
+
+    r_m = Y_m - 2 P^2 (G_m / kappa + H_m) s        = 2 P^2 G_m (u - s / kappa)
+    N_v = sum over m of conj(g_m(v)) rhat_m(v)       v = 1 .. L/2
+
+where rhat_m(v) is the DFT of r_m over the sub-ADCs at mode v, and g_m(v) is
+the eigenvalue of G_m at that mode. The common mode is left out because a
+common tap makes no image. N_v divided by the sum over m of ``|g_m(v)|^2``
+is the least-squares estimate of mode v of u - s/kappa, so the sign of N_v
+alone gives its direction and no divider is needed. Each mode steps on its
+own, because with one gradient per sub-ADC a strong and noisy mode can set
+the sign of every s_k. With c_v and e_v the signs of the real and imaginary
+parts of N_v, sub-ADC k takes::
+
+    D_k = sum over v of (c_v cos(2 pi v k/L) - e_v sin(2 pi v k/L))
+
+and s_k steps by the present gear in the direction of the sign of D_k, with
+the gears, clamp and re-centering of the other prototypes. Mode L/2 has only
+a real part.
+
+The rule is homogeneous in the window sums. If every rho_j is replaced by C_j,
+each term takes a known power of C_0, and multiplying the measured side by
+the matching power of C_0 leaves every sign unchanged, because C_0 > 0. The
+model computes in floating point, and a bit-exact form with its roundings has
+not been written.
+
+Gate
+~~~~
+
+The gain of mode v is the root of the sum over m of ``|g_m(v)|^2``. A mode
+whose gain is below 1/1024 is held (N_v is taken as zero). Single tones at 0.02, 5/24,
+0.1, 0.2475, 0.26, 0.4 and 0.48 fs give at most 4.7e-4 on the small build and
+2.7e-4 on the large build, while the target input and the 16 random sets give
+at least 3.7e-3 and 1.6e-3 (``test_mode_gains_hold_single_tones``). The
+spread gate and the window verdict stay in front of the rule.
+
+Hardware
+~~~~~~~~
+
+The rule needs one new window kind, the bandwidth window, in place of the
+lag-2 window. It holds:
+
+* the products R_k(m) of every sub-ADC with the taper weight, at lags 0 to 4
+  on the small build (SQ, ADJ, L2, a lag-3 product and the same-sub-ADC
+  product) and 0 to 3 on the large build, each at the width of ADJ_k.
+* the set's products C_j at the remaining lags up to 12 (8 more on the small
+  build and 9 on the large one), one accumulator each. The window reads
+  12 samples past its end.
+
+Forming every product on every sample takes one multiplier per sample and
+lag, and one more for the taper weight. By our count that is 56 multipliers
+per channel on the small build and 112 on the large one. The set-level
+products could be taken from a subset of the samples, which we have not
+modelled. Once per set and window the rule needs roughly 400 multiply-adds,
+of which 169 (small) or 130 (large) form the means from the rows and the
+rest the terms, the predicted Y, the DFTs and the numerators. That is more
+than one shared multiplier gives in the 256-cycle update, so the rule needs a
+multiplier of its own or must run during the following window. With the
+window sums shifted so that C_0 has 16 bits, as the lag-2 prototype does, we
+expect the set-level operands to need about 18 bits. This count and the
+widths are estimates, and the roundings have not been worked out.
+
+Results
+~~~~~~~
+
+In expected values, at the balance of the gain and skew loops with the taps
+at zero, a least-squares solve of the same equations recovers u to within
+2.0% of the largest error. This holds for the target input and the 16 random
+sets with the alternating pattern, the target input with eight random seeds,
+and the large set with the alternating pattern and eight random seeds. The
+taps kappa u then leave -77.6 dBc at worst
+(``test_least_squares_estimate_at_the_balance``).
+
+The closed-loop runs use the prototype above, 256 windows of 1,024 samples
+per sub-ADC with the bandwidth windows included, from the requirements'
+starting errors at 2 fs with 1% mismatch. ``make test`` runs every row
+(``test_cal_bandwidth.test_model_rule_in_closed_loop``,
+``test_model_rule_over_random_spectra`` and
+``test_model_rule_holds_the_taps_on_one_tone``). ``RSL_LONG=1`` adds a
+fourth random seed.
+
+================== ===== ============== ======================= ============== ========
+input              build pattern        taps of channel 0       worst image    loop off
+                                        (codes)                 (dBc)          (dBc)
+================== ===== ============== ======================= ============== ========
+target set         small alternating    -24, +29, -45, +41      -75.3          -68.7
+target set         small random, 1      +24, -23, +14, -18      -77.2          -70.0
+target set         small random, 2      -9, +5, -18, +20        -78.4          -74.2
+target set         small random, 3      -6, +11, -26, +20       -77.9          -73.7
+target set         small random, 4      +12, +3, +21, -35       -76.8          -72.1
+16 random sets     small alternating                            -72.3 to -81.0
+large set          large alternating, 1 +-27 to +-33            -76.8          -70.0
+large set          large alternating, 2 +-23 to +-39            -76.0          -70.3
+large set          large random, 1      +23, -11, +17, -21, ... -78.2          -73.1
+one tone at 0.2475 small alternating    0 for 400 windows       below -88
+or 0.26 fs
+================== ===== ============== ======================= ============== ========
+
+The number after the pattern is the seed of the run. The ideal taps
+kappa u_k are +26, -20, +18 and -24 codes for channel 0 of random seed 1, and
++-31 for the alternating pattern. Over the 16 random sets 14 reach -75 dBc.
+The first set reaches -74.8 dBc, with two taps of channel 1 at -16 and +12
+codes. The eleventh (0.1507, 0.26, 0.4395, 0.456 and 0.4797 fs) reaches
+-72.3 dBc, although its taps settled within 6 codes of +-31. On that set,
+taps held at +-31 in the same run read -76.0 to -77.3 dBc over three readings
+(``test_ideal_taps_on_the_worst_random_spectrum``), against -80.2 dBc at the
+expected balance, so most of that miss comes from what the gain and skew
+loops leave in closed loop. The rest is the scatter of the taps. A run has 64
+bandwidth windows, each window's estimate is noisy, and the taps end up to
+19 codes from kappa u_k. ``test_model_rule_over_random_spectra`` therefore
+fails and is listed in the known issues.
+
+What the rule does not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In closed loop the rule meets the target on the target input, in every run
+with the random pattern and on the large build, and misses on 2 of the 16
+random sets. On the target input its margin is 0.3 dB, which is less than the
+spread of one reading. The following are open:
+
+* front ends at other bandwidths than the register's, or of another shape
+  than a single pole. The rule reads u through c(w), so a wrong shape biases
+  the taps.
+* a bit-exact form, its widths and roundings, and the cost of the set-level
+  products.
+* more bandwidth windows per run, or averaging the numerators over windows,
+  to cut the scatter of the taps. Neither is in the prototype.
+* tones on each other's image, which mislead every loop as before.
 
 Spread gate
 ~~~~~~~~~~~

@@ -582,11 +582,21 @@ the reference model, and the tests that need the RTL are not written yet.
        them on the small build only and that the sign of its tap term
        depends on the input spectrum. On the target input the sign is
        reversed, and a prototype loop ran the taps to the clamp and left
-       images at -48.4 dBc. The statistic is therefore still open.
+       images at -48.4 dBc. No second-order statistic blind to the front
+       end can tell an error at f from one at fs/2 - f, so TILT_k is
+       replaced by the model
+       rule, which reads u_k through a single-pole front-end model from the
+       lag products up to lag 4 and the set's correlations. In the model
+       prototype it meets -75 dBc on the target input, the random pattern
+       and the large build, and misses on 2 of 16 random tone sets.
      - model tests ``test_cal_bandwidth.test_tilt_cancels_gain_and_skew``,
        ``test_tilt_keeps_skew_terms_on_the_large_build``,
-       ``test_balance_of_the_lag2_loop`` and
-       ``test_prototype_on_the_target_input``. The multi-tone closed-loop test
+       ``test_balance_of_the_lag2_loop``,
+       ``test_prototype_on_the_target_input``,
+       ``test_image_side_is_not_identifiable``,
+       ``test_model_rule_in_closed_loop`` and
+       ``test_model_rule_over_random_spectra`` (fails, in the known
+       issues). The multi-tone closed-loop test
        with the alternating pattern is not written, because the corrector
        is not yet built.
    * - 17

@@ -133,6 +133,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | the same cases on the reference model, 24 phases each near fs/2 | as above | 30 dB: none missed; 50 dB: 11 of 24 missed near fs/2, best -66.3 dBc (see the known issues) | `make test` (`test_cal_model.test_even_tone_off_the_multiple`) |
 | every calibration value within its width in the width table, model at the extremes of w, Lr, steps and SKEW_AVERAGE | fits | fits, each check shown live one bit narrower | `make test` (`test_cal_widths`) |
 | ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the later bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
+| model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -75.3 / -77.2 to -78.4 / -76.0 to -78.2 / 14 of 16 met, worst -72.3 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
 | qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
 | worst spur, large build without pair mode, 5fs/24 | -75 dBc | -89.1 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
 | worst spur at window 128 and over 16 TRACK windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -84.4 / -81.3 dBc at window 128 (0.02 fs: over windows 128 to 143 in ACQUIRE), -84.4 / -84.4 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
@@ -177,13 +178,15 @@ Open items, each with its reason. Tests that fail and may land are listed in
 `dv/known_issues.txt`.
 
 - The bandwidth-mismatch corrector, the first of the later features, is not
-  built. Its planned statistic fails in the reference model: the sign of the
-  tap's effect on the lag-2 statistic depends on the input spectrum and is
-  reversed on the target input, so a prototype loop ran the taps to their
-  clamp (-48.4 dBc against -68.7 dBc with no tap). No blind statistic tried
-  so far meets the target on every input (best -76.9 dBc on the alternating
-  pattern and -72.7 dBc on a random one). The calibration document
-  (Bandwidth mismatch) records the study.
+  built. No second-order statistic blind to the front end can work, because
+  the windows cannot tell an error at f from one at fs/2 - f. The model rule,
+  which reads the bandwidth errors through a single-pole front-end model,
+  meets -75 dBc in the closed-loop model prototype on the target input
+  (-75.3 dBc, a margin smaller than one reading's spread), the random pattern
+  and the large build, but misses on 2 of 16 random tone sets (-74.8 and
+  -72.3 dBc, listed in `dv/known_issues.txt`). Its arithmetic is in floating
+  point and not yet bit-exact. The calibration document (Bandwidth mismatch)
+  records the study.
 - The statistics engine, qualifier and sequencer units have not been laid
   out on the present sources. The statistics engine gained the drift test,
   and the calibration arithmetic moved from the qualifier into the sequencer
