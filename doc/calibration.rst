@@ -1687,9 +1687,12 @@ the phase. Every mean over the spectrum that the rule needs, such as the mean
 of cos(m w) c(w), is replaced by a cosine series in w fitted over 0.02 to
 0.48 fs. Each mean is then a fixed row of constants times the set's
 correlations rho_0 to rho_12, where rho_j = C_j / C_0 and C_j is the sum of
-the set's lag-j products. ``weight_table()`` gives the rows. The delay's
+the set's lag-j products. ``weight_table()`` gives the rows, each a
+least-squares fit of degree 12 on 240 evenly spaced frequencies. The delay's
 weighting w sin(m w) has a kink at fs/2, so its series converges slowly,
-which is why we fit to degree 12.
+which is why we fit to so high a degree. The rows depend on B and must be
+loaded by software or taken from a table for each allowed B, which is not
+decided yet.
 
 From the window's products R_k(m), with P and C_m the means of R_k(0) and
 R_k(m) over k, we form::
@@ -1781,6 +1784,14 @@ and the large set with the alternating pattern and eight random seeds. The
 taps kappa u then leave -77.6 dBc at worst
 (``test_least_squares_estimate_at_the_balance``).
 
+The register need not match the front end closely. With front ends at
+1.6 fs or 2.5 fs and the register at 2 fs, the estimate of u is off by a
+factor of about 1.5 or 0.65, but the tap that the images need scales in the
+same way. Over the target input and the 16 random sets the taps kappa u then
+leave -73.3 dBc and -82.4 dBc at worst, against -74.2 dBc and -81.7 dBc for
+the ideal fit (``test_estimate_with_the_register_off_the_true_bandwidth``).
+This was not run in closed loop.
+
 The closed-loop runs use the prototype above, 256 windows of 1,024 samples
 per sub-ADC with the bandwidth windows included, from the requirements'
 starting errors at 2 fs with 1% mismatch. ``make test`` runs every row
@@ -1828,9 +1839,8 @@ with the random pattern and on the large build, and misses on 2 of the 16
 random sets. On the target input its margin is 0.3 dB, which is less than the
 spread of one reading. The following are open:
 
-* front ends at other bandwidths than the register's, or of another shape
-  than a single pole. The rule reads u through c(w), so a wrong shape biases
-  the taps.
+* front ends of another shape than a single pole. The rule reads u through
+  c(w), so a wrong shape biases the taps.
 * a bit-exact form, its widths and roundings, and the cost of the set-level
   products.
 * more bandwidth windows per run, or averaging the numerators over windows,

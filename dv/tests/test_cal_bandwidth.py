@@ -698,3 +698,24 @@ def test_model_rule_holds_the_taps_on_one_tone(fraction):
     run = model_run((fraction,), "alternating", LANES, 1, windows=400)
     assert [list(taps) for taps in run.taps] == [[0] * LANES] * 2
     assert run.images().max() < -88
+
+
+@pytest.mark.parametrize("centre, worst, fitted", [(1.6, -73.3, -74.2), (2.5, -82.4, -81.7)])
+def test_estimate_with_the_register_off_the_true_bandwidth(centre, worst, fitted):
+    # The register stays at 2 fs. The estimate of u and the tap that the images need both scale
+    # with the front end's true bandwidth, so kappa times the estimate stays near the fitted tap.
+    rate = 575e6 * LANES
+    bandwidths = bw.bandwidth_pattern("alternating", LANES, rate, (centre, 0.01))
+    images = []
+    for fractions in [bw.MULTI_TONES] + bw.random_spectra(16):
+        tones = bw.multi_tone(fractions)
+        channel = bw.Channel.nominal(LANES, rate)
+        channel.bandwidths = bandwidths
+        settled = br.held_tap_balance(channel, tones, np.zeros(LANES))
+        rho = be.set_rho(settled, tones, be.FIT_DEGREE)
+        estimate = be.least_squares_estimate(be.expected_products(settled, tones, LANES), rho, np.zeros(LANES), LANES)
+        codes = np.round(be.TAP_PER_BANDWIDTH * estimate * (1 << bw.TAP_FRAC))
+        images.append(bw.tone_images(br.held_tap_balance(channel, tones, codes), tones).max())
+    fit = bw.ideal_fit(rate, bandwidths, True, quantize=True).worst
+    print(f"front ends at {centre} fs: {max(images):.1f} dBc at worst, ideal fit {fit:.1f} dBc")
+    assert abs(max(images) - worst) < 0.2 and abs(fit - fitted) < 0.2
