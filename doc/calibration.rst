@@ -1798,7 +1798,7 @@ starting errors at 2 fs with 1% mismatch. ``make test`` runs every row
 (``test_cal_bandwidth.test_model_rule_in_closed_loop``,
 ``test_model_rule_over_random_spectra`` and
 ``test_model_rule_holds_the_taps_on_one_tone``). ``RSL_LONG=1`` adds a
-fourth random seed.
+fourth random seed and runs the 16 random sets with 512 windows.
 
 ================== ===== ============== ======================= ============== ========
 input              build pattern        taps of channel 0       worst image    loop off
@@ -1828,8 +1828,10 @@ taps held at +-31 in the same run read -76.0 to -77.3 dBc over three readings
 expected balance, so most of that miss comes from what the gain and skew
 loops leave in closed loop. The rest is the scatter of the taps. A run has 64
 bandwidth windows, each window's estimate is noisy, and the taps end up to
-19 codes from kappa u_k. ``test_model_rule_over_random_spectra`` therefore
-fails and is listed in the known issues.
+19 codes from kappa u_k. With 512 windows the first and eleventh sets
+reach -79.8 and -76.8 dBc, but the thirteenth misses with -74.5 dBc, so 15 of
+16 reach the target. ``test_model_rule_over_random_spectra`` therefore fails
+at both lengths and is listed in the known issues.
 
 What the rule does not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
