@@ -1826,9 +1826,12 @@ codes. The eleventh (0.1507, 0.26, 0.4395, 0.456 and 0.4797 fs) reaches
 taps held at +-31 in the same run read -76.0 to -77.3 dBc over three readings
 (``test_ideal_taps_on_the_worst_random_spectrum``), against -80.2 dBc at the
 expected balance, so most of that miss comes from what the gain and skew
-loops leave in closed loop. The rest is the scatter of the taps. A run has 64
-bandwidth windows, each window's estimate is noisy, and the taps end up to
-19 codes from kappa u_k. With 512 windows the first and eleventh sets
+loops leave in closed loop. The rest is the scatter of the taps. In a fixed
+channel at the balance with 0.5 LSB rms noise, one window's estimate of the
+alternating mode on the target input averages -33.4 codes for sub-ADC 0,
+where kappa u_0 is -31, and spreads by 14.4 codes rms over 40 windows
+(``test_estimate_scatter_of_one_window``). A run has only 64 bandwidth
+windows, and the taps end up to 19 codes from kappa u_k. With 512 windows the first and eleventh sets
 reach -79.8 and -76.8 dBc, but the thirteenth misses with -74.5 dBc, so 15 of
 16 reach the target. ``test_model_rule_over_random_spectra`` therefore fails
 at both lengths and is listed in the known issues.

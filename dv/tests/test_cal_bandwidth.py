@@ -720,3 +720,25 @@ def test_estimate_with_the_register_off_the_true_bandwidth(centre, worst, fitted
     fit = bw.ideal_fit(rate, bandwidths, True, quantize=True).worst
     print(f"front ends at {centre} fs: {max(images):.1f} dBc at worst, ideal fit {fit:.1f} dBc")
     assert abs(max(images) - worst) < 0.2 and abs(fit - fitted) < 0.2
+
+
+def test_estimate_scatter_of_one_window():
+    # Alternating mode of one window's estimate, in codes of kappa u, at the balance with the taps at zero
+    tones = bw.multi_tone()
+    channel = alternating_channel()
+    settled = br.held_tap_balance(channel, tones, np.zeros(LANES))
+    sources = [analog.Tone(a, f * FS, 0.7 * index) for index, (a, f) in enumerate(tones)]
+    adc = analog.TiAdc(LANES, FS, sources, skews=settled.skews, bandwidths=channel.bandwidths, noise=0.5, seed=3)
+    table = be.weight_table(LANES)
+    count = 1 << 10
+    estimates = []
+    for _ in range(40):
+        codes, _ = adc.words(count + LANES)
+        y = np.round(codes.reshape(-1) * np.tile(settled.gains, count + LANES) * 16).astype(np.int64)
+        products = be.window_products(y, 10, LANES, range(be.FIT_DEGREE + 1))
+        rho = products.sum(axis=1) / products[0].sum()
+        numerator, gains = be.rule_values({m: products[m] for m in range(5)}, rho, np.zeros(LANES), LANES, table)
+        estimates.append(numerator[-1].real / (LANES * gains[-1] ** 2) * be.TAP_PER_BANDWIDTH * (1 << bw.TAP_FRAC))
+        adc.next_word += 5000
+    print(f"sub-ADC 0: mean {np.mean(estimates):.1f} codes, {np.std(estimates):.1f} codes rms")
+    assert abs(np.mean(estimates) + 33.4) < 0.5 and abs(np.std(estimates) - 14.4) < 0.5
