@@ -1798,7 +1798,8 @@ starting errors at 2 fs with 1% mismatch. ``make test`` runs every row
 (``test_cal_bandwidth.test_model_rule_in_closed_loop``,
 ``test_model_rule_over_random_spectra`` and
 ``test_model_rule_holds_the_taps_on_one_tone``). ``RSL_LONG=1`` adds a
-fourth random seed and runs the 16 random sets with 512 windows.
+fourth random seed, the 16 random sets with 512 windows and the 16 random
+sets of the large build.
 
 ================== ===== ============== ======================= ============== ========
 input              build pattern        taps of channel 0       worst image    loop off
@@ -1833,15 +1834,17 @@ where kappa u_0 is -31, and spreads by 14.4 codes rms over 40 windows
 (``test_estimate_scatter_of_one_window``). A run has only 64 bandwidth
 windows, and the taps end up to 19 codes from kappa u_k. With 512 windows the first and eleventh sets
 reach -79.8 and -76.8 dBc, but the thirteenth misses with -74.5 dBc, so 15 of
-16 reach the target. ``test_model_rule_over_random_spectra`` therefore fails
-at both lengths and is listed in the known issues.
+16 reach the target. On the large build's own 16 random sets (alias-free for
+eight sub-ADCs) 14 reach it, and the other two reach -74.3 and -74.2 dBc.
+``test_model_rule_over_random_spectra`` therefore fails in all three forms
+and is listed in the known issues.
 
 What the rule does not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In closed loop the rule meets the target on the target input, in every run
-with the random pattern and on the large build, and misses on 2 of the 16
-random sets. On the target input its margin is 0.3 dB, which is less than the
+with the random pattern and on the large build's tone set, and misses on 2 of
+the 16 random sets of either build. On the target input its margin is 0.3 dB, which is less than the
 spread of one reading. The following are open:
 
 * front ends of another shape than a single pole. The rule reads u through

@@ -15,7 +15,8 @@ from model import cal_study as cs
 
 BUILDS = ("small",)
 
-# RSL_LONG=1 adds a random-pattern seed and runs of 512 windows over the random sets to the model rule
+# RSL_LONG=1 adds a random-pattern seed, runs of 512 windows over the random sets and the large
+# build's random sets to the model rule
 LONG = os.environ.get("RSL_LONG") == "1"
 
 FS = 2.3e9
@@ -669,11 +670,11 @@ def test_model_rule_in_closed_loop(name):
     assert worst <= SPUR_TARGET
 
 
-@pytest.mark.parametrize("windows", [256] + ([512] if LONG else []))
-def test_model_rule_over_random_spectra(windows):
+@pytest.mark.parametrize("lanes, windows", [(LANES, 256)] + ([(LANES, 512), (8, 256)] if LONG else []))
+def test_model_rule_over_random_spectra(lanes, windows):
     images = []
-    for index, fractions in enumerate(bw.random_spectra(16)):
-        run = model_run(fractions, "alternating", LANES, 1, windows)
+    for index, fractions in enumerate(bw.random_spectra(16, lanes)):
+        run = model_run(fractions, "alternating", lanes, 1, windows)
         images.append(run.images().max())
         print(f"set {index}: taps {run.taps[0]} {run.taps[1]}, {images[-1]:.1f} dBc")
     assert max(images) <= SPUR_TARGET

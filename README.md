@@ -183,8 +183,9 @@ Open items, each with its reason. Tests that fail and may land are listed in
   which reads the bandwidth errors through a single-pole front-end model,
   meets -75 dBc in the closed-loop model prototype on the target input
   (-75.3 dBc, a margin smaller than one reading's spread), the random pattern
-  and the large build, but misses on 2 of 16 random tone sets (-74.8 and
-  -72.3 dBc, listed in `dv/known_issues.txt`). Its arithmetic is in floating
+  and the large build's tone set, but misses on 2 of 16 random tone sets
+  (-74.8 and -72.3 dBc, and with `RSL_LONG=1` -74.3 and -74.2 dBc on the
+  large build, listed in `dv/known_issues.txt`). Its arithmetic is in floating
   point and not yet bit-exact. The calibration document (Bandwidth mismatch)
   records the study.
 - The statistics engine, qualifier and sequencer units have not been laid
