@@ -61,6 +61,13 @@ BAND_LOG2 = 17
 DRIFT_LOG2 = 28
 DRIFT_FLOOR_LOG2 = 18
 
+# Curvature term of the drift test. It is planned and not yet in the RTL, so CalConfig.drift_curvature
+# is off by default. 2574877 / 32 is the taper's own mean of x^2 (sum TAPER x^2 / W10 = 80464.9065)
+# to within 0.00025, its compare sits 2^26 above the ramp compare, and it is judged from 2^21 per sample.
+CURVE_SHARE = 2574877
+CURVE_LOG2 = 26
+CURVE_FLOOR_LOG2 = 21
+
 
 def taper_table():
     """Four-term Blackman-Harris taper, 1024 unsigned 16-bit words, symmetric about 511.5."""
@@ -200,6 +207,7 @@ class WindowStats:
     square: list = field(default_factory=list)  # weighted square of the adjacent window
     alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
     ramp: list = field(default_factory=list)  # running sum of u at the end of each taper step, summed
+    curve: list = field(default_factory=list)  # RAMP at the end of each taper step, summed
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
     pair_sum: list = field(default_factory=list)
@@ -252,7 +260,9 @@ def window_stats(samples, ovr, start, log2n, lanes, kind):
         alternate = np.where(np.arange(count) % 2 == 0, 1, -1)[:, None]
         stats.alternating = [int(v) for v in (alternate * weighted).sum(axis=0)]
         hold = 1 << (log2n - TAPER_BITS)
-        stats.ramp = [int(v) for v in np.cumsum(weighted, axis=0)[hold - 1 :: hold].sum(axis=0)]
+        running = np.cumsum(weighted, axis=0)[hold - 1 :: hold]
+        stats.ramp = [int(v) for v in running.sum(axis=0)]
+        stats.curve = [int(v) for v in np.cumsum(running, axis=0).sum(axis=0)]
     return stats
 
 
@@ -313,12 +323,20 @@ def band_content(stats):
     return band << (16 + BAND_LOG2) > power
 
 
-def drift_content(stats, lanes):
+def curvature(stats):
+    """C_k = 32 A_k - 2574877 SUM_k, where A_k = 8 CURVE_k - 4104 RAMP_k + 1050625 SUM_k is the sum of
+    x^2 u_k[n] with x = 2 (n >> (w - 10)) - 1023."""
+    squares = [8 * c - 4104 * r + 1050625 * t for t, r, c in zip(stats.total, stats.ramp, stats.curve)]
+    return [32 * a - CURVE_SHARE * t for a, t in zip(squares, stats.total)]
+
+
+def drift_content(stats, lanes, curvature_term=False):
     """True when the sub-ADC sums of a squares window turn inside it, as a tone near an even band centre does.
 
     M_k = 1025 SUM_k - 2 RAMP_k is the sum of (2 (n >> (w - 10)) - 1023) u_k[n], a ramp that steps
     with the taper. It is zero for a constant, because the taper is symmetric, and the spread over
-    the sub-ADCs leaves out their common part.
+    the sub-ADCs leaves out their common part. With curvature_term the curvature C_k, which sees the
+    cosine of the tone's phase where M_k sees its sine, can fail the test as well.
     """
     log2n = stats.log2n
     steps = log2n - TAPER_BITS
@@ -330,7 +348,15 @@ def drift_content(stats, lanes):
     if power < 1 << (log2n + lane_bits + DRIFT_FLOOR_LOG2):
         return False
     scale = log2n + 2 * TAPER_BITS + 3 * lane_bits - DRIFT_LOG2 + (steps >> 1)
-    return leading(spread) ** 2 > leading(power) << scale
+    if leading(spread) ** 2 > leading(power) << scale:
+        return True
+    if not curvature_term or power < 1 << (log2n + lane_bits + CURVE_FLOOR_LOG2):
+        return False
+
+    # Curvature term
+    bend = curvature(stats)
+    bend_spread = sum(abs(lanes * b - sum(bend)) for b in bend)
+    return leading(bend_spread) ** 2 > leading(power) << (scale + CURVE_LOG2)
 
 
 @dataclass
@@ -354,6 +380,7 @@ class CalConfig:
     trim_center: int = 128
     trim_min: int = 0
     trim_max: int = 255
+    drift_curvature: bool = False  # model option, no register
 
     def enabled(self, quantity):
         return {"offset": self.offset_en, "gain": self.gain_en, "skew": self.skew_en}[quantity]
@@ -725,7 +752,7 @@ class CalSequencer:
             before = (list(ref.offset), list(ref.gain), list(ref.trim))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
             if kind == SQUARES:
-                ref.in_band = band_content(window) or drift_content(window, ref.lanes)
+                ref.in_band = band_content(window) or drift_content(window, ref.lanes, config.drift_curvature)
             done = False
             if kind == QUAL:
                 ref.verdict = qualify(window, ref.lanes, config)
