@@ -447,8 +447,8 @@ def test_band_test_freezes_white_input_at_short_windows():
     assert not cm.band_content(squares_window((), count=1 << 20, noise=300.0, log2n=20))
 
 
-def test_band_freeze_holds_until_a_clean_squares_window():
-    seq = cm.CalSequencer(cm.CalConfig(), LANES, sets=1)
+def test_band_freeze_holds_until_a_clean_squares_window(curvature=False):
+    seq = cm.CalSequencer(cm.CalConfig(drift_curvature=curvature), LANES, sets=1)
     seq.enable()
     seq.step([passing_qual()])
     loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
@@ -585,11 +585,11 @@ def worst_beside(run, frequency):
 
 
 @pytest.mark.parametrize("k", [1, 3])
-def test_weak_odd_tone_in_acquire(k):
+def test_weak_odd_tone_in_acquire(k, curvature=False):
     weak = k * FS / 8
     for below, seed in ((30, 1), (45, 1), (56, 2)):
         extra = ((cs.TONE_AMPLITUDE * 10 ** (-below / 20), weak, 0.1),)
-        run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=seed, extra_tones=extra))
+        run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=seed, extra_tones=extra, config=cm.CalConfig(drift_curvature=curvature)))
         squares = [h[3] for h in run.history if h[1] == cm.SQUARES]
         frozen = [all(v & cm.FREEZE_TONE for v in r.reasons) for r in squares]
         if below < 50:
@@ -600,9 +600,9 @@ def test_weak_odd_tone_in_acquire(k):
             assert worst_beside(run, weak) <= SPUR_TARGET
 
 
-def test_weak_odd_tone_in_track():
+def test_weak_odd_tone_in_track(curvature=False):
     extra = ((0.0, FS / 8, 0.1),)
-    run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=3, windows=240, extra_tones=extra))
+    run = cs.acquire(cs.Scenario(frequency=0.2 * FS, seed=3, windows=240, extra_tones=extra, config=cm.CalConfig(drift_curvature=curvature)))
     assert run.seq.state == cm.TRACK
     for adc in run.adcs:
         adc.tones[1].amplitude = cs.TONE_AMPLITUDE * 10 ** (-30 / 20)
@@ -922,40 +922,65 @@ def test_drift_moment_against_loops():
         assert (window.total[k] << 10) + window.total[k] - 2 * window.ramp[k] == moment
 
 
-def test_drift_moment_is_zero_for_offsets():
+def test_curvature_against_loops():
+    tones = ((cs.TONE_AMPLITUDE, 0.2 * FS, 0.7), even_tone("small", 30, "half", 1, 0.4))
+    for log2n in (10, 11, 12):
+        window = even_window("small", tones, log2n=log2n)
+        adc = analog.TiAdc(LANES, FS, [analog.Tone(*tone) for tone in tones],
+                           offsets=np.random.default_rng(3).uniform(-32, 32, LANES), noise=0.5, seed=3)
+        codes, _ = adc.words((1 << log2n) + 1)
+        y = unity(codes.reshape(-1))
+        weights = cm.taper_weights(log2n)
+        hold = 1 << (log2n - 10)
+        bend = cm.curvature(window)
+        for k in range(LANES):
+            u = [(int(a) * int(v) + 32768) >> 16 for a, v in zip(weights, y[k : (1 << log2n) * LANES : LANES])]
+            running, ramp, curve, direct = 0, 0, 0, 0
+            for n, value in enumerate(u):
+                running += value
+                if n % hold == hold - 1:
+                    ramp += running
+                    curve += ramp
+                x = 2 * (n // hold) - 1023
+                direct += (32 * x * x - cm.CURVE_SHARE) * value
+            assert window.curve[k] == curve, (log2n, k)
+            assert bend[k] == direct, (log2n, k)
+
+
+def test_drift_moment_is_zero_for_offsets(curvature=False):
     # Offsets and gains alone, no signal and no noise
     window = even_window("small", (), noise=0.0, offsets=120.0)
     assert all((t << 10) + t - 2 * r == 0 for t, r in zip(window.total, window.ramp))
-    assert not cm.drift_content(window, LANES)
+    assert not cm.drift_content(window, LANES, curvature)
 
 
 @pytest.mark.parametrize("build", ["small", "large"])
-def test_drift_test_finds_turning_even_tones(build):
+def test_drift_test_finds_turning_even_tones(build, curvature=False):
     lanes = BUILD_SHAPES[build][0]
     loud = (cs.TONE_AMPLITUDE, 0.2 * BUILD_SHAPES[build][1], 0.7)
     for below in (30, 50):
         for bins in (0.5, 1, 2):
             # Near fs/M every phase is seen, near fs/2 a phase a quarter turn from the blind spot
             for phase in (0.0, 0.8, 1.6, 2.4):
-                assert cm.drift_content(even_window(build, (loud, even_tone(build, below, "sub", bins, phase))), lanes)
+                assert cm.drift_content(even_window(build, (loud, even_tone(build, below, "sub", bins, phase))), lanes, curvature)
             phase = 1.57 if bins == 0.5 else 0.0
-            assert cm.drift_content(even_window(build, (loud, even_tone(build, below, "half", bins, phase))), lanes)
+            assert cm.drift_content(even_window(build, (loud, even_tone(build, below, "half", bins, phase))), lanes, curvature)
         # Exactly on the multiple the tone is an offset pattern
         for multiple in ("sub", "half"):
-            assert not cm.drift_content(even_window(build, (loud, even_tone(build, below, multiple, 0, 0.4))), lanes)
+            assert not cm.drift_content(even_window(build, (loud, even_tone(build, below, multiple, 0, 0.4))), lanes, curvature)
 
 
 @pytest.mark.parametrize("build", ["small", "large"])
-def test_drift_test_passes_lone_and_far_tones(build):
+def test_drift_test_passes_lone_and_far_tones(build, curvature=False):
     lanes, rate = BUILD_SHAPES[build]
     for frequency in (0.003, 0.02, 0.2087, 0.3131, 0.4413, 0.48, 1 / lanes + 0.0026, 0.5 - 0.0026):
-        assert not cm.drift_content(even_window(build, ((cs.TONE_AMPLITUDE, frequency * rate, 0.7),)), lanes), frequency
+        assert not cm.drift_content(even_window(build, ((cs.TONE_AMPLITUDE, frequency * rate, 0.7),)), lanes, curvature), frequency
     # A second tone five window bins or more off the multiple does not turn within the window
     loud = (cs.TONE_AMPLITUDE, 0.2 * rate, 0.7)
     for bins in (5, 8, -6):
-        assert not cm.drift_content(even_window(build, (loud, even_tone(build, 30, "sub", bins, 0.3))), lanes)
+        assert not cm.drift_content(even_window(build, (loud, even_tone(build, 30, "sub", bins, 0.3))), lanes, curvature)
     multi = ((600.0, 0.07 * rate, 0.1), (500.0, 0.2 * rate, 0.9), (400.0, 0.31 * rate, 2.0), (300.0, 0.44 * rate, 3.0))
-    assert not cm.drift_content(even_window(build, multi), lanes)
+    assert not cm.drift_content(even_window(build, multi), lanes, curvature)
     # Longer windows, where a ramp that rose inside each taper step leaked these tones
     cases = {"small": ((12, (0.0625, 0.1875, 0.3125, 0.4375)), (16, (0.246094,)), (18, (0.251953,))),
              "large": ((13, (0.109375,)),)}[build]
@@ -963,40 +988,40 @@ def test_drift_test_passes_lone_and_far_tones(build):
         for frequency in tones:
             for seed, phase in enumerate((0.1, 1.7)):
                 window = even_window(build, ((cs.TONE_AMPLITUDE, frequency * rate, phase),), seed=seed, log2n=log2n)
-                assert not cm.drift_content(window, lanes), (log2n, frequency, phase)
+                assert not cm.drift_content(window, lanes, curvature), (log2n, frequency, phase)
 
 
 @pytest.mark.parametrize("log2n", [12, 16])
-def test_drift_test_at_longer_windows(log2n):
+def test_drift_test_at_longer_windows(log2n, curvature=False):
     loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
     for below in (30, 50):
         for phase in (0.1, 1.7):
             window = even_window("small", (loud, even_tone("small", below, "sub", 1, phase, log2n=log2n)), log2n=log2n)
-            assert cm.drift_content(window, LANES), (below, phase)
+            assert cm.drift_content(window, LANES, curvature), (below, phase)
 
 
-def test_drift_edge_near_the_multiple():
+def test_drift_edge_near_the_multiple(curvature=False):
     # The response falls with the distance from the multiple, as the specification gives it
     loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
     for below, bins, caught in ((30, 0.02, True), (50, 0.2, True), (50, 0.05, False)):
         for seed, phase in enumerate((0.3, 2.0, 4.1)):
             window = even_window("small", (loud, even_tone("small", below, "sub", bins, phase)), seed=seed)
-            assert cm.drift_content(window, LANES) == caught, (below, bins, phase)
+            assert cm.drift_content(window, LANES, curvature) == caught, (below, bins, phase)
 
 
-def test_drift_test_level_and_white_input():
+def test_drift_test_level_and_white_input(curvature=False):
     # A lone tone down to -25 dBFS passes at w = 10, and below the floor (about -29 dBFS) the
     # test is not judged. A white input of full power fails it, a quiet one is below the floor.
     for level in (-1, -10, -20, -25, -31, -35, -45):
         amplitude = 2048 * 10 ** (level / 20)
         for seed in range(6):
-            assert not cm.drift_content(even_window("small", ((amplitude, 0.2087 * FS, 0.3 + seed),), seed=seed), LANES), level
-    assert cm.drift_content(even_window("small", (), noise=300.0), LANES)
-    assert not cm.drift_content(even_window("small", (), noise=30.0), LANES)
+            assert not cm.drift_content(even_window("small", ((amplitude, 0.2087 * FS, 0.3 + seed),), seed=seed), LANES, curvature), level
+    assert cm.drift_content(even_window("small", (), noise=300.0), LANES, curvature)
+    assert not cm.drift_content(even_window("small", (), noise=30.0), LANES, curvature)
 
     # The threshold rises with w, so a full-power white input passes at w = 20
-    assert all(cm.drift_content(even_window("small", (), noise=300.0, seed=seed, log2n=16), LANES) for seed in range(3))
-    assert not any(cm.drift_content(even_window("small", (), noise=300.0, seed=seed, log2n=20), LANES) for seed in range(3))
+    assert all(cm.drift_content(even_window("small", (), noise=300.0, seed=seed, log2n=16), LANES, curvature) for seed in range(3))
+    assert not any(cm.drift_content(even_window("small", (), noise=300.0, seed=seed, log2n=20), LANES, curvature) for seed in range(3))
 
 
 @pytest.mark.parametrize("below, limit", [(30, 0.02), (50, 0.15)])
@@ -1007,6 +1032,55 @@ def test_drift_blind_spot_near_half_rate(below, limit):
     for bins in (0.5, 1, 2):
         missed = sum(not cm.drift_content(even_window("small", (loud, even_tone("small", below, "half", bins, p)), seed=int(p * 100)), LANES) for p in phases)
         assert 0 < missed / len(phases) <= limit, (bins, missed)
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_curvature_closes_the_blind_spot(build):
+    # Every tone phase near fs/2 is caught from 0.5 to 2 bins off, 30 and 50 dB down
+    lanes, rate = BUILD_SHAPES[build]
+    loud = (cs.TONE_AMPLITUDE, 0.2 * rate, 0.7)
+    phases = np.linspace(0, np.pi, 90, endpoint=False)
+    for below in (30, 50):
+        for bins in (0.5, 1, 2):
+            missed = [round(p, 2) for p in phases
+                      if not cm.drift_content(even_window(build, (loud, even_tone(build, below, "half", bins, p)), seed=int(p * 100)), lanes, True)]
+            assert not missed, (below, bins, missed)
+
+    # Closer in the curvature falls with the square of the distance, and at 0.3 bin 50 dB down it
+    # catches no phase that the ramp misses
+    windows = [even_window(build, (loud, even_tone(build, 50, "half", 0.3, p)), seed=int(p * 100)) for p in phases]
+    ramp = [cm.drift_content(window, lanes) for window in windows]
+    assert not all(ramp) and ramp == [cm.drift_content(window, lanes, True) for window in windows]
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_curvature_passes_a_lone_tone_across_the_band(build):
+    # A -1 dBFS tone from 0.02 to 0.48 fs in steps of half a window bin, outside the tone test's bands
+    lanes, rate = BUILD_SHAPES[build]
+    step = 1 / (lanes << 11)
+    flagged = []
+    for index, frequency in enumerate(np.arange(0.02, 0.48 + step / 2, step)):
+        multiple = round(frequency * 2 * lanes)
+        if abs(frequency - multiple / (2 * lanes)) <= 0.01 / (2 * lanes):
+            continue
+        window = even_window(build, ((cs.TONE_AMPLITUDE, frequency * rate, 0.7 + 1.6 * (index % 2)),), seed=index % 5)
+        if cm.drift_content(window, lanes, True):
+            flagged.append(round(frequency, 6))
+    assert not flagged, flagged
+
+
+def test_curvature_reaches_four_bins_out():
+    # The curvature's main lobe is wider than the ramp's, so a strong second tone four bins off a
+    # multiple fails it, where the ramp alone passes every phase
+    loud = (cs.TONE_AMPLITUDE, 0.2 * FS, 0.7)
+    phases = np.linspace(0, 2 * np.pi, 12, endpoint=False)
+    flagged = {}
+    for below in (20, 30):
+        windows = [even_window("small", (loud, even_tone("small", below, multiple, bins, p)), seed=int(p * 10))
+                   for multiple in ("sub", "half") for bins in (4, -4) for p in phases]
+        assert not any(cm.drift_content(window, LANES) for window in windows)
+        flagged[below] = sum(cm.drift_content(window, LANES, True) for window in windows)
+    assert flagged[20] >= 40 and flagged[30] == 0, flagged
 
 
 def images_without(run, extra):
@@ -1024,11 +1098,12 @@ def images_beside(run, frequency):
     return [max(v for f, v in level.items() if abs(f - frequency) > 16 * run.rate / 65536) for level in run.measure()]
 
 
-def even_run(build, below, multiple, bins, frame, mode):
+def even_run(build, below, multiple, bins, frame, mode, curvature=False, main=0.2, phase=0.1):
     lanes, rate = BUILD_SHAPES[build]
-    amplitude, frequency, phase = even_tone(build, below, multiple, bins, 0.1)
-    scenario = cs.Scenario(frequency=0.2 * rate, frame=frame, windows=0, lanes=lanes, rate=rate,
-                           extra_tones=((amplitude if mode == "acquire" else 0.0, frequency, phase),))
+    amplitude, frequency, phase = even_tone(build, below, multiple, bins, phase)
+    scenario = cs.Scenario(frequency=main * rate, frame=frame, windows=0, lanes=lanes, rate=rate,
+                           extra_tones=((amplitude if mode == "acquire" else 0.0, frequency, phase),),
+                           config=cm.CalConfig(drift_curvature=curvature))
     run = cs.LoopRun(scenario)
     if mode == "track":
         for _ in range(240):
@@ -1039,24 +1114,19 @@ def even_run(build, below, multiple, bins, frame, mode):
     return run, amplitude, frequency
 
 
-@pytest.mark.parametrize("build", ["small", "large"])
-@pytest.mark.parametrize("below", [30, 50])
-@pytest.mark.parametrize("multiple", ["sub", "half"])
-def test_even_tone_off_the_multiple(build, below, multiple):
-    """0.5, 1 and 2 bins off fs/M or fs/2, F = 1024 and 8192, in ACQUIRE and TRACK: every channel is
-    frozen in every squares window with the tone or ends at -75 dBc, and the updates resume when the
-    tone goes."""
+def even_tone_off_the_multiple(build, below, multiple, curvature):
     misses = []
     for bins in (0.5, 1, 2):
         for frame in (1024, 8192):
             for mode in ("acquire", "track"):
-                run, amplitude, _ = even_run(build, below, multiple, bins, frame, mode)
+                run, amplitude, _ = even_run(build, below, multiple, bins, frame, mode, curvature)
                 results = [run.run_window() for _ in range(128 if mode == "acquire" else 60)]
                 squares = [r for r in results if r.kind == cm.SQUARES]
                 frozen = [all(r.reasons[c] & cm.FREEZE_TONE for r in squares) for c in range(2)]
                 images = images_without(run, amplitude)
                 for channel in range(2):
-                    if not frozen[channel] and images[channel] > SPUR_TARGET:
+                    # With the curvature term every case must freeze, not only end below the target
+                    if not frozen[channel] and (curvature or images[channel] > SPUR_TARGET):
                         misses.append(f"{bins} bins F {frame} {mode} channel {channel}: {images[channel]:.1f} dBc")
                 for adc in run.adcs:
                     adc.tones[1].amplitude = 0.0
@@ -1068,13 +1138,32 @@ def test_even_tone_off_the_multiple(build, below, multiple):
 
 @pytest.mark.parametrize("build", ["small", "large"])
 @pytest.mark.parametrize("below", [30, 50])
-def test_even_tone_on_the_multiple(build, below):
+@pytest.mark.parametrize("multiple", ["sub", "half"])
+def test_even_tone_off_the_multiple(build, below, multiple):
+    """0.5, 1 and 2 bins off fs/M or fs/2, F = 1024 and 8192, in ACQUIRE and TRACK: every channel is
+    frozen in every squares window with the tone or ends at -75 dBc, and the updates resume when the
+    tone goes."""
+    even_tone_off_the_multiple(build, below, multiple, curvature=False)
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+@pytest.mark.parametrize("below", [30, 50])
+@pytest.mark.parametrize("multiple", ["sub", "half"])
+def test_even_tone_off_the_multiple_with_curvature(build, below, multiple):
+    """The same cases with the planned curvature term in the drift test, where every channel must be
+    frozen in every squares window with the tone."""
+    even_tone_off_the_multiple(build, below, multiple, curvature=True)
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+@pytest.mark.parametrize("below", [30, 50])
+def test_even_tone_on_the_multiple(build, below, curvature=False):
     """Exactly on fs/M or fs/2 the tone is never frozen. In ACQUIRE the offsets take it with the
     rest, in TRACK they absorb it within 400 windows and let it go within 400 windows."""
     for multiple in ("sub", "half"):
         for frame in (1024, 8192):
             for mode in ("acquire", "track"):
-                run, amplitude, frequency = even_run(build, below, multiple, 0, frame, mode)
+                run, amplitude, frequency = even_run(build, below, multiple, 0, frame, mode, curvature)
                 results = [run.run_window() for _ in range(128 if mode == "acquire" else 40)]
                 assert not any(any(v & cm.FREEZE_TONE for v in r.reasons) for r in results)
                 if mode == "track":
@@ -1094,3 +1183,64 @@ def test_even_tone_on_the_multiple(build, below):
                         for _ in range(10):
                             run.run_window()
                     assert run.worst() <= SPUR_TARGET, f"{multiple} F {frame}: {run.worst():.1f} dBc after the tone went"
+
+
+# Drift and band tests with the planned curvature term
+
+CURVATURE_CHECKS = (
+    (test_drift_moment_is_zero_for_offsets, {}),
+    (test_drift_test_finds_turning_even_tones, {"build": "small"}),
+    (test_drift_test_finds_turning_even_tones, {"build": "large"}),
+    (test_drift_test_passes_lone_and_far_tones, {"build": "small"}),
+    (test_drift_test_passes_lone_and_far_tones, {"build": "large"}),
+    (test_drift_test_at_longer_windows, {"log2n": 12}),
+    (test_drift_test_at_longer_windows, {"log2n": 16}),
+    (test_drift_edge_near_the_multiple, {}),
+    (test_drift_test_level_and_white_input, {}),
+    (test_band_freeze_holds_until_a_clean_squares_window, {}),
+    (test_weak_odd_tone_in_acquire, {"k": 1}),
+    (test_weak_odd_tone_in_acquire, {"k": 3}),
+    (test_weak_odd_tone_in_track, {}),
+    (test_even_tone_on_the_multiple, {"build": "small", "below": 30}),
+    (test_even_tone_on_the_multiple, {"build": "small", "below": 50}),
+    (test_even_tone_on_the_multiple, {"build": "large", "below": 30}),
+    (test_even_tone_on_the_multiple, {"build": "large", "below": 50}),
+)
+
+
+@pytest.mark.parametrize("check, args", [
+    pytest.param(check, args, id="-".join([check.__name__[5:]] + [str(v) for v in args.values()])) for check, args in CURVATURE_CHECKS
+])
+def test_with_curvature(check, args):
+    check(curvature=True, **args)
+
+
+# The runs of test_cal_even, with its main tones and second-tone phase, as (arrival, F, multiple,
+# bins off, dB below)
+EVEN_BENCH_MAIN = {"small": 0.3131, "large": 5 / 24}
+EVEN_BENCH_PHASE = 1.3
+EVEN_BENCH_RUNS = {
+    "small": (("acquire", 8192, "sub", 1, 30), ("acquire", 8192, "half", 1, 30), ("acquire", 8192, "half", 2, 50),
+              ("track", 1024, "sub", 0.5, 30), ("acquire", 1024, "sub", 0, 30)),
+    "large": (("acquire", 8192, "sub", 1, 30), ("acquire", 8192, "half", 1, 30), ("acquire", 8192, "half", 2, 50),
+              ("acquire", 8192, "sub", 0.5, 50), ("track", 1024, "sub", 2, 30), ("track", 1024, "half", 0, 30)),
+}
+
+
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_even_bench_runs_with_curvature(build):
+    """Off the multiple every squares window with the tone is frozen and the updates resume once it
+    goes. On the multiple no window is frozen."""
+    for mode, frame, multiple, bins, below in EVEN_BENCH_RUNS[build]:
+        label = f"{mode} F {frame} {bins} bins off {multiple}, {below} dB"
+        run, _, _ = even_run(build, below, multiple, bins, frame, mode, True, EVEN_BENCH_MAIN[build], EVEN_BENCH_PHASE)
+        results = [run.run_window() for _ in range(128 if mode == "acquire" else 8)]
+        if bins == 0:
+            assert not any(any(v & cm.FREEZE_TONE for v in r.reasons) for r in results), label
+            continue
+        squares = [r for r in results if r.kind == cm.SQUARES]
+        assert squares and all(all(v & cm.FREEZE_TONE for v in r.reasons) for r in squares), label
+        for adc in run.adcs:
+            adc.tones[1].amplitude = 0.0
+        after = [run.run_window() for _ in range(6)]
+        assert all(any(r.updated[c] for r in after if r.kind == cm.SQUARES) for c in range(2)), label
