@@ -411,11 +411,8 @@ Drift
    missed the tone for 1.7% of its phases at 30 dB down and for 8 to 14%
    at 50 dB down (0.5 to 2 bins off, both builds). When the windows are
    frame locked the phase stays in the blind spot and the tone parks the
-   offsets as before. A symmetric test (a parabola under the taper) would
-   narrow the spot. In a study on the model it caught the 1 and 2 bin
-   cases 50 dB down, but the 0.5 bin cases only with a threshold at which
-   lone tones at -25 dBFS froze. It needs a further accumulator per
-   sub-ADC and a constant multiplier, and is not built.
+   offsets as before. The curvature term below is planned to close the
+   spot. It is not yet in the RTL.
 
    The share of a white input is about 2^-15 at w = 10 and falls by about
    a bit per step of w, so a broadband floor of full power fails the drift
@@ -493,6 +490,135 @@ Drift
    off fs/2          blind spot                (-46.1 to -66.3 dBc)
    on fs/M or fs/2   not frozen, absorbed      none
    ================= ========================= ===============================
+
+Curvature (planned, not yet in the RTL)
+   We plan a second term for the drift test that sees the cosine of the
+   tone's phase at the window centre, where M_k sees its sine. The RTL does
+   not have it yet. The reference model has it behind
+   ``CalConfig.drift_curvature``, which is off by default, so the model
+   stays bit-exact with the RTL. The two model tests of the blind spot
+   that are listed as known issues keep failing on the default model until
+   the RTL follows.
+
+   Each sub-ADC gets a third running sum, CURVE_k, which adds RAMP_k once
+   per taper step, just after RAMP_k has taken that step. With
+   x = 2 (n >> (w - 10)) - 1023 the drift unit forms::
+
+       A_k = 8 CURVE_k - 4104 RAMP_k + 1050625 SUM_k
+       C_k = 32 A_k - 2574877 SUM_k
+       G   = sum |Lr * C_k - sum C_j|
+
+   A_k is the sum of x^2 u_k[n], so C_k weights each sample with
+   32 x^2 - 2574877, a parabola under the taper that steps with it.
+   2574877/32 matches the taper's own mean of x^2 (80464.9065) to within
+   0.00025, so before the weighted samples are rounded a constant gives
+   C_k = 0 whatever the offset and gain. The rounding leaves a small
+   residual, because the parabola does not cancel it by symmetry as the
+   ramp does. A constant within the offset range never reaches the floor
+   below, and under any signal the residual acts like noise. Near the
+   multiple a slow tone gives C_k in proportion to the cosine of its
+   phase at the window centre, and the response grows with the square of
+   its distance from the multiple, where that of M_k grows with the
+   distance itself.
+
+   ================ ================================================== ==========
+   reason           freeze when                                        window
+   ================ ================================================== ==========
+   tone (curvature) lead8(G)^2 > lead8(Q) << (w + 3 log2 Lr + 18 + h)  squares
+                    and Q >= 2^(w + log2 Lr + 21)
+   ================ ================================================== ==========
+
+   A set fails the drift test when the drift condition of the qualifier
+   table or this one holds, and everything said above about a failed drift
+   test then applies. The threshold sits 2^26 above that of E, which places
+   a tone 50 dB down 0.5 bin off fs/2 over it at every phase. Against noise
+   the curvature is less sensitive than M_k at 0.5 bin, because its
+   response is of second order there. We therefore judge it only from 2^21
+   per sample and sub-ADC, about -20 dBFS, which is eight times the floor
+   of the ramp term. With 0.5 LSB rms of noise a lone tone between
+   -29 and -20 dBFS then sees the ramp term alone, as today, and a weak
+   tone near fs/2 under such a carrier keeps the blind spot.
+
+   The table gives what the model measured with the term on. Every test is
+   in ``test_cal_model`` and is run by ``make test``.
+
+   ===================================== ================================= ======================================================
+   case                                  result                            test
+   ===================================== ================================= ======================================================
+   filed cases (0.5, 1, 2 bins off fs/M  every channel frozen in every     ``test_even_tone_off_the_multiple_with_curvature``
+   and fs/2, 30 and 50 dB down, both     squares window with the tone,
+   builds, as in the table above)        none missed (11 of 24 near fs/2
+                                         at 50 dB without the term)
+   one window, 90 tone phases 0.5 to     no phase missed (8 to 14% at      ``test_curvature_closes_the_blind_spot``
+   2 bins off fs/2, 30 and 50 dB down,   50 dB without the term)
+   both builds
+   one window, 50 dB down 0.3 bin off    no phase caught that the ramp     ``test_curvature_closes_the_blind_spot``
+   fs/2                                  term misses
+   lone -1 dBFS tone from 0.02 to 0.48   no window fails outside the bands ``test_curvature_passes_a_lone_tone_across_the_band``
+   fs in steps of half a window bin,     of the tone test
+   both builds
+   second tone 4 bins off fs/M or fs/2,  44 of 48 windows fail at 20 dB    ``test_curvature_reaches_four_bins_out``
+   48 phases, small build                down, none at 30 dB (none for
+                                         the ramp term alone)
+   the drift tests of the ramp term      pass                              ``test_with_curvature``
+   except the blind-spot count, the
+   band freeze, weak odd tones in
+   ACQUIRE and TRACK, tones on the
+   multiple
+   runs of ``test_cal_even`` on the      off the multiple frozen and       ``test_even_bench_runs_with_curvature``
+   model (its main tones and phase)      released, on it never frozen
+   ===================================== ================================= ======================================================
+
+   The term does not move the edge of the test near the multiple, because
+   the curvature falls faster than M_k there. Its main lobe is wider than
+   that of M_k, so a strong second tone four bins off a multiple now
+   freezes the set (see the table), although such a tone leaks less than
+   -90 dB into the sums.
+
+   In hardware the term costs the following. None of it has been built,
+   synthesized or timed, so the counts are estimates.
+
+   * Per sub-ADC, CURVE_k of 52 bits in two 26-bit halves with two carry
+     flops, and one flop that delays the step end by a cycle, about 55
+     flops and one split adder. That is about 440 flops on the small build
+     and 1,760 on the large build. CURVE_k adds RAMP_k together with RAMP_k's
+     pending carry at its weight, as RAMP_k adds SUM_k, so no copy of
+     RAMP_k is kept.
+   * Per group, the drift unit reads CURVE_k in the same passes as RAMP_k
+     and forms C_k beside M_k as
+     C_k = 256 CURVE_k - 131328 RAMP_k + 31045123 SUM_k. The first two
+     constants are shifts (131328 = 2^17 + 2^8), and 31045123 has nine
+     signed digits, so twelve terms go through a carry-save tree of five
+     3:2 levels into a pair of 56-bit words. The pair is added in two
+     halves with a registered carry, as for M_k. Then come a 60-bit sum of
+     C_j, a 61-bit deviation in two halves, a 62-bit accumulator of G/2, a
+     62-bit leading-one detector, and a second 8 x 8 bit square and compare
+     (or the present squarer one cycle later). We estimate about 600 flops,
+     about as much as the drift unit has today, and no multiplier.
+   * C_k takes about two pipeline stages more than M_k, and the second
+     compare about two cycles, so a set would take about 2 Lr + 34 cycles
+     against 2 Lr + 28 today. This is still well within the 8 Lr + 49
+     cycles after which the qualifier takes the flag, so the timing of the
+     window does not change.
+
+   The widths follow from the bounds at w = 20, where the magnitudes of
+   the weighted samples of a window sum to less than 2^33.6. As for M_k,
+   the terms of C_k can be kept modulo 2^56.
+
+   ================== ===== =================================
+   quantity           bits  bound at w = 20
+   ================== ===== =================================
+   CURVE_k            52 s  below 2^50.7
+   C_k                56 s  below 2^54.8
+   Lr * C_k, sum C_j  60 s  below 2^58.8 at Lr = 16
+   Lr * C_k - sum C_j 61 s  below 2^59.7 at Lr = 16
+   G/2                62 u  below 2^61.8 at Lr = 16
+   ================== ===== =================================
+
+   When the RTL follows, the unit test of the statistics engine should
+   compare CURVE_k and both flags with the model, ``test_cal_widths``
+   should drive these quantities to their bounds, and the option becomes
+   the default. The model does not check these widths yet.
 
 Updates
 -------

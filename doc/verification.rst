@@ -240,6 +240,15 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_cal_model.test_even_tone_off_the_multiple``,
        ``test_cal_model.test_even_tone_on_the_multiple``
      - ``c_drift_set``, ``c_drift_clear``, ``c_drift_pair``
+   * - Planned curvature term of the drift test, model only (not yet in
+       the RTL)
+     - ``test_cal_model.test_even_tone_off_the_multiple_with_curvature``,
+       ``test_curvature_against_loops``,
+       ``test_curvature_closes_the_blind_spot``,
+       ``test_curvature_passes_a_lone_tone_across_the_band``,
+       ``test_curvature_reaches_four_bins_out``, ``test_with_curvature``,
+       ``test_even_bench_runs_with_curvature``
+     - none, the model has no coverage points
    * - Tracking, duty cycle, HOLD and disable
      - ``test_cal_track.test_track_power``,
        ``test_cal_corners.test_states_and_trim_limits``

@@ -196,11 +196,14 @@ Open items, each with its reason. Tests that fail and may land are listed in
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
   -46.1 to -66.3 dBc in 11 of 24 cases 0.5 to 2 bins off fs/2, listed in
-  `dv/known_issues.txt`). A second statistic (a parabola under the taper)
-  was tried in the model and either missed the 0.5-bin cases or froze lone
-  tones at -25 dBFS. A tone exactly on an even multiple is taken as an
-  offset pattern and removed, which takes up to 150 windows (small) or 350
-  (large) in TRACK.
+  `dv/known_issues.txt`). A curvature term (a parabola under the taper,
+  judged from about -20 dBFS) is planned and freezes all of these cases in
+  the model, but it is not yet in the RTL and stays off in the model by
+  default. It needs a further accumulator per sub-ADC, and it also freezes
+  a strong second tone four bins off a multiple (calibration
+  specification, Curvature). A tone exactly on an even multiple is taken as
+  an offset pattern and removed, which takes up to 150 windows (small) or
+  350 (large) in TRACK.
 - The drift test is judged only above a fixed power floor (a lone tone at
   about -29 dBFS), because below it the noise hides a turning tone 50 dB
   down. A weak tone near an even multiple under a quieter carrier is not
