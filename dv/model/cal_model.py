@@ -326,8 +326,8 @@ def band_content(stats):
 def curvature(stats):
     """C_k = 32 A_k - 2574877 SUM_k, where A_k = 8 CURVE_k - 4104 RAMP_k + 1050625 SUM_k is the sum of
     x^2 u_k[n] with x = 2 (n >> (w - 10)) - 1023."""
-    squares = [8 * c - 4104 * r + 1050625 * t for t, r, c in zip(stats.total, stats.ramp, stats.curve)]
-    return [32 * a - CURVE_SHARE * t for a, t in zip(squares, stats.total)]
+    square_moment = [8 * c - 4104 * r + 1050625 * t for t, r, c in zip(stats.total, stats.ramp, stats.curve)]
+    return [32 * a - CURVE_SHARE * t for a, t in zip(square_moment, stats.total)]
 
 
 def drift_content(stats, lanes, curvature_term=False):
