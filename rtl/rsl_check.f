@@ -3,6 +3,7 @@ rtl/check/rsl_chk_start.sv
 rtl/check/rsl_apb_regs_chk.sv
 rtl/check/rsl_apb_regs_bind.sv
 rtl/check/rsl_correction_chk.sv
+rtl/check/rsl_corr_lane_chk.sv
 rtl/check/rsl_correction_bind.sv
 rtl/check/rsl_framer_chk.sv
 rtl/check/rsl_framer_bind.sv

@@ -2,7 +2,9 @@
 module rsl_correction_tb
   import rsl_pkg::*;
 #(
-    parameter int unsigned NUM_LANES = 8
+    parameter int unsigned NUM_LANES = 8,
+    parameter bit          PAIR_EN   = 1'b0,
+    parameter bit          UPPER     = 1'b0
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -15,6 +17,9 @@ module rsl_correction_tb
     input  logic                          din_ramp,
     input  logic [           INDEX_W-1:0] din_index,
     input  logic                          din_aligned,
+    input  logic                          pair_mode,
+    input  logic                          partner_valid,
+    input  logic [NUM_LANES*SAMPLE_W-1:0] partner_sample,
     output logic                          dout_valid,
     output logic [   NUM_LANES*OUT_W-1:0] dout_sample,
     output logic [         NUM_LANES-1:0] dout_ovr,
@@ -27,8 +32,10 @@ module rsl_correction_tb
     input  logic                          coef_update,
     input  logic [NUM_LANES*OFFSET_W-1:0] coef_offset,
     input  logic [  NUM_LANES*GAIN_W-1:0] coef_gain,
+    input  logic [   NUM_LANES*TAP_W-1:0] coef_tap,
     output logic [NUM_LANES*OFFSET_W-1:0] active_offset,
     output logic [  NUM_LANES*GAIN_W-1:0] active_gain,
+    output logic [   NUM_LANES*TAP_W-1:0] active_tap,
     output logic                          coef_pending,
     output logic                          coef_swapped
 );
@@ -37,6 +44,11 @@ module rsl_correction_tb
       .NUM_LANES  (NUM_LANES),
       .SAMPLE_BITS(SAMPLE_W)
   ) din ();
+
+  rsl_beat_if #(
+      .NUM_LANES  (NUM_LANES),
+      .SAMPLE_BITS(SAMPLE_W)
+  ) partner ();
 
   rsl_beat_if #(
       .NUM_LANES  (NUM_LANES),
@@ -55,6 +67,17 @@ module rsl_correction_tb
   assign din.index = din_index;
   assign din.aligned = din_aligned;
 
+  // Only the partner's valid and samples reach the correction
+  assign partner.valid = partner_valid;
+  assign partner.sample = partner_sample;
+  assign partner.ovr = '0;
+  assign partner.mark = 1'b0;
+  assign partner.mark_lane = '0;
+  assign partner.first = 1'b0;
+  assign partner.ramp = 1'b0;
+  assign partner.index = '0;
+  assign partner.aligned = 1'b0;
+
   assign dout_valid = dout.valid;
   assign dout_sample = dout.sample;
   assign dout_ovr = dout.ovr;
@@ -68,19 +91,25 @@ module rsl_correction_tb
   assign coef.update = coef_update;
   assign coef.offset = coef_offset;
   assign coef.gain = coef_gain;
+  assign coef.tap = coef_tap;
   assign active_offset = coef.active_offset;
   assign active_gain = coef.active_gain;
+  assign active_tap = coef.active_tap;
   assign coef_pending = coef.pending;
   assign coef_swapped = coef.swapped;
 
   rsl_correction #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .PAIR_EN  (PAIR_EN),
+      .UPPER    (UPPER)
   ) u_dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .din  (din.rx),
-      .dout (dout.tx),
-      .coef (coef.dst)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pair_mode(pair_mode),
+      .din      (din.rx),
+      .partner  (partner.rx),
+      .dout     (dout.tx),
+      .coef     (coef.dst)
   );
 
 endmodule

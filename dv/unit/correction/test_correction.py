@@ -1,10 +1,17 @@
 """Unit tests of rsl_correction against a cycle model written from the formula."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+import bandwidth  # noqa: E402
 
 TOPLEVEL = "rsl_correction_tb"
 SOURCES = [
@@ -15,15 +22,22 @@ SOURCES = [
     "rtl/core/rsl_correction.sv",
     "dv/unit/correction/rsl_correction_tb.sv",
 ]
-PARAMETERS = [{"NUM_LANES": 8}, {"NUM_LANES": 4}]
+PARAMETERS = [
+    {"NUM_LANES": 8, "PAIR_EN": 1, "UPPER": 0},
+    {"NUM_LANES": 8, "PAIR_EN": 1, "UPPER": 1},
+    {"NUM_LANES": 4, "PAIR_EN": 0},
+]
 
-LATENCY = 4
+# A beat reaches dout five cycles after it is driven on din
+LATENCY = 5
 SAMPLE_W = 12
 OUT_W = 16
 OFFSET_W = 10
 GAIN_W = 16
+TAP_W = 12
 INDEX_W = 25
 GAIN_UNITY = 16384
+ZERO_SET = (0, GAIN_UNITY, 0)
 
 
 def signed(value, width):
@@ -31,16 +45,24 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-def correct(raw, offset, gain):
-    """Corrected output and saturation flag of one sample."""
+def correct(raw, offset, gain, tap=0, second=0):
+    """Corrected output and saturation flag of one sample, second difference given."""
     x = signed(raw, SAMPLE_W)
     o = signed(offset, OFFSET_W)
-    y = ((4 * x - o) * gain + 2048) >> 12
+    h = int(bandwidth.folded_tap(gain, signed(tap, TAP_W)))
+    y = ((((4 * x - o) * gain) << 2) + h * second + 8192) >> 14
     if y > 32767:
         return 32767, True
     if y < -32768:
         return -32768 & 0xFFFF, True
     return y & 0xFFFF, False
+
+
+def correct_ramp(raw, gain, tap, second):
+    """Ramp beat: x plus the tap term on a second difference taken modulo 2^12."""
+    h = int(bandwidth.folded_tap(gain, signed(tap, TAP_W)))
+    wrapped = signed(second, SAMPLE_W)
+    return (signed(raw, SAMPLE_W) + ((h * wrapped + 8192) >> 14)) & 0xFFF
 
 
 def pack(values, width):
@@ -55,40 +77,94 @@ def unpack(word, width, count):
 
 
 class Model:
-    """Coefficient sets and the output pipeline, cycle by cycle."""
+    """Coefficient sets, neighbours and the output pipeline, cycle by cycle.
 
-    def __init__(self, lanes):
+    Every cycle leaves an entry with the beat and the partner samples driven in it. The beat
+    of the previous cycle is corrected, with its neighbours taken in merged sample order from
+    the entries around it, and its marker decides the swap.
+    """
+
+    def __init__(self, lanes, upper):
         self.lanes = lanes
+        self.upper = upper
+        self.pair_mode = False
+        self.edges = {"left": 0, "right": 0, "partner": 0, "tap_swaps": 0}
         self.reset()
 
     def reset(self):
-        self.active = [(0, GAIN_UNITY)] * self.lanes
-        self.pending_set = [(0, GAIN_UNITY)] * self.lanes
+        self.active = [ZERO_SET] * self.lanes
+        self.pending_set = [ZERO_SET] * self.lanes
         self.pending = False
         self.swapped = False
         self.future = {}
+        self.held = None
+        self.before = None
 
-    def step(self, cycle, beat, offer):
-        """Advance over one cycle whose inputs are beat and offer."""
-        swap = beat is not None and beat["mark"] and self.pending
-        if beat is not None:
-            out = dict(beat)
+    def entry(self, beat, partner):
+        present = beat is not None and (not self.pair_mode or partner is not None)
+        return {"beat": beat, "partner": partner, "present": present}
+
+    def merged(self, entry):
+        """Samples of a beat in sample order, None where a sample is not available."""
+        own = entry["beat"]["sample"] if entry["beat"] is not None else [None] * self.lanes
+        if not self.pair_mode:
+            return list(own)
+        other = entry["partner"] if entry["partner"] is not None else [None] * self.lanes
+        first, second = (other, own) if self.upper else (own, other)
+        return [v for k in range(self.lanes) for v in (first[k], second[k])]
+
+    def neighbours(self, previous, current, following, lane):
+        width = 2 * self.lanes if self.pair_mode else self.lanes
+        position = 2 * lane + self.upper if self.pair_mode else lane
+        samples = self.merged(current)
+        if position > 0:
+            left = samples[position - 1]
+        else:
+            linked = previous is not None and previous["present"] and current["present"]
+            left = self.merged(previous)[width - 1] if linked else None
+            self.edges["left"] += left is None
+        if position < width - 1:
+            right = samples[position + 1]
+        else:
+            linked = following["present"] and current["present"]
+            right = self.merged(following)[0] if linked else None
+            self.edges["right"] += right is None
+        return left, right
+
+    def step(self, cycle, beat, partner, offer):
+        """Advance over one cycle whose inputs are beat, partner and offer."""
+        now = self.entry(beat, partner)
+        current = self.held
+        swap = False
+        if current is not None and current["beat"] is not None:
+            held = current["beat"]
+            swap = bool(held["mark"]) and self.pending
+            if self.pair_mode and current["partner"] is None:
+                self.edges["partner"] += 1
+            out = dict(held)
             samples, ovr = [], []
             for k in range(self.lanes):
-                raw = beat["sample"][k]
-                if beat["ramp"]:
-                    samples.append(raw & 0xFFF)
-                    ovr.append(beat["ovr"][k])
+                raw = held["sample"][k]
+                use_pending = swap and k >= held["mark_lane"]
+                offset, gain, tap = (self.pending_set if use_pending else self.active)[k]
+                left, right = self.neighbours(self.before, current, now, k)
+                whole = left is not None and right is not None
+                if held["ramp"]:
+                    second = (left - 2 * raw + right) & 0xFFF if whole else 0
+                    samples.append(correct_ramp(raw, gain, tap, second))
+                    ovr.append(held["ovr"][k])
                     continue
-                use_pending = swap and k >= beat["mark_lane"]
-                offset, gain = (self.pending_set if use_pending else self.active)[k]
-                y, sat = correct(raw, offset, gain)
+                second = signed(left, SAMPLE_W) - 2 * signed(raw, SAMPLE_W) + signed(right, SAMPLE_W) if whole else 0
+                y, sat = correct(raw, offset, gain, tap, second)
                 samples.append(y)
-                ovr.append(beat["ovr"][k] | int(sat))
+                ovr.append(held["ovr"][k] | int(sat))
             out["sample"] = samples
             out["ovr"] = ovr
-            self.future[cycle + LATENCY] = out
+            out["sets"] = [(self.pending_set if swap and k >= held["mark_lane"] else self.active)[k] for k in range(self.lanes)]
+            self.future[cycle + LATENCY - 1] = out
         if swap:
+            if any(tap for _, _, tap in self.pending_set):
+                self.edges["tap_swaps"] += 1
             self.active = list(self.pending_set)
         self.swapped = swap
         if offer is not None:
@@ -96,17 +172,23 @@ class Model:
             self.pending = True
         elif swap:
             self.pending = False
+        self.before = current
+        self.held = now
 
 
 class Bench:
-    def __init__(self, dut):
+    def __init__(self, dut, pair_mode=False):
         self.dut = dut
         self.lanes = len(dut.din_ovr)
-        self.model = Model(self.lanes)
+        self.pair_en = int(dut.PAIR_EN.value)
+        self.model = Model(self.lanes, int(dut.UPPER.value))
+        self.model.pair_mode = pair_mode
         self.cycle = 0
         self.beats_out = 0
         self.saturations = 0
         self.swaps = 0
+        self.record = []
+        self.model_sets = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -115,7 +197,6 @@ class Bench:
         for _ in range(3):
             await FallingEdge(self.dut.clk)
         self.model.reset()
-        self.model.future = {}
         self.dut.rst_n.value = 1
 
     def idle(self):
@@ -129,9 +210,13 @@ class Bench:
         d.din_ramp.value = 0
         d.din_index.value = 0
         d.din_aligned.value = 0
+        d.pair_mode.value = int(self.model.pair_mode)
+        d.partner_valid.value = 0
+        d.partner_sample.value = 0
         d.coef_update.value = 0
         d.coef_offset.value = 0
         d.coef_gain.value = GAIN_UNITY
+        d.coef_tap.value = 0
 
     def check_outputs(self):
         d, m = self.dut, self.model
@@ -151,14 +236,17 @@ class Bench:
                 assert int(d.dout_mark_lane.value) == expected["mark_lane"]
             self.beats_out += 1
             self.saturations += sum(expected["ovr"])
+            self.record.append(got)
+            self.model_sets.append(expected["sets"])
         offsets = unpack(int(d.active_offset.value), OFFSET_W, self.lanes)
         gains = unpack(int(d.active_gain.value), GAIN_W, self.lanes)
-        assert list(zip(offsets, gains)) == m.active, f"cycle {self.cycle}: active set"
+        taps = unpack(int(d.active_tap.value), TAP_W, self.lanes)
+        assert list(zip(offsets, gains, taps)) == m.active, f"cycle {self.cycle}: active set"
         assert int(d.coef_pending.value) == int(m.pending), f"cycle {self.cycle}: pending"
         assert int(d.coef_swapped.value) == int(m.swapped), f"cycle {self.cycle}: swapped"
         self.swaps += int(m.swapped)
 
-    async def cycle_with(self, beat=None, offer=None, reset=False):
+    async def cycle_with(self, beat=None, offer=None, reset=False, partner=None):
         """Check this cycle's outputs, then drive its inputs."""
         d = self.dut
         self.check_outputs()
@@ -174,14 +262,18 @@ class Bench:
             d.din_ramp.value = beat["ramp"]
             d.din_index.value = beat["index"]
             d.din_aligned.value = beat["aligned"]
+        if partner is not None:
+            d.partner_valid.value = 1
+            d.partner_sample.value = pack(partner, SAMPLE_W)
         if offer is not None:
             d.coef_update.value = 1
-            d.coef_offset.value = pack([o for o, _ in offer], OFFSET_W)
-            d.coef_gain.value = pack([g for _, g in offer], GAIN_W)
+            d.coef_offset.value = pack([o for o, _, _ in offer], OFFSET_W)
+            d.coef_gain.value = pack([g for _, g, _ in offer], GAIN_W)
+            d.coef_tap.value = pack([s for _, _, s in offer], TAP_W)
         if reset:
             self.model.reset()
         else:
-            self.model.step(self.cycle, beat, offer)
+            self.model.step(self.cycle, beat, partner, offer)
         await FallingEdge(d.clk)
         self.cycle += 1
 
@@ -210,7 +302,13 @@ def random_beat(rng, lanes, mark=None, mark_lane=None, ramp=False, extreme=False
     }
 
 
-def random_offer(rng, lanes, extreme=False):
+def random_tap(rng, extreme=False):
+    if extreme:
+        return rng.choice([0x800, 0x7FF, 0x001, 0xFFF, 0x000])
+    return rng.getrandbits(TAP_W) if rng.random() < 0.7 else 0
+
+
+def random_offer(rng, lanes, extreme=False, taps=True):
     offer = []
     for _ in range(lanes):
         if extreme:
@@ -219,8 +317,20 @@ def random_offer(rng, lanes, extreme=False):
         else:
             offset = rng.getrandbits(OFFSET_W)
             gain = rng.getrandbits(GAIN_W)
-        offer.append((offset, gain))
+        offer.append((offset, gain, random_tap(rng, extreme) if taps else 0))
     return offer
+
+
+def run_of(rng, lanes, length, start=0, ramp=False):
+    """length consecutive beats without a marker, a ramp from start if ramp is set."""
+    beats = []
+    for n in range(length):
+        beat = random_beat(rng, lanes, mark=0, ramp=ramp)
+        if ramp:
+            beat["sample"] = [(start + n * lanes + k) % 4096 for k in range(lanes)]
+            beat["ovr"] = [0] * lanes
+        beats.append(beat)
+    return beats
 
 
 @cocotb.test()
@@ -258,7 +368,7 @@ async def test_saturation(dut):
         (0x7FF, 0x000, GAIN_UNITY),
     ]
     for raw, offset, gain in cases:
-        await bench.cycle_with(offer=[(offset, gain)] * lanes)
+        await bench.cycle_with(offer=[(offset, gain, 0)] * lanes)
         await bench.cycle_with(random_beat(random.Random(0), lanes, mark=1, mark_lane=0))
         beat = random_beat(random.Random(1), lanes, mark=0)
         beat["sample"] = [raw] * lanes
@@ -290,19 +400,22 @@ async def test_swap_every_lane(dut):
 
 @cocotb.test()
 async def test_offer_on_marker(dut):
-    """An offer in the marker cycle waits for the next marker, also behind a swap."""
+    """An offer in the cycle that swaps waits for the next marker, also behind a swap."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(7)
     lanes = bench.lanes
+    # The swap is decided a cycle after the marker beat is driven, so the offer follows it by one
     # No set pending: the marker passes and the offer stays pending
-    await bench.cycle_with(random_beat(rng, lanes, mark=1, mark_lane=3), random_offer(rng, lanes))
-    assert bench.model.pending
+    await bench.cycle_with(random_beat(rng, lanes, mark=1, mark_lane=3))
+    await bench.cycle_with(random_beat(rng, lanes, mark=0), random_offer(rng, lanes))
+    assert bench.model.pending and bench.model.swapped is False
     for _ in range(3):
         await bench.cycle_with(random_beat(rng, lanes, mark=0))
     # A set pending: it swaps in, and the new offer becomes pending
-    await bench.cycle_with(random_beat(rng, lanes, mark=1, mark_lane=2), random_offer(rng, lanes))
-    await bench.cycle_with(random_beat(rng, lanes, mark=0))
+    await bench.cycle_with(random_beat(rng, lanes, mark=1, mark_lane=2))
+    await bench.cycle_with(random_beat(rng, lanes, mark=0), random_offer(rng, lanes))
+    assert bench.model.pending
     await bench.cycle_with(random_beat(rng, lanes, mark=1, mark_lane=1))
     await bench.cycle_with(random_beat(rng, lanes, mark=0))
     # Marker with valid low does not swap
@@ -335,13 +448,14 @@ async def test_double_offer(dut):
 
 @cocotb.test()
 async def test_ramp_bypass(dut):
-    """Ramp beats pass as four zero bits over the raw sample, whatever the coefficients."""
+    """A continuous ramp passes as four zero bits over the raw sample, whatever the coefficients."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(13)
     lanes = bench.lanes
     await bench.cycle_with(offer=random_offer(rng, lanes, extreme=True))
     await bench.cycle_with(random_beat(rng, lanes, mark=1, mark_lane=0))
+    await bench.cycle_with()
     for n in range(600):
         beat = random_beat(rng, lanes, mark=(n % 37 == 0), ramp=True)
         beat["sample"] = [(n * lanes + k) % 4096 for k in range(lanes)]
@@ -350,6 +464,8 @@ async def test_ramp_bypass(dut):
         await bench.cycle_with(beat, offer)
     await bench.drain()
     assert bench.swaps >= 2
+    raw = [(n * lanes + k) % 4096 for n in range(600) for k in range(lanes)]
+    assert [v for beat in bench.record[1:] for v in beat] == raw
 
 
 @cocotb.test()
@@ -372,3 +488,200 @@ async def test_reset_mid_traffic(dut):
         for _ in range(10):
             await bench.cycle_with(random_beat(rng, lanes))
     await bench.drain()
+
+
+# Tap
+
+
+def tap_offer(rng, lanes, gains=None):
+    """Random offsets, the given or random gains, and a nonzero tap in every lane."""
+    offer = []
+    for k in range(lanes):
+        gain = rng.getrandbits(GAIN_W) if gains is None else gains[k]
+        tap = rng.choice([rng.randrange(1, 4096), 0x800, 0x7FF])
+        offer.append((rng.getrandbits(OFFSET_W), gain, tap))
+    return offer
+
+
+async def commit(bench, rng, offer, mark_lane=0, partner=None):
+    """Offer a set with the marker beat driven in the same cycle, the earliest that swaps."""
+    beat = random_beat(rng, bench.lanes, mark=1, mark_lane=mark_lane)
+    await bench.cycle_with(beat, offer, partner=partner)
+
+
+@cocotb.test()
+async def test_tap_against_reference(dut):
+    """Runs with gaps and swaps of nonzero taps agree with bandwidth.correct_tap in sample order."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(23)
+    lanes = bench.lanes
+    driven = []
+    for n in range(1500):
+        offer = tap_offer(rng, lanes) if rng.random() < 0.04 else None
+        if rng.random() < 0.85:
+            beat = random_beat(rng, lanes, mark=rng.random() < 0.1)
+            beat["ovr"] = [0] * lanes
+            driven.append((bench.cycle, beat))
+        else:
+            beat = None
+        await bench.cycle_with(beat, offer)
+    await bench.drain()
+    assert bench.beats_out == len(driven)
+    assert bench.model.edges["left"] > 50 and bench.model.edges["right"] > 50
+    assert bench.model.edges["tap_swaps"] > 10
+
+    # Each sample's own set, taken from the swap rule
+    flags = [index > 0 and cycle == driven[index - 1][0] + 1 for index, (cycle, _) in enumerate(driven)]
+    codes = [signed(v, SAMPLE_W) for _, beat in driven for v in beat["sample"]]
+    sets = [bench.model_sets[index][k] for index in range(len(driven)) for k in range(lanes)]
+    offset = [signed(o, OFFSET_W) for o, _, _ in sets]
+    gain = [g for _, g, _ in sets]
+    tap = [signed(s, TAP_W) for _, _, s in sets]
+    expected = bandwidth.correct_tap(codes, offset, gain, tap, bandwidth.beat_links(flags, lanes))
+    got = np.array([signed(v, OUT_W) for beat in bench.record for v in beat])
+    mismatch = np.flatnonzero(got != expected)
+    assert mismatch.size == 0, f"{mismatch.size} samples differ from correct_tap, first at {mismatch[:5]}"
+
+
+@cocotb.test()
+async def test_continuity(dut):
+    """Runs of one to five beats, gaps of one to three cycles and resets, with nonzero taps."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(29)
+    lanes = bench.lanes
+    await commit(bench, rng, tap_offer(rng, lanes))
+    for n in range(400):
+        for beat in run_of(rng, lanes, rng.randrange(1, 6)):
+            await bench.cycle_with(beat)
+        for _ in range(rng.randrange(1, 4)):
+            await bench.cycle_with()
+        if n % 40 == 39:
+            # A reset drops the sets, so a new one follows it
+            for _ in range(rng.randrange(1, 3)):
+                await bench.cycle_with(random_beat(rng, lanes), reset=True)
+            bench.model.future = {}
+            await commit(bench, rng, tap_offer(rng, lanes), mark_lane=rng.randrange(lanes))
+        elif n % 9 == 4:
+            await commit(bench, rng, tap_offer(rng, lanes), mark_lane=rng.randrange(lanes))
+    await bench.drain()
+    assert bench.model.edges["left"] > 400 and bench.model.edges["right"] > 400
+
+
+@cocotb.test()
+async def test_pair_partner_beats(dut):
+    """Pair mode takes neighbours from the partner beat, and is ignored without PAIR_EN."""
+    bench = Bench(dut, pair_mode=True)
+    if not bench.pair_en:
+        # The pin is driven high but the correction must act as outside pair mode
+        bench.model.pair_mode = False
+    await bench.start()
+    rng = random.Random(31 + int(dut.UPPER.value))
+    lanes = bench.lanes
+
+    def partner_beat(chance=0.9):
+        return [rng.getrandbits(SAMPLE_W) for _ in range(lanes)] if rng.random() < chance else None
+
+    await commit(bench, rng, tap_offer(rng, lanes), partner=partner_beat(1.0))
+    for n in range(1500):
+        both = rng.random() < 0.8
+        beat = random_beat(rng, lanes, mark=rng.random() < 0.1) if both or rng.random() < 0.5 else None
+        partner = partner_beat(0.95 if both else 0.5)
+        offer = tap_offer(rng, lanes) if rng.random() < 0.03 else None
+        await bench.cycle_with(beat, offer, partner=partner)
+    await bench.drain()
+    # In pair mode only one end of each channel's lanes reaches into another beat
+    if bench.pair_en:
+        assert bench.model.edges["partner"] > 50
+    assert bench.model.edges["left"] + bench.model.edges["right"] > 50
+    assert bench.model.edges["tap_swaps"] > 10
+
+
+@cocotb.test()
+async def test_ramp_tap_rule(dut):
+    """Ramp beats add the tap on a modulo-4096 second difference, and never saturate."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(37)
+    lanes = bench.lanes
+    extreme = [(0, 0xFFFF, 0x800), (0, 0xFFFF, 0x7FF), (0x1FF, 1, 0xFFF), (0x200, GAIN_UNITY, 0x001)]
+    await commit(bench, rng, [extreme[k % 4] for k in range(lanes)])
+    await bench.drain()
+    first = len(bench.record)
+    saturations = bench.saturations
+
+    # A continuous ramp through the wrap passes unchanged
+    start = 4096 - 10 * lanes
+    for beat in run_of(rng, lanes, 40, start=start, ramp=True):
+        await bench.cycle_with(beat)
+    await bench.cycle_with()
+    await bench.drain()
+    passed = [v for beat in bench.record[first:] for v in beat]
+    assert passed == [(start + i) % 4096 for i in range(40 * lanes)]
+
+    # Jumps, gaps, random samples and swaps in ramp mode
+    for n in range(600):
+        kind = rng.random()
+        if kind < 0.5:
+            beats = run_of(rng, lanes, rng.randrange(1, 8), start=rng.getrandbits(SAMPLE_W), ramp=True)
+        else:
+            beats = [random_beat(rng, lanes, mark=0, ramp=True) for _ in range(rng.randrange(1, 4))]
+        for beat in beats:
+            beat["ovr"] = [0] * lanes
+            beat["mark"] = int(rng.random() < 0.1)
+            offer = tap_offer(rng, lanes) if rng.random() < 0.05 else None
+            await bench.cycle_with(beat, offer)
+        if rng.random() < 0.5:
+            await bench.cycle_with()
+    await bench.drain()
+    assert bench.saturations == saturations
+    assert bench.model.edges["tap_swaps"] > 5
+
+
+@cocotb.test()
+async def test_stale_operands(dut):
+    """A nonzero tap after a long zero stretch is exact from the first sample that uses it."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(41)
+    lanes = bench.lanes
+    for round_number in range(6):
+        # Nonzero taps, then zero taps for a long stretch of varied traffic
+        await commit(bench, rng, tap_offer(rng, lanes))
+        for beat in run_of(rng, lanes, 30):
+            await bench.cycle_with(beat)
+        await commit(bench, rng, random_offer(rng, lanes, taps=False), mark_lane=rng.randrange(lanes))
+        for n in range(400):
+            offer = random_offer(rng, lanes, taps=False) if n % 97 == 5 else None
+            beat = random_beat(rng, lanes, mark=0) if rng.random() < 0.9 else None
+            await bench.cycle_with(beat, offer)
+        assert all(tap == 0 for _, _, tap in bench.model.active)
+
+        # The first marker that can take the new set, right behind the offer, on either side of a gap
+        if round_number % 2:
+            await bench.cycle_with()
+        await commit(bench, rng, tap_offer(rng, lanes), mark_lane=round_number % lanes)
+        for beat in run_of(rng, lanes, 5):
+            await bench.cycle_with(beat)
+        await bench.cycle_with()
+    await bench.drain()
+    assert bench.model.edges["tap_swaps"] == 12
+
+
+@cocotb.test()
+async def test_swap_large_gain_change(dut):
+    """Swaps between far-apart gains with nonzero taps at every marker lane, both sides checked."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(43)
+    lanes = bench.lanes
+    low, high = [0x2000] * lanes, [0xF000] * lanes
+    for n in range(4 * lanes):
+        gains = high if n % 2 else low
+        await commit(bench, rng, tap_offer(rng, lanes, gains), mark_lane=n % lanes)
+        for beat in run_of(rng, lanes, rng.randrange(1, 4)):
+            await bench.cycle_with(beat)
+    await bench.drain()
+    assert bench.swaps == 4 * lanes
+    assert bench.model.edges["tap_swaps"] == 4 * lanes
