@@ -45,10 +45,16 @@ module rsl_pnr_channel
     input  logic                          coef_update,
     input  logic [NUM_LANES*OFFSET_W-1:0] coef_offset,
     input  logic [  NUM_LANES*GAIN_W-1:0] coef_gain,
+    input  logic [   NUM_LANES*TAP_W-1:0] coef_tap,
     output logic [NUM_LANES*OFFSET_W-1:0] coef_active_offset,
     output logic [  NUM_LANES*GAIN_W-1:0] coef_active_gain,
+    output logic [   NUM_LANES*TAP_W-1:0] coef_active_tap,
     output logic                          coef_pending,
     output logic                          coef_swapped,
+
+    // Raw beat of the pair partner
+    input  logic                          partner_valid,
+    input  logic [NUM_LANES*SAMPLE_W-1:0] partner_sample,
 
     // Output stream
     input  logic                       pair_mode,
@@ -76,6 +82,11 @@ module rsl_pnr_channel
       .NUM_LANES  (NUM_LANES),
       .SAMPLE_BITS(OUT_W)
   ) partner_beat ();
+
+  rsl_beat_if #(
+      .NUM_LANES  (NUM_LANES),
+      .SAMPLE_BITS(SAMPLE_W)
+  ) partner_raw ();
 
   rsl_coef_if #(.NUM_LANES(NUM_LANES)) coef_bus ();
 
@@ -111,8 +122,10 @@ module rsl_pnr_channel
   assign coef_bus.update    = coef_update;
   assign coef_bus.offset    = coef_offset;
   assign coef_bus.gain      = coef_gain;
+  assign coef_bus.tap       = coef_tap;
   assign coef_active_offset = coef_bus.active_offset;
   assign coef_active_gain   = coef_bus.active_gain;
+  assign coef_active_tap    = coef_bus.active_tap;
   assign coef_pending       = coef_bus.pending;
   assign coef_swapped       = coef_bus.swapped;
 
@@ -125,6 +138,17 @@ module rsl_pnr_channel
   assign partner_beat.ramp      = 1'b0;
   assign partner_beat.index     = '0;
   assign partner_beat.aligned   = 1'b0;
+
+  // The correction reads only the partner's valid and samples
+  assign partner_raw.valid      = partner_valid;
+  assign partner_raw.sample     = partner_sample;
+  assign partner_raw.ovr        = '0;
+  assign partner_raw.mark       = 1'b0;
+  assign partner_raw.mark_lane  = '0;
+  assign partner_raw.first      = 1'b0;
+  assign partner_raw.ramp       = 1'b0;
+  assign partner_raw.index      = '0;
+  assign partner_raw.aligned    = 1'b0;
 
   rsl_ingress #(
       .CH       (0),
@@ -143,14 +167,20 @@ module rsl_pnr_channel
       .beat     (raw_beat.tx)
   );
 
+  // The correction keeps its pair inputs, so that the partner registers and
+  // the pair-mode neighbour selects of channel A are laid out too
   rsl_correction #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .PAIR_EN  (1'b1),
+      .UPPER    (1'b0)
   ) u_correction (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .din  (raw_beat.rx),
-      .dout (out_beat.tx),
-      .coef (coef_bus.dst)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pair_mode(pair_mode),
+      .din      (raw_beat.rx),
+      .partner  (partner_raw.rx),
+      .dout     (out_beat.tx),
+      .coef     (coef_bus.dst)
   );
 
   rsl_framer #(
