@@ -16,7 +16,8 @@ bind rsl_apb_regs rsl_apb_regs_chk #(
     .pslverr        (pslverr),
     .irq            (irq),
     .frame_boundary (u_config.frame_boundary),
-    .shadow_write   (write_done && (bank_q[BANK_COEF] || bank_q[BANK_TRIM] || bank_q[BANK_CAL])),
+    .shadow_write   (write_done && (bank_q[BANK_COEF] || bank_q[BANK_TAP] || bank_q[BANK_TRIM] ||
+                     bank_q[BANK_CAL])),
     .commit_request (write_done && commit_request),
     .commit_pending (commit_pending),
     .commit_apply   (commit_apply),
@@ -32,6 +33,7 @@ bind rsl_apb_regs rsl_apb_regs_chk #(
     .ramp_committed (u_config.dp_ctrl_committed_q),
     .skew_committed (u_config.skew_cfg_committed_q),
     .coef_committed (u_config.coef_committed_q),
+    .tap_committed  (u_config.tap_committed_q),
     .trim_committed (u_config.trim_committed_q),
     .cal_committed  (u_config.cal_committed_q)
 );

@@ -5,37 +5,38 @@ module rsl_apb_regs_chk
     parameter int unsigned NUM_CH = 4,
     parameter int unsigned NUM_LANES = 8
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic      [          15:0]                      paddr,
-    input logic                                            psel,
-    input logic                                            penable,
-    input logic                                            pwrite,
-    input logic      [          31:0]                      pwdata,
-    input logic      [           3:0]                      pstrb,
-    input logic                                            pready,
-    input logic      [          31:0]                      prdata,
-    input logic                                            pslverr,
-    input logic                                            irq,
-    input logic                                            frame_boundary,
-    input logic                                            shadow_write,
-    input logic                                            commit_request,
-    input logic                                            commit_pending,
-    input logic                                            commit_apply,
-    input logic      [          31:0]                      irq_status,
-    input logic      [          31:0]                      irq_enable,
-    input logic      [          31:0]                      ch_irq_status,
-    input logic      [          31:0]                      ch_irq_enable,
-    input logic      [          31:0]                      cal_irq_status,
-    input logic      [          31:0]                      cal_irq_enable,
-    input logic                                            cmd_align_start,
-    input logic                                            cmd_align_stop,
-    input logic                                            cmd_relock,
-    input logic      [    NUM_CH-1:0]                      ramp_committed,
-    input skew_cfg_t                                       skew_committed,
-    input logic      [    NUM_CH-1:0][NUM_LANES-1:0][31:0] coef_committed,
-    input logic      [    NUM_CH-1:0][NUM_LANES-1:0][31:0] trim_committed,
-    input logic      [(NUM_CH/2)-1:0][          8:0][31:0] cal_committed
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic      [          15:0]                           paddr,
+    input logic                                                 psel,
+    input logic                                                 penable,
+    input logic                                                 pwrite,
+    input logic      [          31:0]                           pwdata,
+    input logic      [           3:0]                           pstrb,
+    input logic                                                 pready,
+    input logic      [          31:0]                           prdata,
+    input logic                                                 pslverr,
+    input logic                                                 irq,
+    input logic                                                 frame_boundary,
+    input logic                                                 shadow_write,
+    input logic                                                 commit_request,
+    input logic                                                 commit_pending,
+    input logic                                                 commit_apply,
+    input logic      [          31:0]                           irq_status,
+    input logic      [          31:0]                           irq_enable,
+    input logic      [          31:0]                           ch_irq_status,
+    input logic      [          31:0]                           ch_irq_enable,
+    input logic      [          31:0]                           cal_irq_status,
+    input logic      [          31:0]                           cal_irq_enable,
+    input logic                                                 cmd_align_start,
+    input logic                                                 cmd_align_stop,
+    input logic                                                 cmd_relock,
+    input logic      [    NUM_CH-1:0]                           ramp_committed,
+    input skew_cfg_t                                            skew_committed,
+    input logic      [    NUM_CH-1:0][NUM_LANES-1:0][     31:0] coef_committed,
+    input logic      [    NUM_CH-1:0][NUM_LANES-1:0][TAP_W-1:0] tap_committed,
+    input logic      [    NUM_CH-1:0][NUM_LANES-1:0][     31:0] trim_committed,
+    input logic      [(NUM_CH/2)-1:0][          8:0][     31:0] cal_committed
 );
 
   // Checks start one edge after a reset at a real clock edge
@@ -128,6 +129,8 @@ module rsl_apb_regs_chk
       skew_committed
   ) && $stable(
       coef_committed
+  ) && $stable(
+      tap_committed
   ) && $stable(
       trim_committed
   ) && $stable(

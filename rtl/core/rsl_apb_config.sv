@@ -13,6 +13,7 @@ module rsl_apb_config
     input logic rst_n,
     input logic write_main,
     input logic write_coef,
+    input logic write_tap,
     input logic write_trim,
     input logic write_cal,
     input logic [5:0] write_word,
@@ -31,6 +32,7 @@ module rsl_apb_config
     output logic [31:0] skew_ctrl,
     output logic [31:0] skew_window,
     output logic [NUM_CH-1:0][NUM_LANES-1:0][31:0] coef_shadow,
+    output logic [NUM_CH-1:0][NUM_LANES-1:0][TAP_W-1:0] tap_shadow,
     output logic [NUM_CH-1:0][NUM_LANES-1:0][31:0] trim_shadow,
     output logic [(NUM_CH/2)-1:0][8:0][31:0] cal_shadow,
     rsl_csr_if.regs csr
@@ -233,8 +235,13 @@ module rsl_apb_config
   logic [DATA_W-1:0] skew_ctrl_shadow_q;
   logic [DATA_W-1:0] skew_window_shadow_q;
   logic [NUM_CH-1:0][NUM_LANES-1:0][DATA_W-1:0] coef_shadow_q;
+  logic [NUM_CH-1:0][NUM_LANES-1:0][TAP_W-1:0] tap_shadow_q;
   logic [NUM_CH-1:0][NUM_LANES-1:0][DATA_W-1:0] trim_shadow_q;
   logic [NUM_GROUPS-1:0][NUM_CAL_SHADOW-1:0][DATA_W-1:0] cal_shadow_q;
+
+  logic [TAP_W-1:0] tap_write_mask;
+
+  assign tap_write_mask = write_mask[TAP_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,12 +268,17 @@ module rsl_apb_config
       for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
         if (!rst_n) begin
           coef_shadow_q[ch][lane] <= COEF_RESET;
+          tap_shadow_q[ch][lane]  <= '0;
           trim_shadow_q[ch][lane] <= TRIM_RESET;
         end else if (write_word[LANE_SEL_W+:CH_SEL_W] == CH_SEL_W'(ch) &&
                      write_word[LANE_SEL_W-1:0] == LANE_SEL_W'(lane)) begin
           if (write_coef) begin
             coef_shadow_q[ch][lane] <=
                 merge_write(coef_shadow_q[ch][lane], write_data, write_mask, COEF_MASK);
+          end
+          if (write_tap) begin
+            tap_shadow_q[ch][lane] <= (tap_shadow_q[ch][lane] & ~tap_write_mask) |
+                (write_data[TAP_W-1:0] & tap_write_mask);
           end
           if (write_trim) begin
             trim_shadow_q[ch][lane] <=
@@ -304,6 +316,7 @@ module rsl_apb_config
   logic [NUM_CH-1:0] dp_ctrl_committed_q;
   skew_cfg_t skew_cfg_committed_q;
   logic [NUM_CH-1:0][NUM_LANES-1:0][DATA_W-1:0] coef_committed_q;
+  logic [NUM_CH-1:0][NUM_LANES-1:0][TAP_W-1:0] tap_committed_q;
   logic [NUM_CH-1:0][NUM_LANES-1:0][DATA_W-1:0] trim_committed_q;
   logic [NUM_GROUPS-1:0][NUM_CAL_SHADOW-1:0][DATA_W-1:0] cal_committed_q;
 
@@ -312,12 +325,14 @@ module rsl_apb_config
       dp_ctrl_committed_q  <= DP_CTRL_RESET[NUM_CH-1:0];
       skew_cfg_committed_q <= SKEW_CFG_RESET;
       coef_committed_q     <= {(NUM_CH * NUM_LANES) {COEF_RESET}};
+      tap_committed_q      <= '0;
       trim_committed_q     <= {(NUM_CH * NUM_LANES) {TRIM_RESET}};
       cal_committed_q      <= {NUM_GROUPS{CAL_RESET}};
     end else if (commit_apply) begin
       dp_ctrl_committed_q  <= dp_ctrl_shadow_q[NUM_CH-1:0];
       skew_cfg_committed_q <= skew_cfg_shadow;
       coef_committed_q     <= coef_shadow_q;
+      tap_committed_q      <= tap_shadow_q;
       trim_committed_q     <= trim_shadow_q;
       cal_committed_q      <= cal_shadow_q;
     end
@@ -356,6 +371,7 @@ module rsl_apb_config
       for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
         csr.coef_offset[ch][lane] = coef_committed_q[ch][lane][OFFSET_W-1:0];
         csr.coef_gain[ch][lane]   = coef_committed_q[ch][lane][COEF_GAIN_LSB+:GAIN_W];
+        csr.coef_tap[ch][lane]    = tap_committed_q[ch][lane];
         csr.trim_code[ch][lane]   = trim_committed_q[ch][lane][TRIM_W-1:0];
       end
     end
@@ -376,6 +392,7 @@ module rsl_apb_config
   assign skew_ctrl      = skew_ctrl_shadow_q;
   assign skew_window    = skew_window_shadow_q;
   assign coef_shadow    = coef_shadow_q;
+  assign tap_shadow     = tap_shadow_q;
   assign trim_shadow    = trim_shadow_q;
   assign cal_shadow     = cal_shadow_q;
 

@@ -44,7 +44,9 @@ module rsl_apb_regs
   localparam int unsigned BANK_TRIM = 3;
   localparam int unsigned BANK_TRIM_ACTIVE = 4;
   localparam int unsigned BANK_CAL = 5;
-  localparam int unsigned NUM_BANKS = 6;
+  localparam int unsigned BANK_TAP = 6;
+  localparam int unsigned BANK_TAP_ACTIVE = 7;
+  localparam int unsigned NUM_BANKS = 8;
 
   // Field positions
   localparam int unsigned STATUS_STATE_LSB = 4;
@@ -87,6 +89,8 @@ module rsl_apb_regs
       bank_hit[BANK_MAIN]        = paddr[15:8] == 8'h00;
       bank_hit[BANK_COEF]        = paddr[15:7] == REG_COEF_BASE[15:7];
       bank_hit[BANK_COEF_ACTIVE] = paddr[15:7] == REG_COEF_ACTIVE_BASE[15:7];
+      bank_hit[BANK_TAP]         = paddr[15:7] == REG_TAP_BASE[15:7];
+      bank_hit[BANK_TAP_ACTIVE]  = paddr[15:7] == REG_TAP_ACTIVE_BASE[15:7];
       bank_hit[BANK_TRIM]        = paddr[15:7] == REG_TRIM_BASE[15:7];
       bank_hit[BANK_TRIM_ACTIVE] = paddr[15:7] == REG_TRIM_ACTIVE_BASE[15:7];
       bank_hit[BANK_CAL]         = paddr[15:7] == REG_CAL_BASE[15:7];
@@ -121,11 +125,11 @@ module rsl_apb_regs
         end
       endcase
     end
-    if ((bank_hit[BANK_COEF] || bank_hit[BANK_COEF_ACTIVE] || bank_hit[BANK_TRIM] ||
-         bank_hit[BANK_TRIM_ACTIVE]) && 32'(addr_channel) < NUM_CH &&
-        32'(addr_lane) < NUM_LANES) begin
+    if ((bank_hit[BANK_COEF] || bank_hit[BANK_COEF_ACTIVE] || bank_hit[BANK_TAP] ||
+         bank_hit[BANK_TAP_ACTIVE] || bank_hit[BANK_TRIM] || bank_hit[BANK_TRIM_ACTIVE]) &&
+        32'(addr_channel) < NUM_CH && 32'(addr_lane) < NUM_LANES) begin
       addr_mapped   = 1'b1;
-      addr_writable = bank_hit[BANK_COEF] || bank_hit[BANK_TRIM];
+      addr_writable = bank_hit[BANK_COEF] || bank_hit[BANK_TAP] || bank_hit[BANK_TRIM];
     end
     if (bank_hit[BANK_CAL] && 32'(addr_group) < NUM_GROUPS &&
         {addr_cal_word, 2'b00} <= CAL_WINDOWS) begin
@@ -271,6 +275,7 @@ module rsl_apb_regs
   logic [    DATA_W-1:0]                                 skew_ctrl;
   logic [    DATA_W-1:0]                                 skew_window;
   logic [    NUM_CH-1:0][     NUM_LANES-1:0][DATA_W-1:0] coef_shadow;
+  logic [    NUM_CH-1:0][     NUM_LANES-1:0][ TAP_W-1:0] tap_shadow;
   logic [    NUM_CH-1:0][     NUM_LANES-1:0][DATA_W-1:0] trim_shadow;
   logic [NUM_GROUPS-1:0][NUM_CAL_SHADOW-1:0][DATA_W-1:0] cal_shadow;
 
@@ -283,6 +288,7 @@ module rsl_apb_regs
       .rst_n         (rst_n),
       .write_main    (write_main),
       .write_coef    (write_done && bank_q[BANK_COEF]),
+      .write_tap     (write_done && bank_q[BANK_TAP]),
       .write_trim    (write_done && bank_q[BANK_TRIM]),
       .write_cal     (write_done && bank_q[BANK_CAL]),
       .write_word    (word_q),
@@ -301,6 +307,7 @@ module rsl_apb_regs
       .skew_ctrl     (skew_ctrl),
       .skew_window   (skew_window),
       .coef_shadow   (coef_shadow),
+      .tap_shadow    (tap_shadow),
       .trim_shadow   (trim_shadow),
       .cal_shadow    (cal_shadow),
       .csr           (csr)
@@ -525,6 +532,8 @@ module rsl_apb_regs
   always_comb begin
     bank_rdata[BANK_COEF]        = '0;
     bank_rdata[BANK_COEF_ACTIVE] = '0;
+    bank_rdata[BANK_TAP]         = '0;
+    bank_rdata[BANK_TAP_ACTIVE]  = '0;
     bank_rdata[BANK_TRIM]        = '0;
     bank_rdata[BANK_TRIM_ACTIVE] = '0;
     for (int unsigned ch = 0; ch < NUM_CH; ch++) begin
@@ -533,6 +542,8 @@ module rsl_apb_regs
           bank_rdata[BANK_COEF] = coef_shadow[ch][lane];
           bank_rdata[BANK_COEF_ACTIVE][OFFSET_W-1:0] = csr.coef_active_offset[ch][lane];
           bank_rdata[BANK_COEF_ACTIVE][COEF_GAIN_LSB+:GAIN_W] = csr.coef_active_gain[ch][lane];
+          bank_rdata[BANK_TAP][TAP_W-1:0] = tap_shadow[ch][lane];
+          bank_rdata[BANK_TAP_ACTIVE][TAP_W-1:0] = csr.coef_active_tap[ch][lane];
           bank_rdata[BANK_TRIM] = trim_shadow[ch][lane];
           bank_rdata[BANK_TRIM_ACTIVE][TRIM_W-1:0] = csr.trim_active[ch][lane];
         end

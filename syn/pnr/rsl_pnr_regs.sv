@@ -30,6 +30,7 @@ module rsl_pnr_regs
     output skew_cfg_t                                      skew_cfg,
     output logic       [   NUM_CH-1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_offset,
     output logic       [   NUM_CH-1:0][NUM_LANES-1:0][  GAIN_W-1:0] coef_gain,
+    output logic       [   NUM_CH-1:0][NUM_LANES-1:0][   TAP_W-1:0] coef_tap,
     output logic       [   NUM_CH-1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
     output cal_cfg_t   [NUM_CH/2-1:0]                  cal_cfg,
     output logic                                           commit_applied,
@@ -42,6 +43,7 @@ module rsl_pnr_regs
     input skew_stat_t     [   NUM_CH-1:0]                      skew_stat,
     input logic           [   NUM_CH-1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_active_offset,
     input logic           [   NUM_CH-1:0][NUM_LANES-1:0][  GAIN_W-1:0] coef_active_gain,
+    input logic           [   NUM_CH-1:0][NUM_LANES-1:0][   TAP_W-1:0] coef_active_tap,
     input logic           [   NUM_CH-1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_active,
     input cal_status_t    [NUM_CH/2-1:0]                       cal_status,
     input logic           [IRQ_GLOBAL_W-1:0]                   evt_global,
@@ -67,6 +69,7 @@ module rsl_pnr_regs
   assign skew_cfg        = csr.skew_cfg;
   assign coef_offset     = csr.coef_offset;
   assign coef_gain       = csr.coef_gain;
+  assign coef_tap        = csr.coef_tap;
   assign trim_code       = csr.trim_code;
   assign cal_cfg         = csr.cal_cfg;
   assign commit_applied  = csr.commit_applied;
@@ -78,6 +81,7 @@ module rsl_pnr_regs
   assign csr.skew_stat          = skew_stat;
   assign csr.coef_active_offset = coef_active_offset;
   assign csr.coef_active_gain   = coef_active_gain;
+  assign csr.coef_active_tap    = coef_active_tap;
   assign csr.trim_active        = trim_active;
   assign csr.cal_status         = cal_status;
   assign csr.evt_global         = evt_global;

@@ -28,6 +28,7 @@ module rsl_apb_regs_tb
     input logic [     NUM_CH*$bits(skew_stat_t)-1:0] skew_stat,
     input logic [     NUM_CH*NUM_LANES*OFFSET_W-1:0] coef_active_offset,
     input logic [       NUM_CH*NUM_LANES*GAIN_W-1:0] coef_active_gain,
+    input logic [        NUM_CH*NUM_LANES*TAP_W-1:0] coef_active_tap,
     input logic [       NUM_CH*NUM_LANES*TRIM_W-1:0] trim_active,
     input logic [(NUM_CH/2)*$bits(cal_status_t)-1:0] cal_status,
     input logic [                  IRQ_GLOBAL_W-1:0] evt_global,
@@ -48,6 +49,7 @@ module rsl_apb_regs_tb
     output logic [          $bits(skew_cfg_t)-1:0] skew_cfg,
     output logic [  NUM_CH*NUM_LANES*OFFSET_W-1:0] coef_offset,
     output logic [    NUM_CH*NUM_LANES*GAIN_W-1:0] coef_gain,
+    output logic [     NUM_CH*NUM_LANES*TAP_W-1:0] coef_tap,
     output logic [    NUM_CH*NUM_LANES*TRIM_W-1:0] trim_code,
     output logic [(NUM_CH/2)*$bits(cal_cfg_t)-1:0] cal_cfg,
     output logic                                   commit_applied,
@@ -95,6 +97,7 @@ module rsl_apb_regs_tb
   assign csr.skew_stat          = skew_stat;
   assign csr.coef_active_offset = coef_active_offset;
   assign csr.coef_active_gain   = coef_active_gain;
+  assign csr.coef_active_tap    = coef_active_tap;
   assign csr.trim_active        = trim_active;
   assign csr.cal_status         = cal_status;
   assign csr.evt_global         = evt_global;
@@ -114,6 +117,7 @@ module rsl_apb_regs_tb
   assign skew_cfg               = csr.skew_cfg;
   assign coef_offset            = csr.coef_offset;
   assign coef_gain              = csr.coef_gain;
+  assign coef_tap               = csr.coef_tap;
   assign trim_code              = csr.trim_code;
   assign cal_cfg                = csr.cal_cfg;
   assign commit_applied         = csr.commit_applied;

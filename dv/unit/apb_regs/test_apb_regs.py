@@ -126,7 +126,9 @@ def register_map(num_ch, num_lanes, pair_en):
         for k in range(num_lanes):
             index = 8 * c + k
             regs.append(Register(f"COEF{c}_{k}", 0x100 + 4 * index, "RWS", 16384 << 16, 0xFFFF03FF))
+            regs.append(Register(f"TAP{c}_{k}", 0x180 + 4 * index, "RWS", 0, 0xFFF))
             regs.append(Register(f"COEF_ACTIVE{c}_{k}", 0x200 + 4 * index, "RO"))
+            regs.append(Register(f"TAP_ACTIVE{c}_{k}", 0x280 + 4 * index, "RO"))
             regs.append(Register(f"TRIM{c}_{k}", 0x300 + 4 * index, "RWS", 128, 0xFF))
             regs.append(Register(f"TRIM_ACTIVE{c}_{k}", 0x380 + 4 * index, "RO"))
     for g in range(groups):
@@ -150,14 +152,14 @@ def register_map(num_ch, num_lanes, pair_en):
 def unmapped_addresses(num_ch, num_lanes):
     groups = num_ch // 2
     addrs = [0x028, 0x02C, 0x03C, 0x058, 0x05C, 0x06C, 0x07C, 0x08C, 0x09C, 0x0BC, 0x0DC,
-             0x0FC, 0x180, 0x1FC, 0x280, 0x2FC, 0x42C, 0x43C, 0x800, 0x1000, 0xFFFC, 0x001, 0x102]
+             0x0FC, 0x42C, 0x43C, 0x800, 0x1000, 0xFFFC, 0x001, 0x102, 0x181, 0x283]
     addrs += [0x0A0 + 4 * c for c in range(num_ch, 8)]
     addrs += [0x0C0 + 4 * c for c in range(num_ch, 8)]
     addrs += [0x400 + 0x40 * groups, 0x400 + 0x40 * groups + 0x24]
     for c in range(4):
         for k in range(8):
             if c >= num_ch or k >= num_lanes:
-                addrs += [base + 4 * (8 * c + k) for base in (0x100, 0x200, 0x300, 0x380)]
+                addrs += [base + 4 * (8 * c + k) for base in (0x100, 0x180, 0x200, 0x280, 0x300, 0x380)]
     return addrs
 
 
@@ -183,7 +185,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
                      "frame_boundary", "align_status", "sysref_status", "ch_running", "skew_stat",
-                     "coef_active_offset", "coef_active_gain", "trim_active", "cal_status",
+                     "coef_active_offset", "coef_active_gain", "coef_active_tap", "trim_active", "cal_status",
                      "evt_global", "evt_lock", "evt_ingress", "evt_drop", "evt_drift", "evt_cal",
                      "evt_cal_window"):
             getattr(dut, name).value = 0
@@ -474,6 +476,8 @@ async def commit_copies_on_boundary(dut):
     tb = await setup(dut)
     await tb.write(tb.addr("IRQ_ENABLE"), 1)
     await tb.write(tb.addr("COEF0_0"), (20000 << 16) | 0x3F0)
+    await tb.write(tb.addr("TAP0_0"), 0xFFFF_F803)
+    await tb.write(tb.addr(f"TAP{tb.num_ch - 1}_{tb.num_lanes - 1}"), 0x7FF, strb=0x1)
     await tb.write(tb.addr("TRIM0_0"), 200)
     await tb.write(tb.addr("DP_CTRL"), 1)
     await tb.write(tb.addr("SKEW_CTRL"), 0x00_20_0040)
@@ -502,6 +506,9 @@ async def commit_copies_on_boundary(dut):
     assert await tb.reg("IRQ_STATUS") == 1
     assert element(int(dut.coef_gain.value), 0, 16) == 20000
     assert element(int(dut.coef_offset.value), 0, 10) == 0x3F0
+    assert element(int(dut.coef_tap.value), 0, 12) == 0x803
+    assert element(int(dut.coef_tap.value), tb.num_ch * tb.num_lanes - 1, 12) == 0x0FF
+    assert await tb.reg("TAP0_0") == 0x803
     assert element(int(dut.trim_code.value), 0, 8) == 200
     assert element(int(dut.trim_code.value), 1, 8) == 128
     assert int(dut.ramp_en.value) == 1
@@ -526,6 +533,7 @@ async def committed_defaults(dut):
             index = c * tb.num_lanes + k
             assert element(int(dut.coef_gain.value), index, 16) == 16384
             assert element(int(dut.coef_offset.value), index, 10) == 0
+            assert element(int(dut.coef_tap.value), index, 12) == 0
             assert element(int(dut.trim_code.value), index, 8) == 128
     assert int(dut.ramp_en.value) == 0
     assert unpack(SKEW_CFG, int(dut.skew_cfg.value)) == {
@@ -593,6 +601,21 @@ async def collision_shadow_write_in_boundary_cycle(dut):
     tb.at(tb.cycle + 2, frame_boundary=1)
     await tb.idle(3)
     assert element(int(dut.trim_code.value), 1, 8) == 60
+
+    # The same collision on TAP
+    await tb.write(tb.addr("TAP0_1"), 0x050)
+    await tb.write(tb.addr("CMD"), COMMIT)
+    done = tb.next_write_done()
+    tb.at(done, frame_boundary=1)
+    await tb.write(tb.addr("TAP0_1"), 0xF60)
+    await tb.idle(2)
+    assert tb.pulses("commit_applied", done - 2, tb.cycle) == [done]
+    assert element(int(dut.coef_tap.value), 1, 12) == 0x050
+    assert await tb.reg("TAP0_1") == 0xF60
+    await tb.write(tb.addr("CMD"), COMMIT)
+    tb.at(tb.cycle + 2, frame_boundary=1)
+    await tb.idle(3)
+    assert element(int(dut.coef_tap.value), 1, 12) == 0xF60
 
 
 @cocotb.test()
@@ -698,11 +721,13 @@ async def collision_coef_commit_while_calibration_runs(dut):
     running = pack(CAL_STATUS, {"state": 2})
     dut.cal_status.value = sum(running << (g * layout_width(CAL_STATUS)) for g in range(tb.groups))
     await tb.write(tb.addr("COEF0_2"), 0x3000_0002)
+    await tb.write(tb.addr("TAP0_2"), 0x123)
     await tb.write(tb.addr("CMD"), COMMIT)
     tb.at(tb.cycle + 2, frame_boundary=1)
     await tb.idle(3)
     assert element(int(dut.coef_gain.value), 2, 16) == 0x3000
     assert element(int(dut.coef_offset.value), 2, 10) == 2
+    assert element(int(dut.coef_tap.value), 2, 12) == 0x123
 
 
 @cocotb.test()
@@ -801,13 +826,16 @@ async def status_views(dut):
         count = tb.num_ch * tb.num_lanes
         offsets = [rng.randrange(1 << 10) for _ in range(count)]
         gains = [rng.randrange(1 << 16) for _ in range(count)]
+        taps = [rng.randrange(1 << 12) for _ in range(count)]
         trims = [rng.randrange(1 << 8) for _ in range(count)]
         dut.coef_active_offset.value = sum(v << (10 * i) for i, v in enumerate(offsets))
         dut.coef_active_gain.value = sum(v << (16 * i) for i, v in enumerate(gains))
+        dut.coef_active_tap.value = sum(v << (12 * i) for i, v in enumerate(taps))
         dut.trim_active.value = sum(v << (8 * i) for i, v in enumerate(trims))
         for i in rng.sample(range(count), min(count, 8)) + [0, count - 1]:
             c, k = divmod(i, tb.num_lanes)
             assert await tb.reg(f"COEF_ACTIVE{c}_{k}") == offsets[i] | (gains[i] << 16)
+            assert await tb.reg(f"TAP_ACTIVE{c}_{k}") == taps[i]
             assert await tb.reg(f"TRIM_ACTIVE{c}_{k}") == trims[i]
 
         cal = [{name: rng.randrange(1 << width) for name, width in CAL_STATUS} for _ in range(tb.groups)]
