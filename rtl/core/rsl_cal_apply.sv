@@ -1,9 +1,10 @@
 // Coefficient side of the calibration update of one group. It holds the
-// offsets and gains and collects the trim moves. For each sub-ADC of a set the
-// datapath proposes a sign, from which we form the new value and the common
-// mode of the set, and the apply pass then re-centers, clamps and stores. The
-// common mode is complete three cycles after the last proposal, and a value is
-// stored two cycles after its apply request.
+// offsets, gains and taps and collects the trim moves. For each sub-ADC of a
+// set the datapath proposes a sign, from which we form the new value and the
+// common mode of the set, and the apply pass then re-centers, clamps and
+// stores. The common mode is complete three cycles after the last proposal,
+// and a value is stored two cycles after its apply request. The taps are only
+// loaded with the offsets and gains for now.
 module rsl_cal_apply
   import rsl_pkg::*;
 #(
@@ -17,6 +18,7 @@ module rsl_cal_apply
     input logic [       1:0]                              init,
     input logic [       1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [       1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
+    input logic [       1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
     input logic [       1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
     input logic [TRIM_W-1:0]                              trim_center,
     input logic [TRIM_W-1:0]                              trim_min,
@@ -42,6 +44,7 @@ module rsl_cal_apply
 
     output logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset,
     output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
+    output logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] tap,
     output logic [1:0]                              coef_changed,
     output logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step,
     output logic [1:0]                              skew_updated
@@ -66,6 +69,7 @@ module rsl_cal_apply
 
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset_q;
   logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain_q;
+  logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] tap_q;
   logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step_q;
   logic [1:0] coef_changed_q, skew_updated_q;
   value_t [NUM_SUBADC-1:0] value_q;
@@ -252,6 +256,7 @@ module rsl_cal_apply
     if (!rst_n) begin
       offset_q       <= '0;
       gain_q         <= {NUM_SUBADC{GAIN_UNITY}};
+      tap_q          <= '0;
       trim_step_q    <= '0;
       coef_changed_q <= '0;
       skew_updated_q <= '0;
@@ -259,6 +264,7 @@ module rsl_cal_apply
       for (int ch = 0; ch < 2; ch++) begin
         if (init[ch]) offset_q[ch] <= active_offset[ch];
         if (init[ch]) gain_q[ch] <= active_gain[ch];
+        if (init[ch]) tap_q[ch] <= active_tap[ch];
       end
       if (clear_changes) begin
         trim_step_q    <= '0;
@@ -299,6 +305,7 @@ module rsl_cal_apply
 
   assign offset = offset_q;
   assign gain = gain_q;
+  assign tap = tap_q;
   assign coef_changed = coef_changed_q;
   assign trim_step = trim_step_q;
   assign skew_updated = skew_updated_q;

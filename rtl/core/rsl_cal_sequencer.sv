@@ -169,6 +169,7 @@ module rsl_cal_sequencer
   logic [QUANTITY_W-1:0] update_read_quantity;
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset;
   logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] gain;
+  logic [1:0][NUM_LANES-1:0][TAP_W-1:0] tap;
   logic [1:0] update_init, coef_changed, skew_updated;
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
   logic [1:0][2:0][1:0] gear;
@@ -222,6 +223,7 @@ module rsl_cal_sequencer
       .drop_average (update_drop_average),
       .active_offset({coef_b.active_offset, coef_a.active_offset}),
       .active_gain  ({coef_b.active_gain, coef_a.active_gain}),
+      .active_tap   ({coef_b.active_tap, coef_a.active_tap}),
       .start        (update_start),
       .abort        (update_abort),
       .set          (set_q),
@@ -242,6 +244,7 @@ module rsl_cal_sequencer
       .done         (update_done),
       .offset       (offset),
       .gain         (gain),
+      .tap          (tap),
       .coef_changed (coef_changed),
       .trim_step    (trim_step),
       .skew_updated (skew_updated),
@@ -682,9 +685,11 @@ module rsl_cal_sequencer
   assign coef_a.update = coef_offer_q[0] && group_q != G_IDLE;
   assign coef_a.offset = offset[0];
   assign coef_a.gain = gain[0];
+  assign coef_a.tap = tap[0];
   assign coef_b.update = coef_offer_q[1] && group_q != G_IDLE;
   assign coef_b.offset = offset[1];
   assign coef_b.gain = gain[1];
+  assign coef_b.tap = tap[1];
 
   assign trim.update = window_q == W_TRIM && cal_cfg.enable;
   assign trim.update_ch = skew_updated;

@@ -24,6 +24,7 @@ module rsl_cal_update
     input logic                                    drop_average,
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
+    input logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
 
     // One reference set per start, stopped by abort with no further change
     input logic     start,
@@ -56,6 +57,7 @@ module rsl_cal_update
     output logic                                    done,
     output logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset,
     output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
+    output logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] tap,
     output logic [1:0]                              coef_changed,
     output logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step,
     output logic [1:0]                              skew_updated,
@@ -396,6 +398,7 @@ module rsl_cal_update
       .init(init),
       .active_offset(active_offset),
       .active_gain(active_gain),
+      .active_tap(active_tap),
       .trim_code(trim_code),
       .trim_center(cfg.trim_center),
       .trim_min(cfg.trim_min),
@@ -416,6 +419,7 @@ module rsl_cal_update
       .apply_index(apply_index),
       .offset(offset),
       .gain(gain),
+      .tap(tap),
       .coef_changed(coef_changed),
       .trim_step(trim_step),
       .skew_updated(skew_updated)

@@ -217,6 +217,7 @@ module rsl_top
 
     assign csr.coef_active_offset[c] = coef_bus[c].active_offset;
     assign csr.coef_active_gain[c] = coef_bus[c].active_gain;
+    assign csr.coef_active_tap[c] = coef_bus[c].active_tap;
 
     assign csr.evt_ingress[c] = {
       align_bus.evt_lost[c],
@@ -369,8 +370,10 @@ module rsl_top
       assign coef_bus[CH].update = cal_owned ? seq_coef[s].update : coef_offer_q;
       assign coef_bus[CH].offset = cal_owned ? seq_coef[s].offset : csr.coef_offset[CH];
       assign coef_bus[CH].gain = cal_owned ? seq_coef[s].gain : csr.coef_gain[CH];
+      assign coef_bus[CH].tap = cal_owned ? seq_coef[s].tap : csr.coef_tap[CH];
       assign seq_coef[s].active_offset = coef_bus[CH].active_offset;
       assign seq_coef[s].active_gain = coef_bus[CH].active_gain;
+      assign seq_coef[s].active_tap = coef_bus[CH].active_tap;
       assign seq_coef[s].pending = coef_bus[CH].pending;
       assign seq_coef[s].swapped = coef_bus[CH].swapped;
     end

@@ -63,8 +63,10 @@ module rsl_pnr_seq
     output logic [1:0]                              coef_update,
     output logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_offset,
     output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] coef_gain,
+    output logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] coef_tap,
     input  logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_active_offset,
     input  logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] coef_active_gain,
+    input  logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] coef_active_tap,
     input  logic [1:0]                              coef_pending,
     input  logic [1:0]                              coef_swapped,
 
@@ -129,8 +131,10 @@ module rsl_pnr_seq
     assign coef_update[side]            = coef_bus[side].update;
     assign coef_offset[side]            = coef_bus[side].offset;
     assign coef_gain[side]              = coef_bus[side].gain;
+    assign coef_tap[side]               = coef_bus[side].tap;
     assign coef_bus[side].active_offset = coef_active_offset[side];
     assign coef_bus[side].active_gain   = coef_active_gain[side];
+    assign coef_bus[side].active_tap    = coef_active_tap[side];
     assign coef_bus[side].pending       = coef_pending[side];
     assign coef_bus[side].swapped       = coef_swapped[side];
   end

@@ -18,6 +18,7 @@ import cal_model  # noqa: E402
 OFFSET_W = 10
 GAIN_W = 16
 TRIM_W = 8
+TAP_W = 12
 RESULT_W = 54
 UPDATE_BUDGET = 496
 SETTLE_CYCLES = 256
@@ -236,6 +237,9 @@ class Bench:
         if trims is None:
             trims = [[int(v) for v in self.rng.integers(120, 136, lanes)] for _ in range(2)]
         self.initial = (offsets, gains, trims)
+        # The loops leave the taps alone, so every offer carries the taps loaded with the coefficients
+        self.taps = [[int(v) for v in self.rng.integers(-2048, 2048, lanes)] for _ in range(2)]
+        self.loaded_taps = self.taps
         dut.rst_n.value = 0
         dut.cal_cfg.value = pack_config(self.config, enable=False)
         dut.pair_mode.value = int(self.pair)
@@ -254,6 +258,8 @@ class Bench:
         dut.preset_offset.value = pack([v for row in offsets for v in row], OFFSET_W)
         dut.preset_gain.value = pack([v for row in gains for v in row], GAIN_W)
         dut.preset_trim.value = pack([v for row in trims for v in row], TRIM_W)
+        dut.preset_tap.value = pack([v for row in self.taps for v in row], TAP_W)
+        dut.tap_load.value = 0
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
@@ -287,6 +293,7 @@ class Bench:
                 trims=self.set_arrays(trims),
             )
         self.model.enable()
+        self.loaded_taps = self.taps
         self.enabled = True
         self.drive_config()
         await RisingEdge(self.dut.clk)
@@ -439,6 +446,7 @@ class Bench:
         offers = unpack(int(dut.offer_count.value), 2, 16)
         offered_offset = unpack(int(dut.offered_offset.value), 2 * self.lanes, OFFSET_W, signed=True)
         offered_gain = unpack(int(dut.offered_gain.value), 2 * self.lanes, GAIN_W)
+        offered_tap = unpack(int(dut.offered_tap.value), 2 * self.lanes, TAP_W, signed=True)
         for ch in range(2):
             changed = offsets[ch] != coefs_before[0][ch] or gains[ch] != coefs_before[1][ch]
             assert offers[ch] - offers_before[ch] == int(changed), (
@@ -450,6 +458,9 @@ class Bench:
                 )
                 assert offered_gain[ch * self.lanes : (ch + 1) * self.lanes] == gains[ch], (
                     f"window {self.windows}: channel {ch} gains {offered_gain[ch * self.lanes:(ch + 1) * self.lanes]}, model {gains[ch]}"
+                )
+                assert offered_tap[ch * self.lanes : (ch + 1) * self.lanes] == self.loaded_taps[ch], (
+                    f"window {self.windows}: channel {ch} taps {offered_tap[ch * self.lanes:(ch + 1) * self.lanes]}, loaded {self.loaded_taps[ch]}"
                 )
 
         # Trim moves

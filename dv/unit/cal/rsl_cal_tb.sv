@@ -40,13 +40,17 @@ module rsl_cal_tb
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] preset_offset,
     input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] preset_gain,
     input logic [1:0][NUM_LANES-1:0][  TRIM_W-1:0] preset_trim,
+    input logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] preset_tap,
+    input logic                                    tap_load,
 
     // What the sequencer did
     output logic        [          1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     output logic        [          1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
+    output logic        [          1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
     output logic        [          1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
     output logic        [          1:0][NUM_LANES-1:0][OFFSET_W-1:0] offered_offset,
     output logic        [          1:0][NUM_LANES-1:0][  GAIN_W-1:0] offered_gain,
+    output logic        [          1:0][NUM_LANES-1:0][   TAP_W-1:0] offered_tap,
     output logic        [          1:0][         15:0]               offer_count,
     output logic        [         15:0]                              trim_update_count,
     output logic                                                     trim_busy,
@@ -164,10 +168,13 @@ module rsl_cal_tb
   assign stats.finished = stats.take;
 
   // Corrections: an offer becomes active a few cycles later. A stopped channel
-  // has no marker, so it holds its pending set until it runs again.
+  // has no marker, so it holds its pending set until it runs again. tap_load
+  // replaces the active taps alone, which the top level never does, to show
+  // when the sequencer reads them.
   logic [1:0][7:0] swap_timer_q;
   logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] pending_offset_q;
   logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] pending_gain_q;
+  logic [1:0][NUM_LANES-1:0][TAP_W-1:0] pending_tap_q;
   logic [1:0] offer;
 
   assign offer = {coef_b.update, coef_a.update} | {2{manual_offer}};
@@ -181,12 +188,14 @@ module rsl_cal_tb
         if (offer[ch]) begin
           pending_offset_q[ch] <= manual_offer ? preset_offset[ch] : ch == 0 ? coef_a.offset : coef_b.offset;
           pending_gain_q[ch] <= manual_offer ? preset_gain[ch] : ch == 0 ? coef_a.gain : coef_b.gain;
+          pending_tap_q[ch] <= manual_offer ? preset_tap[ch] : ch == 0 ? coef_a.tap : coef_b.tap;
           swap_timer_q[ch] <= 8'(SWAP_DELAY);
           offer_count[ch] <= offer_count[ch] + 1'b1;
         end else if (swap_timer_q[ch] == 8'd1) begin
           if (ch_running[ch]) begin
             active_offset[ch] <= pending_offset_q[ch];
             active_gain[ch]   <= pending_gain_q[ch];
+            active_tap[ch]    <= pending_tap_q[ch];
             swap_timer_q[ch]  <= '0;
           end
         end else if (swap_timer_q[ch] != '0) begin
@@ -197,18 +206,24 @@ module rsl_cal_tb
         active_offset <= preset_offset;
         active_gain   <= preset_gain;
       end
+      if (preset || tap_load) begin
+        active_tap <= preset_tap;
+      end
     end
   end
 
   assign offered_offset = pending_offset_q;
   assign offered_gain = pending_gain_q;
+  assign offered_tap = pending_tap_q;
 
   assign coef_a.active_offset = active_offset[0];
   assign coef_a.active_gain = active_gain[0];
+  assign coef_a.active_tap = active_tap[0];
   assign coef_a.pending = swap_timer_q[0] != '0;
   assign coef_a.swapped = swap_timer_q[0] == 8'd1 && ch_running[0];
   assign coef_b.active_offset = active_offset[1];
   assign coef_b.active_gain = active_gain[1];
+  assign coef_b.active_tap = active_tap[1];
   assign coef_b.pending = swap_timer_q[1] != '0;
   assign coef_b.swapped = swap_timer_q[1] == 8'd1 && ch_running[1];
 

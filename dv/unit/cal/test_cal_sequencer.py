@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-from cal_bench import GAIN_W, OFFSET_W, TRIM_W, Bench, Source, analog, cal_model, pack, unpack, unpack_status
+from cal_bench import GAIN_W, OFFSET_W, TAP_W, TRIM_W, Bench, Source, analog, cal_model, pack, unpack, unpack_status
 
 TOPLEVEL = "rsl_cal_tb"
 SOURCES = [
@@ -316,6 +316,43 @@ async def hold_enable_and_discard(dut):
     await bench.enable()
     for _ in range(6):
         await bench.window()
+
+
+@cocotb.test()
+async def taps_loaded_with_the_coefficients(dut):
+    """Offers carry the taps that the corrections held when the loops loaded their coefficients.
+    Taps that change while the loops run wait for the next load."""
+    bench = Bench(dut, pair=False, seed=31)
+    await bench.start()
+    lanes = bench.lanes
+
+    async def new_taps():
+        bench.taps = [[int(v) for v in bench.rng.integers(-2048, 2048, lanes)] for _ in range(2)]
+        dut.preset_tap.value = pack([v for row in bench.taps for v in row], TAP_W)
+        await bench.pulse(dut.tap_load)
+
+    async def windows_with_offers():
+        before = unpack(int(dut.offer_count.value), 2, 16)
+        for _ in range(40):
+            await bench.window()
+            after = unpack(int(dut.offer_count.value), 2, 16)
+            if all(a > b for a, b in zip(after, before)):
+                return
+        assert False, f"offers {before} -> {after} in 40 windows, too few to check"
+
+    await bench.enable()
+    await windows_with_offers()
+
+    # Running loops keep the taps they loaded
+    await new_taps()
+    await windows_with_offers()
+
+    # ENABLE rising loads the present ones
+    await bench.disable()
+    await ClockCycles(dut.clk, 20)
+    await new_taps()
+    await bench.enable()
+    await windows_with_offers()
 
 
 @cocotb.test()
