@@ -261,7 +261,17 @@
 #define RSL_COEF_RESET                    0x40000000u
 #define RSL_GAIN_UNITY                    16384u
 
+/* Tap coefficient s_k, 12-bit two's complement in units of 2^-18 */
+#define RSL_TAP(c, k)                     (0x180u + 4u * (8u * (c) + (k)))
+#define RSL_TAP_TAP_SHIFT                 0u
+#define RSL_TAP_TAP_MASK                  0x00000FFFu
+#define RSL_TAP_RESET                     0x00000000u
+
 #define RSL_COEF_ACTIVE(c, k)             (0x200u + 4u * (8u * (c) + (k)))
+
+#define RSL_TAP_ACTIVE(c, k)              (0x280u + 4u * (8u * (c) + (k)))
+#define RSL_TAP_ACTIVE_TAP_SHIFT          0u
+#define RSL_TAP_ACTIVE_TAP_MASK           0x00000FFFu
 
 #define RSL_TRIM(c, k)                    (0x300u + 4u * (8u * (c) + (k)))
 #define RSL_TRIM_CODE_SHIFT               0u
