@@ -1242,9 +1242,13 @@ out the gain at the frequencies that carry the power, and the trims take out
 the delay, which is the first-order part of the phase. What is left is a gain
 error that rises with frequency and a small cubic phase error. We plan to
 correct the gain part with one symmetric three-tap filter per sub-ADC and a
-fourth sign-sign loop. The corrector is not yet in the RTL. This section
-gives the reference model work that must come before it: the front-end
-model, the reach of the corrector, the tap's arithmetic and the statistics.
+fourth sign-sign loop. The tap itself is built. It sits in each channel's
+correction and takes its coefficients by hand from the TAP registers (see Tap
+in the Roselite-TIADC interface specification), while the calibration offers
+the taps it loaded with the offsets and gains unchanged. The loop is not
+built yet. This section gives the reference model work that must come before
+it: the front-end model, the reach of the corrector, the tap's arithmetic and
+the statistics.
 The model is ``dv/model/bandwidth.py``.
 
 Front-end model

@@ -3,8 +3,8 @@ Roselite-TIADC interface specification
 
 Roselite-TIADC takes eight (large build) or four (small build) 12-bit sub-ADC
 samples per channel per ADC clock cycle, moves them into the core clock through
-a 16-word elastic buffer, corrects offset and gain per sub-ADC, and sends them
-out as one non-stalling AXI4-Stream per channel. A SYSREF-driven alignment unit
+a 16-word elastic buffer, corrects offset, gain and bandwidth per sub-ADC, and
+sends them out as one non-stalling AXI4-Stream per channel. A SYSREF-driven alignment unit
 resets the analog clock dividers and releases every channel at a programmed
 latency, so every chip of a panel gives the same sample index to the same
 analog instant. This document gives what is seen at the ports and registers.
@@ -38,18 +38,20 @@ quantity          format
 input sample      12-bit two's complement, one overrange bit per sample
 offset            10-bit two's complement, quarter-LSB units
 gain              16-bit unsigned Q2.14, unity is 16384
+tap               12-bit two's complement, units of 2^-18
 output sample     16-bit two's complement, 1/16 LSB units
 trim              8-bit unsigned code, 25 fs per code, center 128
 ================= =========================================================
 
-The correction of sample x with offset o and gain g is::
+The correction of sample x with offset o, gain g and a zero tap is::
 
     y = sat16( ((4*x - o) * g + 2048) >>> 12 )
 
 where ``>>>`` is an arithmetic shift and ``sat16`` clamps to -32768..32767.
-Unity coefficients (o = 0, g = 16384) give exactly 16x. A beat that carries
-the ramp flag (see Ramp test mode) is not corrected: lane k of the output is
-the 12-bit ramp value with four zero bits above it.
+Unity coefficients (o = 0, g = 16384) give exactly 16x. A nonzero tap adds a
+term ahead of the rounding, as given under Tap. A beat that carries the ramp
+flag (see Ramp test mode) is not offset or gain corrected. Lane k of the output
+is then the 12-bit ramp value, with its tap term, and four zero bits above it.
 
 Clocks, resets and domains
 --------------------------
@@ -516,6 +518,101 @@ Ramp test mode
    the ramp flag, which the correction honours. In free mode the first word
    written after a reset or flush has n = 0.
 
+Correction
+----------
+
+Each channel's correction holds an active and a pending coefficient set per
+sub-ADC. An offer replaces the pending set, and the next data frame marker
+makes it active from the marker lane on. Each output sample uses only the set
+of its own sub-ADC. The correction is five register stages deep, and a beat
+appears on TDATA six cycles after it enters the correction.
+
+Tap
+~~~
+
+The tap takes out the bandwidth mismatch between sub-ADCs with one symmetric
+three-tap filter per sub-ADC. It works on the raw 12-bit samples x in channel
+sample order, ahead of the offset and gain. Each set carries the tap
+coefficient s_k and the folded tap h_k, which the correction forms from g_k
+and s_k in the cycle the set is offered::
+
+    h_k  = (g_k * s_k + 2^13) >>> 14
+    d[n] = x[n-1] - 2 x[n] + x[n+1]
+    z[n] = sat16(((((4 x[n] - o_k) * g_k) << 2) + h_k * d[n] + 2^13) >>> 14)
+
+d[n] is 14 bits signed and is 0 when a neighbour is missing, and h_k fits
+14 bits signed. With s_k = 0, h_k is 0 and z[n] equals the correction under
+Number formats exactly. A saturated sample sets TUSER.OVR as before. The
+reference model is ``correct_tap()`` in ``dv/model/bandwidth.py``.
+
+The neighbours enter as raw samples and h_k belongs to the set, so a swap
+never leaks across the marker. A sample on either side of it uses its own
+sub-ADC's set, old or new, and the raw codes of its neighbours.
+
+Neighbours and continuity
+   During a run the correction gets one beat per cycle. We call a beat linked
+   when it and the beat of the previous cycle are both valid. A flush,
+   release, relock, underflow, ADC reset or stop always leaves at least one
+   invalid cycle, so the first beat after it is not linked. Inside a beat,
+   lanes k-1 and k+1 are the neighbours of lane k. Lane 0 takes lane L-1 of
+   the previous beat as its left neighbour when its own beat is linked, and
+   lane L-1 takes lane 0 of the next beat as its right neighbour when the
+   next beat is linked. The correction waits one cycle for that next beat,
+   which is the fifth stage. The last beat of a run still leaves after the
+   same six cycles, and its lane L-1 has no right neighbour.
+
+   For example, take the small build with o = 0, g = 16384 and s = 1024 on
+   every sub-ADC. Then h = 1024 and each output is 16x + round(d/16), with
+   halves rounded up. A linked beat 100, 120, 160, 140 whose previous beat
+   ends in 90 and whose next beat starts with 110 has d = 10, 20, -60, -10
+   and gives 1601, 1921, 2556, 2239. When the beat is the last of its run
+   (a relock follows), lane 3 has no right neighbour and gives 2240.
+
+Pair mode
+   In pair mode (large build) the tap follows the merged order A0 B0 A1 B1
+   ... of the group, where A is channel 2g and B channel 2g+1, with the
+   group's PAIR_MODE as the framer applies it. Lane k of A has lane k-1 of
+   B's beat on its left (lane L-1 of B's previous beat for k = 0) and lane k
+   of B's beat on its right. Lane k of B has lane k of A's beat on its left
+   and lane k+1 of A's beat on its right (lane 0 of A's next beat for
+   k = L-1). A pair beat is linked when both channels' beats are valid in its
+   cycle and in the previous one. A neighbour in the same beat needs the
+   partner's beat to be valid in that cycle, and a neighbour in the previous
+   or next beat needs the later of the two beats to be linked. Each channel's
+   correction computes its own lanes from the partner's raw beat. With one
+   channel of the pair in reset or disabled, the framer sends nothing on
+   either port, and the running channel's samples take zero tap terms.
+
+Ramp test mode
+   The ramp flag bypasses the offset and gain but not the tap. Lane k of a
+   ramp beat is the 12-bit value (x + ((h_k * d_r + 2^13) >>> 14)) mod 2^12
+   with four zero bits above it. Here d_r is the second difference taken
+   modulo 2^12 as a 12-bit signed number, or 0 when a neighbour is missing,
+   and h_k is the set's own, formed from its real gain. A ramp whose
+   neighbours are consecutive values has d_r = 0 and passes unchanged, also
+   across the wrap (4094, 4095, 0 gives -4096, which is 0 modulo 2^12). A tap
+   that reads a wrong neighbour at a discontinuity therefore shows up in the
+   ramp check. Ramp beats never saturate, and the tap never sets OVR on them.
+
+Power
+   The registers that only the tap needs (second difference and tap product)
+   of a lane are enabled only while the lane's active or pending set has a
+   nonzero s, from the cycle after an offer with nonzero s. With every s at
+   zero they hold and the tap term is forced to zero, so no operand held
+   through an idle stretch reaches an output. A manual commit of nonzero s
+   after a long zero stretch gives exact outputs from the first sample that
+   uses it.
+
+Manual and calibrated taps
+   TAP[c][k] belongs to the manual set and is committed and offered with COEF
+   (see Shadow registers and commit). TAP_ACTIVE[c][k] reads the correction's
+   active s_k. While CAL_CTRL.ENABLE owns a group's offers, every offered set
+   carries the tap that the loops loaded with the channel's offsets and
+   gains. That is the active s_k at the moment the loops load the
+   coefficients after ENABLE rises or the pair mode changes. The bandwidth
+   loop is not built yet, so this tap does not change while the calibration
+   runs, and a TAP committed meanwhile is not offered (as for COEF).
+
 Skew monitor
 ------------
 
@@ -563,12 +660,12 @@ TUSER bits name  meaning
 
 TUSER.ALIGN of a beat is the aligned flag (ALIGN_STATUS.ALIGNED) of the cycle
 in which the read side popped it, and it is set only on a channel that the
-FSM released. A beat reaches the port six cycles after its pop, so the port
-shows a change of the flag six cycles after it happens. The flag rises in
+FSM released. A beat reaches the port seven cycles after its pop, so the port
+shows a change of the flag seven cycles after it happens. The flag rises in
 c_rel (see Latency). It falls in the cycle after a lock loss, and in cycle t+1
 for ALIGN_START, RELOCK and ALIGN_STOP, where t is the command cycle defined
 in Alignment timing. For example, after ALIGN_START in LOCKED the beats on the
-port up to cycle t+6 carry TUSER.ALIGN and the beats from cycle t+7 on do not.
+port up to cycle t+7 carry TUSER.ALIGN and the beats from cycle t+8 on do not.
 
 The stream cannot stall. When TREADY is low the beat on the port is held
 unchanged until it is taken. A beat that arrives while the port holds an
@@ -593,7 +690,7 @@ Latency
 Let the reference sample fall on lane k of core cycle c_ref. The read sides are
 released in cycle ``c_rel = c_ref + n_rel``, where
 ``n_rel = floor((k + R) / L)``. The head beat is on TDATA with TVALID in cycle
-``c_rel + 6``: one cycle of read register, four cycles of correction and one
+``c_rel + 7``: one cycle of read register, five cycles of correction and one
 of framer register. The local timebase then leads the data index by
 ``R - ((k + R) mod L)`` samples, which the read side does not need because it
 keeps its own count.
@@ -681,8 +778,12 @@ offset name               type  fields
 0x0C0  DROP_COUNT[c]      RC    dropped beats, saturating, at 0x0C0 + 4c
 0x100  COEF[c][k]         RWS   [9:0] OFFSET (0), [31:16] GAIN (16384),
                                 at 0x100 + 4(8c+k)
+0x180  TAP[c][k]          RWS   [11:0] TAP (0), two's complement s_k in
+                                units of 2^-18, at 0x180 + 4(8c+k)
 0x200  COEF_ACTIVE[c][k]  RO    same layout, the correction's active set,
                                 at 0x200 + 4(8c+k)
+0x280  TAP_ACTIVE[c][k]   RO    [11:0] TAP, the correction's active s_k,
+                                at 0x280 + 4(8c+k)
 0x300  TRIM[c][k]         RWS   [7:0] CODE (128), at 0x300 + 4(8c+k)
 0x380  TRIM_ACTIVE[c][k]  RO    [7:0] last code loaded, at 0x380 + 4(8c+k),
                                 reset 128
@@ -782,11 +883,12 @@ Shadow registers and commit
    COMMIT_DONE reads 1 from the cycle after the copy cycle, and ``irq`` can
    rise one cycle later. The active manual coefficients are offered to the
    correction of every channel whose group calibration is in IDLE in the
-   cycle after the copy cycle. The correction takes them at the first marker
-   beat that reaches it after the offer. Seen at the port, the swap happens
-   on the first beat with SOF whose TVALID cycle is at least 7 cycles after
-   the copy cycle, at the SOF lane. The manual trims follow the rule in Trim
-   load handshake.
+   cycle after the copy cycle. The manual set includes the TAP registers,
+   which are committed and offered with COEF. The correction takes them at
+   the first marker beat that reaches it after the offer. Seen at the port,
+   the swap happens on the first beat with SOF whose TVALID cycle is at least
+   7 cycles after the copy cycle, at the SOF lane. The manual trims follow the
+   rule in Trim load handshake.
 
 Collisions
 ----------
@@ -810,8 +912,8 @@ counter write in the cycle it increments  the counter reads 1 afterwards
 CAL_WINDOWS or CAL_IRQ_STATUS read as a   new count and new status bits
 window is counted                         together, or neither (see Window
                                           count)
-manual COEF write and commit while the    the manual active set is updated but
-group's calibration runs                  not offered to the correction; the
+manual COEF or TAP write and commit while the manual active set is updated but
+the group's calibration runs              not offered to the correction; the
                                           calibration owns it until IDLE
 commit that clears CAL_CTRL.ENABLE        the group counts as IDLE for this
                                           commit's coefficient and trim offer
@@ -848,7 +950,7 @@ still high                                the edge that first samples the
                                           acknowledge low (see Divider reset
                                           request in Alignment timing)
 ALIGN_START, RELOCK or ALIGN_STOP while   TUSER.ALIGN set on the beats up to
-LOCKED                                    cycle t+6 and clear from cycle t+7
+LOCKED                                    cycle t+7 and clear from cycle t+8
                                           until the next lock (see Output
                                           stream)
 ``trim_ack`` still high at the end of     CAL_IRQ_TRIM_TIMEOUT once more, shown
