@@ -165,6 +165,8 @@ class Bench:
         self.pair = pair
         self.config = config or cal_model.CalConfig()
         self.rng = np.random.default_rng(seed)
+        # Taps use a stream of their own and leave the rest of the stimulus as the seed gives it
+        self.tap_rng = np.random.default_rng([seed, TAP_W])
         self.set_lanes = 2 * self.lanes if pair else self.lanes
         self.set_count = 1 if pair else 2
         self.sources = [
@@ -238,7 +240,7 @@ class Bench:
             trims = [[int(v) for v in self.rng.integers(120, 136, lanes)] for _ in range(2)]
         self.initial = (offsets, gains, trims)
         # The loops leave the taps alone, so every offer carries the taps loaded with the coefficients
-        self.taps = [[int(v) for v in self.rng.integers(-2048, 2048, lanes)] for _ in range(2)]
+        self.taps = [[int(v) for v in self.tap_rng.integers(-2048, 2048, lanes)] for _ in range(2)]
         self.loaded_taps = self.taps
         dut.rst_n.value = 0
         dut.cal_cfg.value = pack_config(self.config, enable=False)

@@ -327,7 +327,7 @@ async def taps_loaded_with_the_coefficients(dut):
     lanes = bench.lanes
 
     async def new_taps():
-        bench.taps = [[int(v) for v in bench.rng.integers(-2048, 2048, lanes)] for _ in range(2)]
+        bench.taps = [[int(v) for v in bench.tap_rng.integers(-2048, 2048, lanes)] for _ in range(2)]
         dut.preset_tap.value = pack([v for row in bench.taps for v in row], TAP_W)
         await bench.pulse(dut.tap_load)
 
