@@ -4,11 +4,11 @@ Roselite-TIADC interface specification
 Roselite-TIADC takes eight (large build) or four (small build) 12-bit sub-ADC
 samples per channel per ADC clock cycle, moves them into the core clock through
 a 16-word elastic buffer, corrects offset, gain and bandwidth per sub-ADC, and
-sends them out as one non-stalling AXI4-Stream per channel. A SYSREF-driven alignment unit
-resets the analog clock dividers and releases every channel at a programmed
-latency, so every chip of a panel gives the same sample index to the same
-analog instant. This document gives what is seen at the ports and registers.
-It is the reference for the testbench and the reference model.
+sends them out as one non-stalling AXI4-Stream per channel. A SYSREF-driven
+alignment unit resets the analog clock dividers and releases every channel at a
+programmed latency, so every chip of a panel gives the same sample index to the
+same analog instant. This document gives what is seen at the ports and
+registers. It is the reference for the testbench and the reference model.
 
 Builds
 ------
