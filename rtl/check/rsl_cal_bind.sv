@@ -40,6 +40,7 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .gears({gear, u_update.u_gears.last_sign_q, u_update.u_gears.reversal_q}),
     .offset(offset),
     .gain(gain),
+    .tap(tap),
     .coef_changed(coef_changed),
     .trim_moves(trim_step),
     .skew_updated(skew_updated),

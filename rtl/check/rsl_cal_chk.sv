@@ -44,6 +44,7 @@ module rsl_cal_chk
     input logic [  GEARS_W-1:0]                              gears,
     input logic [          1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset,
     input logic [          1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
+    input logic [          1:0][NUM_LANES-1:0][   TAP_W-1:0] tap,
     input logic [          1:0]                              coef_changed,
     input logic [          1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_moves,
     input logic [          1:0]                              skew_updated,
@@ -184,13 +185,13 @@ module rsl_cal_chk
     end
   end
 
-  localparam int unsigned LOOP_W = GEARS_W + 2 * NUM_LANES * (OFFSET_W + GAIN_W + STEP_W) + 4 +
-      STOP_W + AVERAGE_W;
+  localparam int unsigned LOOP_W = GEARS_W + 2 * NUM_LANES * (OFFSET_W + GAIN_W + TAP_W + STEP_W) +
+      4 + STOP_W + AVERAGE_W;
 
   logic [LOOP_W-1:0] loop_state;
 
   assign loop_state = {
-    gears, offset, gain, coef_changed, trim_moves, skew_updated, stop_state, average_state
+    gears, offset, gain, tap, coef_changed, trim_moves, skew_updated, stop_state, average_state
   };
 
   a_loop_kept_while_dropped :

@@ -25,5 +25,6 @@ bind rsl_top rsl_top_chk #(
     .cal_status    (csr.cal_status),
     .cal_cfg       (csr.cal_cfg),
     .manual_offset (csr.coef_offset),
-    .manual_gain   (csr.coef_gain)
+    .manual_gain   (csr.coef_gain),
+    .manual_tap    (csr.coef_tap)
 );

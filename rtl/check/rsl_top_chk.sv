@@ -37,7 +37,8 @@ module rsl_top_chk
     // Coefficient offers: applied CAL_CTRL and the active manual set
     input cal_cfg_t [NUM_CH/2-1:0]                               cal_cfg,
     input logic     [  NUM_CH-1:0][NUM_LANES-1:0][OFFSET_W-1:0] manual_offset,
-    input logic     [  NUM_CH-1:0][NUM_LANES-1:0][  GAIN_W-1:0] manual_gain
+    input logic     [  NUM_CH-1:0][NUM_LANES-1:0][  GAIN_W-1:0] manual_gain,
+    input logic     [  NUM_CH-1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap
 );
 
   localparam int unsigned NUM_GROUPS = NUM_CH / 2;
@@ -301,9 +302,11 @@ module rsl_top_chk
     logic                                cal_update;
     logic [NUM_LANES-1:0][OFFSET_W-1:0] cal_offset;
     logic [NUM_LANES-1:0][  GAIN_W-1:0] cal_gain;
+    logic [NUM_LANES-1:0][   TAP_W-1:0] cal_tap;
     logic                                update;
     logic [NUM_LANES-1:0][OFFSET_W-1:0] offset;
     logic [NUM_LANES-1:0][  GAIN_W-1:0] gain;
+    logic [NUM_LANES-1:0][   TAP_W-1:0] tap;
 
     // The sequencer's offers live in the generate block of each group, which a
     // bind port list cannot index, so they are taken by name from the top.
@@ -311,9 +314,11 @@ module rsl_top_chk
     assign cal_update = rsl_top.g_group[GROUP].seq_coef[SIDE].update;
     assign cal_offset = rsl_top.g_group[GROUP].seq_coef[SIDE].offset;
     assign cal_gain   = rsl_top.g_group[GROUP].seq_coef[SIDE].gain;
+    assign cal_tap    = rsl_top.g_group[GROUP].seq_coef[SIDE].tap;
     assign update     = rsl_top.coef_bus[c].update;
     assign offset     = rsl_top.coef_bus[c].offset;
     assign gain       = rsl_top.coef_bus[c].gain;
+    assign tap        = rsl_top.coef_bus[c].tap;
 
     always_ff @(posedge clk) owned_q <= owned;
 
@@ -322,12 +327,14 @@ module rsl_top_chk
 
     a_offer_from_sequencer :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-        owned |-> update == cal_update && (!update || (offset == cal_offset && gain == cal_gain)));
+        owned |-> update == cal_update &&
+        (!update || (offset == cal_offset && gain == cal_gain && tap == cal_tap)));
 
     a_offer_from_registers :
     assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
         !owned |-> update == manual_offer_q
-        && (!update || (offset == manual_offset[c] && gain == manual_gain[c])));
+        && (!update || (offset == manual_offset[c] && gain == manual_gain[c] &&
+        tap == manual_tap[c])));
 
     // A commit that clears ENABLE therefore offers the manual set, and one
     // that sets it leaves the offers to the sequencer from that cycle on.
