@@ -540,8 +540,8 @@ and s_k in the cycle the set is offered::
     d[n] = x[n-1] - 2 x[n] + x[n+1]
     z[n] = sat16(((((4 x[n] - o_k) * g_k) << 2) + h_k * d[n] + 2^13) >>> 14)
 
-d[n] is 14 bits signed and is 0 when a neighbour is missing, and h_k fits
-14 bits signed. With s_k = 0, h_k is 0 and z[n] equals the correction under
+d[n] is 14 bits signed and is 0 when a neighbour is missing. h_k lies in
+-8192..8191 (g = 65535 with s = -2048 gives -8192). With s_k = 0, h_k is 0 and z[n] equals the correction under
 Number formats exactly. A saturated sample sets TUSER.OVR as before. The
 reference model is ``correct_tap()`` in ``dv/model/bandwidth.py``.
 
@@ -579,9 +579,17 @@ Pair mode
    cycle and in the previous one. A neighbour in the same beat needs the
    partner's beat to be valid in that cycle, and a neighbour in the previous
    or next beat needs the later of the two beats to be linked. Each channel's
-   correction computes its own lanes from the partner's raw beat. With one
-   channel of the pair in reset or disabled, the framer sends nothing on
-   either port, and the running channel's samples take zero tap terms.
+   correction computes its own lanes from the partner's raw beat.
+
+   While one channel of the pair is held in ADC reset or flushed, its beats
+   are not valid. The framer then sends nothing on either port, and the
+   running channel's samples take zero tap terms. A channel left out of
+   CH_ENABLE in pair mode runs free instead (see Disabled channels). Its beats
+   are valid but not aligned to its partner's, the ports carry the merge of
+   these unaligned beats as in release 1.0 with TUSER.ALIGN clear, and the tap
+   takes the partner's samples as neighbours by the same rules. Such a stream
+   has no defined meaning, and software must not use pair mode with one
+   channel of the pair disabled.
 
 Ramp test mode
    The ramp flag bypasses the offset and gain but not the tap. Lane k of a
@@ -605,13 +613,17 @@ Power
 
 Manual and calibrated taps
    TAP[c][k] belongs to the manual set and is committed and offered with COEF
-   (see Shadow registers and commit). TAP_ACTIVE[c][k] reads the correction's
-   active s_k. While CAL_CTRL.ENABLE owns a group's offers, every offered set
-   carries the tap that the loops loaded with the channel's offsets and
-   gains. That is the active s_k at the moment the loops load the
-   coefficients after ENABLE rises or the pair mode changes. The bandwidth
-   loop is not built yet, so this tap does not change while the calibration
-   runs, and a TAP committed meanwhile is not offered (as for COEF).
+   (see Shadow registers and commit). A commit that clears CAL_CTRL.ENABLE
+   offers the whole manual set, TAP included. While ENABLE owns a group's
+   offers, every offered set carries the tap that the loops loaded with the
+   channel's offsets and gains. That is the active s_k at the moment the
+   loops load the coefficients after ENABLE rises or the pair mode changes.
+   The bandwidth loop is not built yet, so this tap does not change while the
+   calibration runs. A TAP committed meanwhile is not offered (as for COEF).
+
+   TAP_ACTIVE[c][k] always reads the correction's active s_k. While the
+   calibration runs, that is the tap the loops loaded, and a TAP committed
+   in the meantime leaves TAP_ACTIVE unchanged.
 
 Skew monitor
 ------------
@@ -916,7 +928,8 @@ manual COEF or TAP write and commit while the manual active set is updated but
 the group's calibration runs              not offered to the correction; the
                                           calibration owns it until IDLE
 commit that clears CAL_CTRL.ENABLE        the group counts as IDLE for this
-                                          commit's coefficient and trim offer
+                                          commit's coefficient (COEF and TAP)
+                                          and trim offer
 CMD.RELOCK in DIVRESET, SETTLE, START or  ignored
 RELEASE
 CMD.ALIGN_STOP with the request raised    request dropped, IDLE
