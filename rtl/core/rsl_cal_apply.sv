@@ -18,7 +18,7 @@ module rsl_cal_apply
     input logic [       1:0]                              init,
     input logic [       1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [       1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
-    input logic [       1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
+    input logic [       1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap,
     input logic [       1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
     input logic [TRIM_W-1:0]                              trim_center,
     input logic [TRIM_W-1:0]                              trim_min,
@@ -264,7 +264,7 @@ module rsl_cal_apply
       for (int ch = 0; ch < 2; ch++) begin
         if (init[ch]) offset_q[ch] <= active_offset[ch];
         if (init[ch]) gain_q[ch] <= active_gain[ch];
-        if (init[ch]) tap_q[ch] <= active_tap[ch];
+        if (init[ch]) tap_q[ch] <= manual_tap[ch];
       end
       if (clear_changes) begin
         trim_step_q    <= '0;

@@ -30,6 +30,9 @@ module rsl_cal_sequencer
     input cal_cfg_t                                  cal_cfg,
     input logic     [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
 
+    // Committed manual taps, which the loops load with the coefficients
+    input logic [1:0][NUM_LANES-1:0][TAP_W-1:0] manual_tap,
+
     // Channels enabled in the applied CH_ENABLE and write sides running
     input logic [1:0] ch_enabled,
     input logic [1:0] ch_running,
@@ -223,7 +226,7 @@ module rsl_cal_sequencer
       .drop_average (update_drop_average),
       .active_offset({coef_b.active_offset, coef_a.active_offset}),
       .active_gain  ({coef_b.active_gain, coef_a.active_gain}),
-      .active_tap   ({coef_b.active_tap, coef_a.active_tap}),
+      .manual_tap   (manual_tap),
       .start        (update_start),
       .abort        (update_abort),
       .set          (set_q),

@@ -24,7 +24,7 @@ module rsl_cal_update
     input logic                                    drop_average,
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
-    input logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
+    input logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap,
 
     // One reference set per start, stopped by abort with no further change
     input logic     start,
@@ -398,7 +398,7 @@ module rsl_cal_update
       .init(init),
       .active_offset(active_offset),
       .active_gain(active_gain),
-      .active_tap(active_tap),
+      .manual_tap(manual_tap),
       .trim_code(trim_code),
       .trim_center(cfg.trim_center),
       .trim_min(cfg.trim_min),

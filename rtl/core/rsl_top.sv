@@ -323,6 +323,7 @@ module rsl_top
       .pair_mode(pair_mode[g]),
       .cal_cfg(csr.cal_cfg[g]),
       .trim_code(group_trim_code),
+      .manual_tap({csr.coef_tap[CH_B], csr.coef_tap[CH_A]}),
       .ch_enabled(align_bus.ch_enable[CH_B:CH_A]),
       .ch_running(align_bus.wr_running[CH_B:CH_A]),
       .qual_start(qual_start),

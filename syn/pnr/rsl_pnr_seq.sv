@@ -67,6 +67,7 @@ module rsl_pnr_seq
     input  logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_active_offset,
     input  logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] coef_active_gain,
     input  logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] coef_active_tap,
+    input  logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap,
     input  logic [1:0]                              coef_pending,
     input  logic [1:0]                              coef_swapped,
 
@@ -179,6 +180,7 @@ module rsl_pnr_seq
       .pair_mode           (pair_mode),
       .cal_cfg             (cal_cfg),
       .trim_code           (trim_code),
+      .manual_tap          (manual_tap),
       .ch_enabled          (ch_enabled),
       .ch_running          (ch_running),
       .qual_start          (qual_start),

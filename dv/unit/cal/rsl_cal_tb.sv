@@ -96,6 +96,7 @@ module rsl_cal_tb
       .pair_mode           (pair_mode),
       .cal_cfg             (cal_cfg),
       .trim_code           (trim_code),
+      .manual_tap          (manual_tap_q),
       .ch_enabled          (2'b11),
       .ch_running          (ch_running),
       .qual_start          (qual_start),
@@ -179,6 +180,9 @@ module rsl_cal_tb
 
   assign offer = {coef_b.update, coef_a.update} | {2{manual_offer}};
 
+  // Committed manual taps, as the register block holds them
+  logic [1:0][NUM_LANES-1:0][TAP_W-1:0] manual_tap_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       swap_timer_q <= '0;
@@ -207,7 +211,8 @@ module rsl_cal_tb
         active_gain   <= preset_gain;
       end
       if (preset || tap_load) begin
-        active_tap <= preset_tap;
+        active_tap   <= preset_tap;
+        manual_tap_q <= preset_tap;
       end
     end
   end

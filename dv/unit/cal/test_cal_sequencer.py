@@ -320,7 +320,7 @@ async def hold_enable_and_discard(dut):
 
 @cocotb.test()
 async def taps_loaded_with_the_coefficients(dut):
-    """Offers carry the taps that the corrections held when the loops loaded their coefficients.
+    """Offers carry the committed manual taps of the moment the loops loaded their coefficients.
     Taps that change while the loops run wait for the next load."""
     bench = Bench(dut, pair=False, seed=31)
     await bench.start()
