@@ -3,7 +3,7 @@ module rsl_corr_lane_chk
   import rsl_pkg::*;
 (
     input logic                       clk,
-    input logic [                3:0] stage_enable,
+    input logic [                1:0] stage_enable,
     input logic                       swap,
     input logic                       bypass,
     input logic                       neighbours_ok,

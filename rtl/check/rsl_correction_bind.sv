@@ -29,7 +29,7 @@ bind rsl_correction rsl_correction_chk #(
 
 bind rsl_corr_lane rsl_corr_lane_chk u_rsl_corr_lane_chk (
     .clk          (clk),
-    .stage_enable (stage_enable),
+    .stage_enable (stage_enable[1:0]),
     .swap         (swap),
     .bypass       (bypass),
     .neighbours_ok(neighbours_ok),
