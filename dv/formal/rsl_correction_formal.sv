@@ -125,6 +125,8 @@ module rsl_correction_formal_chk
     input logic [NUM_LANES-1:0][SAMPLE_W-1:0] held_sample,
     input logic                               previous_valid,
     input logic [ SAMPLE_W-1:0]               previous_sample,
+    input logic                               previous_ramp,
+    input logic                               held_ramp,
     input logic [NUM_LANES-1:0][SAMPLE_W+2:0] lane_diff,
     input logic [NUM_LANES-1:0][  GAIN_W-1:0] lane_gain,
     input logic [NUM_LANES-1:0][ TAP_H_W-1:0] lane_h,
@@ -148,6 +150,7 @@ module rsl_correction_formal_chk
   // Raw beats of the last two cycles
   logic model_held_q;
   logic model_before_q;
+  logic model_before_ramp_q;
   logic [NUM_LANES-1:0][SAMPLE_W-1:0] model_sample_q;
   logic [SAMPLE_W-1:0] model_last_q;
   logic model_mark_q;
@@ -209,6 +212,7 @@ module rsl_correction_formal_chk
       end
       if (model_held_q) begin
         model_last_q <= model_sample_q[LAST];
+        model_before_ramp_q <= model_ramp_q;
       end
 
       // Lanes from the marker lane up take the pending set in the marker beat,
@@ -233,7 +237,8 @@ module rsl_correction_formal_chk
 
         left = (k == 0) ? model_last_q : model_sample_q[(k+LAST)%NUM_LANES];
         right = (k == LAST) ? din_sample[0] : model_sample_q[(k+1)%NUM_LANES];
-        whole = (k != 0 || model_before_q) && (k != LAST || din_valid);
+        whole = (k != 0 || model_before_q && model_before_ramp_q == model_ramp_q)
+            && (k != LAST || din_valid && din_ramp == model_ramp_q);
         second = TAP_D_W'($signed(left)) + TAP_D_W'($signed(right)) -
             TAP_D_W'($signed(model_sample_q[k])) - TAP_D_W'($signed(model_sample_q[k]));
         if (!whole) begin
@@ -264,7 +269,11 @@ module rsl_correction_formal_chk
         assert (pending_tap_on[k] == (pending_tap[k] != '0));
       end
       if (model_held_q) assert (held_sample == model_sample_q);
-      if (model_before_q) assert (previous_sample == model_last_q);
+      if (model_before_q) begin
+        assert (previous_sample == model_last_q);
+        assert (previous_ramp == model_before_ramp_q);
+      end
+      if (model_held_q) assert (held_ramp == model_ramp_q);
       if (checked_q) begin
         for (int k = 0; k < NUM_LANES; k++) begin
           assert (lane_diff[k] == expect_diff_q[k]);
@@ -322,6 +331,8 @@ bind rsl_correction rsl_correction_formal_chk #(
     .held_sample(own_q),
     .previous_valid(previous_valid_q),
     .previous_sample(previous_q),
+    .previous_ramp(previous_ramp_q),
+    .held_ramp(side_q[0].ramp),
     .lane_diff({
       g_lane[3].u_lane.diff_q,
       g_lane[2].u_lane.diff_q,

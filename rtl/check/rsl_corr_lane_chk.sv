@@ -16,7 +16,7 @@ module rsl_corr_lane_chk
     input logic [        TAP_H_W-1:0] h_q,
     input logic [                1:0] tap_on_q,
     input logic [TAP_H_W+TAP_D_W-2:0] product_q,
-    input logic [TAP_H_W+TAP_D_W-2:0] tap_term
+    input logic                       tap_term_zero
 );
 
   // The lane has no reset and these checks hold from any state, so they only
@@ -66,6 +66,6 @@ module rsl_corr_lane_chk
   ));
 
   a_term_forced_zero :
-  assert property (@(posedge clk) disable iff (!past_valid) !tap_on_q[1] |-> tap_term == '0);
+  assert property (@(posedge clk) disable iff (!past_valid) !tap_on_q[1] |-> tap_term_zero);
 
 endmodule

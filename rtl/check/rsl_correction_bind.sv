@@ -7,9 +7,11 @@ bind rsl_correction rsl_correction_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .din_valid       (din.valid),
+    .din_ramp        (din.ramp),
     .partner_in_valid(partner.valid),
     .held_valid      (side_q[0].valid),
     .held_mark       (side_q[0].mark),
+    .held_ramp       (side_q[0].ramp),
     .held_mark_lane  (side_q[0].mark_lane),
     .dout_valid      (dout.valid),
     .coef_update     (coef.update),
@@ -42,5 +44,5 @@ bind rsl_corr_lane rsl_corr_lane_chk u_rsl_corr_lane_chk (
     .h_q          (h_q),
     .tap_on_q     (tap_on_q),
     .product_q    (product_q),
-    .tap_term     (tap_term)
+    .tap_term_zero(tap_term == '0)
 );

@@ -9,9 +9,11 @@ module rsl_correction_chk
     input logic                               clk,
     input logic                               rst_n,
     input logic                               din_valid,
+    input logic                               din_ramp,
     input logic                               partner_in_valid,
     input logic                               held_valid,
     input logic                               held_mark,
+    input logic                               held_ramp,
     input logic [          2:0]               held_mark_lane,
     input logic                               dout_valid,
     input logic                               coef_update,
@@ -114,13 +116,16 @@ module rsl_correction_chk
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     held_valid && left_ok[0] && !(pair_on && UPPER) |-> $past(
       held_valid
-  ) && (!pair_on || partner_valid && $past(
+  ) && $past(
+      held_ramp
+  ) == held_ramp && (!pair_on || partner_valid && $past(
       partner_valid
   )));
 
   a_right_linked :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    held_valid && right_ok[LAST] && !(pair_on && !UPPER) |-> din_valid && (!pair_on || partner_valid && partner_in_valid));
+    held_valid && right_ok[LAST] && !(pair_on && !UPPER) |-> din_valid && din_ramp == held_ramp
+      && (!pair_on || partner_valid && partner_in_valid));
 
   // Every pair-mode neighbour comes from the partner
   a_partner_missing :

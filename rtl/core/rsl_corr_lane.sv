@@ -58,7 +58,7 @@ module rsl_corr_lane
   logic signed [PARTIAL_W-1:0] partial_low_q;
   logic signed [PARTIAL_W-1:0] partial_high_q;
   logic signed [PRODUCT_W-1:0] product_q;
-  logic signed [PRODUCT_W-1:0] tap_term;
+  logic signed [    SUM_W-1:0] tap_term;
   // Only bits SUM_SHIFT and up of the sum are kept
   // verilator lint_off UNUSEDSIGNAL
   logic signed [    SUM_W-1:0] sum;
@@ -133,8 +133,19 @@ module rsl_corr_lane
   end
 
   // Stage 3: sum and round
-  assign tap_term = tap_on_q[1] ? product_q : '0;
-  assign sum = (SUM_W'(partial_high_q) <<< (HALF_W + 2)) + (SUM_W'(partial_low_q) <<< 2) + SUM_W'(tap_term) + ROUND;
+  // A ramp beat adds h * d_r unshifted, so the low 12 bits of its product go
+  // in at bit 14 of the sum and no rounding reaches them.
+  always_comb begin
+    if (!tap_on_q[1]) begin
+      tap_term = '0;
+    end else if (bypass_q[1]) begin
+      tap_term = SUM_W'({product_q[SAMPLE_W-1:0], {SUM_SHIFT{1'b0}}});
+    end else begin
+      tap_term = SUM_W'(product_q);
+    end
+  end
+
+  assign sum = (SUM_W'(partial_high_q) <<< (HALF_W + 2)) + (SUM_W'(partial_low_q) <<< 2) + tap_term + ROUND;
 
   always_ff @(posedge clk) begin
     if (stage_enable[2]) begin

@@ -66,6 +66,7 @@ module rsl_correction
   logic                                partner_valid_q;
   logic  [ SAMPLE_W-1:0]               previous_q;
   logic                                previous_valid_q;
+  logic                                previous_ramp_q;
 
   // Neighbours
   logic                                pair_on;
@@ -212,11 +213,12 @@ module rsl_correction
   end
 
   // A beat is linked to the beat of the previous cycle when both are valid,
-  // in pair mode in both channels.
+  // in pair mode in both channels. A change of the ramp flag also breaks the
+  // link, so that no data sample takes a ramp sample as its neighbour.
   assign beat_now = side_q[0].valid & (~pair_on | partner_valid_q);
   assign beat_next = din.valid & (~pair_on | partner.valid);
-  assign linked_now = beat_now & previous_valid_q;
-  assign linked_next = beat_next & beat_now;
+  assign linked_now = beat_now & previous_valid_q & (previous_ramp_q == side_q[0].ramp);
+  assign linked_next = beat_next & beat_now & (din.ramp == side_q[0].ramp);
 
   // The raw registers load with every beat, whatever the taps. The first beat
   // that can swap to a new set is held in the cycle after the offer, and its
@@ -232,6 +234,7 @@ module rsl_correction
   always_ff @(posedge clk) begin
     if (beat_now) begin
       previous_q <= pair_on ? partner_q[LAST] : own_q[LAST];
+      previous_ramp_q <= side_q[0].ramp;
     end
   end
 

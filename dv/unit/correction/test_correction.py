@@ -59,10 +59,10 @@ def correct(raw, offset, gain, tap=0, second=0):
 
 
 def correct_ramp(raw, gain, tap, second):
-    """Ramp beat: x plus the tap term on a second difference taken modulo 2^12."""
+    """Ramp beat: x plus h times the second difference taken modulo 2^12, unshifted, modulo 2^12."""
     h = int(bandwidth.folded_tap(gain, signed(tap, TAP_W)))
     wrapped = signed(second, SAMPLE_W)
-    return (signed(raw, SAMPLE_W) + ((h * wrapped + 8192) >> 14)) & 0xFFF
+    return (signed(raw, SAMPLE_W) + h * wrapped) & 0xFFF
 
 
 def pack(values, width):
@@ -113,6 +113,12 @@ class Model:
         first, second = (other, own) if self.upper else (own, other)
         return [v for k in range(self.lanes) for v in (first[k], second[k])]
 
+    @staticmethod
+    def linked(earlier, later):
+        """Beats of consecutive cycles are linked when both are there with the same ramp flag."""
+        return (earlier is not None and earlier["present"] and later["present"]
+                and earlier["beat"]["ramp"] == later["beat"]["ramp"])
+
     def neighbours(self, previous, current, following, lane):
         width = 2 * self.lanes if self.pair_mode else self.lanes
         position = 2 * lane + self.upper if self.pair_mode else lane
@@ -120,14 +126,12 @@ class Model:
         if position > 0:
             left = samples[position - 1]
         else:
-            linked = previous is not None and previous["present"] and current["present"]
-            left = self.merged(previous)[width - 1] if linked else None
+            left = self.merged(previous)[width - 1] if self.linked(previous, current) else None
             self.edges["left"] += left is None
         if position < width - 1:
             right = samples[position + 1]
         else:
-            linked = following["present"] and current["present"]
-            right = self.merged(following)[0] if linked else None
+            right = self.merged(following)[0] if self.linked(current, following) else None
             self.edges["right"] += right is None
         return left, right
 
@@ -600,7 +604,7 @@ async def test_pair_partner_beats(dut):
 
 @cocotb.test()
 async def test_ramp_tap_rule(dut):
-    """Ramp beats add the tap on a modulo-4096 second difference, and never saturate."""
+    """Ramp beats add h times a modulo-4096 second difference, unshifted, and never saturate."""
     bench = Bench(dut)
     await bench.start()
     rng = random.Random(37)
@@ -685,3 +689,28 @@ async def test_swap_large_gain_change(dut):
     await bench.drain()
     assert bench.swaps == 4 * lanes
     assert bench.model.edges["tap_swaps"] == 4 * lanes
+
+
+@cocotb.test()
+async def test_ramp_switch_unlinks(dut):
+    """A beat whose ramp flag differs from the beat before it is not that beat's neighbour."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(47)
+    lanes = bench.lanes
+    await commit(bench, rng, tap_offer(rng, lanes))
+    left_before = bench.model.edges["left"]
+    switches = 0
+    ramp = False
+    for n in range(800):
+        if rng.random() < 0.3:
+            ramp = not ramp
+            switches += 1
+        beat = random_beat(rng, lanes, mark=rng.random() < 0.05, ramp=ramp)
+        beat["ovr"] = [0] * lanes
+        offer = tap_offer(rng, lanes) if rng.random() < 0.03 else None
+        await bench.cycle_with(beat, offer)
+    await bench.drain()
+    # Without gaps only the switches and the two ends leave a lane without a neighbour
+    assert bench.model.edges["left"] - left_before == switches + 1
+    assert switches > 100
