@@ -108,6 +108,18 @@ def test_blind_spot_tone_in_track_with_curvature(below, bins, phase):
     assert not misses, "; ".join(misses)
 
 
+@pytest.mark.parametrize("build, log2n", [("small", 12), ("large", 12), ("small", 14), ("large", 14), ("small", 16)])
+def test_curvature_at_longer_windows(build, log2n):
+    # A tone 50 dB down 0.5 bin off fs/2 is caught at every phase
+    lanes = SHAPES[build][0]
+    missed = []
+    for index, phase in enumerate(np.linspace(0, np.pi, 90, endpoint=False)):
+        window = centred_window(build, ((LOUD, 0.2, 0.7), half_rate_tone(build, 50, 0.5, phase, log2n)), log2n, index)
+        if not cm.drift_content(window, lanes, True):
+            missed.append(round(float(phase), 2))
+    assert not missed, f"{len(missed)} of 90 phases missed: {missed}"
+
+
 @pytest.mark.parametrize("build", ["small", "large", "pair"])
 def test_curvature_passes_a_lone_tone_beside_the_half_rate_band(build):
     # 5.5 to 8 bins off fs/2 lies outside the tone test's band (5.12 bins at w = 10)
