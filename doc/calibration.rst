@@ -171,6 +171,26 @@ squares and products, because in each sub-ADC's own spectrum the tone and its
 double then lie more than five window bins from DC. The measured figures are
 under Results.
 
+That figure holds at w = 10 only. For w > 10 the held weights act like the
+1024-point taper times the kernel of the hold, so the main lobe comes back
+at every multiple of 2^(10-w) of the sub-ADC rate, that is at
+j fs/Lr +- m fs/(Lr 2^(w-10)). Exactly on such an image the leak is zero,
+but it grows with the distance, and one bin off a lone -1 dBFS tone leaks
+about -63 dB into SUM_k. On the small build a tone at 0.2343903 fs with
+w = 14 gives a -63.1 dBc offset pattern and passes the drift test at every
+phase. In the closed-loop model a tone at 0.1874390 fs with w = 12 ends at
+-62.4 dBc in TRACK and one at 0.2343903 fs with w = 14 at -70.1 dBc, against
+the -72 dBc tracking target. Two bins off the image the drift test fails
+instead, and at w = 12 a tone at 0.1876221 fs fails it in every squares
+window, so the set never leaves ACQUIRE (-34.5 dBc after 400 windows).
+These runs are ``test_cal_drift.test_lone_tone_beside_a_hold_image`` and
+``test_lone_tone_beside_a_hold_image_in_track`` (``make test``), and they
+fail. A tone away from the images (0.2087 and 0.3131 fs at w = 12 to 16)
+leaks less than -90 dB (``test_lone_tone_away_from_the_hold_images``). We
+propose to interpolate the taper linearly between table entries for
+w > 10 and to make the ramp and the parabola of the drift test smooth
+within a step as well. This fix is not adopted yet.
+
 The taper costs one extra 17 x 17 multiplier per sub-ADC, the 512 x 16-bit
 table, and a 16-bit weight register per group. With the adjacent window's
 SQ_k, a group has 6L multipliers, so 24 on the small build and 48 per group
@@ -412,7 +432,7 @@ Drift
    at 50 dB down (0.5 to 2 bins off, both builds). When the windows are
    frame locked the phase stays in the blind spot and the tone parks the
    offsets as before. The curvature term below is planned to close the
-   spot. It is not yet in the RTL.
+   spot from 0.4 bin out, for w <= 12. It is not yet in the RTL.
 
    The share of a white input is about 2^-15 at w = 10 and falls by about
    a bit per step of w, so a broadband floor of full power fails the drift
@@ -511,10 +531,13 @@ Curvature (planned, not yet in the RTL)
    A_k is the sum of x^2 u_k[n], so C_k weights each sample with
    32 x^2 - 2574877, a parabola under the taper that steps with it.
    2574877/32 matches the taper's own mean of x^2 (80464.9065) to within
-   0.00025, so before the weighted samples are rounded a constant gives
-   C_k = 0 whatever the offset and gain. The rounding leaves a small
-   residual, because the parabola does not cancel it by symmetry as the
-   ramp does. A constant within the offset range never reaches the floor
+   0.00025, but not exactly. From the table, 32 sum TAPER[j] x_j^2 -
+   2574877 W10 = 192154, so before the weighted samples are rounded a
+   constant y gives C_k = 192154 y 2^(w-26), which is 2.93 y at w = 10
+   (``test_cal_drift.test_curvature_residual_of_a_constant``). The rounding
+   leaves a larger residual, because the parabola does not cancel it by
+   symmetry as the ramp does. A bench check of C_k for a constant must
+   therefore expect these residuals, not zero. A constant within the offset range never reaches the floor
    below, and under any signal the residual acts like noise. Near the
    multiple a slow tone gives C_k in proportion to the cosine of its
    phase at the window centre, and the response grows with the square of
@@ -531,7 +554,10 @@ Curvature (planned, not yet in the RTL)
    A set fails the drift test when the drift condition of the qualifier
    table or this one holds, and everything said above about a failed drift
    test then applies. The threshold sits 2^26 above that of E, which places
-   a tone 50 dB down 0.5 bin off fs/2 over it at every phase. Against noise
+   a tone 50 dB down 0.5 bin off fs/2 over it at every phase for w = 10.
+   The threshold rises with h while the response stays of second order, so
+   the term covers less at long windows (see the limits at the end of
+   this part). Against noise
    the curvature is less sensitive than M_k at 0.5 bin, because its
    response is of second order there. We therefore judge it only from 2^21
    per sample and sub-ADC, about -20 dBFS, which is eight times the floor
@@ -551,7 +577,7 @@ Curvature (planned, not yet in the RTL)
                                          at 50 dB without the term)
    one window, 90 tone phases 0.5 to     no phase missed (8 to 14% at      ``test_curvature_closes_the_blind_spot``
    2 bins off fs/2, 30 and 50 dB down,   50 dB without the term)
-   both builds
+   both builds, w = 10
    one window, 50 dB down 0.3 bin off    no phase caught that the ramp     ``test_curvature_closes_the_blind_spot``
    fs/2                                  term misses
    lone -1 dBFS tone from 0.02 to 0.48   no window fails outside the bands ``test_curvature_passes_a_lone_tone_across_the_band``
@@ -575,6 +601,55 @@ Curvature (planned, not yet in the RTL)
    freezes the set (see the table), although such a tone leaks less than
    -90 dB into the sums.
 
+   The term covers less than the table above suggests. A reading of the
+   planned change found the limits below, and the model confirms each of
+   them. The tests are in ``test_cal_drift`` and run by ``make test``. They
+   fail and are listed as known issues.
+
+   ===================================== ================================= ======================================================
+   case                                  result                            test
+   ===================================== ================================= ======================================================
+   one window, second tone 40 dB down    not frozen, curvature margins     ``test_blind_spot_tones_with_curvature``
+   1/6 bin off fs/2 at phase 0, 53 dB    -2.1 to -3.9 dB, offset patterns
+   down 1/3 bin off at 0.1 rad (w = 10), -40.1, -53.4 and -53.2 dBc
+   52 dB down 0.5 bin off at 0.3 rad
+   (w = 14), both builds
+   the first two tones arriving in       channel 0 passes 20 of 20 squares ``test_blind_spot_tone_in_track_with_curvature``
+   TRACK, small build, F = 8192          windows and ends at -40.4 and
+                                         -48.6 dBc
+   one window, 90 phases, 50 dB down     none missed at w = 12, 11 missed  ``test_curvature_at_longer_windows``
+   0.5 bin off fs/2                      at w = 14 (both builds), 35 at
+                                         w = 16
+   lone -1 dBFS tone 5.5 to 8 bins off   6.5 and 7.5 bins fail at 6 or 7   ``test_curvature_passes_a_lone_tone_beside_the_half_rate_band``
+   fs/2 in half-bin steps, 18 phases,    of 18 phases, margins up to
+   small, large and pair mode            +1.9 dB
+   ===================================== ================================= ======================================================
+
+   The term therefore closes the blind spot only from 0.4 to 2 bins off
+   fs/2 and for w <= 12. At w = 10 a tone 50 dB down 0.4 and 0.45 bin off
+   is caught at all 90 phases on both builds
+   (``test_cal_drift.test_curvature_from_0_4_bin``, which passes). Closer in, the cosine part of a slow tone
+   looks just like an offset, so any even weight within one window loses
+   its response as the square of the distance. In TRACK the window cadence
+   keeps such a tone near one phase, and a tone that is missed once is
+   missed in every squares window. No threshold helps, because lone tones
+   just outside the fs/2 band already reach it. Those lone tones fail from
+   the near sidelobes of the parabola, whose weight at the window ends is
+   about twelve times that at the centre. A steady tone at such a distance
+   is then frozen for good, and one whose phase walks raises
+   CAL_IRQ_FREEZE_ON and CAL_IRQ_FREEZE_OFF over and over, unlike what the
+   Qualifier section says of a steady signal.
+
+   Two changes are proposed and neither is adopted yet. The first starts
+   every squares window a pseudo-random 0 to 3 markers late and holds a
+   drift freeze for several squares windows after the last failing one,
+   so that the tone's phase is spread and one failing window is enough.
+   Release then takes those several windows, not the first clean one. The
+   second replaces the parabola by an even weight with the taper's own
+   sidelobes, for example the taper times (cos 2 pi t - k) with k chosen
+   to null a constant, at the cost of a second weight table and one
+   product per sub-ADC.
+
    In hardware the term costs the following. None of it has been built,
    synthesized or timed, so the counts are estimates.
 
@@ -597,9 +672,19 @@ Curvature (planned, not yet in the RTL)
      about as much as the drift unit has today, and no multiplier.
    * C_k takes about two pipeline stages more than M_k, and the second
      compare about two cycles, so a set would take about 2 Lr + 34 cycles
-     against 2 Lr + 28 today. This is still well within the 8 Lr + 49
-     cycles after which the qualifier takes the flag, so the timing of the
-     window does not change.
+     against 2 Lr + 28 today. The two sets are tested one after the other,
+     so the second set's flag is ready only after 4 Lr + 68 cycles (84 on
+     the small build, 100 on the large build and 132 in pair mode). The
+     qualifier reaches the first set's flag 8 Lr + 49 cycles after its
+     start (81, 113 and 177) and waits there while the drift unit is busy,
+     so it never takes a stale flag. On the small build it would wait
+     3 cycles, or 5 if the present squarer is shared, and the squares
+     window's processing would grow by as much. The three 4 Lr + 56 figures
+     of the Drift part (the delay of a window request, the drift unit's
+     enabled cycles and their place within the qualifier's processing)
+     would become 4 Lr + 68. Starting the second set's reads while the
+     first set's C_k is still in the pipeline would bring both sets down to
+     about 4 Lr + 34 cycles. This is proposed and not adopted yet.
 
    The widths follow from the bounds at w = 20, where the magnitudes of
    the weighted samples of a window sum to less than 2^33.6. As for M_k,

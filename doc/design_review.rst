@@ -24,7 +24,12 @@ specification) and of the table of arithmetic widths gave the rows marked
 R7. R7-1 and R7-2 changed the model, the RTL and the specification, the
 others the specification only. A code review of the changed calibration and
 alignment RTL and an audit of the collisions that the interface
-specification left open gave the rows marked R8.
+specification left open gave the rows marked R8. A reading of the planned
+curvature term of the drift test, with the window, qualifier, band and
+drift text around it, gave the rows marked R9. R9-3 concerns the taper as
+built, the others the planned change. Their fixes are proposed and not yet
+adopted, so the specification only had its claims narrowed or corrected
+and the tests that show the faults fail.
 
 Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
 corrector before any of its design. The corrector is not yet built, so
@@ -773,3 +778,73 @@ the reference model, and the tests that need the RTL are not written yet.
      - ``test_cal_corners.test_gears_kept_after_enable_falls``, unit test
        ``test_cal_sequencer.enable_falls_in_every_pass`` and the sequencer
        checker
+   * - R9-1
+     - With the curvature term on, a second tone 40 dB down 1/6 bin off
+       fs/2 at phase 0 (or 53 dB down 1/3 bin off at 0.1 rad) passes both
+       terms (curvature margins -2.1 to -3.9 dB) and hands the offset loop a
+       -40.1 dBc (-53.4 dBc) pattern. Arriving in TRACK it passes 20 of 20
+       squares windows and channel 0 ends at -40.4 dBc (-48.6 dBc). A tone
+       50 dB down 0.5 bin off is missed at 11 of 90 phases at w = 14 and 35
+       at w = 16.
+     - high
+     - Proposed, not adopted: start each squares window a pseudo-random 0
+       to 3 markers late and hold a drift freeze for several squares windows
+       after the last failing one. The specification now claims the term
+       only from 0.4 to 2 bins for w <= 12.
+     - model tests ``test_cal_drift.test_blind_spot_tones_with_curvature``,
+       ``test_blind_spot_tone_in_track_with_curvature``,
+       ``test_curvature_at_longer_windows`` (fail, known issues),
+       ``test_curvature_from_0_4_bin`` (passes)
+   * - R9-2
+     - With the curvature term on, a lone -1 dBFS tone 6.5 or 7.5 bins off
+       fs/2, outside the tone test's band, fails the drift test at 6 or 7 of
+       18 phases (up to +1.9 dB) on both builds and in pair mode, from the
+       near sidelobes of the parabola. A steady tone there stays frozen, and
+       a walking one raises the freeze interrupts over and over.
+     - medium
+     - Proposed, not adopted: an even weight with the taper's own
+       sidelobes, the taper times (cos 2 pi t - k), and a lone-tone sweep up
+       to fs/2.
+     - model test
+       ``test_cal_drift.test_curvature_passes_a_lone_tone_beside_the_half_rate_band``
+       (fails, known issue)
+   * - R9-3
+     - As built, for w > 10 the held taper leaks a lone tone near
+       j fs/Lr +- m fs/(Lr 2^(w-10)) into SUM_k. On the small build a -1 dBFS
+       tone at 0.2343903 fs (w = 14) passes the drift test at every phase
+       with a -63.1 dBc offset pattern, and in the closed loop it ends at
+       -70.1 dBc in TRACK. At w = 12 a tone at 0.1874390 fs ends at
+       -62.4 dBc, and one at 0.1876221 fs fails the drift test in every
+       squares window and never leaves ACQUIRE (-34.5 dBc). The target in
+       TRACK is -72 dBc.
+     - high
+     - Proposed, not adopted: interpolate the taper linearly between table
+       entries for w > 10 and make the ramp and parabola smooth within a
+       step. The Taper section now limits its -90 dB claim to w = 10.
+     - model tests ``test_cal_drift.test_lone_tone_beside_a_hold_image``
+       and ``test_lone_tone_beside_a_hold_image_in_track`` (fail, known
+       issues), ``test_lone_tone_away_from_the_hold_images`` (passes)
+   * - R9-4
+     - The plan put one set's test at 2 Lr + 34 cycles against the
+       qualifier's 8 Lr + 49, but the sets are tested in series, so the
+       second flag is ready after 4 Lr + 68 cycles, 84 against 81 on the
+       small build. The qualifier waits for the drift unit at that point,
+       so no stale flag is taken, but the claim that the window timing does
+       not change and the three 4 Lr + 56 figures are wrong there.
+     - medium
+     - The Curvature part now gives the wait (3 cycles, or 5 with a shared
+       squarer) and the new bound. Proposed, not adopted: overlap the two
+       sets' passes (about 4 Lr + 34 cycles).
+     - none yet. The wait in ``rsl_qualifier`` was read, not simulated, and
+       the timing can only be tested once the RTL has the term.
+   * - R9-5
+     - The plan said a constant gives C_k = 0 before rounding, but
+       32 sum TAPER[j] x_j^2 - 2574877 W10 = 192154, so C_k = 192154 y
+       2^(w-26) (2.93 y at w = 10). A bench check written from the sentence
+       would fail.
+     - low
+     - The Curvature part states the residual. The test itself needs no
+       change. By hand, with +-32 LSB offsets at w = 10 on the small build
+       the residual adds about 24,000 to G, where a window at the floor
+       fails from about 1.2 x 10^10.
+     - model test ``test_cal_drift.test_curvature_residual_of_a_constant``

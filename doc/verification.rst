@@ -247,7 +247,16 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_curvature_closes_the_blind_spot``,
        ``test_curvature_passes_a_lone_tone_across_the_band``,
        ``test_curvature_reaches_four_bins_out``, ``test_with_curvature``,
-       ``test_even_bench_runs_with_curvature``
+       ``test_even_bench_runs_with_curvature``, and in ``test_cal_drift``
+       the tones it misses near fs/2, its range from 0.4 bin, its misses at
+       w = 14 and 16, lone tones beside the fs/2 band and the residual of a
+       constant
+     - none, the model has no coverage points
+   * - Lone tones beside the images of the held taper for w > 10, model
+       only
+     - ``test_cal_drift.test_lone_tone_beside_a_hold_image``,
+       ``test_lone_tone_beside_a_hold_image_in_track``,
+       ``test_lone_tone_away_from_the_hold_images``
      - none, the model has no coverage points
    * - Tracking, duty cycle, HOLD and disable
      - ``test_cal_track.test_track_power``,

@@ -108,6 +108,16 @@ def test_blind_spot_tone_in_track_with_curvature(below, bins, phase):
     assert not misses, "; ".join(misses)
 
 
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_curvature_from_0_4_bin(build):
+    # The range that the term covers at w = 10, 50 dB down
+    lanes = SHAPES[build][0]
+    for bins in (0.4, 0.45):
+        for index, phase in enumerate(np.linspace(0, np.pi, 90, endpoint=False)):
+            window = centred_window(build, ((LOUD, 0.2, 0.7), half_rate_tone(build, 50, bins, phase)), 10, index)
+            assert cm.drift_content(window, lanes, True), (bins, round(float(phase), 2))
+
+
 @pytest.mark.parametrize("build, log2n", [("small", 12), ("large", 12), ("small", 14), ("large", 14), ("small", 16)])
 def test_curvature_at_longer_windows(build, log2n):
     # A tone 50 dB down 0.5 bin off fs/2 is caught at every phase

@@ -131,6 +131,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | spur just outside an exclusion band, k = 1 / 2 / 3, small build | -75 dBc | -89.7 / -85.6 / -90.5 dBc | `make test` (`test_cal_bands.test_band_edge_spurs`) |
 | weak second tone 30 or 50 dB down, 0.5 to 2 bins off fs/M or fs/2, F = 1024 and 8192, arriving in ACQUIRE or TRACK, both builds | images at -75 dBc or lower, or updates frozen | eight runs pass: frozen within 2 windows of the tone, released within 4 after it goes; on the multiple -83 to -92 dBc | `make test` (`test_cal_even.test_even_tone`); all 128 cases pass with `RSL_LONG=1` |
 | the same cases on the reference model, 24 phases each near fs/2 | as above | 30 dB: none missed; 50 dB: 11 of 24 missed near fs/2, best -66.3 dBc (see the known issues) | `make test` (`test_cal_model.test_even_tone_off_the_multiple`) |
+| lone -1 dBFS tone 1 bin off a hold image of the taper, TRACK, w = 12 / 14, small build (reference model) | -72 dBc | -62.4 / -70.1 dBc (see the known issues) | `make test` (`test_cal_drift.test_lone_tone_beside_a_hold_image_in_track`) |
 | every calibration value within its width in the width table, model at the extremes of w, Lr, steps and SKEW_AVERAGE | fits | fits, each check shown live one bit narrower | `make test` (`test_cal_widths`) |
 | ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the later bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
 | model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -75.3 / -77.2 to -78.4 / -76.0 to -78.2 / 14 of 16 met, worst -72.3 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
@@ -205,9 +206,22 @@ Open items, each with its reason. Tests that fail and may land are listed in
   the model, but it is not yet in the RTL and stays off in the model by
   default. It needs a further accumulator per sub-ADC, and it also freezes
   a strong second tone four bins off a multiple (calibration
-  specification, Curvature). A tone exactly on an even multiple is taken as
+  specification, Curvature). The term does not close the spot closer than
+  0.4 bin (for example 40 dB down 1/6 bin off, -40.4 dBc in TRACK) or at
+  w = 14 and above, and it freezes lone tones 6.5 and
+  7.5 bins off fs/2 (model tests in `test_cal_drift`, listed in
+  `dv/known_issues.txt`). A tone exactly on an even multiple is taken as
   an offset pattern and removed, which takes up to 150 windows (small) or
   350 (large) in TRACK.
+- For w > 10 the held taper leaks a lone tone one bin off an image at
+  j fs/Lr +- m fs/(Lr 2^(w-10)) into the sums at about -63 dB, and the
+  offsets park on it: -62.4 dBc in TRACK at w = 12 (0.1874390 fs) and
+  -70.1 dBc at w = 14 (0.2343903 fs) against -72 dBc in the model
+  (`test_cal_drift.test_lone_tone_beside_a_hold_image_in_track`).
+- Two bins off such an image the drift test freezes a lone tone instead.
+  At w = 12 a -1 dBFS tone at 0.1876221 fs fails it in every squares window,
+  so the set stays in ACQUIRE at -34.5 dBc in the model
+  (`test_cal_drift.test_lone_tone_beside_a_hold_image_in_track[12-two-bins]`).
 - The drift test is judged only above a fixed power floor (a lone tone at
   about -29 dBFS), because below it the noise hides a turning tone 50 dB
   down. A weak tone near an even multiple under a quieter carrier is not
