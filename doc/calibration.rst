@@ -174,9 +174,10 @@ under Results.
 That figure holds at w = 10 only. For w > 10 the held weights act like the
 1024-point taper times the kernel of the hold, so the main lobe comes back
 at every multiple of 2^(10-w) of the sub-ADC rate, that is at
-j fs/Lr +- m fs/(Lr 2^(w-10)). Exactly on such an image the leak is zero,
-but it grows with the distance, and one bin off a lone -1 dBFS tone leaks
-about -63 dB into SUM_k. On the small build a tone at 0.2343903 fs with
+j fs/Lr +- m fs/(Lr 2^(w-10)). Exactly on such an image the leak stays
+under -90 dB (``test_lone_tone_on_a_hold_image``), but it grows with the
+distance, and one bin off a lone -1 dBFS tone leaks about -62 to -63 dB
+into SUM_k. On the small build a tone at 0.2343903 fs with
 w = 14 gives a -63.1 dBc offset pattern and passes the drift test at every
 phase. In the closed-loop model a tone at 0.1874390 fs with w = 12 ends at
 -62.4 dBc in TRACK and one at 0.2343903 fs with w = 14 at -70.1 dBc, against
@@ -537,7 +538,8 @@ Curvature (planned, not yet in the RTL)
    (``test_cal_drift.test_curvature_residual_of_a_constant``). The rounding
    leaves a larger residual, because the parabola does not cancel it by
    symmetry as the ramp does. A bench check of C_k for a constant must
-   therefore expect these residuals, not zero. A constant within the offset range never reaches the floor
+   therefore expect these residuals, not zero. A constant within the
+   offset range never reaches the floor
    below, and under any signal the residual acts like noise. Near the
    multiple a slow tone gives C_k in proportion to the cosine of its
    phase at the window centre, and the response grows with the square of
@@ -614,31 +616,39 @@ Curvature (planned, not yet in the RTL)
    down 1/3 bin off at 0.1 rad (w = 10), -40.1, -53.4 and -53.2 dBc
    52 dB down 0.5 bin off at 0.3 rad
    (w = 14), both builds
-   the first two tones arriving in       channel 0 passes 20 of 20 squares ``test_blind_spot_tone_in_track_with_curvature``
-   TRACK, small build, F = 8192          windows and ends at -40.4 and
-                                         -48.6 dBc
+   the first two tones arriving in       small: channel 0 passes 20 of 20  ``test_blind_spot_tone_in_track_with_curvature``
+   TRACK, F = 8192, the 40 dB tone on    squares windows and ends at
+   the large build as well               -40.4 and -48.6 dBc. Large:
+                                         channel 1 passes 17 of 20 and
+                                         ends at -41.8 dBc
    one window, 90 phases, 50 dB down     none missed at w = 12, 11 missed  ``test_curvature_at_longer_windows``
    0.5 bin off fs/2                      at w = 14 (both builds), 35 at
                                          w = 16
    lone -1 dBFS tone 5.5 to 8 bins off   6.5 and 7.5 bins fail at 6 or 7   ``test_curvature_passes_a_lone_tone_beside_the_half_rate_band``
    fs/2 in half-bin steps, 18 phases,    of 18 phases, margins up to
    small, large and pair mode            +1.9 dB
+   steady lone -1 dBFS tone 6.5 and      6.5 bins: every squares window    ``test_curvature_lone_tone_beside_the_half_rate_band_in_closed_loop``
+   6.55 bins below fs/2, 300 windows     frozen, ACQUIRE at -34.5 dBc.
+   from reset, small build               6.55 bins: 79 of 100 frozen, 16
+                                         CAL_IRQ_FREEZE_ON, no TRACK
    ===================================== ================================= ======================================================
 
    The term therefore closes the blind spot only from 0.4 to 2 bins off
    fs/2 and for w <= 12. At w = 10 a tone 50 dB down 0.4 and 0.45 bin off
    is caught at all 90 phases on both builds
-   (``test_cal_drift.test_curvature_from_0_4_bin``, which passes). Closer in, the cosine part of a slow tone
-   looks just like an offset, so any even weight within one window loses
-   its response as the square of the distance. In TRACK the window cadence
-   keeps such a tone near one phase, and a tone that is missed once is
-   missed in every squares window. No threshold helps, because lone tones
-   just outside the fs/2 band already reach it. Those lone tones fail from
-   the near sidelobes of the parabola, whose weight at the window ends is
-   about twelve times that at the centre. A steady tone at such a distance
-   is then frozen for good, and one whose phase walks raises
-   CAL_IRQ_FREEZE_ON and CAL_IRQ_FREEZE_OFF over and over, unlike what the
-   Qualifier section says of a steady signal.
+   (``test_cal_drift.test_curvature_from_0_4_bin``, which passes). Closer
+   in, the cosine part of a slow tone looks just like an offset, so any
+   even weight within one window loses its response as the square of the
+   distance. In TRACK the window cadence holds such a tone at one phase
+   (exactly 0 or pi in the small-build runs above), so a tone that is
+   missed once is missed in nearly every squares window. Moving the
+   threshold does not help. The missed tones stay 2.1 to 3.9 dB under it,
+   while lone tones just outside the fs/2 band already reach 1.9 dB over
+   it. Those lone tones fail from the near sidelobes of the parabola,
+   whose value at the window ends is about twelve times its value at the
+   centre. A steady tone at such a distance keeps the set frozen, and one
+   whose phase walks raises CAL_IRQ_FREEZE_ON and CAL_IRQ_FREEZE_OFF over
+   and over, unlike what the Qualifier section says of a steady signal.
 
    Two changes are proposed and neither is adopted yet. The first starts
    every squares window a pseudo-random 0 to 3 markers late and holds a

@@ -783,7 +783,8 @@ the reference model, and the tests that need the RTL are not written yet.
        fs/2 at phase 0 (or 53 dB down 1/3 bin off at 0.1 rad) passes both
        terms (curvature margins -2.1 to -3.9 dB) and hands the offset loop a
        -40.1 dBc (-53.4 dBc) pattern. Arriving in TRACK it passes 20 of 20
-       squares windows and channel 0 ends at -40.4 dBc (-48.6 dBc). A tone
+       squares windows and channel 0 ends at -40.4 dBc (-48.6 dBc), and on
+       the large build channel 1 ends at -41.8 dBc. A tone
        50 dB down 0.5 bin off is missed at 11 of 90 phases at w = 14 and 35
        at w = 16.
      - high
@@ -799,15 +800,17 @@ the reference model, and the tests that need the RTL are not written yet.
      - With the curvature term on, a lone -1 dBFS tone 6.5 or 7.5 bins off
        fs/2, outside the tone test's band, fails the drift test at 6 or 7 of
        18 phases (up to +1.9 dB) on both builds and in pair mode, from the
-       near sidelobes of the parabola. A steady tone there stays frozen, and
-       a walking one raises the freeze interrupts over and over.
+       near sidelobes of the parabola. In the closed loop a steady tone
+       6.5 bins off keeps the small build in ACQUIRE at -34.5 dBc, and one
+       6.55 bins off raises CAL_IRQ_FREEZE_ON 16 times in 300 windows.
      - medium
      - Proposed, not adopted: an even weight with the taper's own
        sidelobes, the taper times (cos 2 pi t - k), and a lone-tone sweep up
        to fs/2.
      - model test
        ``test_cal_drift.test_curvature_passes_a_lone_tone_beside_the_half_rate_band``
-       (fails, known issue)
+       and ``test_curvature_lone_tone_beside_the_half_rate_band_in_closed_loop``
+       (fail, known issues)
    * - R9-3
      - As built, for w > 10 the held taper leaks a lone tone near
        j fs/Lr +- m fs/(Lr 2^(w-10)) into SUM_k. On the small build a -1 dBFS
@@ -823,7 +826,8 @@ the reference model, and the tests that need the RTL are not written yet.
        step. The Taper section now limits its -90 dB claim to w = 10.
      - model tests ``test_cal_drift.test_lone_tone_beside_a_hold_image``
        and ``test_lone_tone_beside_a_hold_image_in_track`` (fail, known
-       issues), ``test_lone_tone_away_from_the_hold_images`` (passes)
+       issues), ``test_lone_tone_on_a_hold_image`` and
+       ``test_lone_tone_away_from_the_hold_images`` (pass)
    * - R9-4
      - The plan put one set's test at 2 Lr + 34 cycles against the
        qualifier's 8 Lr + 49, but the sets are tested in series, so the

@@ -256,6 +256,7 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        only
      - ``test_cal_drift.test_lone_tone_beside_a_hold_image``,
        ``test_lone_tone_beside_a_hold_image_in_track``,
+       ``test_lone_tone_on_a_hold_image``,
        ``test_lone_tone_away_from_the_hold_images``
      - none, the model has no coverage points
    * - Tracking, duty cycle, HOLD and disable

@@ -85,11 +85,16 @@ def test_blind_spot_tones_with_curvature(build):
     assert not misses, "; ".join(misses)
 
 
-@pytest.mark.parametrize("below, bins, phase", [(40, 1 / 6, 1.05), (53, 1 / 3, 0.52)], ids=["40-sixth", "53-third"])
-def test_blind_spot_tone_in_track_with_curvature(below, bins, phase):
-    # The tracking cadence holds these tones near the blind spot in the squares windows of channel 0
-    amplitude, fraction, _ = half_rate_tone("small", below, bins, 0.0)
-    scenario = cs.Scenario(frequency=0.2 * cs.SMALL_RATE, windows=0, extra_tones=((0.0, fraction * cs.SMALL_RATE, phase),),
+@pytest.mark.parametrize("build, below, bins, phase", [
+    pytest.param("small", 40, 1 / 6, 1.05, id="small-40-sixth"),
+    pytest.param("small", 53, 1 / 3, 0.52, id="small-53-third"),
+    pytest.param("large", 40, 1 / 6, 0.0, id="large-40-sixth"),
+])
+def test_blind_spot_tone_in_track_with_curvature(build, below, bins, phase):
+    # The tracking cadence holds these tones at the blind spot in the squares windows of one channel
+    lanes, rate = SHAPES[build]
+    amplitude, fraction, _ = half_rate_tone(build, below, bins, 0.0)
+    scenario = cs.Scenario(frequency=0.2 * rate, windows=0, lanes=lanes, rate=rate, extra_tones=((0.0, fraction * rate, phase),),
                            config=cm.CalConfig(drift_curvature=True))
     run = cs.LoopRun(scenario)
     for _ in range(240):
@@ -144,6 +149,18 @@ def test_curvature_passes_a_lone_tone_beside_the_half_rate_band(build):
     assert not flagged, "; ".join(flagged)
 
 
+@pytest.mark.parametrize("bins", [6.5, 6.55])
+def test_curvature_lone_tone_beside_the_half_rate_band_in_closed_loop(bins):
+    # A steady lone tone outside every band must reach TRACK and raise no freeze
+    fraction = 0.5 - bins / (cs.SMALL_LANES << 10)
+    run = cs.LoopRun(cs.Scenario(frequency=fraction * cs.SMALL_RATE, windows=0, config=cm.CalConfig(drift_curvature=True)))
+    results = [run.run_window() for _ in range(300)]
+    frozen = sum(any(v & cm.FREEZE_TONE for v in r.reasons) for r in results if r.kind == cm.SQUARES)
+    raised = sum(cm.IRQ_FREEZE_ON in r.events for r in results)
+    assert run.seq.state == cm.TRACK and not raised, \
+        f"state {run.seq.state}, {frozen} of 100 squares windows frozen, {raised} freeze interrupts, {run.worst():.1f} dBc"
+
+
 # Near the images of the held taper, as built
 
 HOLD_IMAGE_TONES = {
@@ -168,6 +185,14 @@ def test_lone_tone_beside_a_hold_image(log2n):
         if frozen or worst > LEAK_LIMIT:
             misses.append(f"{fraction:.7f} fs: {frozen} of 8 phases frozen, pattern {worst:.1f} dBc")
     assert not misses, "; ".join(misses)
+
+
+def test_lone_tone_on_a_hold_image():
+    for log2n, image in ((12, 3), (14, 15), (16, 63)):
+        for seed, phase in enumerate((0.3, 1.9, 4.0)):
+            window = centred_window("small", ((LOUD, hold_image_tone(log2n, image, 0), phase),), log2n, seed)
+            assert not cm.drift_content(window, cs.SMALL_LANES), (log2n, phase)
+            assert offset_pattern(window) <= LEAK_LIMIT, (log2n, phase, offset_pattern(window))
 
 
 def test_lone_tone_away_from_the_hold_images():
