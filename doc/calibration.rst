@@ -177,9 +177,10 @@ at every multiple of 2^(10-w) of the sub-ADC rate, that is at
 j fs/Lr +- m fs/(Lr 2^(w-10)). Exactly on such an image the leak stays
 under -90 dB (``test_lone_tone_on_a_hold_image``), but it grows with the
 distance, and one bin off a lone -1 dBFS tone leaks about -62 to -63 dB
-into SUM_k. On the small build a tone at 0.2343903 fs with
-w = 14 gives a -63.1 dBc offset pattern and passes the drift test at every
-phase. In the closed-loop model a tone at 0.1874390 fs with w = 12 ends at
+into SUM_k. On the small build a tone at 0.2343903 fs with w = 14 passes
+the drift test at every phase and hands the offset loop a pattern of
+-63.1 dBc (the largest offset error from the window's sums, against the
+tone's amplitude). In the closed-loop model a tone at 0.1874390 fs with w = 12 ends at
 -62.4 dBc in TRACK and one at 0.2343903 fs with w = 14 at -70.1 dBc, against
 the -72 dBc tracking target. Two bins off the image the drift test fails
 instead, and at w = 12 a tone at 0.1876221 fs fails it in every squares
