@@ -541,8 +541,8 @@ and s_k in the cycle the set is offered::
     z[n] = sat16(((((4 x[n] - o_k) * g_k) << 2) + h_k * d[n] + 2^13) >>> 14)
 
 d[n] is 14 bits signed and is 0 when a neighbour is missing. h_k lies in
--8192..8191 (g = 65535 with s = -2048 gives -8192). With s_k = 0, h_k is 0 and z[n] equals the correction under
-Number formats exactly. A saturated sample sets TUSER.OVR as before. The
+-8192..8188 (g = 65535 with s = -2048 gives -8192). With s_k = 0, h_k is 0
+and z[n] equals the correction under Number formats exactly. A saturated sample sets TUSER.OVR as before. The
 reference model is ``correct_tap()`` in ``dv/model/bandwidth.py``.
 
 The neighbours enter as raw samples and h_k belongs to the set, so a swap
@@ -559,7 +559,15 @@ Neighbours and continuity
    lane L-1 takes lane 0 of the next beat as its right neighbour when the
    next beat is linked. The correction waits one cycle for that next beat,
    which is the fifth stage. The last beat of a run still leaves after the
-   same six cycles, and its lane L-1 has no right neighbour.
+   same six cycles, and its lane L-1 has no right neighbour. A beat whose
+   ramp flag differs from that of the previous beat is not linked either,
+   so switching RAMP_EN in mid-run never pairs a data sample with a ramp
+   sample.
+
+   Two events lose samples while the read side keeps popping, and they do
+   not unlink beats: a word dropped on a buffer overflow, and a phase move
+   under the alarm policy. The tap then takes the samples on either side as
+   neighbours. Both events are lock losses and clear the aligned flag.
 
    For example, take the small build with o = 0, g = 16384 and s = 1024 on
    every sub-ADC. Then h = 1024 and each output is 16x + round(d/16), with
@@ -571,7 +579,9 @@ Neighbours and continuity
 Pair mode
    In pair mode (large build) the tap follows the merged order A0 B0 A1 B1
    ... of the group, where A is channel 2g and B channel 2g+1, with the
-   group's PAIR_MODE as the framer applies it. Lane k of A has lane k-1 of
+   group's PAIR_MODE as the framer applies it. PAIR_MODE changes only while
+   the divider reset is requested, and a beat whose mode differs from that
+   of the previous beat is not linked to it. Lane k of A has lane k-1 of
    B's beat on its left (lane L-1 of B's previous beat for k = 0) and lane k
    of B's beat on its right. Lane k of B has lane k of A's beat on its left
    and lane k+1 of A's beat on its right (lane 0 of A's next beat for
@@ -593,21 +603,32 @@ Pair mode
 
 Ramp test mode
    The ramp flag bypasses the offset and gain but not the tap. Lane k of a
-   ramp beat is the 12-bit value (x + ((h_k * d_r + 2^13) >>> 14)) mod 2^12
-   with four zero bits above it. Here d_r is the second difference taken
-   modulo 2^12 as a 12-bit signed number, or 0 when a neighbour is missing,
-   and h_k is the set's own, formed from its real gain. A ramp whose
+   ramp beat is the 12-bit value (x + h_k * d_r) mod 2^12 with four zero
+   bits above it. Here d_r is the second difference taken modulo 2^12 as a
+   12-bit signed number, or 0 when a neighbour is missing, and h_k is the
+   set's own, formed from its real gain. The product is added unshifted, so
+   with an odd h_k every nonzero d_r changes the lane. A ramp whose
    neighbours are consecutive values has d_r = 0 and passes unchanged, also
    across the wrap (4094, 4095, 0 gives -4096, which is 0 modulo 2^12). A tap
    that reads a wrong neighbour at a discontinuity therefore shows up in the
    ramp check. Ramp beats never saturate, and the tap never sets OVR on them.
 
+   In pair mode both channels count the same ramp, so the merged order reads
+   r, r, r+1, r+1 and d_r is -1 on the lanes of A and +1 on those of B. A
+   ramp test in pair mode with nonzero taps must take its expected values
+   from the formula above.
+
 Power
-   The registers that only the tap needs (second difference and tap product)
-   of a lane are enabled only while the lane's active or pending set has a
-   nonzero s, from the cycle after an offer with nonzero s. With every s at
-   zero they hold and the tap term is forced to zero, so no operand held
-   through an idle stretch reaches an output. A manual commit of nonzero s
+   A lane's own tap registers (its second difference, h and tap product)
+   are enabled only while the lane's active or pending set has a nonzero s,
+   from the cycle after an offer with nonzero s. Each beat carries the enable
+   it saw through the pipeline, so a beat formed with the tap on keeps its
+   term after the enable falls behind it, and one formed with the tap off
+   gets a zero term. With every s at zero these registers hold, so no operand
+   held through an idle stretch reaches an output. The raw sample registers
+   (the beat, the last lane of the previous beat and, in pair mode, the
+   partner's beat) load with every valid beat, because the first beat that
+   can take a new set needs neighbours that arrived before the offer. A manual commit of nonzero s
    after a long zero stretch gives exact outputs from the first sample that
    uses it.
 
@@ -616,8 +637,10 @@ Manual and calibrated taps
    (see Shadow registers and commit). A commit that clears CAL_CTRL.ENABLE
    offers the whole manual set, TAP included. While ENABLE owns a group's
    offers, every offered set carries the tap that the loops loaded with the
-   channel's offsets and gains. That is the active s_k at the moment the
-   loops load the coefficients after ENABLE rises or the pair mode changes.
+   channel's offsets and gains. That is the committed manual TAP at the
+   moment the loops load the coefficients after ENABLE rises or the pair
+   mode changes, so a TAP committed together with ENABLE is kept although
+   the correction has not yet taken it.
    The bandwidth loop is not built yet, so this tap does not change while the
    calibration runs. A TAP committed meanwhile is not offered (as for COEF).
 
