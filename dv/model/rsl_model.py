@@ -51,7 +51,9 @@ REG_SKEW_WINDOW = 0x088
 REG_SKEW_STAT = 0x0A0
 REG_DROP_COUNT = 0x0C0
 REG_COEF = 0x100
+REG_TAP = 0x180
 REG_COEF_ACTIVE = 0x200
+REG_TAP_ACTIVE = 0x280
 REG_TRIM = 0x300
 REG_TRIM_ACTIVE = 0x380
 REG_CAL = 0x400
@@ -153,6 +155,8 @@ def register_map(num_ch, num_lanes, pair_en):
         for k in range(num_lanes):
             regs.append(Register(f"COEF[{c}][{k}]", coef_addr(REG_COEF, c, k), "RWS", GAIN_UNITY << 16, 0xFFFF03FF, 0xFFFF03FF))
             regs.append(Register(f"COEF_ACTIVE[{c}][{k}]", coef_addr(REG_COEF_ACTIVE, c, k), "RO", GAIN_UNITY << 16, defined=0xFFFF03FF))
+            regs.append(Register(f"TAP[{c}][{k}]", coef_addr(REG_TAP, c, k), "RWS", 0, 0xFFF, 0xFFF))
+            regs.append(Register(f"TAP_ACTIVE[{c}][{k}]", coef_addr(REG_TAP_ACTIVE, c, k), "RO", 0, defined=0xFFF))
             regs.append(Register(f"TRIM[{c}][{k}]", coef_addr(REG_TRIM, c, k), "RWS", TRIM_CENTER, 0xFF, 0xFF))
             regs.append(Register(f"TRIM_ACTIVE[{c}][{k}]", coef_addr(REG_TRIM_ACTIVE, c, k), "RO", TRIM_CENTER, defined=0xFF))
     cal = [
@@ -181,7 +185,7 @@ def unmapped_addresses(num_ch, num_lanes):
     holes = [0x028, 0x02C, 0x03C, 0x058, 0x05C, 0x06C, 0x07C, 0x08C, 0x09C, 0x0FC, 0x1FC, 0x2FC, 0x4FC, 0x800, 0xFFFC]
     holes += [REG_SKEW_STAT + 4 * c for c in range(num_ch, 8)]
     holes += [REG_DROP_COUNT + 4 * c for c in range(num_ch, 8)]
-    for base in (REG_COEF, REG_COEF_ACTIVE, REG_TRIM, REG_TRIM_ACTIVE):
+    for base in (REG_COEF, REG_TAP, REG_COEF_ACTIVE, REG_TAP_ACTIVE, REG_TRIM, REG_TRIM_ACTIVE):
         holes += [coef_addr(base, c, k) for c in range(4) for k in range(8) if c >= num_ch or k >= num_lanes]
     for g in range(num_ch // 2, 4):
         holes += [REG_CAL + CAL_STRIDE * g, REG_CAL + CAL_STRIDE * g + 0x24]
