@@ -413,6 +413,15 @@ def test_package_widths(header, package):
     assert header.value("RSL_ALIGN_CTRL_PAIR_MODE_MASK") >> 20 == (1 << package["MAX_GROUPS"]) - 1
 
 
+def test_tap_fields(header, spec, package):
+    fields = header_fields(header, spec)
+    tap_mask = (1 << package["TAP_W"]) - 1
+    for name in ("TAP", "TAP_ACTIVE"):
+        assert name in spec, f"{name} missing from the register map of the specification"
+        masks = [mask for _, mask in fields.get(name, {}).values()]
+        assert masks == [tap_mask], f"{name}: header field masks {[hex(m) for m in masks]}, expected one of 0x{tap_mask:X}"
+
+
 def test_state_codes(header, package):
     for state in ("IDLE", "SEARCH", "DIVRESET", "SETTLE", "START", "RELEASE", "LOCKED", "ERROR"):
         assert header.value(f"RSL_ALIGN_STATE_{state}") == package[f"ALIGN_{state}"], state
