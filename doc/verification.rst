@@ -211,6 +211,34 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_datapath.test_swap_delay``,
        ``test_datapath.test_offer_while_channel_stopped``
      - ``cg_swap_lane`` (one bin per marker lane), ``c_swap_same_cycle_update``
+   * - Tap registers: TAP and TAP_ACTIVE reset values, shadow read-back
+       with strobes, PSLVERR on the channels and lanes a build lacks and on
+       writes to TAP_ACTIVE, and a commit that moves the taps alone
+     - ``test_tap_collisions.test_tap_registers``,
+       ``test_header.test_tap_fields``
+     - none, the test reads every address of both arrays
+   * - TAP against the Collisions table: COMMIT in a boundary cycle and one
+       cycle before it, TAP written while pending, one cycle before the copy
+       and in the copy cycle, two commits while pending, COMMIT in the copy
+       cycle, and two offers while a channel is stopped
+     - ``test_tap_collisions.test_tap_commit_collisions``,
+       ``test_tap_collisions.test_tap_offers_while_stopped``
+     - none, the tests check TAP_ACTIVE, ``irq`` and every output sample
+   * - Swap of a set with nonzero taps at the marker lane, gains swinging
+       between half and twice unity, and markers 5 to 8 cycles after the copy
+     - ``test_tap_collisions.test_tap_swap``,
+       ``test_tap_collisions.test_tap_swap_delay``
+     - none, the tests check every output sample
+   * - Tap enable: taps on, all off for 3000 cycles, on again, each lane on
+       its own, with every swap 7 cycles after its copy
+     - ``test_tap_collisions.test_tap_enable``
+     - none, the test checks every output sample
+   * - Core reset and ADC reset of one channel with nonzero taps, in normal
+       and ramp mode, and an APB access in the first cycle after each reset
+     - ``test_tap_collisions.test_tap_core_reset``,
+       ``test_tap_collisions.test_tap_adc_reset``,
+       ``test_tap_collisions.test_tap_adc_reset_ramp``
+     - none, the tests check every output sample and the register reads
    * - Output stream: hold and drop, drop counters, TUSER
      - ``test_datapath.test_random_tready_drops``,
        ``test_regs.test_channel_irqs_and_counters``
@@ -256,6 +284,15 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_cal_sequencer.stop_hold_limit_and_rescale`` (both builds,
        with and without pair mode)
      - ``c_hold``, ``c_release``, ``c_hold_limit``, ``c_rescale_clear``
+
+The tap tests of ``test_tap_collisions`` work out every output sample
+from the correction formula with the tap term, in sample order, with lane 0
+of a run's first beat and lane L-1 of its last beat taking a zero second
+difference. A run that a core reset cuts is checked up to its last beat on
+the port, whose successor had already entered the correction, so that beat
+keeps its right neighbour. We check this calculation against ``correct_tap``
+of the bandwidth model in ``test_expected_against_model``. The tests keep
+TREADY high, so every beat reaches the port.
 
 Corner cases of the requirements
 --------------------------------
