@@ -374,7 +374,7 @@ async def test_tap_registers(dut):
     compare_taps("reset TAP", await read_taps(env, rm.REG_TAP), 0, errors)
     compare_taps("reset TAP_ACTIVE", await read_taps(env, rm.REG_TAP_ACTIVE), 0, errors)
 
-    # Read-back of the shadow, bits above 11 read 0
+    # Shadow read-back
     patterns = env.rng.integers(0, 1 << 32, (env.num_ch, env.num_lanes))
     for c in range(env.num_ch):
         for k in range(env.num_lanes):
@@ -392,7 +392,7 @@ async def test_tap_registers(dut):
             errors.append(f"TAP[0][1] strobe {strobe:04b} data 0x{data:08X}: read 0x{got:08X}, expected 0x{value:08X}")
     patterns[0, 1] = value
 
-    # Lanes and channels the build lacks, and writes to TAP_ACTIVE
+    # Missing lanes and read-only writes
     for c in range(MAX_CH):
         for k in range(MAX_LANES):
             built = c < env.num_ch and k < env.num_lanes
@@ -411,7 +411,7 @@ async def test_tap_registers(dut):
     compare_taps("TAP after the unmapped and read-only writes", await read_taps(env, rm.REG_TAP), patterns, errors)
     compare_taps("TAP_ACTIVE without a commit", await read_taps(env, rm.REG_TAP_ACTIVE), 0, errors)
 
-    # A commit takes the taps into the active set and leaves the other coefficients alone
+    # Commit of the taps alone
     await env.cycles(3 * env.frame_len // env.num_lanes)
     compare_taps("TAP_ACTIVE three frames on without a commit", await read_taps(env, rm.REG_TAP_ACTIVE), 0, errors)
     boundary = await safe_commit(env)
@@ -453,7 +453,7 @@ async def test_tap_commit_collisions(dut):
     def new_tap():
         return int(env.rng.integers(-2048, 2048))
 
-    # Plain commit at a random cycle
+    # Plain commit
     await env.cycles(frame_cycles)
     await regs.write_set(random_set(env))
     when = env.cycle() + 20 + int(env.rng.integers(0, frame_cycles))
@@ -465,7 +465,7 @@ async def test_tap_commit_collisions(dut):
     await check_active(env, "plain commit", commits[-1][1], errors)
     await env.write(rm.REG_IRQ_STATUS, done)
 
-    # COMMIT written in a boundary cycle waits for the next one, and a TAP write while it is pending is taken
+    # COMMIT in a boundary cycle, TAP written while pending
     await regs.write_set(random_set(env), taps_only=True)
     boundary = env.next_boundary(env.cycle() + 10)
     await env.write_in(boundary, rm.REG_CMD, rm.CMD_COMMIT)
@@ -481,7 +481,7 @@ async def test_tap_commit_collisions(dut):
     await check_active(env, "COMMIT written in the boundary cycle", commits[-1][1], errors)
     await env.write(rm.REG_IRQ_STATUS, done)
 
-    # COMMIT written one cycle before a boundary is applied in it
+    # COMMIT one cycle before a boundary
     await regs.write_set(random_set(env), taps_only=True)
     copy = env.next_boundary(env.cycle() + 10)
     await env.write_in(copy - 1, rm.REG_CMD, rm.CMD_COMMIT)
@@ -491,14 +491,14 @@ async def test_tap_commit_collisions(dut):
     await expect_taps("COMMIT one cycle before a boundary", (near, far), commits[-1][1])
     await env.write(rm.REG_IRQ_STATUS, done)
 
-    # TAP written one cycle before the boundary of a pending commit is copied
+    # TAP write one cycle before the copy
     copy = await safe_commit(env)
     await regs.write_tap(*near, new_tap(), cycle=copy - 1)
     commits.append((copy, regs.at_copy(copy)))
     await settle(env, copy)
     await expect_taps("TAP written one cycle before the copy", (near,), commits[-1][1])
 
-    # TAP written in the boundary cycle of a pending commit waits for another commit
+    # TAP write in the copy cycle
     copy = await safe_commit(env)
     value = new_tap()
     while tap_word(value) == tap_word(commits[-1][1].taps[far]):
@@ -515,7 +515,7 @@ async def test_tap_commit_collisions(dut):
     await expect_taps("TAP written in the copy cycle, after the next commit", (far,), commits[-1][1])
     await env.write(rm.REG_IRQ_STATUS, done)
 
-    # Two commits while pending give one copy and one COMMIT_DONE
+    # Two commits while pending
     await regs.write_set(random_set(env), taps_only=True)
     first = await safe_commit(env)
     second = await env.commit()
@@ -529,7 +529,7 @@ async def test_tap_commit_collisions(dut):
         errors.append("two commits while pending: a second COMMIT_DONE")
     await check_active(env, "two commits while pending", commits[-1][1], errors)
 
-    # COMMIT in the copy cycle of a pending commit gives a second copy at the next boundary
+    # COMMIT in the copy cycle
     await regs.write_set(random_set(env))
     first = await safe_commit(env)
     await env.write_in(first, rm.REG_CMD, rm.CMD_COMMIT)
@@ -611,7 +611,7 @@ async def test_tap_swap_delay(dut):
     regs = TapRegs(env)
     distance = await head_distance(env)
 
-    # Frame lengths that put every data marker 5 to 8 cycles after a local boundary
+    # Markers 5 to 8 cycles after a boundary
     errors, seen, commits = [], set(), []
     for target in (5, 6, 7, 8):
         cycles = distance - target
@@ -652,7 +652,8 @@ async def test_tap_enable(dut):
     commits.append((copy, regs.at_copy(copy)))
     await settle(env, copy)
 
-    # Every marker 7 cycles after a boundary, the earliest that a copy there can swap at
+    # We put every marker 7 cycles after a boundary, the earliest a copy there can swap at, so the
+    # tap registers of a lane are enabled in the tightest case.
     cycles = distance - SWAP_DELAY
     start_cycle, start_time = await restart(env, cycles * lanes, cycles * lanes * 32)
     await env.cycles(4 * cycles)
@@ -667,7 +668,7 @@ async def test_tap_enable(dut):
         copies.append(copy)
         await env.until(copy + stretch)
 
-    # Taps on, every tap off for a long stretch, on again, then each lane on its own
+    # Off, on, per lane, off and on
     zero = np.zeros((env.num_ch, lanes), dtype=np.int64)
     await commit_taps(zero, 3000)
     await commit_taps(random_set(env).taps, 6 * cycles)
@@ -698,7 +699,7 @@ async def test_tap_core_reset(dut):
     await settle(env, commits[-1][0])
     await env.cycles(int(env.rng.integers(100, 300)))
 
-    # Core reset in mid-traffic, and a TAP write started in the first cycle after it
+    # Core reset in mid-traffic
     reset_start = env.cycle()
     await env.reset_core(10)
     first_zero, first_time = env.cycle(), now_ps()
@@ -711,7 +712,7 @@ async def test_tap_core_reset(dut):
     await env.cycles(400)
     second_start = env.cycle()
 
-    # A second reset, with a TAP read started in the first cycle after it
+    # Second reset
     await env.reset_core(6)
     zero, restart_time = env.cycle(), now_ps()
     env.mframe_len = rm.DEFAULT_MFRAME
@@ -721,7 +722,7 @@ async def test_tap_core_reset(dut):
     compare_taps("TAP after a core reset", await read_taps(env, rm.REG_TAP), 0, errors)
     await check_active(env, "after a core reset", CoefSet.reset(env), errors)
 
-    # Reset coefficients first, then a new set with taps
+    # Reset set, then new taps
     await env.cycles(600)
     regs.clear()
     after = []
@@ -766,7 +767,7 @@ async def adc_reset_run(dut, seed, ramp):
     await env.cycles(300)
     channel = int(env.rng.integers(0, env.num_ch))
 
-    # One ADC domain in reset in mid-traffic, with register reads running through its end
+    # ADC reset of one channel
     reset_cycle = env.cycle()
     env.adc.set_reset(channel, False)
     await env.cycles(int(env.rng.integers(60, 200)))
@@ -811,7 +812,7 @@ async def test_tap_offers_while_stopped(dut):
     await commit_set(env, regs, random_set(env), commits)
     await settle(env, commits[-1][0])
 
-    # Two commits while one channel is held in ADC reset, so its second offer replaces the first
+    # Two offers to a stopped channel
     reset_cycle = env.cycle()
     env.adc.set_reset(channel, False)
     await env.cycles(40)
