@@ -1,16 +1,23 @@
 """Bandwidth mismatch in the reference model: front end, tap arithmetic, ideal reach and statistics."""
 
+import os
+
 import numpy as np
 import pytest
 
 from model import analog
 from model import bandwidth as bw
+from model import bandwidth_estimate as be
 from model import bandwidth_rules as br
 from model import bandwidth_study as bs
 from model import cal_model as cm
 from model import cal_study as cs
 
 BUILDS = ("small",)
+
+# RSL_LONG=1 adds a random-pattern seed, runs of 512 windows over the random sets and the large
+# build's random sets to the model rule
+LONG = os.environ.get("RSL_LONG") == "1"
 
 FS = 2.3e9
 LANES = 4
@@ -522,3 +529,217 @@ def test_no_fixed_mix_of_lag_2_and_lag_4_serves_every_input():
         counts.append(sum(br.images_with_tap(channel, tones, br.weighted_balance(lines, angle)) <= SPUR_TARGET for tones, lines in others))
     print(f"target reached from {passing[0]} to {passing[-1]} degrees, random sets reached {counts}")
     assert max(counts) == 11
+
+
+# Identifiability without a front-end model
+
+def test_image_side_is_not_identifiable():
+    # An alternating gain error on the tone at 0.1 fs, or the same error on the one at 0.4 fs
+    fractions = np.array([0.1, 0.2, 0.4])
+    tones = [(1000.0, f) for f in fractions]
+    pattern = np.array([-1, 1, -1, 1])
+    error = 1e-3
+    responses = {}
+    for name, row in (("low", 0), ("high", 2)):
+        responses[name] = np.ones((len(fractions), LANES))
+        responses[name][row] += error * pattern
+
+    # Every sub-ADC departs from the set mean alike at every lag
+    lags = range(9)
+    departures = {}
+    for name, response in responses.items():
+        table = be.response_products(response, tones, lags)
+        departures[name] = table - table.mean(axis=1, keepdims=True)
+    assert np.abs(departures["low"]).max() > 0.1
+    assert np.allclose(departures["low"], departures["high"], rtol=0, atol=1e-9)
+
+    # Best alternating gain and tap for the images, least squares over the tones
+    basis = np.stack([np.ones(len(fractions)), -2 * (1 - np.cos(2 * np.pi * fractions))], axis=1)
+    taps = {name: np.linalg.lstsq(basis, -(responses[name][:, 1] - 1), rcond=None)[0][1] for name in responses}
+    print(f"best taps {taps}")
+    assert taps["low"] < 0 < taps["high"]
+
+
+# Model rule
+
+def model_case(lanes, fractions, kind, seed):
+    rate = 575e6 * lanes
+    channel = bw.Channel.nominal(lanes, rate)
+    channel.bandwidths = bw.bandwidth_pattern(kind, lanes, rate, bw.TARGET_CORNER, seed)
+    return channel, bw.multi_tone(fractions)
+
+
+@pytest.mark.parametrize("lanes, fractions", [(LANES, bw.MULTI_TONES), (LANES, KEPT), (8, LARGE_TONES)])
+def test_model_terms_against_the_expected_statistics(lanes, fractions):
+    # First-order terms of X_k(m) from the exact spectral means, against central differences
+    channel = bw.Channel.nominal(lanes, 575e6 * lanes)
+    tones = bw.multi_tone(fractions)
+    rho = be.set_rho(channel, tones, be.FIT_DEGREE)
+    terms = be.lag_terms(rho, lanes, be.spectral_means(rho, lanes=lanes, tones=tones))
+    units = {"u": ("bandwidth", 1.0), "s": ("tap", 1.0), "tau": ("skew", 1 / channel.rate)}
+    for key, (parameter, unit) in units.items():
+        for j in range(lanes):
+            step = 1e-5
+
+            def x(amount):
+                return be.lag_statistics(be.expected_products(channel.moved(parameter, j, amount * unit), tones, lanes))
+
+            up, down = x(step), x(-step)
+            for m in terms:
+                slope = (up[m] - down[m]) / (2 * step)
+                expected = be.centred(terms[m][key])[:, j]
+                assert np.allclose(slope - slope.mean(), expected, rtol=0, atol=1e-6 * np.abs(expected).max() + 1e-12), (key, j, m)
+
+
+def estimate_cases():
+    cases = [(LANES, fractions, "alternating", 0) for fractions in [bw.MULTI_TONES] + bw.random_spectra(16)]
+    cases += [(LANES, bw.MULTI_TONES, "random", seed) for seed in range(8)]
+    cases += [(8, LARGE_TONES, "alternating", 0)] + [(8, LARGE_TONES, "random", seed) for seed in range(8)]
+    return cases
+
+
+def test_least_squares_estimate_at_the_balance():
+    # Bandwidth errors read from the lag products where the gain and skew loops settle with the taps at zero
+    errors, images = [], []
+    for lanes, fractions, kind, seed in estimate_cases():
+        channel, tones = model_case(lanes, fractions, kind, seed)
+        truth = channel.bandwidths / (bw.TARGET_CORNER[0] * channel.rate) - 1
+        truth -= truth.mean()
+        settled = br.held_tap_balance(channel, tones, np.zeros(lanes))
+        rho = be.set_rho(settled, tones, be.FIT_DEGREE)
+        estimate = be.least_squares_estimate(be.expected_products(settled, tones, lanes), rho, np.zeros(lanes), lanes)
+        errors.append(np.abs(estimate - truth).max() / np.abs(truth).max())
+        codes = np.round(be.TAP_PER_BANDWIDTH * estimate * (1 << bw.TAP_FRAC))
+        images.append(bw.tone_images(br.held_tap_balance(channel, tones, codes), tones).max())
+    print(f"{len(errors)} cases, error at most {max(errors):.3f} of the largest, images {max(images):.1f} dBc at worst")
+    assert abs(max(errors) - 0.0197) < 0.002
+    assert abs(max(images) + 77.6) < 0.2
+
+
+def test_mode_gains_hold_single_tones():
+    for lanes in (LANES, 8):
+        rate = 575e6 * lanes
+        nominal = bw.Channel.nominal(lanes, rate)
+        table = be.weight_table(lanes)
+
+        def gains(tones):
+            return be.mode_gains(be.set_rho(nominal, tones, be.FIT_DEGREE), lanes, table)
+
+        single = max(gains([(bw.PEAK, f)]).max() for f in (0.02, 5 / 24, 0.2475, 0.26, 0.48, 0.1, 0.4))
+        spectra = [bw.MULTI_TONES] + bw.random_spectra(16, lanes)
+        many = min(gains(bw.multi_tone(fractions)).min() for fractions in spectra)
+        print(f"{lanes} sub-ADCs: single tones up to {single:.2e}, sets down to {many:.2e}")
+        assert single < be.MODE_GAIN_THRESHOLD / 2
+        assert many > 1.5 * be.MODE_GAIN_THRESHOLD
+
+
+# Model rule in closed loop: tones, pattern, lanes, seed, worst image with the loop and without it
+MODEL_RUNS = {
+    "target": (bw.MULTI_TONES, "alternating", LANES, 1, -75.3, -68.7),
+    "target, random 1": (bw.MULTI_TONES, "random", LANES, 1, -77.2, -70.0),
+    "target, random 2": (bw.MULTI_TONES, "random", LANES, 2, -78.4, -74.2),
+    "target, random 3": (bw.MULTI_TONES, "random", LANES, 3, -77.9, -73.7),
+    "large, alternating 1": (LARGE_TONES, "alternating", 8, 1, -76.8, -70.0),
+    "large, alternating 2": (LARGE_TONES, "alternating", 8, 2, -76.0, -70.3),
+    "large, random 1": (LARGE_TONES, "random", 8, 1, -78.2, -73.1),
+}
+if LONG:
+    MODEL_RUNS["target, random 4"] = (bw.MULTI_TONES, "random", LANES, 4, -76.8, -72.1)
+
+
+def model_scenario(fractions, pattern, lanes, seed, **options):
+    rate = cs.SMALL_RATE if lanes == LANES else cs.LARGE_RATE
+    return bs.BandwidthScenario(tones=fractions, pattern=pattern, lanes=lanes, rate=rate, seed=seed, **options)
+
+
+def model_run(fractions, pattern, lanes, seed, windows=256):
+    return be.ModelRun(model_scenario(fractions, pattern, lanes, seed, windows=windows)).run()
+
+
+@pytest.mark.parametrize("name", list(MODEL_RUNS))
+def test_model_rule_in_closed_loop(name):
+    fractions, pattern, lanes, seed, expected, without = MODEL_RUNS[name]
+    run = model_run(fractions, pattern, lanes, seed)
+    worst = run.images().max()
+    plain = bs.BandwidthRun(model_scenario(fractions, pattern, lanes, seed, loop=bs.TapLoop(enabled=False))).run().images().max()
+    ideal = [be.TAP_PER_BANDWIDTH * (1 << bw.TAP_FRAC) * (adc.bandwidths / (bw.TARGET_CORNER[0] * run.rate) - 1) for adc in run.adcs]
+    ideal = [np.round(codes - codes.mean()) for codes in ideal]
+    print(f"{name}: taps {run.taps[0]} {run.taps[1]} against kappa u {ideal[0]} {ideal[1]}")
+    print(f"{name}: {worst:.1f} dBc, {plain:.1f} dBc with the loop off")
+    assert abs(worst - expected) < 0.5 and abs(plain - without) < 0.5
+    assert worst <= SPUR_TARGET
+
+
+@pytest.mark.parametrize("lanes, windows", [(LANES, 256)] + ([(LANES, 512), (8, 256)] if LONG else []))
+def test_model_rule_over_random_spectra(lanes, windows):
+    images = []
+    for index, fractions in enumerate(bw.random_spectra(16, lanes)):
+        run = model_run(fractions, "alternating", lanes, 1, windows)
+        images.append(run.images().max())
+        print(f"set {index}: taps {run.taps[0]} {run.taps[1]}, {images[-1]:.1f} dBc")
+    assert max(images) <= SPUR_TARGET
+
+
+def test_ideal_taps_on_the_worst_random_spectrum():
+    # The gain and skew loops alone leave little margin on this set, even with the taps held at +-31 codes
+    fractions = bw.random_spectra(16)[10]
+    taps = np.array([-31, 31, -31, 31])
+    run = bs.BandwidthRun(model_scenario(fractions, "alternating", LANES, 1, loop=bs.TapLoop(enabled=False)))
+    run.taps = [taps] * 2
+    run.run()
+    readings = [run.images().max() for _ in range(3)]
+    tones = bw.multi_tone(fractions)
+    expected = bw.tone_images(br.held_tap_balance(alternating_channel(), tones, taps), tones).max()
+    print(f"readings {[round(level, 1) for level in readings]}, {expected:.1f} dBc at the expected balance")
+    assert -77.8 < min(readings) and max(readings) < -75.5
+    assert abs(expected + 80.2) < 0.2
+
+
+@pytest.mark.parametrize("fraction", [0.2475, 0.26])
+def test_model_rule_holds_the_taps_on_one_tone(fraction):
+    run = model_run((fraction,), "alternating", LANES, 1, windows=400)
+    assert [list(taps) for taps in run.taps] == [[0] * LANES] * 2
+    assert run.images().max() < -88
+
+
+@pytest.mark.parametrize("centre, worst, fitted", [(1.6, -73.3, -74.2), (2.5, -82.4, -81.7)])
+def test_estimate_with_the_register_off_the_true_bandwidth(centre, worst, fitted):
+    # The register stays at 2 fs. The estimate of u and the tap that the images need both scale
+    # with the front end's true bandwidth, so kappa times the estimate stays near the fitted tap.
+    rate = 575e6 * LANES
+    bandwidths = bw.bandwidth_pattern("alternating", LANES, rate, (centre, 0.01))
+    images = []
+    for fractions in [bw.MULTI_TONES] + bw.random_spectra(16):
+        tones = bw.multi_tone(fractions)
+        channel = bw.Channel.nominal(LANES, rate)
+        channel.bandwidths = bandwidths
+        settled = br.held_tap_balance(channel, tones, np.zeros(LANES))
+        rho = be.set_rho(settled, tones, be.FIT_DEGREE)
+        estimate = be.least_squares_estimate(be.expected_products(settled, tones, LANES), rho, np.zeros(LANES), LANES)
+        codes = np.round(be.TAP_PER_BANDWIDTH * estimate * (1 << bw.TAP_FRAC))
+        images.append(bw.tone_images(br.held_tap_balance(channel, tones, codes), tones).max())
+    fit = bw.ideal_fit(rate, bandwidths, True, quantize=True).worst
+    print(f"front ends at {centre} fs: {max(images):.1f} dBc at worst, ideal fit {fit:.1f} dBc")
+    assert abs(max(images) - worst) < 0.2 and abs(fit - fitted) < 0.2
+
+
+def test_estimate_scatter_of_one_window():
+    # Alternating mode of one window's estimate, in codes of kappa u, at the balance with the taps at zero
+    tones = bw.multi_tone()
+    channel = alternating_channel()
+    settled = br.held_tap_balance(channel, tones, np.zeros(LANES))
+    sources = [analog.Tone(a, f * FS, 0.7 * index) for index, (a, f) in enumerate(tones)]
+    adc = analog.TiAdc(LANES, FS, sources, skews=settled.skews, bandwidths=channel.bandwidths, noise=0.5, seed=3)
+    table = be.weight_table(LANES)
+    count = 1 << 10
+    estimates = []
+    for _ in range(40):
+        codes, _ = adc.words(count + LANES)
+        y = np.round(codes.reshape(-1) * np.tile(settled.gains, count + LANES) * 16).astype(np.int64)
+        products = be.window_products(y, 10, LANES, range(be.FIT_DEGREE + 1))
+        rho = products.sum(axis=1) / products[0].sum()
+        numerator, gains = be.rule_values({m: products[m] for m in range(5)}, rho, np.zeros(LANES), LANES, table)
+        estimates.append(numerator[-1].real / (LANES * gains[-1] ** 2) * be.TAP_PER_BANDWIDTH * (1 << bw.TAP_FRAC))
+        adc.next_word += 5000
+    print(f"sub-ADC 0: mean {np.mean(estimates):.1f} codes, {np.std(estimates):.1f} codes rms")
+    assert abs(np.mean(estimates) + 33.4) < 0.5 and abs(np.std(estimates) - 14.4) < 0.5
