@@ -842,6 +842,86 @@ async def test_tap_offers_while_stopped(dut):
     assert not errors, "\n".join(errors[:20])
 
 
+CAL_CTRL_ENABLE = 1
+CAL_CTRL_DEFAULT = (16 << 8) | (7 << 16)
+CAL_WINDOWS = 0x28
+WINDOW_STALL = 20000
+
+
+async def commit_cal(env, regs, commits, enable, coefs):
+    """Commit group 0's CAL_CTRL together with whatever the shadows hold."""
+    await env.write(rm.REG_CAL, CAL_CTRL_DEFAULT | (CAL_CTRL_ENABLE if enable else 0))
+    await regs.write_set(coefs, taps_only=True)
+    copy = await safe_commit(env)
+    commits.append((copy, regs.at_copy(copy)))
+    await settle(env, copy)
+    return copy
+
+
+async def wait_windows(env, count):
+    start = env.cycle()
+    while True:
+        windows = await env.read(rm.REG_CAL + CAL_WINDOWS)
+        if windows >= count:
+            return windows
+        if env.cycle() - start > WINDOW_STALL * count:
+            raise AssertionError(f"CAL_WINDOWS {windows} after {env.cycle() - start} cycles, {count} wanted")
+        await env.cycles(256)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_tap_calibration(dut):
+    env, start_cycle, start_time = await start_stream(dut, 71)
+    regs = TapRegs(env)
+    commits, errors = [], []
+    group = [0, 1]
+    idle = list(range(2, env.num_ch))
+
+    async def check_taps(label, expected):
+        got = await read_taps(env, rm.REG_TAP_ACTIVE)
+        for c, taps in expected.items():
+            compare_taps(f"{label}, channel {c} TAP_ACTIVE", got[c : c + 1], np.asarray(taps)[None, :], errors)
+
+    # Manual set with taps while the group is IDLE
+    manual = random_set(env, wide_gain=0.0)
+    await commit_set(env, regs, manual, commits)
+    loaded = manual.taps.copy()
+
+    # The commit that sets ENABLE does not offer its own taps to the group
+    first = manual.copy()
+    first.taps = random_set(env).taps
+    await commit_cal(env, regs, commits, True, first)
+    await wait_windows(env, 3)
+    await check_taps("calibration running", {**{c: loaded[c] for c in group}, **{c: first.taps[c] for c in idle}})
+    moved = 0
+    for c in group:
+        for k in range(env.num_lanes):
+            word = await env.read(rm.coef_addr(rm.REG_COEF_ACTIVE, c, k))
+            moved += word != rm.coef_word(int(manual.offsets[c, k]), int(manual.gains[c, k]))
+    if not moved:
+        errors.append("test setup: the loops offered no set in three windows")
+
+    # A TAP commit while the calibration runs reaches only the idle group
+    second = manual.copy()
+    second.taps = random_set(env).taps
+    await commit_cal(env, regs, commits, True, second)
+    windows = await env.read(rm.REG_CAL + CAL_WINDOWS)
+    await wait_windows(env, windows + 2)
+    await check_taps("TAP committed while the calibration runs", {**{c: loaded[c] for c in group}, **{c: second.taps[c] for c in idle}})
+    compare_taps("TAP shadow while the calibration runs", await read_taps(env, rm.REG_TAP), second.taps, errors)
+
+    # The commit that clears ENABLE offers the whole manual set, taps included
+    await commit_cal(env, regs, commits, False, second)
+    await check_active(env, "after the commit that clears ENABLE", commits[-1][1], errors)
+
+    # Exact outputs with the manual set after a flush
+    start_cycle, start_time = await restart(env, rm.DEFAULT_FRAME)
+    await env.cycles(600)
+    errors += check_streams(env, start_cycle, start_time, env.cycle() - 1, commits[-1:])
+    dut._log.info(f"{moved} lanes of the group moved under the calibration")
+    assert not errors, "\n".join(errors[:20])
+
+
 @cocotb.test()
 async def test_expected_against_model(dut):
     """The expected outputs of this module against the reference model's correct_tap."""
