@@ -882,9 +882,11 @@ async def test_tap_calibration(dut):
         for c, taps in expected.items():
             compare_taps(f"{label}, channel {c} TAP_ACTIVE", got[c : c + 1], np.asarray(taps)[None, :], errors)
 
-    # Manual set with taps while the group is IDLE
-    manual = random_set(env, wide_gain=0.0)
+    # Manual set with taps while the group is IDLE, with gains near unity so no window is frozen on overload
+    manual = random_set(env)
+    manual.gains = rm.GAIN_UNITY + env.rng.integers(-300, 300, manual.gains.shape)
     await commit_set(env, regs, manual, commits)
+    await settle(env, commits[-1][0])
     loaded = manual.taps.copy()
 
     # The commit that sets ENABLE does not offer its own taps to the group
