@@ -233,6 +233,12 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        its own, with every swap 7 cycles after its copy
      - ``test_tap_collisions.test_tap_enable``
      - none, the test checks every output sample
+   * - Taps under calibration: TAP_ACTIVE keeps the tap the loops loaded
+       while they offer sets, a TAP commit then reaches only the idle group,
+       and the commit that clears ENABLE offers the whole manual set
+     - ``test_tap_collisions.test_tap_calibration``
+     - none, the test reads TAP_ACTIVE and COEF_ACTIVE and checks the outputs
+       after the calibration
    * - Core reset and ADC reset of one channel with nonzero taps, in normal
        and ramp mode, and an APB access in the first cycle after each reset
      - ``test_tap_collisions.test_tap_core_reset``,
