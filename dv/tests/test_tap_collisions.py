@@ -114,9 +114,9 @@ def corrected_run(samples, ramp, offsets, gains, taps, next_lane0=None):
     saturated = (z < rm.OUT_MIN) | (z > rm.OUT_MAX)
     z = np.clip(z, rm.OUT_MIN, rm.OUT_MAX)
 
-    # Ramp beats skip offset and gain but keep the tap, on a 12-bit second difference
+    # Ramp beats skip offset and gain and add the whole tap product, so an odd h shows every nonzero d
     d_ramp = ((d + 2048) & 0xFFF) - 2048
-    ramp_out = (x + ((h * d_ramp + (1 << 13)) >> 14)) & 0xFFF
+    ramp_out = (x + h * d_ramp) & 0xFFF
     ramp = np.asarray(ramp, dtype=bool)[:, None]
     return np.where(ramp, ramp_out, z), saturated & ~ramp
 
@@ -843,14 +843,15 @@ async def test_tap_offers_while_stopped(dut):
 
 
 CAL_CTRL_ENABLE = 1
+CAL_CTRL_HOLD = 2
 CAL_CTRL_DEFAULT = (16 << 8) | (7 << 16)
 CAL_WINDOWS = 0x28
 WINDOW_STALL = 20000
 
 
-async def commit_cal(env, regs, commits, enable, coefs):
-    """Commit group 0's CAL_CTRL together with whatever the shadows hold."""
-    await env.write(rm.REG_CAL, CAL_CTRL_DEFAULT | (CAL_CTRL_ENABLE if enable else 0))
+async def commit_cal(env, regs, commits, bits, coefs):
+    """Commit group 0's CAL_CTRL with new taps in the shadows."""
+    await env.write(rm.REG_CAL, CAL_CTRL_DEFAULT | bits)
     await regs.write_set(coefs, taps_only=True)
     copy = await safe_commit(env)
     commits.append((copy, regs.at_copy(copy)))
@@ -874,53 +875,54 @@ async def test_tap_calibration(dut):
     env, start_cycle, start_time = await start_stream(dut, 71)
     regs = TapRegs(env)
     commits, errors = [], []
-    group = [0, 1]
-    idle = list(range(2, env.num_ch))
-
-    async def check_taps(label, expected):
-        got = await read_taps(env, rm.REG_TAP_ACTIVE)
-        for c, taps in expected.items():
-            compare_taps(f"{label}, channel {c} TAP_ACTIVE", got[c : c + 1], np.asarray(taps)[None, :], errors)
+    frame_cycles = env.frame_len // env.num_lanes
 
     # Manual set with taps while the group is IDLE, with gains near unity so no window is frozen on overload
     manual = random_set(env)
     manual.gains = rm.GAIN_UNITY + env.rng.integers(-300, 300, manual.gains.shape)
     await commit_set(env, regs, manual, commits)
     await settle(env, commits[-1][0])
-    loaded = manual.taps.copy()
 
-    # The commit that sets ENABLE does not offer its own taps to the group
+    # New taps committed together with ENABLE
     first = manual.copy()
     first.taps = random_set(env).taps
-    await commit_cal(env, regs, commits, True, first)
+    await commit_cal(env, regs, commits, CAL_CTRL_ENABLE, first)
     await wait_windows(env, 3)
-    await check_taps("calibration running", {**{c: loaded[c] for c in group}, **{c: first.taps[c] for c in idle}})
-    moved = 0
-    for c in group:
-        for k in range(env.num_lanes):
-            word = await env.read(rm.coef_addr(rm.REG_COEF_ACTIVE, c, k))
-            moved += word != rm.coef_word(int(manual.offsets[c, k]), int(manual.gains[c, k]))
-    if not moved:
-        errors.append("test setup: the loops offered no set in three windows")
 
-    # A TAP commit while the calibration runs reaches only the idle group
+    # Another TAP commit while the calibration runs
     second = manual.copy()
     second.taps = random_set(env).taps
-    await commit_cal(env, regs, commits, True, second)
+    await commit_cal(env, regs, commits, CAL_CTRL_ENABLE, second)
     windows = await env.read(rm.REG_CAL + CAL_WINDOWS)
     await wait_windows(env, windows + 2)
-    await check_taps("TAP committed while the calibration runs", {**{c: loaded[c] for c in group}, **{c: second.taps[c] for c in idle}})
+
+    # HOLD stops new windows, so the active sets stand still while we read them
+    await commit_cal(env, regs, commits, CAL_CTRL_ENABLE | CAL_CTRL_HOLD, second)
+    await env.cycles(frame_cycles)
+    taps = await read_taps(env, rm.REG_TAP_ACTIVE)
+    offered = []
+    for c in range(env.num_ch):
+        words = [await env.read(rm.coef_addr(rm.REG_COEF_ACTIVE, c, k)) for k in range(env.num_lanes)]
+        moved = any(w != rm.coef_word(int(o), int(g)) for w, o, g in zip(words, manual.offsets[c], manual.gains[c]))
+        if c < 2:
+            expected, label = (first.taps[c], "offered by the loops") if moved else (manual.taps[c], "not yet offered by the loops")
+            offered += [c] if moved else []
+        else:
+            expected, label = second.taps[c], "in the idle group"
+        compare_taps(f"channel {c} {label}, TAP_ACTIVE", taps[c : c + 1], expected[None, :], errors)
+    if not offered:
+        errors.append("test setup: the loops offered no set")
     compare_taps("TAP shadow while the calibration runs", await read_taps(env, rm.REG_TAP), second.taps, errors)
 
     # The commit that clears ENABLE offers the whole manual set, taps included
-    await commit_cal(env, regs, commits, False, second)
+    await commit_cal(env, regs, commits, 0, second)
     await check_active(env, "after the commit that clears ENABLE", commits[-1][1], errors)
 
     # Exact outputs with the manual set after a flush
     start_cycle, start_time = await restart(env, rm.DEFAULT_FRAME)
     await env.cycles(600)
     errors += check_streams(env, start_cycle, start_time, env.cycle() - 1, commits[-1:])
-    dut._log.info(f"{moved} lanes of the group moved under the calibration")
+    dut._log.info(f"channels {offered} took sets from the loops")
     assert not errors, "\n".join(errors[:20])
 
 
