@@ -233,9 +233,10 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        its own, with every swap 7 cycles after its copy
      - ``test_tap_collisions.test_tap_enable``
      - none, the test checks every output sample
-   * - Taps under calibration: TAP_ACTIVE keeps the tap the loops loaded
-       while they offer sets, a TAP commit then reaches only the idle group,
-       and the commit that clears ENABLE offers the whole manual set
+   * - Taps under calibration: the sets that the loops offer carry the TAP
+       committed together with ENABLE, a later TAP commit reaches only the
+       idle group, and the commit that clears ENABLE offers the whole manual
+       set
      - ``test_tap_collisions.test_tap_calibration``
      - none, the test reads TAP_ACTIVE and COEF_ACTIVE and checks the outputs
        after the calibration
