@@ -230,7 +230,8 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_tap_collisions.test_tap_swap_delay``
      - none, the tests check every output sample
    * - Tap enable: taps on, all off for 3000 cycles, on again, each lane on
-       its own, with every swap 7 cycles after its copy
+       its own, with every marker 7 cycles after a local boundary (the
+       earliest a copy there can swap)
      - ``test_tap_collisions.test_tap_enable``
      - none, the test checks every output sample
    * - Taps under calibration: the sets that the loops offer carry the TAP
