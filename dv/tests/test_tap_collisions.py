@@ -565,7 +565,7 @@ async def test_tap_swap(dut):
     await env.cycles(frame_cycles)
 
     # Gains swing between about half and twice unity, so both sides of each marker differ widely
-    for index in range(8):
+    for index in range(12):
         coefs = random_set(env, tap_share=0.8)
         scale = 0.5 if index % 2 else 2.0
         coefs.gains = np.clip((coefs.gains * scale).astype(np.int64), 0, 65535)
@@ -573,7 +573,7 @@ async def test_tap_swap(dut):
             coefs.gains[0, 0], coefs.taps[0, 0] = 65535, -2048
             coefs.gains[-1, -1], coefs.taps[-1, -1] = 65535, 2047
         await regs.write_set(coefs)
-        await env.cycles(int(env.rng.integers(0, frame_cycles)))
+        await env.cycles(int(env.rng.integers(0, lanes * frame_cycles)))
         copy = await safe_commit(env)
         commits.append((copy, regs.at_copy(copy)))
         await env.until(copy + 2)
@@ -588,7 +588,7 @@ async def test_tap_swap(dut):
         if not check.errors:
             lanes_seen |= {int(check.beats.mark_lane[beat]) for beat, *_ in check.swaps}
     await check_active(env, "after the last swap", commits[-1][1], errors)
-    if not errors and len(lanes_seen) < min(lanes, 3):
+    if not errors and len(lanes_seen) < lanes // 2 + 1:
         errors.append(f"test setup: F = {frame} swapped on lanes {sorted(lanes_seen)} only")
     dut._log.info(f"F = {frame}, swaps on lanes {sorted(lanes_seen)}")
     assert not errors, f"F = {frame}\n" + "\n".join(errors[:20])
