@@ -743,3 +743,126 @@ def test_estimate_scatter_of_one_window():
         adc.next_word += 5000
     print(f"sub-ADC 0: mean {np.mean(estimates):.1f} codes, {np.std(estimates):.1f} codes rms")
     assert abs(np.mean(estimates) + 33.4) < 0.5 and abs(np.std(estimates) - 14.4) < 0.5
+
+
+# Hardware plan: one partner lag per bandwidth window, floating point against bit-exact
+
+from model import bandwidth_plan as bp  # noqa: E402
+
+
+def test_reciprocal_is_exact_for_every_power():
+    for p in range(1 << 15, 1 << 16):
+        assert bp.reciprocal(p)[0] == ((1 << 34) - 1) // p
+
+
+def test_row_table_matches_its_generator():
+    path = os.path.join(os.path.dirname(bp.__file__), bp.ROWS_FILE)
+    with open(path) as table:
+        assert table.read() == bp.rows_text()
+
+
+def test_lag_schedule():
+    assert bp.lag_schedule(LANES, 12) == [5, 6, 7, 8, 9, 10, 11, 12, 2, 3, 4, 5]
+    assert bp.lag_schedule(8, 13) == [4, 5, 6, 7, 8, 9, 10, 11, 12, 2, 3, 4, 2]
+
+
+class TwinRule(bp.TimedRule):
+    """The floating-point rule, with the bit-exact one fed the same statistics beside it."""
+
+    def __init__(self, lanes):
+        super().__init__(lanes)
+        self.fixed = bp.FixedRule(lanes)
+        self.updates = 0
+        self.sizes = []
+        self.flipped = []
+
+    def adjacent(self, square, product):
+        super().adjacent(square, product)
+        self.fixed.adjacent(square, product)
+
+    def window(self, lag, square, product, taps):
+        numerator = super().window(lag, square, product, taps)
+        signs = self.fixed.window(lag, square, product, taps)
+        if numerator is not None:
+            self.updates += 1
+            parts = np.concatenate([numerator.real, numerator.imag])
+            fixed = np.concatenate([signs.real, signs.imag])
+            self.sizes += list(np.abs(parts[parts != 0]))
+            self.flipped += list(np.abs(parts[np.sign(parts) != fixed]))
+        return numerator
+
+
+def plan_runs(fractions, pattern, lanes, seed, windows=256):
+    """Worst image of the floating-point and the bit-exact rule on the same inputs.
+
+    While the two give the same signs, the bit-exact rule takes the same steps, so it is run on
+    its own only when a sign differs. A rounding can only flip a sign that sits close to zero.
+    """
+    timed = bp.TimedRun(model_scenario(fractions, pattern, lanes, seed, windows=windows), rule=TwinRule).run()
+    flipped = [size / np.median(rule.sizes) for rule in timed.rules for size in rule.flipped]
+    assert all(rule.fixed.holds == 0 and rule.updates > 30 for rule in timed.rules)
+    assert all(size < 0.01 for size in flipped), flipped
+    level = timed.images().max()
+    if not flipped:
+        return (level, timed.taps), (level, timed.taps), 0
+    fixed = bp.TimedRun(model_scenario(fractions, pattern, lanes, seed, windows=windows), rule=bp.FixedRule).run()
+    assert all(rule.holds == 0 for rule in fixed.rules)
+    return (level, timed.taps), (fixed.images().max(), fixed.taps), len(flipped)
+
+
+# One partner lag per bandwidth window: tones, pattern, lanes, seed, worst image in floating
+# point and bit-exact
+PLAN_RUNS = {
+    "target": (bw.MULTI_TONES, "alternating", LANES, 1, -74.3, -74.3),
+    "target-random-1": (bw.MULTI_TONES, "random", LANES, 1, -73.6, -73.6),
+    "target-random-2": (bw.MULTI_TONES, "random", LANES, 2, -79.6, -79.6),
+    "target-random-3": (bw.MULTI_TONES, "random", LANES, 3, -75.3, -75.3),
+    "large-alternating-1": (LARGE_TONES, "alternating", 8, 1, -75.7, -73.8),
+    "large-random-1": (LARGE_TONES, "random", 8, 1, -76.8, -78.7),
+}
+
+
+@pytest.mark.parametrize("name", list(PLAN_RUNS))
+def test_plan_in_closed_loop(name):
+    fractions, pattern, lanes, seed, timed_level, fixed_level = PLAN_RUNS[name]
+    timed, fixed, flips = plan_runs(fractions, pattern, lanes, seed)
+    print(f"{name}: floating point {timed[0]:.1f} dBc, taps {timed[1][0]}")
+    print(f"{name}: bit-exact {fixed[0]:.1f} dBc, taps {fixed[1][0]}, {flips} signs differ")
+    assert abs(timed[0] - timed_level) < 0.5 and abs(fixed[0] - fixed_level) < 0.5
+    assert max(timed[0], fixed[0]) <= SPUR_TARGET
+
+
+def test_plan_over_random_spectra():
+    levels = []
+    for index, fractions in enumerate(bw.random_spectra(16)):
+        timed, fixed, flips = plan_runs(fractions, "alternating", LANES, 1)
+        levels.append((timed[0], fixed[0]))
+        print(f"set {index}: {timed[0]:.1f} and {fixed[0]:.1f} dBc, {flips} signs differ")
+    for form, values in zip(("floating point", "bit-exact"), zip(*levels)):
+        print(f"{form}: {sum(v <= SPUR_TARGET for v in values)} of 16, {min(values):.1f} to {max(values):.1f} dBc")
+    assert max(max(pair) for pair in levels) <= SPUR_TARGET
+
+
+@pytest.mark.parametrize("fraction", [0.2475, 0.26])
+def test_plan_holds_the_taps_on_one_tone(fraction):
+    # The spread gate stops every bandwidth window here before either rule is reached
+    run = bp.TimedRun(model_scenario((fraction,), "alternating", LANES, 1, windows=400), rule=TwinRule).run()
+    assert [list(taps) for taps in run.taps] == [[0] * LANES] * 2
+    assert not any(rule.updates for rule in run.rules)
+    assert run.images().max() < -88
+
+
+# Multiplies, adder operations and scheduled cycles of each window's share of the rule
+PLAN_COUNTS = {
+    LANES: {"adjacent": (43, 44, 91), "set lag": (19, 24, 90), "product lag": (95, 82, 178)},
+    8: {"adjacent": (64, 63, 92), "set lag": (16, 23, 87), "product lag": (196, 163, 243)},
+}
+
+
+@pytest.mark.parametrize("lanes", list(PLAN_COUNTS))
+def test_plan_operation_count(lanes):
+    counts = bp.operation_counts(lanes)
+    for name, (multiplies, additions, cycles) in counts.items():
+        print(f"{lanes} sub-ADCs, {name}: {multiplies} multiplies, {additions} adder operations, {cycles} cycles")
+    assert counts == PLAN_COUNTS[lanes]
+    assert max(cycles for _, _, cycles in counts.values()) <= bp.UPDATE_CYCLES
