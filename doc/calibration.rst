@@ -1771,7 +1771,7 @@ than one shared multiplier gives in the 256-cycle update, so the rule needs a
 multiplier of its own or must run during the following window. With the
 window sums shifted so that C_0 has 16 bits, as the lag-2 prototype does, we
 expect the set-level operands to need about 18 bits. This count and the
-widths are estimates, and the roundings have not been worked out.
+widths were estimates. The Hardware plan below replaces them.
 
 Results
 ~~~~~~~
@@ -1839,6 +1839,166 @@ eight sub-ADCs) 14 reach it, and the other two reach -74.3 and -74.2 dBc.
 ``test_model_rule_over_random_spectra`` therefore fails in all three forms
 and is listed in the known issues.
 
+Hardware plan
+~~~~~~~~~~~~~
+
+The bandwidth window reuses the three lane multipliers of the adjacent
+window: the taper weight, SQ_k, and the product R_k(m) of u_k[n] with the
+sample m places later. Each bandwidth window has one partner lag m, and the
+window reads m samples past its end. The adjacent window stands for lag 1.
+A window of any lag gives the set's correlation rho_m. The product lags
+(2, 3 and 4 on the small build, 2 and 3 on the large one) also give X_k(m)
+and a step of the taps. The other lags up to 12 are set lags and only
+refresh rho_m. The windows for offset, gain and skew stay as they are, and
+a bandwidth window still follows every adjacent window.
+
+No multiplier is added. Each lane needs a selector for its partner among the
+next 12 samples, so the engine keeps three beats past the window's end on the
+small build and two on the large one. That stays within the 16 cycles beyond
+2^w for which the statistics enables may be high, and the update fits the
+256 cycles (see Operations), so the enables stay high at most one cycle in
+I at the tracking rate.
+
+After ENABLE rises, the lag runs once through the set lags and then through
+a cycle in which the product lags are followed by one set lag, taken in turn.
+
+===== ============ ========== ========================== ==================
+build product lags set lags   cycle                      cycle length
+===== ============ ========== ========================== ==================
+small 2, 3, 4      5 to 12    2, 3, 4, h                 32 windows
+large 2, 3         4 to 12    2, 3, h                    27 windows
+===== ============ ========== ========================== ==================
+
+Here h steps through the set lags, one per turn. No step is made until every
+lag from 1 to 12 has a value, which is the 11th bandwidth window on both
+builds. A run of 256 windows then makes 40 steps on the small build and 36
+on the large one, against 64 with every product in every window.
+
+A product-lag window steps from its own lag alone. With m that lag, the
+numerator is N_v = conj(g_m(v)) rhat_m(v), where rhat_m is formed from the
+window's X_k(m) and the X_k(1) of the adjacent window before it. In expected
+value rhat_m(v) = g_m(v) times mode v of u - s/kappa, so one lag gives the
+right sign and only its noise is larger. The gate adds the squared mode gains
+of every product lag as each lag's own last step found them, and holds the
+mode below 1/1024 as before.
+
+The rest of the rule is a fixed-point form of the floating-point one
+(``dv/model/bandwidth_plan.py``, ``FixedRule``). Every product is exact. A
+shift written >>> drops the bits below, every other shift rounds by adding
+half first, and every value below is held (saturated) to its width. The model counts each hold, and no value was held
+in any run below. The signs are read from exact products, so no division
+is needed. The one normalisation is a reciprocal of the 16-bit power p.
+
+========================= =============== ===========================================
+quantity                  format          formed as
+========================= =============== ===========================================
+sh, p, c                  as the skew     from C_0 and C_m of the window
+                          rule
+q                         19 u            floor((2^34 - 1) / p), from a 128-entry
+                                          seed table, two Newton steps and a
+                                          correction of at most two
+rho_m                     Q1.17, 19 s     (c q) >> 17, rounded
+fitted rows               Q.24, 27 s      generated table
+spectral means            exact           sums of row times rho, moved by row times
+                                          the change of rho at each refresh
+X_k(m)                    70 s            2p R_k(m) - c (SQ_k + SQ_k+m)
+t_k                       27 s            X_k(m) >>> (sh + 4)
+v_k                       27 s            (t_k q) >> 19
+x_k(m) = L X / (2 C_0^2)  Q.26, 27 s      (v_k q L) >> 20
+A_1, A_m                  Q.17, 20 s      the means, rounded
+lag terms, g, h           Q.23, 27 s      products with A_1 and A_m rounded by 17
+g / kappa                 Q.23, 27 s      (g times 346368) >> 12, rounded
+Y, residual               Q.26, 27 s
+tap DFT                   Q.4, 20 s       1/sqrt(2) as 370728 / 2^19
+gate                      exact           sum of (g >>> 7)^2 against 2^12
+numerator                 sign            of exact products (g >>> 7) times residual
+========================= =============== ===========================================
+
+The rows and the seeds are written by ``bandwidth_plan.py`` into
+``dv/model/bandwidth_rows.txt``. The RTL tables must be generated from the
+same functions. ``test_reciprocal_is_exact_for_every_power`` runs the Newton
+steps for every p, and ``test_row_table_matches_its_generator`` checks the
+committed table.
+
+Note that the means are moved by row times the change of rho rather than
+formed again. Because every term is exact, the result is the same, and a
+window costs one multiply per row instead of 12.
+
+Operations
+~~~~~~~~~~
+
+The counts below are per set and window on the shared 20 x 27 multiplier
+and 84-bit adder. A wider product is split into port-sized pieces, one issue
+each. The cycles come from a list schedule of the operation graph, with one
+issue per unit and cycle, a multiplier latency of 4 and an adder latency of
+5. The schedule leaves out operand selection and holds, which we expect to
+fit in the pipeline registers but have not designed.
+``test_plan_operation_count`` measures every entry.
+
+============ ================= ========== ================= =======
+build        window            multiplies adder operations  cycles
+============ ================= ========== ================= =======
+small        adjacent (share)  43         44                91
+small        set lag           19         24                90
+small        product lag       95         82                178
+large        adjacent (share)  64         63                92
+large        set lag           16         23                87
+large        product lag       196        163               243
+============ ================= ========== ================= =======
+
+Every entry fits the 256-cycle update without added arithmetic. The
+adjacent window's share forms x_k(1) and rho_1 from the skew rule's X_j, so
+4L of its multiplies repeat products that the skew update already forms. We
+have not checked how this share fits beside the gain and skew updates in the
+RTL's own schedule.
+
+Results of the plan
+~~~~~~~~~~~~~~~~~~~
+
+The closed-loop runs use the same inputs as the Results above, with the
+floating-point and the bit-exact rule of one lag per window side by side.
+The two give the same sign in every update unless the floating-point
+numerator lies within 1% of its median size from zero, which the tests
+check. Where no sign differs the runs are the same, so one reading serves
+both columns. ``make test`` runs every row (``test_plan_in_closed_loop``,
+``test_plan_over_random_spectra`` and ``test_plan_holds_the_taps_on_one_tone``).
+
+=================== ===== ============== ============== ============== ===============
+input               build pattern        every product  one lag,       one lag,
+                                         (dBc)          floating point bit-exact (dBc)
+                                                        (dBc)
+=================== ===== ============== ============== ============== ===============
+target set          small alternating    -75.3          -74.3          -74.3
+target set          small random, 1      -77.2          -73.6          -73.6
+target set          small random, 2      -78.4          -79.6          -79.6
+target set          small random, 3      -77.9          -75.3          -75.3
+16 random sets      small alternating    14 of 16       13 of 16       13 of 16
+large set           large alternating, 1 -76.8          -75.7          -73.8
+large set           large random, 1      -78.2          -76.8          -78.7
+one tone at 0.2475  small alternating    below -88      below -88      below -88
+or 0.26 fs
+=================== ===== ============== ============== ============== ===============
+
+On the 16 random sets the three that miss read -74.0, -73.4 and -72.7 dBc in
+floating point, and the bit-exact run of the first of them reads -74.7 dBc.
+On the large build one sign differed in each run, near zero, and the taps
+then took another path. The difference between the last two columns there is
+the scatter of one run and not an error of the arithmetic. On one tone the
+spread gate stopped every bandwidth window, so neither rule was reached and
+the taps stayed at zero for 400 windows.
+
+The plan does not meet the target. The fixed-point form follows the
+floating-point rule, but one lag per window leaves 40 steps in place of 64,
+each from one product lag, and the target input misses by 0.7 dB. A reading
+spreads by more than 1 dB, so single rows are not significant, but the rule
+with every product does better than one lag in floating point in six of the
+seven rows. More bandwidth windows per run would help, at the cost of the
+other loops' windows.
+
+The spread gate is still taken from each window's own samples, as in the
+prototype. Hardware would take it from the stored rho_1 and rho_2, at the
+cost of one multiply, and this has not been modelled.
+
 What the rule does not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1850,7 +2010,8 @@ spread of one reading. The following are open:
 * front ends of another shape than a single pole. The rule reads u through
   c(w), so a wrong shape biases the taps.
 * a bit-exact form, its widths and roundings, and the cost of the set-level
-  products.
+  products. The Hardware plan below gives them for one partner lag per
+  window, which costs margin.
 * more bandwidth windows per run, or averaging the numerators over windows,
   to cut the scatter of the taps. Neither is in the prototype.
 * tones on each other's image, which mislead every loop as before.
