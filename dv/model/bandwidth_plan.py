@@ -1,5 +1,7 @@
 """Hardware plan of the model rule: one partner lag per bandwidth window, in floating point and bit-exact."""
 
+import copy
+
 import numpy as np
 
 try:
@@ -11,6 +13,11 @@ except ImportError:
     import cal_model
 
 DEGREE = bandwidth_estimate.FIT_DEGREE
+
+# A mode steps once its squared gain, summed over the windows since its last step, reaches
+# (1/256)^2. The target input's weaker mode gives about three times that over one window of every
+# product lag, while a weak input sums its numerators over several windows before it steps.
+STEP_GAIN = 1 / 256
 
 
 def product_lags(lanes):
@@ -55,11 +62,14 @@ class TimedRule:
     The adjacent window gives rho_1 and X_k(1). A bandwidth window of lag m refreshes rho_m, and
     when m is a product lag it forms X_k(m) and makes the update with that lag's residual alone.
     No update is made until every lag up to DEGREE has a value. The gate sums the squared mode
-    gains of every product lag as each lag's own update last found them.
+    gains of every product lag as each lag's own update last found them. A mode that passes adds
+    its numerator and squared gain to its sums, and it steps on the summed numerator once the
+    summed gain reaches STEP_GAIN.
     """
 
-    def __init__(self, lanes, table=None):
+    def __init__(self, lanes, table=None, step_gain=STEP_GAIN):
         self.lanes = lanes
+        self.step_gain = step_gain
         self.table = bandwidth_estimate.weight_table(lanes) if table is None else table
         self.rho = np.zeros(DEGREE + 1)
         self.rho[0] = 1.0
@@ -67,6 +77,8 @@ class TimedRule:
         self.valid[0] = True
         self.lag_one = None
         self.gate_parts = {}
+        self.summed_gain = np.zeros(lanes // 2)
+        self.summed_numerator = np.zeros(lanes // 2, dtype=complex)
 
     def adjacent(self, square, product):
         self.rho[1] = sum(product) / sum(square)
@@ -93,25 +105,45 @@ class TimedRule:
         phase = np.exp(-2j * np.pi * np.outer(np.arange(lanes), modes) / lanes)
         own = bandwidth_estimate.mode_terms(rows, lanes, "u")[sorted(rows).index(lag)]
         self.gate_parts[lag] = np.abs(own) ** 2
-        gains = np.sqrt(sum(self.gate_parts.values()))
-        numerator = np.where(gains < bandwidth_estimate.MODE_GAIN_THRESHOLD, 0, np.conj(own) * (residual @ phase))
+        passed = np.sqrt(sum(self.gate_parts.values())) >= bandwidth_estimate.MODE_GAIN_THRESHOLD
+        self.summed_gain += np.where(passed, np.abs(own) ** 2, 0)
+        self.summed_numerator += np.where(passed, np.conj(own) * (residual @ phase), 0)
 
         # Mode L/2 is real, and its imaginary part would only carry rounding noise into the signs
-        numerator[-1] = numerator[-1].real
+        self.summed_numerator[-1] = self.summed_numerator[-1].real
+        due = self.summed_gain >= self.step_gain**2
+        numerator = np.where(due, self.summed_numerator, 0)
+        self.summed_gain[due] = 0
+        self.summed_numerator[due] = 0
         return numerator
+
+
+def step_direction(numerator, lanes):
+    """D_k of the model rule, with the rounding of the cosines and sines taken out.
+
+    The hardware sums exact constants, so a D_k that cancels is exactly zero and its tap holds.
+    Every D_k that does not cancel is at least 0.1 away from zero.
+    """
+    return np.round(bandwidth_estimate.mode_direction(numerator, lanes), 9) + 0.0
 
 
 class TimedRun(bandwidth_estimate.ModelRun):
     """The closed-loop prototype with one partner lag per bandwidth window.
 
+    A bandwidth window follows an adjacent window only once the gain and skew loops of every
+    running set are at their last gear, and its step lands after the window that follows it.
+
     rule is a factory taking the number of sub-ADCs, so the floating-point and the bit-exact rule
-    run on the same inputs.
+    run on the same inputs. wait_for_gears=False runs bandwidth windows from the start, as the
+    first form of the plan did.
     """
 
-    def __init__(self, study, rule=TimedRule):
+    def __init__(self, study, rule=TimedRule, wait_for_gears=True):
         super().__init__(study)
+        self.wait_for_gears = wait_for_gears
         self.rules = [rule(self.lanes) for _ in self.adcs]
         self.bandwidth_windows = 0
+        self.pending = [None] * len(self.adcs)
         step = self.seq.step
 
         def step_and_keep(stats):
@@ -125,7 +157,34 @@ class TimedRun(bandwidth_estimate.ModelRun):
         for channel, stats in enumerate(self.window_stats):
             if stats is not None and stats.kind == cal_model.ADJACENT and self.study.loop.enabled:
                 self.rules[channel].adjacent(stats.square, stats.product)
+
+        # The step of a bandwidth window is offered in the count cycle of the window after it
+        for channel, direction in enumerate(self.pending):
+            if direction is not None:
+                self.step_taps(channel, direction)
+        self.pending = [None] * len(self.adcs)
         return result
+
+    def set_amplitudes(self, amplitudes):
+        """Tone amplitudes in LSB, in the order of the study's tones."""
+        self.scenario.amplitude = amplitudes[0]
+        for adc in self.adcs:
+            for tone, amplitude in zip(adc.tones[1:], amplitudes[1:]):
+                tone.amplitude = amplitude
+
+    def last_gears(self):
+        """Every running set has its gain and skew loops at the last gear."""
+        sets = [ref for channel, ref in enumerate(self.seq.sets) if self.seq.running[channel]]
+        return not self.wait_for_gears or all(ref.gear["gain"] == cal_model.LAST_GEAR and ref.gear["skew"] == cal_model.LAST_GEAR for ref in sets)
+
+    def run(self):
+        while self.total_windows < self.study.windows:
+            result = self.run_window()
+            self.total_windows += 1
+            more = self.total_windows < self.study.windows
+            if result.kind == cal_model.ADJACENT and self.study.loop.enabled and more and self.last_gears():
+                self.lag2_window()
+        return self
 
     def lag2_window(self):
         log2n = self.scenario.config.log2n
@@ -143,7 +202,7 @@ class TimedRun(bandwidth_estimate.ModelRun):
             square, product = lag_window(y, log2n, self.lanes, lag)
             numerator = self.rules[channel].window(lag, square, product, self.taps[channel])
             if numerator is not None:
-                self.step_taps(channel, [float(v) for v in bandwidth_estimate.mode_direction(numerator, self.lanes)])
+                self.pending[channel] = [float(v) for v in step_direction(numerator, self.lanes)]
         self.bandwidth_windows += 1
         self.cycle += count + bandwidth_study.cal_study.STATS_LATENCY + bandwidth_study.cal_study.UPDATE_LATENCY
         self.total_windows += 1
@@ -195,6 +254,9 @@ def reciprocal_seeds():
     """floor(2^RECIP_SHIFT / p) at the middle of each of the 128 intervals of the 16-bit p."""
     step = 1 << (POWER_BITS - 1 - SEED_BITS)
     return [(1 << RECIP_SHIFT) // ((1 << (POWER_BITS - 1)) + index * step + step // 2) for index in range(1 << SEED_BITS)]
+
+
+SEEDS = reciprocal_seeds()
 
 
 def hold(value, bits):
@@ -283,14 +345,24 @@ class Arith:
         return max(done, default=0)
 
 
+class Unscheduled:
+    """Stands in for Arith where only the values are wanted."""
+
+    def multiply(self, a, a_bits, b, b_bits, after=()):
+        return a * b, ()
+
+    def add(self, terms, after=()):
+        return ()
+
+
 def reciprocal(p, arith=None):
     """floor((2^34 - 1) / p) for a 16-bit p with its top bit set, by two Newton steps and a correction.
 
     Each step takes d = 2^34 - p q and then q + (q d) >> 34. The 128 seeds are good to 2^-8, so d fits
     the 27-bit port, and the correction moves q by at most two.
     """
-    arith = Arith() if arith is None else arith
-    seeds = reciprocal_seeds()
+    arith = Unscheduled() if arith is None else arith
+    seeds = SEEDS
     q = seeds[(p >> (POWER_BITS - 1 - SEED_BITS)) & ((1 << SEED_BITS) - 1)]
     ready = ()
     for _ in range(2):
@@ -329,13 +401,15 @@ def mode_constants(lanes):
 class FixedRule:
     """The time-multiplexed rule in integers, with the widths and roundings that the hardware uses.
 
-    Every product is exact and every rounding is a shift with half added. The means are exact sums
-    of row times rho, moved by row times the change of rho whenever a window refreshes one rho_j.
-    arith counts the operations of the latest window and schedules them.
+    Every product is exact. Shifts round by adding half first, except the floors that form t_k and
+    the gate's operands. The means are exact sums of row times rho, moved by row times the change
+    of rho whenever a window refreshes one rho_j. arith counts the operations of the latest window
+    and schedules them.
     """
 
-    def __init__(self, lanes):
+    def __init__(self, lanes, step_gain=STEP_GAIN):
         self.lanes = lanes
+        self.step_gain = step_gain
         self.log2_lanes = lanes.bit_length() - 1
         self.keys = row_keys(lanes)
         self.rows = row_constants(lanes)
@@ -349,6 +423,8 @@ class FixedRule:
         self.arith = Arith()
         self.holds = 0
         self.gate_parts = {}
+        self.summed_gain = [0] * (lanes // 2)
+        self.summed_numerator = [[0, 0] for _ in range(lanes // 2)]
 
     def _hold(self, value, bits):
         held = hold(value, bits)
@@ -403,9 +479,12 @@ class FixedRule:
         rho, self.lag_one, ready = self._normalise(1, square, product, ())
         self._refresh(1, rho, ready)
 
-    def window(self, lag, square, product, taps):
-        """Signs of every mode's numerator (a complex array of -1, 0, +1), or None without a step."""
-        self.arith = Arith()
+    def window(self, lag, square, product, taps, arith=None):
+        """Signs of every mode's numerator (a complex array of -1, 0, +1), or None without a step.
+
+        arith lets two sets share one schedule, as the two sets of a group share the arithmetic.
+        """
+        self.arith = Arith() if arith is None else arith
         rho, x, ready = self._normalise(lag, square, product, ())
         means_ready = self._refresh(lag, rho, ready)
         if lag not in product_lags(self.lanes) or not all(self.valid) or self.lag_one is None:
@@ -484,7 +563,7 @@ class FixedRule:
         ready = tuple(range(first_term, len(arith.nodes) + 1))
 
         # Mode gains of this lag, kept for the gate
-        widths, parts = {}, []
+        widths, widths_squared = {}, []
         am = self._mean(("w", lag), WEIGHT_FRAC, MULT_A_BITS)
         for v in range(1, lanes // 2 + 1):
             one, at = self._spread(1, v, gain[1], delay[1], ready)
@@ -498,13 +577,14 @@ class FixedRule:
                 small = self._hold(part >> GATE_SHIFT, MULT_A_BITS)
                 square, at = arith.multiply(small, MULT_A_BITS, small, MULT_A_BITS, at)
                 total += square
-            parts.append(total)
+            widths_squared.append(total)
             arith.add(3, at)
-        self.gate_parts[lag] = parts
+        self.gate_parts[lag] = widths_squared
         gate = [sum(lag_parts[v] for lag_parts in self.gate_parts.values()) for v in range(lanes // 2)]
 
         # Residual of this lag and its numerator
         threshold = 1 << (2 * (TERM_FRAC - GATE_SHIFT) - 2 * 10)
+        step_bound = round(self.step_gain**2 * (1 << 2 * (TERM_FRAC - GATE_SHIFT)))
         signs = np.zeros(lanes // 2, dtype=complex)
         for v in range(1, lanes // 2 + 1):
             own, at = self._dft(x, v, self.x_ready)
@@ -548,15 +628,24 @@ class FixedRule:
                 parts.append(product)
             arith.add(2, done)
             if gate[v - 1] >= threshold:
-                signs[v - 1] = cal_model.sign(parts[0] + parts[1]) + 1j * cal_model.sign(parts[2] - parts[3])
+                self.summed_gain[v - 1] += widths_squared[v - 1]
+                self.summed_numerator[v - 1][0] += parts[0] + parts[1]
+                self.summed_numerator[v - 1][1] += parts[2] - parts[3]
+                arith.add(3, done)
+            if self.summed_gain[v - 1] >= step_bound:
+                re, im = self.summed_numerator[v - 1]
+                signs[v - 1] = cal_model.sign(re) + 1j * cal_model.sign(im)
+                self.summed_gain[v - 1] = 0
+                self.summed_numerator[v - 1] = [0, 0]
         return signs
 
 
 def operation_counts(lanes, seed=5):
-    """Multiplies, adder operations and scheduled cycles of the adjacent window's share, a set-lag
-    window and a product-lag window, on random statistics."""
+    """Multiplies, adder operations and scheduled cycles of one set's share of the adjacent window,
+    a set-lag window and a product-lag window, and cycles of a product-lag window for both sets of
+    a group on one schedule, on random statistics."""
     rng = np.random.default_rng(seed)
-    rule = FixedRule(lanes)
+    rules = [FixedRule(lanes), FixedRule(lanes)]
     power = 1 << 44
 
     def stats(lag):
@@ -565,16 +654,24 @@ def operation_counts(lanes, seed=5):
         return square, product
 
     counts = {}
-    rule.adjacent(*stats(1))
-    counts["adjacent"] = rule.arith
-    for lag in set_lags(lanes) + product_lags(lanes):
-        rule.window(lag, *stats(lag), [0] * lanes)
-        if lag == set_lags(lanes)[0]:
-            counts["set lag"] = rule.arith
+    for rule in rules:
+        rule.adjacent(*stats(1))
+        counts["adjacent"] = rule.arith
+        for lag in set_lags(lanes) + product_lags(lanes):
+            rule.window(lag, *stats(lag), [0] * lanes)
+            if lag == set_lags(lanes)[0]:
+                counts["set lag"] = rule.arith
     lag = product_lags(lanes)[0]
-    rule.window(lag, *stats(lag), [3] * lanes)
-    counts["product lag"] = rule.arith
-    return {name: (arith.multiplies, arith.additions, arith.schedule()) for name, arith in counts.items()}
+    square, product = stats(lag)
+    alone = copy.deepcopy(rules[0])
+    alone.window(lag, square, product, [3] * lanes)
+    counts["product lag"] = alone.arith
+    shared = Arith()
+    for rule in rules:
+        rule.window(lag, square, product, [3] * lanes, shared)
+    result = {name: (arith.multiplies, arith.additions, arith.schedule()) for name, arith in counts.items()}
+    result["product lag, both sets"] = (shared.multiplies, shared.additions, shared.schedule())
+    return result
 
 
 ROWS_FILE = "bandwidth_rows.txt"

@@ -8,6 +8,7 @@ import pytest
 from model import analog
 from model import bandwidth as bw
 from model import bandwidth_estimate as be
+from model import bandwidth_plan as bp
 from model import bandwidth_rules as br
 from model import bandwidth_study as bs
 from model import cal_model as cm
@@ -16,7 +17,7 @@ from model import cal_study as cs
 BUILDS = ("small",)
 
 # RSL_LONG=1 adds a random-pattern seed, runs of 512 windows over the random sets and the large
-# build's random sets to the model rule
+# build's random sets to the model rule, and longer runs of its hardware plan
 LONG = os.environ.get("RSL_LONG") == "1"
 
 FS = 2.3e9
@@ -747,8 +748,6 @@ def test_estimate_scatter_of_one_window():
 
 # Hardware plan: one partner lag per bandwidth window, floating point against bit-exact
 
-from model import bandwidth_plan as bp  # noqa: E402
-
 
 def test_reciprocal_is_exact_for_every_power():
     for p in range(1 << 15, 1 << 16):
@@ -792,43 +791,59 @@ class TwinRule(bp.TimedRule):
         return numerator
 
 
-def plan_runs(fractions, pattern, lanes, seed, windows=256):
+def plan_runs(fractions, pattern, lanes, seed, windows=256, amplitudes=None):
     """Worst image of the floating-point and the bit-exact rule on the same inputs.
 
     While the two give the same signs, the bit-exact rule takes the same steps, so it is run on
     its own only when a sign differs. A rounding can only flip a sign that sits close to zero.
     """
-    timed = bp.TimedRun(model_scenario(fractions, pattern, lanes, seed, windows=windows), rule=TwinRule).run()
-    flipped = [size / np.median(rule.sizes) for rule in timed.rules for size in rule.flipped]
-    assert all(rule.fixed.holds == 0 and rule.updates > 30 for rule in timed.rules)
+
+    def scenario():
+        return model_scenario(fractions, pattern, lanes, seed, windows=windows)
+
+    timed = bp.TimedRun(scenario(), rule=TwinRule)
+    if amplitudes is not None:
+        timed.set_amplitudes(amplitudes)
+    timed.run()
+    sizes = [size for rule in timed.rules for size in rule.sizes]
+    flipped = [size / np.median(sizes) for rule in timed.rules for size in rule.flipped]
+    assert all(rule.fixed.holds == 0 for rule in timed.rules)
     assert all(size < 0.01 for size in flipped), flipped
     level = timed.images().max()
     if not flipped:
         return (level, timed.taps), (level, timed.taps), 0
-    fixed = bp.TimedRun(model_scenario(fractions, pattern, lanes, seed, windows=windows), rule=bp.FixedRule).run()
+    fixed = bp.TimedRun(scenario(), rule=bp.FixedRule)
+    if amplitudes is not None:
+        fixed.set_amplitudes(amplitudes)
+    fixed.run()
     assert all(rule.holds == 0 for rule in fixed.rules)
     return (level, timed.taps), (fixed.images().max(), fixed.taps), len(flipped)
 
 
-# One partner lag per bandwidth window: tones, pattern, lanes, seed, worst image in floating
-# point and bit-exact
+# One partner lag per bandwidth window: tones, pattern, lanes, seed, then the worst image in
+# floating point and bit-exact after 128 and after 256 windows
 PLAN_RUNS = {
-    "target": (bw.MULTI_TONES, "alternating", LANES, 1, -74.3, -74.3),
-    "target-random-1": (bw.MULTI_TONES, "random", LANES, 1, -73.6, -73.6),
-    "target-random-2": (bw.MULTI_TONES, "random", LANES, 2, -79.6, -79.6),
-    "target-random-3": (bw.MULTI_TONES, "random", LANES, 3, -75.3, -75.3),
-    "large-alternating-1": (LARGE_TONES, "alternating", 8, 1, -75.7, -73.8),
-    "large-random-1": (LARGE_TONES, "random", 8, 1, -76.8, -78.7),
+    "target": (bw.MULTI_TONES, "alternating", LANES, 1, {128: (-67.4, -67.4), 256: (-70.9, -70.9), 512: (-70.9, -70.9), 1024: (-74.2, -74.2)}),
+    "target-random-1": (bw.MULTI_TONES, "random", LANES, 1, {128: (-72.0, -72.0), 256: (-75.1, -75.1)}),
+    "target-random-2": (bw.MULTI_TONES, "random", LANES, 2, {128: (-72.9, -72.9), 256: (-72.6, -72.6)}),
+    "target-random-3": (bw.MULTI_TONES, "random", LANES, 3, {128: (-72.8, -72.8), 256: (-75.4, -75.4)}),
+    "large-alternating-1": (LARGE_TONES, "alternating", 8, 1, {128: (-69.5, -69.5), 256: (-76.2, -76.2)}),
+    "large-random-1": (LARGE_TONES, "random", 8, 1, {128: (-72.6, -72.6), 256: (-77.0, -77.0)}),
 }
 
 
-@pytest.mark.parametrize("name", list(PLAN_RUNS))
-def test_plan_in_closed_loop(name):
-    fractions, pattern, lanes, seed, timed_level, fixed_level = PLAN_RUNS[name]
-    timed, fixed, flips = plan_runs(fractions, pattern, lanes, seed)
-    print(f"{name}: floating point {timed[0]:.1f} dBc, taps {timed[1][0]}")
-    print(f"{name}: bit-exact {fixed[0]:.1f} dBc, taps {fixed[1][0]}, {flips} signs differ")
-    assert abs(timed[0] - timed_level) < 0.5 and abs(fixed[0] - fixed_level) < 0.5
+PLAN_CASES = [(name, windows) for name in PLAN_RUNS for windows in (128, 256)]
+if LONG:
+    PLAN_CASES += [("target", 512), ("target", 1024)]
+
+
+@pytest.mark.parametrize("name, windows", PLAN_CASES)
+def test_plan_in_closed_loop(name, windows):
+    fractions, pattern, lanes, seed, expected = PLAN_RUNS[name]
+    timed, fixed, flips = plan_runs(fractions, pattern, lanes, seed, windows)
+    print(f"{name}, {windows} windows: floating point {timed[0]:.1f} dBc, taps {timed[1][0]}")
+    print(f"{name}, {windows} windows: bit-exact {fixed[0]:.1f} dBc, taps {fixed[1][0]}, {flips} signs differ")
+    assert abs(timed[0] - expected[windows][0]) < 0.5 and abs(fixed[0] - expected[windows][1]) < 0.5
     assert max(timed[0], fixed[0]) <= SPUR_TARGET
 
 
@@ -843,6 +858,66 @@ def test_plan_over_random_spectra():
     assert max(max(pair) for pair in levels) <= SPUR_TARGET
 
 
+# Weak inputs that pass both gates: tones and their levels in dB
+WEAK = {
+    "two-tones-10dB": ((0.1, 0.3), (0, -10)),
+    "two-tones-13dB": ((0.1, 0.3), (0, -13)),
+    "low-band": ((0.03, 0.07, 0.11, 0.16, 0.19), (0, 0, 0, 0, 0)),
+}
+
+
+def weak_tones(name):
+    fractions, levels = WEAK[name]
+    amplitudes = np.array([10 ** (level / 20) for level in levels])
+    return [(bw.PEAK * a / amplitudes.sum(), f) for a, f in zip(amplitudes, fractions)]
+
+
+def product_windows_per_step(tones, lanes=LANES):
+    """Expected product-lag windows before each mode steps, at the nominal channel."""
+    channel = bw.Channel.nominal(lanes, 575e6 * lanes)
+    rho = be.set_rho(channel, tones, be.FIT_DEGREE)
+    means = be.spectral_means(rho, be.weight_table(lanes), lanes)
+    rows = be.skew_free(be.lag_terms(rho, lanes, means), means, lanes)
+    per_cycle = (np.abs(be.mode_terms(rows, lanes, "u")) ** 2).mean(axis=0)
+    return bp.STEP_GAIN**2 / per_cycle
+
+
+def test_weak_inputs_sum_over_windows_before_a_step():
+    target = product_windows_per_step(bw.multi_tone())
+    print(f"target set: {np.round(target, 2)} product-lag windows per step")
+    assert target.max() < 1.5
+    for name in WEAK:
+        windows = product_windows_per_step(weak_tones(name))
+        print(f"{name}: {np.round(windows, 1)} product-lag windows per step")
+        assert windows.min() > 2
+
+
+# Worst image in floating point, bit-exact and with the loop off
+WEAK_RUNS = {
+    "two-tones-10dB": (-76.5, -76.5, -74.6),
+    "two-tones-13dB": (-73.1, -73.1, -74.3),
+    "low-band": (-80.9, -80.9, -79.0),
+}
+
+
+@pytest.mark.parametrize("name", list(WEAK))
+def test_plan_on_weak_inputs(name):
+    fractions = WEAK[name][0]
+    tones = weak_tones(name)
+    amplitudes = [a for a, _ in tones]
+    timed, fixed, flips = plan_runs(fractions, "alternating", LANES, 1, amplitudes=amplitudes)
+    plain = bp.TimedRun(model_scenario(fractions, "alternating", LANES, 1, loop=bs.TapLoop(enabled=False)))
+    plain.set_amplitudes(amplitudes)
+    plain = plain.run().images().max()
+    print(f"{name}: {timed[0]:.1f} dBc, taps {timed[1][0]} {timed[1][1]}; bit-exact {fixed[0]:.1f} dBc, {flips} signs differ; loop off {plain:.1f} dBc")
+    expected = WEAK_RUNS[name]
+    assert abs(timed[0] - expected[0]) < 0.5 and abs(fixed[0] - expected[1]) < 0.5 and abs(plain - expected[2]) < 0.5
+
+    # The taps must not wander past the tap that a 1% error needs
+    assert max(np.abs(taps).max() for taps in timed[1] + fixed[1]) < 31
+    assert max(timed[0], fixed[0]) <= SPUR_TARGET
+
+
 @pytest.mark.parametrize("fraction", [0.2475, 0.26])
 def test_plan_holds_the_taps_on_one_tone(fraction):
     # The spread gate stops every bandwidth window here before either rule is reached
@@ -852,10 +927,48 @@ def test_plan_holds_the_taps_on_one_tone(fraction):
     assert run.images().max() < -88
 
 
-# Multiplies, adder operations and scheduled cycles of each window's share of the rule
+@pytest.mark.parametrize("fraction", [0.02, 5 / 24, 0.48])
+def test_plan_leaves_the_single_tone_target_at_128_windows(fraction):
+    run = bp.TimedRun(model_scenario((fraction,), "alternating", LANES, 1, windows=128)).run()
+    plain = bs.BandwidthRun(model_scenario((fraction,), "alternating", LANES, 1, windows=128, loop=bs.TapLoop(enabled=False))).run()
+    levels = run.images().max(), plain.images().max()
+    print(f"{fraction:.4f} fs: {levels[0]:.1f} dBc with {run.bandwidth_windows} bandwidth windows, {levels[1]:.1f} dBc with the loop off")
+    assert [list(taps) for taps in run.taps] == [[0] * LANES] * 2
+    assert max(levels) <= SPUR_TARGET
+
+
+def test_zero_direction_holds_the_tap():
+    # c_1 = +1, e_1 = +1 and c_2 = -1 give D = (0, 0, -2, +2) on the small build
+    direction = [float(v) for v in bp.step_direction(np.array([1 + 1j, -1]), LANES)]
+    assert direction == [0, 0, -2, 2]
+    run = bp.TimedRun(model_scenario(bw.MULTI_TONES, "alternating", LANES, 1))
+    run.taps[0] = np.array([0, 0, 0, 0])
+    run.step_taps(0, direction)
+    assert list(run.taps[0]) == [0, 0, -8, 8]
+
+    # The re-centering still runs in an update where a tap holds
+    run.taps[0] = np.array([40, 40, 40, 40])
+    run.step_taps(0, direction)
+    assert list(run.taps[0]) == [32, 32, 24, 40]
+
+
+def test_pair_mode_ideal_reach():
+    # Pair mode: 16 sub-ADCs at 9.2 GS/s, so the front ends sit at 1 fs of the merged rate
+    rate = 2 * cs.LARGE_RATE
+    merged = bw.bandwidth_pattern("alternating", 16, rate, (1.0, 0.01))
+    within = rate * (1 + np.where((np.arange(16) // 2) % 2 == 1, 0.01, -0.01))
+    for name, bandwidths, expected in (("merged order", merged, (-66.5, -58.4)), ("within each channel", within, (-69.5, -61.4))):
+        fit = bw.ideal_fit(rate, bandwidths, True, quantize=True)
+        plain = bw.ideal_fit(rate, bandwidths, False)
+        print(f"alternating in {name}: {fit.worst:.1f} dBc with tap ({np.abs(np.round(fit.taps * (1 << bw.TAP_FRAC))).max():.0f} codes), {plain.worst:.1f} dBc without")
+        assert abs(fit.worst - expected[0]) < 0.2 and abs(plain.worst - expected[1]) < 0.2
+
+
+# Multiplies, adder operations and scheduled cycles of one set's share of each window, and the
+# cycles of a product-lag window for both sets of a group
 PLAN_COUNTS = {
-    LANES: {"adjacent": (43, 44, 91), "set lag": (19, 24, 90), "product lag": (95, 82, 178)},
-    8: {"adjacent": (64, 63, 92), "set lag": (16, 23, 87), "product lag": (196, 163, 243)},
+    LANES: {"adjacent": (43, 44, 91), "set lag": (19, 24, 90), "product lag": (95, 84, 179), "product lag, both sets": (190, 168, 221)},
+    8: {"adjacent": (64, 63, 92), "set lag": (16, 23, 87), "product lag": (196, 167, 243), "product lag, both sets": (392, 334, 412)},
 }
 
 
@@ -865,4 +978,34 @@ def test_plan_operation_count(lanes):
     for name, (multiplies, additions, cycles) in counts.items():
         print(f"{lanes} sub-ADCs, {name}: {multiplies} multiplies, {additions} adder operations, {cycles} cycles")
     assert counts == PLAN_COUNTS[lanes]
-    assert max(cycles for _, _, cycles in counts.values()) <= bp.UPDATE_CYCLES
+
+    # The step is due in the count cycle of the window that follows, which leaves the update and
+    # that window's own 2^w cycles to the rule
+    assert counts["product lag, both sets"][2] <= bp.UPDATE_CYCLES + (1 << 10)
+
+
+# The target input with the alternating pattern after 256 windows on four seeds, floating point:
+# the plan, each of its two later changes alone, and the rule with every product in every window
+PLAN_OPTIONS = {
+    "gears-and-sums": ((True, bp.STEP_GAIN), (-70.9, -71.9, -72.3, -71.1)),
+    "gears": ((True, 0), (-71.1, -74.3, -73.3, -72.2)),
+    "sums": ((False, bp.STEP_GAIN), (-71.3, -71.6, -70.9, -70.9)),
+    "neither": ((False, 0), (-71.4, -72.0, -72.0, -73.3)),
+    "every-product": (None, (-75.3, -77.9, -73.4, -72.3)),
+}
+
+
+@pytest.mark.parametrize("name", ["gears-and-sums"] + (["gears", "sums", "neither", "every-product"] if LONG else []))
+def test_plan_options_on_the_target_input(name):
+    options, expected = PLAN_OPTIONS[name]
+    levels = []
+    for seed in (1, 2, 3, 4):
+        scenario = model_scenario(bw.MULTI_TONES, "alternating", LANES, seed)
+        if options is None:
+            run = be.ModelRun(scenario)
+        else:
+            wait, step_gain = options
+            run = bp.TimedRun(scenario, rule=lambda lanes: bp.TimedRule(lanes, step_gain=step_gain), wait_for_gears=wait)
+        levels.append(run.run().images().max())
+    print(f"{name}: {np.round(levels, 1)} dBc, mean {np.mean(levels):.1f} dBc")
+    assert np.abs(np.array(levels) - expected).max() < 0.5
