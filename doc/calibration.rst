@@ -1667,13 +1667,23 @@ cos(m w). Because cos(m w) = cos(m (pi - w)) for even m, the spectrum and the
 error enter only as P(w) a(w) + P(pi - w) a(pi - w). No second-order
 statistic of the samples can tell an error at f from the same error at
 fs/2 - f, and the tap that the images need can have opposite signs in the two
-cases. For example, take equal tones at 0.1, 0.2 and 0.4 fs and an
-alternating gain error of 1e-3 on the tone at 0.1 fs, or on the one at 0.4 fs
-instead. Every sub-ADC departs from the set mean alike at lags 0 to 8 in both
-cases, while the best tap of sub-ADC 1 is -67 codes in the first and +87 codes
-in the second (``test_cal_bandwidth.test_image_side_is_not_identifiable``).
-This is why the statistics above fail on some inputs. A rule can only pick
-the side from a model of how the error depends on frequency.
+cases, when the input has power at both. For example, take equal tones at
+0.1, 0.2 and 0.4 fs and an alternating gain error of 1e-3 on the tone at
+0.1 fs, or on the one at 0.4 fs instead. Every sub-ADC departs from the set
+mean alike at lags 0 to 8 in both cases, while the best tap of sub-ADC 1 is
+-67 codes in the first and +87 codes in the second
+(``test_cal_bandwidth.test_image_side_is_not_identifiable``).
+
+Note that 0.4 fs is the fs/2 image of 0.1 fs on both builds, and the
+alias-free test sets exclude such pairs. For an alias-free input P(pi - w) is
+zero wherever P(w) is not, so the example does not explain the failures of
+the statistics above on those sets. The limit there is another one. Each lag
+gives one weighted sum of P(w) a(w), so the few lags that a window can form
+give a few moments of the error over the spectrum, while the images need the
+error at every tone. We have no alias-free example of two errors that every
+lag up to 4 sees alike but that need taps of opposite sign. The model rule
+does not depend on one, because it reads the error through a model of its
+shape rather than from the lags alone.
 
 Model rule
 ~~~~~~~~~~
@@ -1848,19 +1858,23 @@ sample m places later. Each bandwidth window has one partner lag m, and the
 window reads m samples past its end. The adjacent window stands for lag 1.
 A window of any lag gives the set's correlation rho_m. The product lags
 (2, 3 and 4 on the small build, 2 and 3 on the large one) also give X_k(m)
-and a step of the taps. The other lags up to 12 are set lags and only
-refresh rho_m. The windows for offset, gain and skew stay as they are, and
-a bandwidth window still follows every adjacent window.
+and feed a step of the taps. The other lags up to 12 are set lags and only
+refresh rho_m. No multiplier is added. Each lane needs a selector for its
+partner among the next 12 samples, so the engine keeps three beats past the
+window's end on the small build and two on the large one.
 
-No multiplier is added. Each lane needs a selector for its partner among the
-next 12 samples, so the engine keeps three beats past the window's end on the
-small build and two on the large one. That stays within the 16 cycles beyond
-2^w for which the statistics enables may be high, and the update fits the
-256 cycles (see Operations), so the enables stay high at most one cycle in
-I at the tracking rate.
+Bandwidth windows run only once the gain and skew loops of every running set
+of the group are at their last gear. From then on a bandwidth window follows
+every adjacent window, so the rotation is qualifier, squares, adjacent,
+bandwidth. The windows for offset, gain and skew are the same as before, and
+acquisition up to the last gears does not change. In TRACK each of the four
+windows waits the tracking gap, so the enables stay high at most one cycle
+in I. The skew loop then updates once in four windows instead of once in
+three, which slows its tracking of drift by a third. The drift test at
+-72 dBc was not run with bandwidth windows.
 
-After ENABLE rises, the lag runs once through the set lags and then through
-a cycle in which the product lags are followed by one set lag, taken in turn.
+The lag runs once through the set lags and then through a cycle in which the
+product lags are followed by one set lag, taken in turn.
 
 ===== ============ ========== ========================== ==================
 build product lags set lags   cycle                      cycle length
@@ -1869,25 +1883,67 @@ small 2, 3, 4      5 to 12    2, 3, 4, h                 32 windows
 large 2, 3         4 to 12    2, 3, h                    27 windows
 ===== ============ ========== ========================== ==================
 
-Here h steps through the set lags, one per turn. No step is made until every
-lag from 1 to 12 has a value, which is the 11th bandwidth window on both
-builds. A run of 256 windows then makes 40 steps on the small build and 36
-on the large one, against 64 with every product in every window.
+Here h steps through the set lags, one per turn. No numerator is formed
+until every lag from 1 to 12 has a value, which is the 11th bandwidth window
+on both builds.
 
-A product-lag window steps from its own lag alone. With m that lag, the
-numerator is N_v = conj(g_m(v)) rhat_m(v), where rhat_m is formed from the
-window's X_k(m) and the X_k(1) of the adjacent window before it. In expected
-value rhat_m(v) = g_m(v) times mode v of u - s/kappa, so one lag gives the
-right sign and only its noise is larger. The gate adds the squared mode gains
-of every product lag as each lag's own last step found them, and holds the
+Step rule
+~~~~~~~~~
+
+A product-lag window forms the numerator of its own lag alone. With m that
+lag, it is N_v = conj(g_m(v)) rhat_m(v), where rhat_m comes from the window's
+X_k(m) and the X_k(1) of the adjacent window before it. In expected value
+rhat_m(v) = g_m(v) times mode v of u - s/kappa, so one lag gives the right
+sign and only its noise is larger. The gate adds the squared mode gains of
+every product lag as each lag's own last window found them, and holds a
 mode below 1/1024 as before.
+
+A mode that passes the gate adds N_v and ``|g_m(v)|^2`` to two sums of its
+own. It steps when the summed gain reaches (1/256)^2, on the sign of the
+summed numerator, and both sums then clear. The bound is about a third of
+what the target input's weaker mode gives over one window of each product
+lag, so a weak input sums its numerators over several windows and its step
+is less noisy. The table gives the expected product-lag windows per step at
+the nominal channel (``test_weak_inputs_sum_over_windows_before_a_step``).
+
+=========================================== =============== ===============
+input                                       mode 1 windows  mode 2 windows
+=========================================== =============== ===============
+target set                                  0.32            1.08
+0.1 fs at -1 dBFS, 0.3 fs 10 dB down        7.8             7.2
+0.1 fs at -1 dBFS, 0.3 fs 13 dB down        24.8            30.7
+five equal tones, 0.03 to 0.19 fs           12.0            9.7
+=========================================== =============== ===============
+
+The step is offered in the count cycle of the window that follows the
+bandwidth window, which is a qualifier window and makes no offer of its own.
+ENABLE falling, a change of the pair mode and a stop of the set (a relock or
+an ADC reset of its channel) cancel a pending step. The sums, the stored
+correlations and X_k(1) clear when the loops restart. The prototype has no
+ENABLE, pair mode or relock, so this is not modelled yet.
+
+A sub-ADC whose D_k is zero holds its tap in that update, and the zero counts
+as a settle event. The re-centering still runs in that update
+(``test_zero_direction_holds_the_tap``).
+
+The loop holds its taps in pair mode, and pair mode has no bandwidth target.
+There the front ends sit at 1 fs of the merged rate, and with 1% mismatch the
+ideal fit with one tap per sub-ADC leaves -66.5 dBc in the alternating
+pattern of the merged order and -69.5 dBc with the pattern alternating
+within each channel (-58.4 and -61.4 dBc with gain and delay alone), with
+taps of +-108 codes (``test_pair_mode_ideal_reach``). A pair-mode rule would
+also need its own rows, kappa and windows that read the partner channel.
+
+Bit-exact form
+~~~~~~~~~~~~~~
 
 The rest of the rule is a fixed-point form of the floating-point one
 (``dv/model/bandwidth_plan.py``, ``FixedRule``). Every product is exact. A
 shift written >>> drops the bits below, every other shift rounds by adding
-half first, and every value below is held (saturated) to its width. The model counts each hold, and no value was held
-in any run below. The signs are read from exact products, so no division
-is needed. The one normalisation is a reciprocal of the 16-bit power p.
+half first, and every value below is held (saturated) to its width. The
+model counts each hold, and no value was held in any run below. The signs
+are read from exact products, so no division is needed. The one
+normalisation is a reciprocal of the 16-bit power p.
 
 ========================= =============== ===========================================
 quantity                  format          formed as
@@ -1897,7 +1953,7 @@ sh, p, c                  as the skew     from C_0 and C_m of the window
 q                         19 u            floor((2^34 - 1) / p), from a 128-entry
                                           seed table, two Newton steps and a
                                           correction of at most two
-rho_m                     Q1.17, 19 s     (c q) >> 17, rounded
+rho_m                     Q1.17, 19 s     (c q) >> 17
 fitted rows               Q.24, 27 s      generated table
 spectral means            exact           sums of row times rho, moved by row times
                                           the change of rho at each refresh
@@ -1905,99 +1961,135 @@ X_k(m)                    70 s            2p R_k(m) - c (SQ_k + SQ_k+m)
 t_k                       27 s            X_k(m) >>> (sh + 4)
 v_k                       27 s            (t_k q) >> 19
 x_k(m) = L X / (2 C_0^2)  Q.26, 27 s      (v_k q L) >> 20
-A_1, A_m                  Q.17, 20 s      the means, rounded
-lag terms, g, h           Q.23, 27 s      products with A_1 and A_m rounded by 17
-g / kappa                 Q.23, 27 s      (g times 346368) >> 12, rounded
+A_1, A_m                  Q.17, 20 s      the means
+lag terms, g, h           Q.23, 27 s      products with A_1 and A_m shifted by 17
+g / kappa                 Q.23, 27 s      (g times 346368) >> 12
 Y, residual               Q.26, 27 s
 tap DFT                   Q.4, 20 s       1/sqrt(2) as 370728 / 2^19
 gate                      exact           sum of (g >>> 7)^2 against 2^12
-numerator                 sign            of exact products (g >>> 7) times residual
+summed gain               exact           sum of (g >>> 7)^2 against 2^16
+summed numerator          exact           sum of products (g >>> 7) times residual
 ========================= =============== ===========================================
 
 The rows and the seeds are written by ``bandwidth_plan.py`` into
-``dv/model/bandwidth_rows.txt``. The RTL tables must be generated from the
-same functions. ``test_reciprocal_is_exact_for_every_power`` runs the Newton
-steps for every p, and ``test_row_table_matches_its_generator`` checks the
-committed table.
-
-Note that the means are moved by row times the change of rho rather than
-formed again. Because every term is exact, the result is the same, and a
-window costs one multiply per row instead of 12.
+``dv/model/bandwidth_rows.txt``, and the RTL tables must be generated from
+the same functions. ``test_reciprocal_is_exact_for_every_power`` runs the
+Newton steps for every p, and ``test_row_table_matches_its_generator``
+checks the committed table. Note that the means are moved by row times the
+change of rho rather than formed again. Because every term is exact the
+result is the same, and a window costs one multiply per row instead of 12.
 
 Operations
 ~~~~~~~~~~
 
-The counts below are per set and window on the shared 20 x 27 multiplier
-and 84-bit adder. A wider product is split into port-sized pieces, one issue
-each. The cycles come from a list schedule of the operation graph, with one
-issue per unit and cycle, a multiplier latency of 4 and an adder latency of
-5. The schedule leaves out operand selection and holds, which we expect to
-fit in the pipeline registers but have not designed.
-``test_plan_operation_count`` measures every entry.
+The counts below are on the shared 20 x 27 multiplier and 84-bit adder. A
+wider product is split into port-sized pieces, one issue each. The cycles
+come from a list schedule of the operation graph, with one issue per unit
+and cycle, a multiplier latency of 4 and an adder latency of 5. The schedule
+leaves out operand selection and holds, which we expect to fit in the
+pipeline registers but have not designed. ``test_plan_operation_count``
+measures every entry.
 
-============ ================= ========== ================= =======
-build        window            multiplies adder operations  cycles
-============ ================= ========== ================= =======
-small        adjacent (share)  43         44                91
-small        set lag           19         24                90
-small        product lag       95         82                178
-large        adjacent (share)  64         63                92
-large        set lag           16         23                87
-large        product lag       196        163               243
-============ ================= ========== ================= =======
+===== ========================== ========== ================= =======
+build window                     multiplies adder operations  cycles
+===== ========================== ========== ================= =======
+small adjacent (share of a set)  43         44                91
+small set lag (one set)          19         24                90
+small product lag (one set)      95         84                179
+small product lag (both sets)    190        168               221
+large adjacent (share of a set)  64         63                92
+large set lag (one set)          16         23                87
+large product lag (one set)      196        167               243
+large product lag (both sets)    392        334               412
+===== ========================== ========== ================= =======
 
-Every entry fits the 256-cycle update without added arithmetic. The
-adjacent window's share forms x_k(1) and rho_1 from the skew rule's X_j, so
-4L of its multiplies repeat products that the skew update already forms. We
-have not checked how this share fits beside the gain and skew updates in the
-RTL's own schedule.
+On the small build both sets of a group finish within the 256-cycle update.
+On the large build they need 412 cycles. The step is due only in the count
+cycle of the following window, and the arithmetic is idle while that window
+accumulates, so the rule can run on into it. The update enable is then high
+for 412 cycles, within the 496 that the tracking rate allows. No arithmetic
+is added, and the set-level products need no decimation, because each set
+lag takes a whole window on the lane multipliers. The price is fewer steps
+per run. The adjacent window's share forms x_k(1) and rho_1 from the skew
+rule's X_j, so 4L of its multiplies repeat products that the skew update
+already forms. We have not checked how this share fits beside the gain and
+skew updates in the RTL's own schedule.
 
 Results of the plan
 ~~~~~~~~~~~~~~~~~~~
 
 The closed-loop runs use the same inputs as the Results above, with the
-floating-point and the bit-exact rule of one lag per window side by side.
-The two give the same sign in every update unless the floating-point
-numerator lies within 1% of its median size from zero, which the tests
-check. Where no sign differs the runs are the same, so one reading serves
-both columns. ``make test`` runs every row (``test_plan_in_closed_loop``,
-``test_plan_over_random_spectra`` and ``test_plan_holds_the_taps_on_one_tone``).
+floating-point and the bit-exact rule of the plan side by side. The two give
+the same sign in every update unless the floating-point numerator lies
+within 1% of its median size from zero, which the tests check. Where no sign
+differs the runs are the same, so one reading serves both, and in every run
+below no sign differed. ``make test`` runs every row
+(``test_plan_in_closed_loop``, ``test_plan_over_random_spectra``,
+``test_plan_on_weak_inputs`` and
+``test_plan_leaves_the_single_tone_target_at_128_windows``).
 
-=================== ===== ============== ============== ============== ===============
-input               build pattern        every product  one lag,       one lag,
-                                         (dBc)          floating point bit-exact (dBc)
-                                                        (dBc)
-=================== ===== ============== ============== ============== ===============
-target set          small alternating    -75.3          -74.3          -74.3
-target set          small random, 1      -77.2          -73.6          -73.6
-target set          small random, 2      -78.4          -79.6          -79.6
-target set          small random, 3      -77.9          -75.3          -75.3
-16 random sets      small alternating    14 of 16       13 of 16       13 of 16
-large set           large alternating, 1 -76.8          -75.7          -73.8
-large set           large random, 1      -78.2          -76.8          -78.7
-one tone at 0.2475  small alternating    below -88      below -88      below -88
-or 0.26 fs
-=================== ===== ============== ============== ============== ===============
+================== ===== ============== ============== ============== ==============
+input              build pattern        every product, plan, 128      plan, 256
+                                        256 windows    windows (dBc)  windows (dBc)
+                                        (dBc)
+================== ===== ============== ============== ============== ==============
+target set         small alternating    -75.3          -67.4          -70.9
+target set         small random, 1      -77.2          -72.0          -75.1
+target set         small random, 2      -78.4          -72.9          -72.6
+target set         small random, 3      -77.9          -72.8          -75.4
+16 random sets     small alternating    14 of 16                      11 of 16
+large set          large alternating, 1 -76.8          -69.5          -76.2
+large set          large random, 1      -78.2          -72.6          -77.0
+================== ===== ============== ============== ============== ==============
 
-On the 16 random sets the three that miss read -74.0, -73.4 and -72.7 dBc in
-floating point, and the bit-exact run of the first of them reads -74.7 dBc.
-On the large build one sign differed in each run, near zero, and the taps
-then took another path. The difference between the last two columns there is
-the scatter of one run and not an error of the arithmetic. On one tone the
-spread gate stopped every bandwidth window, so neither rule was reached and
-the taps stayed at zero for 400 windows.
+The plan's figures hold for the floating-point and the bit-exact form alike.
+The 16 random sets read -82.6 to -71.4 dBc. After 128 windows the loop has
+had 11 to 15 bandwidth windows, which the first pass over the set lags takes
+up, so the taps have hardly moved. With ``RSL_LONG=1`` the target input reads
+-70.9 dBc after 512 windows and -74.2 dBc after 1,024.
 
-The plan does not meet the target. The fixed-point form follows the
-floating-point rule, but one lag per window leaves 40 steps in place of 64,
-each from one product lag, and the target input misses by 0.7 dB. A reading
-spreads by more than 1 dB, so single rows are not significant, but the rule
-with every product does better than one lag in floating point in six of the
-seven rows. More bandwidth windows per run would help, at the cost of the
-other loops' windows.
+The weak inputs pass both gates. Their taps stayed within 13 codes after 256
+windows, and the images compare with the loop off as follows.
 
-The spread gate is still taken from each window's own samples, as in the
-prototype. Hardware would take it from the stored rho_1 and rho_2, at the
-cost of one multiply, and this has not been modelled.
+========================================= ============== ==============
+input                                     plan (dBc)     loop off (dBc)
+========================================= ============== ==============
+0.1 fs at -1 dBFS, 0.3 fs 10 dB down      -76.5          -74.6
+0.1 fs at -1 dBFS, 0.3 fs 13 dB down      -73.1          -74.3
+five equal tones, 0.03 to 0.19 fs         -80.9          -79.0
+========================================= ============== ==============
+
+On the single tones of the acquisition target (0.02, 5/24 and 0.48 fs, small
+build, 128 windows) the taps stayed at zero and the images read -96.9,
+-89.6 and -88.5 dBc, against -95.7, -91.8 and -89.0 dBc with the loop off. On
+one tone at 0.2475 or 0.26 fs the spread gate stopped every bandwidth window
+for 400 windows, so neither form of the rule was reached
+(``test_plan_holds_the_taps_on_one_tone``).
+
+The plan does not meet the target. One run is a poor guide, because a small
+change (for example whether a D_k that cancels holds its tap) sends the taps
+on another path and moves the reading by 3 dB. The table therefore gives the
+target input with the alternating pattern on four seeds after 256 windows, in
+floating point (``test_plan_options_on_the_target_input``, the last four rows
+with ``RSL_LONG=1``).
+
+================================== ============================== ==========
+rule                               worst image, seeds 1 to 4      mean
+                                   (dBc)                          (dBc)
+================================== ============================== ==========
+plan                               -70.9, -71.9, -72.3, -71.1     -71.5
+plan, without the wait for gears   -71.3, -71.6, -70.9, -70.9     -71.2
+plan, without the summed steps     -71.1, -74.3, -73.3, -72.2     -72.7
+plan, without either               -71.4, -72.0, -72.0, -73.3     -72.2
+every product in every window      -75.3, -77.9, -73.4, -72.3     -74.7
+================================== ============================== ==========
+
+The two changes from the design review cost little on this input. One
+partner lag per window costs about 3 dB, and even the rule with every
+product misses on two of the four seeds. We expect the bandwidth loop to need
+more windows of its own once the other loops are at their last gear, for
+example a bandwidth window after every squares window as well. That changes
+the rotation and has not been modelled.
 
 What the rule does not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2010,8 +2102,8 @@ spread of one reading. The following are open:
 * front ends of another shape than a single pole. The rule reads u through
   c(w), so a wrong shape biases the taps.
 * a bit-exact form, its widths and roundings, and the cost of the set-level
-  products. The Hardware plan below gives them for one partner lag per
-  window, which costs margin.
+  products. The Hardware plan above gives them for one partner lag per
+  window, which does not meet the target yet.
 * more bandwidth windows per run, or averaging the numerators over windows,
   to cut the scatter of the taps. Neither is in the prototype.
 * tones on each other's image, which mislead every loop as before.

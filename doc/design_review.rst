@@ -26,6 +26,11 @@ others the specification only. A code review of the changed calibration and
 alignment RTL and an audit of the collisions that the interface
 specification left open gave the rows marked R8.
 
+A fresh reading of the bandwidth rule, its hardware plan and the tap
+interface draft gave the rows marked R9, numbered as the cases of that
+reading. The rows for the rule and its plan changed the model and the
+calibration specification (Bandwidth mismatch) only.
+
 Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
 corrector before any of its design. The corrector is not yet built, so
 their fixes stand in the calibration specification (Bandwidth mismatch) and
@@ -773,3 +778,98 @@ the reference model, and the tests that need the RTL are not written yet.
      - ``test_cal_corners.test_gears_kept_after_enable_falls``, unit test
        ``test_cal_sequencer.enable_falls_in_every_pass`` and the sequencer
        checker
+   * - R9-5
+     - Pair mode has no bandwidth rule. With 16 sub-ADCs at 9.2 GS/s the
+       front ends sit at 1 fs of the merged rate, where one tap per sub-ADC
+       leaves -66.5 dBc at best, and the rows, kappa and windows are defined
+       for 4 and 8 sub-ADCs of one channel only.
+     - medium
+     - The loop holds its taps in pair mode, and pair mode has no bandwidth
+       target. The model confirms -66.5 and -69.5 dBc for the two
+       alternating patterns (-58.4 and -61.4 dBc with gain and delay alone).
+     - model test ``test_cal_bandwidth.test_pair_mode_ideal_reach``. The
+       hold in pair mode needs the RTL and is not tested yet.
+   * - R9-6
+     - The mode gate admits inputs whose estimate is mostly noise. Two tones
+       with the second 10 or 13 dB down and five low-band tones pass both
+       gates with mode gains of 1.2e-3 to 2.5e-3, and one window's estimate
+       then scatters by about 37 to 77 codes rms.
+     - medium
+     - A mode sums its numerators and squared gains over the windows since
+       its last step and steps once the summed gain reaches (1/256)^2. The
+       weak inputs take 7 to 31 product-lag windows per step, the target
+       input about one. Their taps stayed within 13 codes in 256 windows.
+       With a second tone 13 dB down the images miss -75 dBc, as they do
+       with the loop off.
+     - model tests ``test_cal_bandwidth.test_weak_inputs_sum_over_windows_before_a_step``
+       and ``test_plan_on_weak_inputs`` (the 13 dB case fails, in the
+       known issues)
+   * - R9-7
+     - Bandwidth windows are not budgeted against the 128-window
+       acquisition target. One window in four goes to the bandwidth loop
+       while the gain and skew loops still acquire, and the tracking rate
+       with bandwidth windows is not stated.
+     - medium
+     - Bandwidth windows run only once the gain and skew loops of every
+       running set are at their last gear, so acquisition up to then does
+       not change. In TRACK the rotation has four windows, each with the
+       tracking gap. On the single tones of the acquisition target the
+       images stay at -88.5 dBc or lower after 128 windows. The plan then
+       misses -75 dBc on the multi-tone inputs after 128 windows and on
+       the target input after 256 windows (-71.5 dBc on average over four
+       seeds), because one partner lag per window leaves too few steps.
+     - model tests ``test_cal_bandwidth.test_plan_leaves_the_single_tone_target_at_128_windows``,
+       ``test_plan_in_closed_loop`` (128 and 256 windows, most rows fail,
+       in the known issues), ``test_plan_over_random_spectra`` (fails) and
+       ``test_plan_options_on_the_target_input``. The drift test with
+       bandwidth windows is not run.
+   * - R9-8
+     - Starting gain errors of +-2% give X_k(m) a second-order term that the
+       rule reads as a bandwidth error of about 1.1% on the low-band set,
+       and the large gears move the taps up to 35 codes the wrong way.
+     - low
+     - As R9-7, the bandwidth windows wait for the last gears of the gain
+       and skew loops.
+     - as R9-7. No test sets the starting gains alone.
+   * - R9-10
+     - A bandwidth step computed after the window could land after ENABLE
+       falls, after a pair-mode change or after a relock.
+     - low
+     - The step is offered in the count cycle of the window that follows
+       the bandwidth window. ENABLE falling, a pair-mode change and a stop
+       of the set cancel a pending step, and the sums clear when the loops
+       restart.
+     - none yet, because the model prototype has no ENABLE, pair mode or
+       relock. The deferred step itself is in every closed-loop test of
+       the plan.
+   * - R9-12
+     - About 1,600 set-level multiply-adds per bandwidth window on the large
+       build do not fit one multiplier within the following window, and the
+       window forms 112 products per channel at full rate.
+     - low
+     - One partner lag per bandwidth window on the existing lane
+       multipliers, so no multiplier is added and no set-level product is
+       decimated. The bit-exact rule needs 392 multiplies for both sets of a
+       large-build group, scheduled in 412 cycles, and runs on into the
+       following window, whose count cycle offers the step. The small build
+       needs 221 cycles.
+     - model tests ``test_cal_bandwidth.test_plan_operation_count``,
+       ``test_reciprocal_is_exact_for_every_power`` and
+       ``test_row_table_matches_its_generator``
+   * - R9-13
+     - A zero D_k, for example D = (0, 0, -2, +2) from c_1 = e_1 = +1 and
+       c_2 = -1, has no defined step.
+     - low
+     - A sub-ADC with D_k = 0 holds its tap, the zero counts as a settle
+       event and the re-centering still runs.
+     - model test ``test_cal_bandwidth.test_zero_direction_holds_the_tap``
+   * - R9-14
+     - The example of the limit of a blind statistic uses 0.1 and 0.4 fs,
+       an image pair that the alias-free test sets exclude, so it does not
+       explain the failures on those sets.
+     - low
+     - The specification says so and states the limit for alias-free
+       inputs (a few lags give a few moments of the error over the
+       spectrum). No alias-free example was found.
+     - ``test_cal_bandwidth.test_image_side_is_not_identifiable`` keeps the
+       image-pair example. None for the alias-free limit.
