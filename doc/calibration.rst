@@ -1926,6 +1926,12 @@ A sub-ADC whose D_k is zero holds its tap in that update, and the zero counts
 as a settle event. The re-centering still runs in that update
 (``test_zero_direction_holds_the_tap``).
 
+The spread gate is still taken from each window's own samples, as in the
+prototype, and the prototype forms rho_1 and X_k(1) from every adjacent
+window, frozen or not. Hardware would take the gate from the stored rho_1
+and rho_2, at the cost of one multiply, and skip a frozen adjacent window.
+Neither has been modelled.
+
 The loop holds its taps in pair mode, and pair mode has no bandwidth target.
 There the front ends sit at 1 fs of the merged rate, and with 1% mismatch the
 ideal fit with one tap per sub-ADC leaves -66.5 dBc in the alternating
@@ -2086,10 +2092,12 @@ every product in every window      -75.3, -77.9, -73.4, -72.3     -74.7
 
 The two changes from the design review cost little on this input. One
 partner lag per window costs about 3 dB, and even the rule with every
-product misses on two of the four seeds. We expect the bandwidth loop to need
-more windows of its own once the other loops are at their last gear, for
-example a bandwidth window after every squares window as well. That changes
-the rotation and has not been modelled.
+product misses on two of the four seeds. The loss is one of information
+rather than arithmetic, since the bit-exact form takes the same steps. The
+rule with every product reads three product lags in each of 64 windows,
+while the plan reads one lag in each of about 30 product-lag windows. The
+loop therefore needs more product-lag windows than the rotation gives it,
+and how to find them without taking windows from the other loops is open.
 
 What the rule does not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
