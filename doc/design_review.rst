@@ -27,7 +27,7 @@ alignment RTL and an audit of the collisions that the interface
 specification left open gave the rows marked R8.
 
 A fresh reading of the bandwidth rule, its hardware plan and the tap
-interface draft gave the rows marked R9, numbered as the cases of that
+interface draft gave the rows marked R10, numbered as the cases of that
 reading. The rows for the rule and its plan changed the model and the
 calibration specification (Bandwidth mismatch) only.
 
@@ -778,7 +778,7 @@ the reference model, and the tests that need the RTL are not written yet.
      - ``test_cal_corners.test_gears_kept_after_enable_falls``, unit test
        ``test_cal_sequencer.enable_falls_in_every_pass`` and the sequencer
        checker
-   * - R9-5
+   * - R10-5
      - Pair mode has no bandwidth rule. With 16 sub-ADCs at 9.2 GS/s the
        front ends sit at 1 fs of the merged rate, where one tap per sub-ADC
        leaves -66.5 dBc at best, and the rows, kappa and windows are defined
@@ -789,7 +789,7 @@ the reference model, and the tests that need the RTL are not written yet.
        alternating patterns (-58.4 and -61.4 dBc with gain and delay alone).
      - model test ``test_cal_bandwidth.test_pair_mode_ideal_reach``. The
        hold in pair mode needs the RTL and is not tested yet.
-   * - R9-6
+   * - R10-6
      - The mode gate admits inputs whose estimate is mostly noise. Two tones
        with the second 10 or 13 dB down and five low-band tones pass both
        gates with mode gains of 1.2e-3 to 2.5e-3, and one window's estimate
@@ -804,7 +804,7 @@ the reference model, and the tests that need the RTL are not written yet.
      - model tests ``test_cal_bandwidth.test_weak_inputs_sum_over_windows_before_a_step``
        and ``test_plan_on_weak_inputs`` (the 13 dB case fails, in the
        known issues)
-   * - R9-7
+   * - R10-7
      - Bandwidth windows are not budgeted against the 128-window
        acquisition target. One window in four goes to the bandwidth loop
        while the gain and skew loops still acquire, and the tracking rate
@@ -823,15 +823,15 @@ the reference model, and the tests that need the RTL are not written yet.
        in the known issues), ``test_plan_over_random_spectra`` (fails) and
        ``test_plan_options_on_the_target_input``. The drift test with
        bandwidth windows is not run.
-   * - R9-8
+   * - R10-8
      - Starting gain errors of +-2% give X_k(m) a second-order term that the
        rule reads as a bandwidth error of about 1.1% on the low-band set,
        and the large gears move the taps up to 35 codes the wrong way.
      - low
-     - As R9-7, the bandwidth windows wait for the last gears of the gain
+     - As R10-7, the bandwidth windows wait for the last gears of the gain
        and skew loops.
-     - as R9-7. No test sets the starting gains alone.
-   * - R9-10
+     - as R10-7. No test sets the starting gains alone.
+   * - R10-10
      - A bandwidth step computed after the window could land after ENABLE
        falls, after a pair-mode change or after a relock.
      - low
@@ -842,7 +842,7 @@ the reference model, and the tests that need the RTL are not written yet.
      - none yet, because the model prototype has no ENABLE, pair mode or
        relock. The deferred step itself is in every closed-loop test of
        the plan.
-   * - R9-12
+   * - R10-12
      - About 1,600 set-level multiply-adds per bandwidth window on the large
        build do not fit one multiplier within the following window, and the
        window forms 112 products per channel at full rate.
@@ -856,14 +856,14 @@ the reference model, and the tests that need the RTL are not written yet.
      - model tests ``test_cal_bandwidth.test_plan_operation_count``,
        ``test_reciprocal_is_exact_for_every_power`` and
        ``test_row_table_matches_its_generator``
-   * - R9-13
+   * - R10-13
      - A zero D_k, for example D = (0, 0, -2, +2) from c_1 = e_1 = +1 and
        c_2 = -1, has no defined step.
      - low
      - A sub-ADC with D_k = 0 holds its tap, the zero counts as a settle
        event and the re-centering still runs.
      - model test ``test_cal_bandwidth.test_zero_direction_holds_the_tap``
-   * - R9-14
+   * - R10-14
      - The example of the limit of a blind statistic uses 0.1 and 0.4 fs,
        an image pair that the alias-free test sets exclude, so it does not
        explain the failures on those sets.

@@ -195,7 +195,7 @@ Open items, each with its reason. Tests that fail and may land are listed in
   the small build, 412 on the large one, which runs on into the following
   window). With the bandwidth windows held until the gain and skew loops
   reach their last gear and the numerators summed before a step (design
-  review R9-6 and R9-7), the loop gets too few steps and misses -75 dBc on
+  review R10-6 and R10-7), the loop gets too few steps and misses -75 dBc on
   the target input after 256 windows (-70.9 dBc, -71.5 dBc on average over
   four seeds) and on 5 of 16 random tone sets. Pair mode holds the taps and has no bandwidth target. The
   calibration document (Bandwidth mismatch) records the study.
