@@ -4,6 +4,11 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+try:
+    from . import bandwidth
+except ImportError:
+    import bandwidth
+
 BUILDS = {
     "small": {"NUM_CH": 2, "NUM_LANES": 4, "PAIR_EN": 0},
     "large": {"NUM_CH": 4, "NUM_LANES": 8, "PAIR_EN": 1},
@@ -51,7 +56,9 @@ REG_SKEW_WINDOW = 0x088
 REG_SKEW_STAT = 0x0A0
 REG_DROP_COUNT = 0x0C0
 REG_COEF = 0x100
+REG_TAP = 0x180
 REG_COEF_ACTIVE = 0x200
+REG_TAP_ACTIVE = 0x280
 REG_TRIM = 0x300
 REG_TRIM_ACTIVE = 0x380
 REG_CAL = 0x400
@@ -100,9 +107,22 @@ def coef_fields(word):
     return offset - 0x400 if offset & 0x200 else offset, (word >> 16) & 0xFFFF
 
 
+def tap_word(tap):
+    return tap & 0xFFF
+
+
+def tap_field(word):
+    return signed(word & 0xFFF, 12)
+
+
 def signed(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def signed_array(values, bits):
+    values = np.asarray(values, dtype=np.int64) & ((1 << bits) - 1)
+    return np.where(values >> (bits - 1), values - (1 << bits), values)
 
 
 @dataclass
@@ -152,7 +172,9 @@ def register_map(num_ch, num_lanes, pair_en):
     for c in range(num_ch):
         for k in range(num_lanes):
             regs.append(Register(f"COEF[{c}][{k}]", coef_addr(REG_COEF, c, k), "RWS", GAIN_UNITY << 16, 0xFFFF03FF, 0xFFFF03FF))
+            regs.append(Register(f"TAP[{c}][{k}]", coef_addr(REG_TAP, c, k), "RWS", 0, 0xFFF, 0xFFF))
             regs.append(Register(f"COEF_ACTIVE[{c}][{k}]", coef_addr(REG_COEF_ACTIVE, c, k), "RO", GAIN_UNITY << 16, defined=0xFFFF03FF))
+            regs.append(Register(f"TAP_ACTIVE[{c}][{k}]", coef_addr(REG_TAP_ACTIVE, c, k), "RO", 0, defined=0xFFF))
             regs.append(Register(f"TRIM[{c}][{k}]", coef_addr(REG_TRIM, c, k), "RWS", TRIM_CENTER, 0xFF, 0xFF))
             regs.append(Register(f"TRIM_ACTIVE[{c}][{k}]", coef_addr(REG_TRIM_ACTIVE, c, k), "RO", TRIM_CENTER, defined=0xFF))
     cal = [
@@ -181,7 +203,7 @@ def unmapped_addresses(num_ch, num_lanes):
     holes = [0x028, 0x02C, 0x03C, 0x058, 0x05C, 0x06C, 0x07C, 0x08C, 0x09C, 0x0FC, 0x1FC, 0x2FC, 0x4FC, 0x800, 0xFFFC]
     holes += [REG_SKEW_STAT + 4 * c for c in range(num_ch, 8)]
     holes += [REG_DROP_COUNT + 4 * c for c in range(num_ch, 8)]
-    for base in (REG_COEF, REG_COEF_ACTIVE, REG_TRIM, REG_TRIM_ACTIVE):
+    for base in (REG_COEF, REG_TAP, REG_COEF_ACTIVE, REG_TAP_ACTIVE, REG_TRIM, REG_TRIM_ACTIVE):
         holes += [coef_addr(base, c, k) for c in range(4) for k in range(8) if c >= num_ch or k >= num_lanes]
     for g in range(num_ch // 2, 4):
         holes += [REG_CAL + CAL_STRIDE * g, REG_CAL + CAL_STRIDE * g + 0x24]
@@ -206,7 +228,11 @@ def correct(samples, offsets, gains):
 
 @dataclass
 class Beats:
-    """Beats of one channel leaving the read side, lane 0 first."""
+    """Beats of one channel leaving the read side, lane 0 first.
+
+    linked[b] is set when beat b and the beat before it were valid in consecutive cycles. In pair
+    mode both channels' beats are listed cycle by cycle and valid marks the cycles that hold one.
+    """
 
     samples: np.ndarray
     ovr: np.ndarray
@@ -214,16 +240,28 @@ class Beats:
     mark: np.ndarray
     mark_lane: np.ndarray
     index: np.ndarray
+    linked: np.ndarray | None = None
+    valid: np.ndarray | None = None
+
+    def __post_init__(self):
+        count = len(self.samples)
+        if self.linked is None:
+            self.linked = np.arange(count) > 0
+        if self.valid is None:
+            self.valid = np.ones(count, dtype=bool)
+        self.linked = np.asarray(self.linked, dtype=bool)
+        self.valid = np.asarray(self.valid, dtype=bool)
 
     def __len__(self):
         return len(self.samples)
 
 
-def free_mode_beats(samples, ovr, num_lanes, frame=DEFAULT_FRAME, mframe=DEFAULT_MFRAME, ramp=None):
+def free_mode_beats(samples, ovr, num_lanes, frame=DEFAULT_FRAME, mframe=DEFAULT_MFRAME, ramp=None, linked=None):
     """Beats that the write side produces in free mode from the words written after a flush.
 
     samples and ovr are (words, L) arrays of the words written, in order. ramp is a per-word
-    flag; a ramp word carries (n*L + k) mod 4096 and no overrange bits.
+    flag; a ramp word carries (n*L + k) mod 4096 and no overrange bits. The beats form one run
+    unless linked says otherwise.
     """
     samples = np.array(samples, dtype=np.int64).reshape(-1, num_lanes)
     ovr = np.array(ovr, dtype=bool).reshape(-1, num_lanes)
@@ -239,42 +277,96 @@ def free_mode_beats(samples, ovr, num_lanes, frame=DEFAULT_FRAME, mframe=DEFAULT
     mark = next_mark < start + num_lanes
     mark_lane = np.where(mark, next_mark - start, 0)
     index = start % mframe
-    return Beats(samples, ovr, ramp, mark, mark_lane, index)
+    return Beats(samples, ovr, ramp, mark, mark_lane, index, linked)
 
 
 @dataclass
 class Swap:
-    """A coefficient set taken at a data frame marker."""
+    """A coefficient set taken at a data frame marker. taps of None stands for zero taps."""
 
     beat: int
     offsets: np.ndarray
     gains: np.ndarray
+    taps: np.ndarray | None = None
 
 
-def corrected_beats(beats, num_lanes, swaps, initial=None):
-    """Corrected output of every beat, returns (tdata lanes, tuser) as integer arrays."""
+def coefficient_sets(beats, num_lanes, swaps, initial=None):
+    """Offset, gain and tap of every sample, as three (beats, L) arrays."""
     count = len(beats)
     if initial is None:
         initial = (np.zeros(num_lanes, dtype=np.int64), np.full(num_lanes, GAIN_UNITY, dtype=np.int64))
+    start_taps = initial[2] if len(initial) > 2 and initial[2] is not None else np.zeros(num_lanes, dtype=np.int64)
     offsets = np.empty((count, num_lanes), dtype=np.int64)
     gains = np.empty((count, num_lanes), dtype=np.int64)
+    taps = np.empty((count, num_lanes), dtype=np.int64)
     offsets[:] = initial[0]
     gains[:] = initial[1]
+    taps[:] = start_taps
     lanes = np.arange(num_lanes)
     for swap in sorted(swaps, key=lambda item: item.beat):
         if swap.beat >= count:
             continue
         if not beats.mark[swap.beat]:
             raise ValueError(f"swap at beat {swap.beat} without a marker")
+        new_taps = np.zeros(num_lanes, dtype=np.int64) if swap.taps is None else np.asarray(swap.taps, dtype=np.int64)
         at = lanes >= beats.mark_lane[swap.beat]
-        offsets[swap.beat, at] = swap.offsets[at]
-        gains[swap.beat, at] = swap.gains[at]
-        offsets[swap.beat + 1 :] = swap.offsets
-        gains[swap.beat + 1 :] = swap.gains
+        for table, values in ((offsets, swap.offsets), (gains, swap.gains), (taps, new_taps)):
+            table[swap.beat, at] = np.asarray(values)[at]
+            table[swap.beat + 1 :] = values
+    return offsets, gains, taps
 
-    y, saturated = correct(beats.samples, offsets, gains)
-    y = np.where(beats.ramp[:, None], beats.samples, y)
+
+def second_differences(beats, num_lanes, partner=None, upper=False):
+    """d of every sample of a channel, 0 where a neighbour is missing.
+
+    Alone, a channel's samples follow each other in lane order and a beat joins the previous one
+    when it is linked. With a partner (pair mode) the order is A0 B0 A1 B1 ..., where this
+    channel is B when upper is set. Same-beat neighbours need both beats valid, and the joint
+    to the previous beat needs both beats linked.
+    """
+    count = len(beats)
+    own = signed_array(beats.samples, SAMPLE_BITS)
+    if partner is None:
+        links = bandwidth.beat_links(beats.linked, num_lanes)
+        return bandwidth.second_difference(own.reshape(-1), links).reshape(count, num_lanes)
+
+    if len(partner) != count:
+        raise ValueError("pair beats must be listed cycle by cycle")
+    other = signed_array(partner.samples, SAMPLE_BITS)
+    first, second = (other, own) if upper else (own, other)
+    merged = np.stack([first, second], axis=2).reshape(count, 2 * num_lanes)
+    both = beats.valid & partner.valid
+    joined = beats.linked & partner.linked
+    links = np.repeat(both[:, None], 2 * num_lanes, axis=1)
+    links[:-1, -1] = joined[1:]
+    links[-1, -1] = False
+    difference = bandwidth.second_difference(merged.reshape(-1), links.reshape(-1)).reshape(count, num_lanes, 2)
+    return difference[:, :, 1 if upper else 0]
+
+
+def corrected_beats(beats, num_lanes, swaps, initial=None, partner=None, upper=False):
+    """Corrected output of every beat, returns (tdata lanes, tuser) as integer arrays.
+
+    initial is (offsets, gains) or (offsets, gains, taps). partner gives the other channel's raw
+    beats in pair mode, and upper is set for channel 2g+1.
+    """
+    offsets, gains, taps = coefficient_sets(beats, num_lanes, swaps, initial)
+    folded = bandwidth.folded_tap(gains, taps)
+    difference = second_differences(beats, num_lanes, partner, upper)
+    x = signed_array(beats.samples, SAMPLE_BITS)
+
+    # Normal beats
+    total = (((4 * x - offsets) * gains) << 2) + folded * difference + (1 << 13)
+    y = total >> 14
+    saturated = (y < OUT_MIN) | (y > OUT_MAX)
+    y = np.clip(y, OUT_MIN, OUT_MAX)
+
+    # Ramp beats keep the tap on 12-bit wrapped values
+    ramp_difference = signed_array(difference, SAMPLE_BITS)
+    ramp_value = (beats.samples + ((folded * ramp_difference + (1 << 13)) >> 14)) % 4096
+    y = np.where(beats.ramp[:, None], ramp_value, y)
     saturated &= ~beats.ramp[:, None]
+
     over = beats.ovr.any(axis=1) | saturated.any(axis=1)
     tuser = (
         (beats.index & TUSER_INDEX_MASK)
@@ -282,6 +374,14 @@ def corrected_beats(beats, num_lanes, swaps, initial=None):
         | np.where(over, TUSER_OVR, 0)
     )
     return y, tuser.astype(np.int64)
+
+
+def merge_pair(lower, upper):
+    """Port lanes of a pair from the corrected lanes of channels 2g and 2g+1, as two (beats, L) arrays."""
+    lower = np.asarray(lower, dtype=np.int64)
+    count, lanes = lower.shape
+    merged = np.stack([lower, np.asarray(upper, dtype=np.int64)], axis=2).reshape(count, 2 * lanes)
+    return merged[:, :lanes], merged[:, lanes:]
 
 
 def pack_lanes(values, bits=16):
@@ -373,6 +473,81 @@ def self_check():
     y, tuser = corrected_beats(beats, 4, [swap])
     assert list(y[marks[1]]) == [16, 16, 16, 32] and list(y[marks[1] + 1]) == [32] * 4
     assert tuser[marks[1]] & TUSER_SOF and (tuser[marks[1]] >> TUSER_LANE_LSB) & 0xF == 3
+
+    # Tap against plain loops, with breaks, a swap and saturation
+    lanes, count = 4, 300
+    codes = rng.integers(-2048, 2048, (count, lanes))
+    linked = rng.random(count) > 0.05
+    linked[0] = False
+    beats = free_mode_beats(codes, np.zeros((count, lanes)), lanes, frame=1023, mframe=4092, linked=linked)
+    first = (rng.integers(-512, 512, lanes), rng.integers(0, 65536, lanes), rng.integers(-2048, 2048, lanes))
+    mark = int(np.flatnonzero(beats.mark)[1])
+    swap = Swap(mark, rng.integers(-512, 512, lanes), rng.integers(0, 65536, lanes), rng.integers(-2048, 2048, lanes))
+    y, tuser = corrected_beats(beats, lanes, [swap], first)
+    flat = codes.reshape(-1)
+    for n in range(count * lanes):
+        b, k = divmod(n, lanes)
+        new_set = b > mark or (b == mark and k >= beats.mark_lane[mark])
+        o, g, s = (int(v[k]) for v in ((swap.offsets, swap.gains, swap.taps) if new_set else first))
+        left = k > 0 or linked[b]
+        right = k < lanes - 1 or (b + 1 < count and linked[b + 1])
+        d = int(flat[n - 1]) - 2 * int(flat[n]) + int(flat[n + 1]) if left and right else 0
+        h = (g * s + 8192) >> 14
+        z = ((((4 * int(flat[n]) - o) * g) << 2) + h * d + 8192) >> 14
+        assert y[b, k] == max(OUT_MIN, min(OUT_MAX, z)), n
+        if z != y[b, k]:
+            assert tuser[b] & TUSER_OVR
+    assert (tuser & TUSER_OVR).any() and not (tuser & TUSER_OVR).all()
+
+    # h of the extreme sets fits 14 bits
+    h = bandwidth.folded_tap([65535, 65535, 65535], [-2048, 2047, 0])
+    assert list(h) == [-8192, 8188, 0]
+
+    # A ramp passes unchanged, and a wrong neighbour shows
+    ramp = free_mode_beats(np.zeros((40, lanes)), np.zeros((40, lanes)), lanes, ramp=np.ones(40))
+    taps = (np.zeros(lanes), np.full(lanes, 65535), np.array([2047, -2048, 1500, -700]))
+    y, tuser = corrected_beats(ramp, lanes, [], taps)
+    assert np.array_equal(y, ramp.samples) and not (tuser & TUSER_OVR).any()
+    ramp.samples[20:] = (ramp.samples[20:] + 1000) % 4096
+    y, _ = corrected_beats(ramp, lanes, [], taps)
+    assert y[19, 3] != ramp.samples[19, 3] and y[20, 0] != ramp.samples[20, 0]
+    ramp.linked[20] = False
+    y, _ = corrected_beats(ramp, lanes, [], taps)
+    assert np.array_equal(y, ramp.samples)
+
+    # Pair mode against plain loops over the merged order
+    count = 60
+    pair = []
+    for c in range(2):
+        valid = rng.random(count) > 0.1
+        linked = valid & np.roll(valid, 1)
+        linked[0] = False
+        pair.append(free_mode_beats(rng.integers(-2048, 2048, (count, lanes)), np.zeros((count, lanes)), lanes, linked=linked))
+        pair[c].valid = valid
+    sets = [(rng.integers(-512, 512, lanes), rng.integers(0, 65536, lanes), rng.integers(-2048, 2048, lanes)) for _ in range(2)]
+    outputs = [corrected_beats(pair[c], lanes, [], sets[c], partner=pair[1 - c], upper=bool(c))[0] for c in range(2)]
+    for b in range(count):
+        joined = pair[0].linked[b] and pair[1].linked[b]
+        joined_next = b + 1 < count and pair[0].linked[b + 1] and pair[1].linked[b + 1]
+        both = pair[0].valid[b] and pair[1].valid[b]
+        for c in range(2):
+            if not pair[c].valid[b]:
+                continue
+            for k in range(lanes):
+                x = int(pair[c].samples[b, k])
+                partner = pair[1 - c].samples
+                if c == 0:
+                    left = (int(partner[b, k - 1]), both) if k else (int(partner[b - 1, lanes - 1]), joined)
+                    right = (int(partner[b, k]), both)
+                else:
+                    left = (int(partner[b, k]), both)
+                    right = (int(partner[b, k + 1]), both) if k < lanes - 1 else (int(partner[(b + 1) % count, 0]), joined_next)
+                d = left[0] - 2 * x + right[0] if left[1] and right[1] else 0
+                o, g, s = (int(v[k]) for v in sets[c])
+                z = ((((4 * x - o) * g) << 2) + ((g * s + 8192) >> 14) * d + 8192) >> 14
+                assert outputs[c][b, k] == max(OUT_MIN, min(OUT_MAX, z)), (b, c, k)
+    lower, upper = merge_pair([[1, 2, 3, 4]], [[5, 6, 7, 8]])
+    assert list(lower[0]) == [1, 5, 2, 6] and list(upper[0]) == [3, 7, 4, 8]
 
     # Hold and drop
     ready = {5: False, 6: False, 7: False}
