@@ -26,8 +26,9 @@ IRQ_PERIOD_ERROR_BIT = 5
 IRQ_GAP_BIT = 6
 IRQ_LOCK_LOST_BIT = 8
 
-# Head beat reaches TVALID this many cycles after the release cycle
-RELEASE_TO_TVALID = 6
+# A beat is on TDATA this many cycles after its pop, so the head beat is at c_rel + POP_TO_PORT.
+# Read register, five correction stages and the framer register.
+POP_TO_PORT = 7
 
 
 def ceil_div(numerator, denominator):
@@ -343,7 +344,7 @@ def predict_lock(divider, config, clock):
         ref_edge=ref_edge,
         ref_lane=ref_lane,
         release_edge=release_edge,
-        tvalid_edge=release_edge + RELEASE_TO_TVALID,
+        tvalid_edge=release_edge + POP_TO_PORT,
     )
 
 

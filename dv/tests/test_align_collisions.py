@@ -22,9 +22,8 @@ START_LEAD = 14
 # The core sees an ADC reset through the running flop and a two-flop synchronizer, well within this
 STOP_SEEN_CYCLES = 6
 
-# The aligned flag falls in t + 1, and a beat reaches the port six cycles after the flag it carries
+# The aligned flag falls in t + 1, and a beat carries the flag of its pop cycle
 ALIGNED_FALL = 1
-FLAG_TO_PORT = 6
 
 # ALIGN_ERROR reads set one cycle after the first ERROR cycle, and irq follows one cycle later
 IRQ_AFTER_ERROR = 2
@@ -162,7 +161,7 @@ async def test_align_start_while_locked(dut):
                     jumps.append(c - t)
                 previous = index
             cases.equal([], jumps[:4], chip.cycle(), "Sample index", f"{where} INDEX steps other than L before the request")
-            clear_from = t + ALIGNED_FALL + FLAG_TO_PORT
+            clear_from = t + ALIGNED_FALL + am.POP_TO_PORT
             wrong = [c - t for c in range(t, release) if log.beat(c, channel) is not None and bits(log.beat(c, channel), 30, 1) != (c < clear_from)]
             cases.equal([], wrong[:4], chip.cycle(), "Output stream", f"{where} beats whose TUSER.ALIGN is not set before t+{clear_from - t} and clear from then until the new release")
         await session.stream(alignment)

@@ -5,6 +5,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from harness.analog_drive import AnalogDrive, CalBench, cal_ctrl, tone_channels
 from harness.env import Env
+from model import align_model as am
 from model import cal_model as cm
 from model import rsl_model as rm
 from test_cal_windows import FIRST_WINDOW_LIMIT, TONE, IrqWatch
@@ -260,7 +261,7 @@ async def test_core_reset_in_handshakes(dut):
             errors.append(f"{reg.name} 0x{value:08X} after a core reset in mid-handshake, expected 0x{expected:08X}")
     for c, value, first_access in stats:
         beats = env.monitor.valid_cycles(c, zero)
-        if not beats or first_access > beats[0] - 6:
+        if not beats or first_access > beats[0] - am.POP_TO_PORT:
             errors.append(f"test setup: SKEW_STAT[{c}] read in cycle {first_access - zero} after the reset, not ahead of the first beat")
         elif value:
             errors.append(f"SKEW_STAT[{c}] 0x{value:08X} in cycle {first_access - zero} after the core reset, expected 0")

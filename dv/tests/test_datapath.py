@@ -9,13 +9,11 @@ from cocotb.simtime import get_sim_time
 from harness.env import Env
 from model import analog
 from model import rsl_model as rm
+from model.align_model import POP_TO_PORT
 from model.analog import TiAdc, Tone
 
 BUILDS = ("small", "large")
 TIMEOUT = 900
-
-# Pop to TVALID: read register, four correction stages, framer register
-RELEASE_TO_TVALID = 6
 
 # A commit swaps at the first SOF beat whose TVALID cycle is at least this far after the copy cycle
 SWAP_DELAY = 7
@@ -482,7 +480,7 @@ def occupancy_bounds(env, check):
     times = np.array([t for t, w in zip(log.times, log.words) if w >= check.word], dtype=np.int64)
     result = []
     for beat in np.flatnonzero(check.beats.mark):
-        pop = check.t0 + int(beat) - RELEASE_TO_TVALID
+        pop = check.t0 + int(beat) - POP_TO_PORT
         high = int(np.count_nonzero(times < env.edge_time(pop - 2))) - int(beat)
         low = int(np.count_nonzero(times < env.edge_time(pop - 3))) - int(beat)
         result.append((int(beat), pop, low * env.num_lanes, high * env.num_lanes))
