@@ -10,7 +10,7 @@ from harness.env import Env
 from harness.pair_drive import PairDrive, align
 from model import align_model as am
 from model import rsl_model as rm
-from test_datapath import StreamCheck, commit_clear_of_boundary, now_ps, released_stream
+from test_datapath import SWAP_DELAY, StreamCheck, commit_clear_of_boundary, now_ps, released_stream
 
 BUILDS = ("small", "large")
 TIMEOUT = 900
@@ -24,6 +24,9 @@ GAIN_MAX = 65535
 
 # Enough for any restart, relock or divider reset to show its first beats
 SETTLE_CYCLES = 600
+
+# SYSREF period of the runs through alignment, in samples
+SYSREF_PERIOD = 2048
 
 
 class RandomCodes:
@@ -91,7 +94,7 @@ class TapCheck(StreamCheck):
         marks = [int(m) for m in np.flatnonzero(beats.mark)]
         swaps = []
         for boundary, offsets, gains, taps in commits:
-            after = [m for m in marks if t0 + m >= boundary + am.POP_TO_PORT]
+            after = [m for m in marks if t0 + m >= boundary + SWAP_DELAY]
             if after:
                 swaps.append(rm.Swap(after[0], offsets[self.channel], gains[self.channel], taps[self.channel]))
         return swaps
@@ -249,6 +252,55 @@ async def test_tap_after_zero_stretch(dut):
     assert not errors, "\n".join(errors[:20])
 
 
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_tap_enable_at_swap_edge(dut):
+    """Taps turned on, off and on again with the markers 5 to 8 cycles after the copy cycle."""
+    env = Env(dut, seed=49)
+    env.analog = random_sources(env)
+    await env.start(adc_released=True)
+    await env.cycles(100)
+    lanes = env.num_lanes
+
+    # Distance from the local frame origin to the head beat after an ALIGN_STOP flush
+    response = await env.align_stop(64 * lanes, 64 * lanes * 32)
+    await env.cycles(80)
+    distance = StreamCheck(env, 0, response.cycle + 1, now_ps()).restart_cycle() - env.frame_origin
+
+    offsets, gains, taps = random_set(env)
+    zero = np.zeros_like(taps)
+    errors, seen, active = [], set(), (offsets, gains, zero)
+    await write_set(env, *active)
+    boundary = await env.commit()
+    await env.until(boundary + 2)
+    for target in (5, 6, 7, 8):
+        cycles = distance - target
+        if cycles <= target + 2:
+            errors.append(f"test setup: head beat only {distance} cycles after the frame origin")
+            break
+        frame, mframe = cycles * lanes, cycles * lanes * 32
+        response = await env.align_stop(frame, mframe)
+        stop_cycle, stop_time = response.cycle, now_ps()
+        await env.cycles(1500)
+        commits = []
+        for step in (taps, zero, -1 - taps):
+            await write_set(env, offsets, gains, step)
+            boundary = await env.commit()
+            commits.append((boundary, offsets, gains, step.copy()))
+            await env.until(boundary + 3 * cycles + 10)
+        last = env.cycle() - 1
+        for c in range(env.num_ch):
+            initial = tuple(part[c] for part in active)
+            check = TapCheck(env, c, stop_cycle + 1, stop_time, frame, mframe, initial=initial)
+            errors += check.run(last, commits)
+            if not check.errors:
+                seen |= {(check.t0 + swap.beat - boundary) % cycles for swap, (boundary, *_) in zip(check.swaps, commits)}
+        active = (offsets, gains, -1 - taps)
+    if not errors and not ({5, 6} & seen and {7, 8} & seen):
+        errors.append(f"test setup: markers came {sorted(seen)} cycles after the copy cycle, not on both sides of {SWAP_DELAY}")
+    dut._log.info(f"markers came {sorted(seen)} cycles after the copy cycle")
+    assert not errors, "\n".join(errors[:20])
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_tap_random(dut):
     """Random codes with overrange bits, random sets over the whole range, random TREADY, bit-exact with OVR."""
@@ -356,15 +408,19 @@ async def test_tap_ramp_breaks(dut):
     assert not errors, "\n".join(errors[:20])
 
 
-async def drive_bench(dut, seed, sources=None):
+async def drive_bench(dut, seed):
     """rsl_top with the analog drive, SYSREF and the divider, streaming in free mode."""
     env = Env(dut, seed)
-    sources = sources or random_sources(env, span=1200)
+    sources = random_sources(env, span=1200)
     env.analog = sources
-    drive = PairDrive(env, sources)
+    drive = PairDrive(env, sources, period=SYSREF_PERIOD)
     await drive.start()
     await CalBench(env, drive).wait_stream()
     return env, drive
+
+
+def align_config(lanes, **fields):
+    return am.AlignConfig(lanes=lanes, period=SYSREF_PERIOD, frame=SYSREF_PERIOD // 4, settle_units=1, ack_timeout_units=16, **fields)
 
 
 async def lock(env, drive, config):
@@ -401,7 +457,7 @@ async def test_tap_ramp_relock(dut):
 
         drive.start_capture()
         drive.start_sysref(env.cycle() + 40)
-        config = am.AlignConfig(lanes=lanes, period=64 * lanes, frame=16 * lanes, settle_units=1, ack_timeout_units=16)
+        config = align_config(lanes)
         await lock(env, drive, config)
         await env.cycles(SETTLE_CYCLES)
         relock = await env.command(rm.CMD_RELOCK)
@@ -474,23 +530,26 @@ def pair_run_errors(drive, lanes, cycles, ports, sets, linked_first, words):
     return errors
 
 
-@cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
-async def test_tap_pair(dut):
-    """Pair mode with taps across the merged order, channel 1 in ADC reset, then channel 1 left out of CH_ENABLE."""
-    env, drive = await drive_bench(dut, 46)
-    lanes = env.num_lanes
+async def pair_bench(dut, seed, ch_enable=0):
+    """Group 0 locked in pair mode with a random manual set on every channel."""
+    env, drive = await drive_bench(dut, seed)
     offsets, gains, taps = random_set(env)
-    sets = [(offsets[c], gains[c], taps[c]) for c in range(2)]
+    await write_set(env, offsets, gains, taps)
+    boundary = await env.commit()
+    await env.until(boundary + frame_cycles_of(env) + 20)
+    drive.start_sysref(env.cycle() + 40)
+    await lock(env, drive, align_config(env.num_lanes, pair_mode=1, ch_enable=ch_enable))
+    await env.cycles(64)
+    return env, drive, [(offsets[c], gains[c], taps[c]) for c in range(2)]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
+async def test_tap_pair_partner_reset(dut):
+    """Pair mode with taps across the merged order, and channel 1 held in ADC reset for a while."""
+    env, drive, sets = await pair_bench(dut, 46)
+    lanes = env.num_lanes
     errors = []
     try:
-        await write_set(env, offsets, gains, taps)
-        boundary = await env.commit()
-        await env.until(boundary + frame_cycles_of(env) + 20)
-        drive.start_sysref(env.cycle() + 40)
-        config = am.AlignConfig(lanes=lanes, pair_mode=1)
-        await lock(env, drive, config)
-        await env.cycles(64)
-
         drive.start_capture()
         capture_word = drive.next_word
         await env.cycles(SETTLE_CYCLES)
@@ -502,27 +561,18 @@ async def test_tap_pair(dut):
         released = env.cycle()
         await env.cycles(SETTLE_CYCLES)
         drive.stop_capture()
-        captured = [drive.beats(c) for c in range(2)]
-
-        # Channel 1 disabled in CH_ENABLE, group 0 still in pair mode
-        disabled = am.AlignConfig(lanes=lanes, pair_mode=1, ch_enable=everything & ~2)
-        await lock(env, drive, disabled)
-        drive.start_capture()
-        await env.cycles(SETTLE_CYCLES)
-        drive.stop_capture()
-        disabled_beats = [len(drive.beats(c)[0]) for c in range(2)]
     finally:
         drive.stop()
 
     # Both ports carry beats in the same cycles, and nothing while channel 1 is in reset
-    (low_cycles, low, _), (high_cycles, high, _) = captured
+    (low_cycles, low, _), (high_cycles, high, _) = [drive.beats(c) for c in range(2)]
     if not np.array_equal(low_cycles, high_cycles):
         errors.append(f"ports 0 and 1 valid in different cycles: {len(low_cycles)} and {len(high_cycles)} beats")
     quiet = [int(c) for c in low_cycles if reset + 8 <= c <= released]
     if quiet:
         errors.append(f"port 0 valid in cycle {quiet[0]} with channel 1 in ADC reset from cycle {reset} to {released}")
 
-    # Each run of merged beats against the model; channel 0 runs on at one word per cycle
+    # Each run of merged beats against the model. Channel 0 runs on at one word per cycle.
     breaks = np.flatnonzero(np.diff(low_cycles) != 1) + 1
     starts = np.concatenate([[0], breaks])
     ends = np.concatenate([breaks, [len(low_cycles)]])
@@ -535,18 +585,28 @@ async def test_tap_pair(dut):
         if number == 0:
             words = fitting_word(drive, lanes, ports, sets, True, range(capture_word - 64, capture_word + 8), lambda word: range(word - 4, word + 5))
         else:
-            word_a = int(cycles[0]) - lag
-            words = fitting_word(drive, lanes, ports, sets, False, [word_a], lambda word: range(word - 64, word + 64))
+            words = fitting_word(drive, lanes, ports, sets, False, [int(cycles[0]) - lag], lambda word: range(word - 64, word + 64))
         if words is None:
             errors.append(f"run {number} from cycle {cycles[0]}: no words of the pair fit its first beats")
             break
         lag = int(cycles[0]) - words[0] if lag is None else lag
         errors += pair_run_errors(drive, lanes, cycles, ports, sets, number == 0, words)
         dut._log.info(f"run {number} from cycle {cycles[0]}: {len(cycles)} beats, words {words}")
-
-    if any(disabled_beats):
-        errors.append(f"ports 0 and 1 carried {disabled_beats} beats in {SETTLE_CYCLES} cycles with channel 1 out of CH_ENABLE")
     assert not errors, "\n".join(errors[:20])
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
+async def test_tap_pair_partner_disabled(dut):
+    """Pair mode on group 0 with channel 1 left out of CH_ENABLE: nothing on ports 0 and 1."""
+    env, drive, _ = await pair_bench(dut, 50, ch_enable=0b1101)
+    try:
+        drive.start_capture()
+        await env.cycles(SETTLE_CYCLES)
+        drive.stop_capture()
+    finally:
+        drive.stop()
+    beats = [len(drive.beats(c)[0]) for c in range(4)]
+    assert not any(beats[:2]), f"ports 0 to 3 carried {beats} beats in {SETTLE_CYCLES} cycles with channel 1 out of CH_ENABLE"
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
