@@ -182,8 +182,8 @@ reached its case. Test names are ``module.test``. Unit testbenches in
      - ``test_align_collisions.test_core_reset_while_locked``
      - none, the test checks the ports in every reset cycle
    * - ALIGN_START while LOCKED: SEARCH with CAUSE NONE, the stream and its
-       index run on until the request, TUSER.ALIGN set up to t + 6 and clear
-       from t + 7, and a new lock with LOCK_COUNT 2
+       index run on until the request, TUSER.ALIGN set up to t + 7 and clear
+       from t + 8, and a new lock with LOCK_COUNT 2
      - ``test_align_collisions.test_align_start_while_locked``
      - none, the test checks every beat
    * - ADC reset of one enabled channel across the due cycle of the request
@@ -211,6 +211,28 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_datapath.test_swap_delay``,
        ``test_datapath.test_offer_while_channel_stopped``
      - ``cg_swap_lane`` (one bin per marker lane), ``c_swap_same_cycle_update``
+   * - Tap corrector: manual sets with taps, the swap at markers on every
+       lane with a large gain change, taps after a long stretch of zero taps
+       and at the earliest marker after the offer, random sets over the
+       whole range with saturation and OVR, TAP and TAP_ACTIVE
+     - ``test_tap.test_tap_gain_step``, ``test_tap.test_tap_after_zero_stretch``,
+       ``test_tap.test_tap_enable_at_swap_edge``, ``test_tap.test_tap_random``,
+       ``test_tap.test_tap_registers``, and every TAP and TAP_ACTIVE address in
+       ``test_regs.test_reset_values_and_access``
+     - none named yet, the tests compare every sample with the model
+   * - Tap neighbours at a flush, an ADC reset, an underflow, a lock, a
+       relock and a lost channel, in ramp mode
+     - ``test_tap.test_tap_ramp_breaks``, ``test_tap.test_tap_ramp_relock``
+     - ``cg_irq`` bins ``underflow``, ``lost``
+   * - Tap across the merged order of a pair, with the partner in ADC reset
+       or left out of CH_ENABLE (large build)
+     - ``test_tap.test_tap_pair_partner_reset``,
+       ``test_tap.test_tap_pair_partner_disabled``
+     - none named yet
+   * - TAP committed while the group calibrates: not offered, and the
+       calibrated sets keep the tap loaded at ENABLE
+     - ``test_tap.test_tap_commit_while_calibrating``
+     - none, the test reads TAP_ACTIVE and COEF_ACTIVE
    * - Output stream: hold and drop, drop counters, TUSER
      - ``test_datapath.test_random_tready_drops``,
        ``test_regs.test_channel_irqs_and_counters``
@@ -256,6 +278,33 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_cal_sequencer.stop_hold_limit_and_rescale`` (both builds,
        with and without pair mode)
      - ``c_hold``, ``c_release``, ``c_hold_limit``, ``c_rescale_clear``
+
+Tap corrector tests
+-------------------
+
+The tap tests drive random codes, so that the second differences cover the
+whole 14-bit range, and compare every beat on the port with
+``corrected_beats()`` of the reference model. The model is given the beat
+links, so a beat after a break takes no left neighbour, and it runs one beat
+past the end of a check so that lane L-1 of the last beat keeps its right
+neighbour. The head beat of a run is found among the presented words by the
+model itself.
+
+The ramp tests use the ramp rule. A ramp whose neighbours are consecutive has
+d_r = 0 and passes unchanged, so a correct design shows a clean ramp in every
+run. We set every gain to 65535 and every s to -2048 or 2047, which gives
+h near +-8190, so a sample that reads a wrong neighbour at a break moves by
+about half of its second difference and breaks the ramp. For example, lane 0
+of the first beat after a flush that wrongly took the last sample before it
+(say 1000) as its left neighbour, with x = 0 and x[n+1] = 1, moves by about
+500 codes. The checks split each port into runs at the cycles without TVALID,
+with TREADY held high, and require consecutive values and an INDEX step of L
+inside every run. A run after a flush or an ADC reset in free mode must start
+at ramp value 0.
+
+Pair mode is checked on the merged order A0 B0 A1 B1 ... of ports 0 and 1.
+The model takes both channels' raw beats, and channel 1's first word after
+its ADC reset is searched for, because it restarts in free mode.
 
 Corner cases of the requirements
 --------------------------------
