@@ -338,7 +338,7 @@ async def test_tap_random(dut):
 
         # Samples that only the tap term drives past the output range
         plain_swaps = [rm.Swap(s.beat, s.offsets, s.gains) for s in check.swaps]
-        plain, _ = rm.corrected_beats(check.beats, env.num_lanes, plain_swaps, check.initial)
+        plain, _ = rm.corrected_beats(check.beats, env.num_lanes, plain_swaps, check.initial[:2] if check.initial else None)
         limit = (rm.OUT_MIN, rm.OUT_MAX)
         tap_saturations += int(np.count_nonzero(np.isin(check.y, limit) & ~np.isin(plain, limit)))
         over_beats += int(np.count_nonzero(check.tuser & rm.TUSER_OVR))
