@@ -611,7 +611,7 @@ async def test_tap_pair_partner_disabled(dut):
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_tap_registers(dut):
-    """TAP shadows, TAP_ACTIVE after commits, bits above 11 and the lanes the build lacks."""
+    """TAP shadows, TAP_ACTIVE after commits, writes at the boundary, bits above 11 and the lanes the build lacks."""
     env = Env(dut, seed=47)
     await env.start(adc_released=True)
     errors = []
@@ -633,6 +633,27 @@ async def test_tap_registers(dut):
         active = await read_taps(env)
         if not np.array_equal(active, taps & 0xFFF):
             errors.append(f"set {number}: TAP_ACTIVE {active.tolist()} a frame after the commit, expected {(taps & 0xFFF).tolist()}")
+
+    # Shadow writes around the boundary of a pending commit, as for COEF
+    first, last = (0, 1), (env.num_ch - 1, env.num_lanes - 1)
+    boundary = await commit_clear_of_boundary(env, margin=16)
+    await env.write_in(boundary - 1, rm.coef_addr(rm.REG_TAP, *first), 0x123)
+    await env.until(boundary + frame_cycles_of(env) + 24)
+    value = await env.read(rm.coef_addr(rm.REG_TAP_ACTIVE, *first))
+    if value != 0x123:
+        errors.append(f"TAP written one cycle before the boundary: TAP_ACTIVE 0x{value:03X}, expected 0x123")
+    old = await env.read(rm.coef_addr(rm.REG_TAP_ACTIVE, *last))
+    boundary = await commit_clear_of_boundary(env, margin=16)
+    await env.write_in(boundary, rm.coef_addr(rm.REG_TAP, *last), 0x456)
+    await env.until(boundary + frame_cycles_of(env) + 24)
+    value = await env.read(rm.coef_addr(rm.REG_TAP_ACTIVE, *last))
+    if value != old:
+        errors.append(f"TAP written in the boundary cycle: TAP_ACTIVE 0x{value:03X}, expected the old 0x{old:03X}")
+    boundary = await env.commit()
+    await env.until(boundary + frame_cycles_of(env) + 24)
+    value = await env.read(rm.coef_addr(rm.REG_TAP_ACTIVE, *last))
+    if value != 0x456:
+        errors.append(f"TAP written in the boundary cycle, after the next commit: TAP_ACTIVE 0x{value:03X}, expected 0x456")
 
     # Lanes and channels the build lacks, and writes to TAP_ACTIVE
     for base in (rm.REG_TAP, rm.REG_TAP_ACTIVE):
