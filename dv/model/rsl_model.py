@@ -499,6 +499,13 @@ def self_check():
             assert tuser[b] & TUSER_OVR
     assert (tuser & TUSER_OVR).any() and not (tuser & TUSER_OVR).all()
 
+    # The example of the interface specification, linked and as the last beat of a run
+    example = free_mode_beats([[0, 0, 0, 90], [100, 120, 160, 140], [110, 0, 0, 0]], np.zeros((3, 4)), 4)
+    unity_tap = (np.zeros(4), np.full(4, GAIN_UNITY), np.full(4, 1024))
+    assert list(corrected_beats(example, 4, [], unity_tap)[0][1]) == [1601, 1921, 2556, 2239]
+    example.linked[2] = False
+    assert list(corrected_beats(example, 4, [], unity_tap)[0][1]) == [1601, 1921, 2556, 2240]
+
     # h of the extreme sets fits 14 bits
     h = bandwidth.folded_tap([65535, 65535, 65535], [-2048, 2047, 0])
     assert list(h) == [-8192, 8188, 0]
