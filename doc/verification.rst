@@ -211,8 +211,8 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_datapath.test_swap_delay``,
        ``test_datapath.test_offer_while_channel_stopped``
      - ``cg_swap_lane`` (one bin per marker lane), ``c_swap_same_cycle_update``
-   * - Tap corrector: manual sets with taps, the swap at markers on every
-       lane with a large gain change, taps after a long stretch of zero taps
+   * - Tap corrector: manual sets with taps, the swap at markers on several
+       lanes with a large gain change, taps after a long stretch of zero taps
        and at the earliest marker after the offer, random sets over the
        whole range with saturation and OVR, TAP and TAP_ACTIVE
      - ``test_tap.test_tap_gain_step``, ``test_tap.test_tap_after_zero_stretch``,

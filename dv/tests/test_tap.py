@@ -210,8 +210,8 @@ async def test_tap_gain_step(dut):
             swap_lanes |= {int(check.beats.mark_lane[swap.beat]) for swap in check.swaps}
             if len(check.swaps) != len(commits):
                 errors.append(f"test setup: channel {c} saw {len(check.swaps)} swaps of {len(commits)} commits")
-    if not errors and not swap_lanes - {0}:
-        errors.append(f"test setup: every swap fell on lane 0 (lanes {sorted(swap_lanes)})")
+    if not errors and len(swap_lanes - {0}) < 2:
+        errors.append(f"test setup: swaps fell on lanes {sorted(swap_lanes)} only")
     dut._log.info(f"swaps at marker lanes {sorted(swap_lanes)}")
     assert not errors, f"F = {frame}\n" + "\n".join(errors[:20])
 
@@ -420,7 +420,7 @@ async def drive_bench(dut, seed):
 
 
 def align_config(lanes, **fields):
-    return am.AlignConfig(lanes=lanes, period=SYSREF_PERIOD, frame=SYSREF_PERIOD // 4, settle_units=1, ack_timeout_units=16, **fields)
+    return am.AlignConfig(lanes=lanes, period=SYSREF_PERIOD, frame=SYSREF_PERIOD // 4, settle_units=1, ack_timeout_units=64, **fields)
 
 
 async def lock(env, drive, config):
