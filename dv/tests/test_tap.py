@@ -99,25 +99,38 @@ class TapCheck(StreamCheck):
                 swaps.append(rm.Swap(after[0], offsets[self.channel], gains[self.channel], taps[self.channel]))
         return swaps
 
-    def run(self, last_cycle, commits=()):
-        env, lanes, channel = self.env, self.env.num_lanes, self.channel
+    def locate(self, last_cycle):
+        """Find the head beat and its word, and read the words of the beats up to last_cycle."""
+        env, channel = self.env, self.channel
         t0 = self.restart_cycle()
         if t0 is None or t0 > last_cycle:
             self.errors.append(f"channel {channel}: no beat after cycle {env.local(self.start_cycle)}")
-            return self.errors
+            return False
         word = self.first_word(t0, env.adc.presented[channel].written_after(self.start_time))
         if word is None:
             self.errors.append(f"channel {channel}: head beat at cycle {env.local(t0)} matches no word presented after the start")
-            return self.errors
-        self.t0, self.word = t0, word
+            return False
+        self.t0, self.word, self.last = t0, word, last_cycle
+        self.count = last_cycle - t0 + 1
+        self.codes, self.ovr = env.adc.stream(channel, word, self.count + 1)
+        return True
 
-        count = last_cycle - t0 + 1
-        codes, ovr = env.adc.stream(channel, word, count + 1)
-        beats = rm.free_mode_beats(codes, ovr, lanes, self.frame, self.mframe)
-        self.swaps = self.resolve_swaps(beats, commits, t0)
-        self.y, self.tuser = rm.corrected_beats(beats, lanes, self.swaps, self.initial)
-        self.trace = rm.framer_trace(range(t0, t0 + count), lambda c: env.monitor.tready(channel, c), t0, last_cycle)
-        self.beats = beats
+    def predict(self, commits=(), ramp_span=None):
+        ramp = np.zeros(self.count + 1, dtype=bool)
+        if ramp_span is not None:
+            ramp[ramp_span[0] : ramp_span[1]] = True
+        lanes = self.env.num_lanes
+        self.beats = rm.free_mode_beats(self.codes, self.ovr, lanes, self.frame, self.mframe, ramp=ramp)
+        self.swaps = self.resolve_swaps(self.beats, commits, self.t0)
+        self.y, self.tuser = rm.corrected_beats(self.beats, lanes, self.swaps, self.initial)
+        return self.y
+
+    def run(self, last_cycle, commits=(), ramp_span=None):
+        if not self.locate(last_cycle):
+            return self.errors
+        channel, t0 = self.channel, self.t0
+        self.predict(commits, ramp_span)
+        self.trace = rm.framer_trace(range(t0, t0 + self.count), lambda c: self.env.monitor.tready(channel, c), t0, last_cycle)
         self.compare(self.y, self.tuser, self.trace, t0, last_cycle)
         return self.errors
 
@@ -405,6 +418,50 @@ async def test_tap_ramp_breaks(dut):
         if len(runs) < expected_runs:
             errors.append(f"channel {c}: {len(runs)} runs, expected at least {expected_runs}")
         dut._log.info(f"channel {c}: runs {[(env.local(a), env.local(b), v) for a, b, v in runs]}")
+    assert not errors, "\n".join(errors[:20])
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_tap_ramp_switch(dut):
+    """RAMP_EN set and cleared in mid-run with nonzero taps, so ramp beats meet data beats as neighbours."""
+    env = Env(dut, seed=51)
+    env.analog = random_sources(env, span=1000)
+    await env.start(adc_released=False)
+    lanes, frame_cycles = env.num_lanes, frame_cycles_of(env)
+    offsets, gains, taps = random_set(env)
+    await write_set(env, offsets, gains, taps)
+    boundary = await env.commit()
+    await env.until(boundary + 2)
+    start_cycle, start_time = await released_stream(env, frame_cycles)
+    await env.cycles(2 * frame_cycles)
+    for value in ((1 << env.num_ch) - 1, 0):
+        await env.write(rm.REG_DP_CTRL, value)
+        boundary = await env.commit()
+        await env.until(boundary + 2 * frame_cycles)
+    last = env.cycle() - 1
+
+    errors = []
+    for c in range(env.num_ch):
+        check = TapCheck(env, c, start_cycle, start_time, initial=(offsets[c], gains[c], taps[c]))
+        if not check.locate(last):
+            errors += check.errors
+            continue
+
+        # The ramp flag changes at a word the test cannot time, so take it from the beats that
+        # match a ramp everywhere, and try the beats next to the first and last of them
+        observed = np.array([rm.unpack_lanes(env.monitor.beats[c][check.t0 + b][0], lanes) for b in range(check.count)])
+        ramped = check.predict(ramp_span=(0, check.count + 1))[: check.count]
+        inside = np.flatnonzero(np.all(observed == ramped, axis=1))
+        if len(inside) < 2 * frame_cycles:
+            errors.append(f"channel {c}: {len(inside)} beats look like a ramp, expected about {2 * frame_cycles}")
+            continue
+        spans = [(on, off) for on in range(inside[0] - 2, inside[0] + 2) for off in range(inside[-1] - 1, inside[-1] + 3)]
+        fits = [span for span in spans if np.array_equal(check.predict(ramp_span=span)[: check.count], observed)]
+        if not fits:
+            errors.append(f"channel {c}: no ramp span near beats {inside[0]} to {inside[-1]} fits the beats next to it")
+        span = fits[0] if fits else (int(inside[0]), int(inside[-1]) + 1)
+        errors += check.run(last, ramp_span=span)
+        dut._log.info(f"channel {c}: ramp from beat {span[0]} to {span[1] - 1} of {check.count}")
     assert not errors, "\n".join(errors[:20])
 
 
