@@ -25,6 +25,12 @@ GAIN_MAX = 65535
 # Enough for any restart, relock or divider reset to show its first beats
 SETTLE_CYCLES = 600
 
+# Clear of every qualifier band of both builds
+CAL_TONE = 0.2087
+
+# The core sees an ADC reset through the running flop and a two-flop synchronizer within this
+STOP_SEEN_CYCLES = 6
+
 # SYSREF period of the runs through alignment, in samples
 SYSREF_PERIOD = 2048
 
@@ -548,18 +554,20 @@ async def test_tap_ramp_relock(dut):
     assert not errors, "\n".join(errors[:20])
 
 
-def pair_model(drive, lanes, first_words, count, sets, linked_first):
+def pair_model(drive, lanes, first_words, count, sets, linked_first, linked_after=True):
     """Port lanes of a pair for count beats from each channel's first word.
 
-    The model runs one beat past the end, and one beat ahead when the first beat is linked, so
-    that the outer lanes have their neighbours.
+    The model runs one beat past the end, linked when the run goes on, and one beat ahead when
+    the first beat is linked, so that the outer lanes have their neighbours.
     """
     lead = int(linked_first)
     beats = []
     for c in range(2):
         first = first_words[c] - lead
         codes = drive.codes[c][first : first + count + 1 + lead].astype(np.int64)
-        beats.append(rm.free_mode_beats(codes, np.zeros(codes.shape), lanes))
+        linked = np.arange(len(codes)) > 0
+        linked[-1] = linked_after
+        beats.append(rm.free_mode_beats(codes, np.zeros(codes.shape), lanes, linked=linked))
     y = [rm.corrected_beats(beats[c], lanes, [], sets[c], partner=beats[1 - c], upper=bool(c))[0] for c in range(2)]
     lower, upper = rm.merge_pair(*y)
     return lower[lead : lead + count], upper[lead : lead + count]
@@ -575,9 +583,9 @@ def fitting_word(drive, lanes, ports, sets, linked_first, words_a, words_b):
     return None
 
 
-def pair_run_errors(drive, lanes, cycles, ports, sets, linked_first, words):
+def pair_run_errors(drive, lanes, cycles, ports, sets, linked_first, words, linked_after):
     """One run of merged beats against the model, from the words of its first beat."""
-    lower, upper = pair_model(drive, lanes, words, len(cycles), sets, linked_first)
+    lower, upper = pair_model(drive, lanes, words, len(cycles), sets, linked_first, linked_after)
     errors = []
     for port, expected, got in ((0, lower, ports[0]), (1, upper, ports[1])):
         wrong = np.flatnonzero(np.any(expected != got, axis=1))
@@ -625,7 +633,7 @@ async def test_tap_pair_partner_reset(dut):
     (low_cycles, low, _), (high_cycles, high, _) = [drive.beats(c) for c in range(2)]
     if not np.array_equal(low_cycles, high_cycles):
         errors.append(f"ports 0 and 1 valid in different cycles: {len(low_cycles)} and {len(high_cycles)} beats")
-    quiet = [int(c) for c in low_cycles if reset + 8 <= c <= released]
+    quiet = [int(c) for c in low_cycles if reset + STOP_SEEN_CYCLES + am.POP_TO_PORT <= c <= released]
     if quiet:
         errors.append(f"port 0 valid in cycle {quiet[0]} with channel 1 in ADC reset from cycle {reset} to {released}")
 
@@ -647,7 +655,7 @@ async def test_tap_pair_partner_reset(dut):
             errors.append(f"run {number} from cycle {cycles[0]}: no words of the pair fit its first beats")
             break
         lag = int(cycles[0]) - words[0] if lag is None else lag
-        errors += pair_run_errors(drive, lanes, cycles, ports, sets, number == 0, words)
+        errors += pair_run_errors(drive, lanes, cycles, ports, sets, number == 0, words, end == len(low_cycles))
         dut._log.info(f"run {number} from cycle {cycles[0]}: {len(cycles)} beats, words {words}")
     assert not errors, "\n".join(errors[:20])
 
@@ -713,10 +721,9 @@ async def test_tap_registers(dut):
         errors.append(f"TAP written in the boundary cycle, after the next commit: TAP_ACTIVE 0x{value:03X}, expected 0x456")
 
     # Lanes and channels the build lacks, and writes to TAP_ACTIVE
+    lacking = [(c, k) for c in range(4) for k in range(8) if c >= env.num_ch or k >= env.num_lanes]
     for base in (rm.REG_TAP, rm.REG_TAP_ACTIVE):
-        for c, k in ((env.num_ch, 0), (0, env.num_lanes), (3, 7)):
-            if c < env.num_ch and k < env.num_lanes:
-                continue
+        for c, k in lacking[:: max(1, len(lacking) // 6)]:
             addr = rm.coef_addr(base, c, k)
             if not (await env.apb.read(addr)).error or not (await env.apb.write(addr, 5)).error:
                 errors.append(f"0x{addr:04X} (channel {c} lane {k}) gave no PSLVERR")
@@ -730,7 +737,7 @@ async def test_tap_commit_while_calibrating(dut):
     """A tap committed while group 0 calibrates is not offered, and the calibration keeps the tap loaded at ENABLE."""
     lanes = len(dut.adc_ovr) // len(dut.adc_rst_n)
     num_ch = len(dut.adc_rst_n)
-    channels = tone_channels(num_ch, lanes, 0.3131 * 575e6 * lanes, 48)
+    channels = tone_channels(num_ch, lanes, CAL_TONE * 575e6 * lanes, 48)
     env = Env(dut, 48, analog=channels)
     drive = AnalogDrive(env, channels)
     await drive.start()
