@@ -27,9 +27,10 @@ alignment RTL and an audit of the collisions that the interface
 specification left open gave the rows marked R8.
 
 Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
-corrector before any of its design. The corrector is not yet built, so
-their fixes stand in the calibration specification (Bandwidth mismatch) and
-the reference model, and the tests that need the RTL are not written yet.
+corrector before any of its design. The tap of the corrector is now in the
+RTL, and rows 19 and 20 name its top-level tests. The bandwidth loop is not
+built yet, so the fixes of rows 16 to 18 stand in the calibration
+specification (Bandwidth mismatch) and the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -633,10 +634,14 @@ the reference model, and the tests that need the RTL are not written yet.
      - A continuity flag with every beat, and a zero tap term for a
        sample without both neighbours. The tap registers run from the offer
        of a set with a nonzero s.
-     - model test ``test_cal_bandwidth.test_sample_without_a_neighbour_takes_no_tap_term``
-       covers the arithmetic only. The relock, ADC reset, ramp and manual
-       commit tests are not written, because the corrector is not yet
-       built.
+     - ``test_tap.test_tap_ramp_breaks`` (flush, ADC reset and underflow)
+       and ``test_tap.test_tap_ramp_relock`` (lock, relock and an ADC reset
+       while locked), both in ramp mode with h near +-8190 and every beat
+       checked, ``test_tap.test_tap_after_zero_stretch`` and
+       ``test_tap.test_tap_enable_at_swap_edge`` (nonzero s committed after
+       zero stretches, also at the first marker after the offer), both
+       builds, and model test
+       ``test_cal_bandwidth.test_sample_without_a_neighbour_takes_no_tap_term``
    * - 20
      - Worked by hand: with the tap after the gain, the last sample of the
        old frame would use a neighbour corrected with the new set, so a swap
@@ -644,9 +649,11 @@ the reference model, and the tests that need the RTL are not written yet.
      - medium
      - The tap works on the raw samples ahead of the offset and gain, so
        each output depends only on its own sub-ADC's set.
-     - model test ``test_cal_bandwidth.test_tap_against_plain_integers``
-       (a coefficient set per sample). The manual commit test across the
-       marker is not written, because the corrector is not yet built.
+     - ``test_tap.test_tap_gain_step`` (eight manual commits alternating
+       between gains of 0.3 to 0.55 and 1.7 to 2.0 with nonzero s, markers
+       on two or more lanes other than 0, every sample on
+       both sides of each marker against the model), both builds, and model
+       test ``test_cal_bandwidth.test_tap_against_plain_integers``
    * - R7-1
      - A lone -1 dBFS tone far from every multiple failed the drift test at
        w = 12 to 18 (0.1875 fs at w = 12 on the small build). The ramp rose

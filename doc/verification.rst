@@ -221,8 +221,10 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_regs.test_reset_values_and_access``
      - none named yet, the tests compare every sample with the model
    * - Tap neighbours at a flush, an ADC reset, an underflow, a lock, a
-       relock and a lost channel, in ramp mode
-     - ``test_tap.test_tap_ramp_breaks``, ``test_tap.test_tap_ramp_relock``
+       relock and a lost channel, in ramp mode, and ramp beats next to data
+       beats when RAMP_EN changes in mid-run
+     - ``test_tap.test_tap_ramp_breaks``, ``test_tap.test_tap_ramp_relock``,
+       ``test_tap.test_tap_ramp_switch``
      - ``cg_irq`` bins ``underflow``, ``lost``
    * - Tap across the merged order of a pair, with the partner in ADC reset
        or left out of CH_ENABLE (large build)
@@ -310,6 +312,13 @@ of the first beat after a flush that wrongly took the last sample before it
 with TREADY held high, and require consecutive values and an INDEX step of L
 inside every run. A run after a flush or an ADC reset in free mode must start
 at ramp value 0.
+
+A clean ramp has d_r = 0 everywhere, so these checks cannot show a tap that
+is wrongly bypassed in ramp mode. ``test_tap_ramp_switch`` sets and clears
+RAMP_EN in mid-run, so that ramp beats meet data beats and take a tap term,
+and checks every beat against the model. The word at which the ramp flag
+changes is not timed by the test. It is taken from the beats, by trying the
+flag changes next to the first and last beats that match a ramp.
 
 Pair mode is checked on the merged order A0 B0 A1 B1 ... of ports 0 and 1.
 The model takes both channels' raw beats, and channel 1's first word after
