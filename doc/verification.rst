@@ -322,7 +322,11 @@ flag changes next to the first and last beats that match a ramp.
 
 Pair mode is checked on the merged order A0 B0 A1 B1 ... of ports 0 and 1.
 The model takes both channels' raw beats, and channel 1's first word after
-its ADC reset is searched for, because it restarts in free mode.
+its ADC reset is searched for, because it restarts in free mode. While
+channel 1 is in reset both ports must stay quiet, and the last pair beat
+before it has no right neighbour for lane L-1 of channel 1. With channel 1
+left out of CH_ENABLE the ports carry the unaligned merge, which the test
+checks in the same way, with TUSER.ALIGN clear.
 
 Corner cases of the requirements
 --------------------------------

@@ -595,6 +595,33 @@ def pair_run_errors(drive, lanes, cycles, ports, sets, linked_first, words, link
     return errors
 
 
+def pair_runs_errors(dut, drive, lanes, ports, sets, capture_word, spread):
+    """Every run of merged beats on ports 0 and 1 against the model.
+
+    The first run began before the capture, and channel 1's word there lies within spread of
+    channel 0's. Channel 0 runs on at one word per cycle, and channel 1's first word of a later
+    run is searched for, because it restarts in free mode.
+    """
+    cycles, low, high = ports
+    breaks = np.flatnonzero(np.diff(cycles) != 1) + 1
+    starts = np.concatenate([[0], breaks])
+    ends = np.concatenate([breaks, [len(cycles)]])
+    errors, lag = [], None
+    for number, (first, end) in enumerate(zip(starts, ends)):
+        run = (low[first:end], high[first:end])
+        if number == 0:
+            words = fitting_word(drive, lanes, run, sets, True, range(capture_word - 64, capture_word + 8), lambda word: range(word - spread, word + spread + 1))
+        else:
+            words = fitting_word(drive, lanes, run, sets, False, [int(cycles[first]) - lag], lambda word: range(word - 64, word + 64))
+        if words is None:
+            errors.append(f"run {number} from cycle {cycles[first]}: no words of the pair fit its first beats")
+            break
+        lag = int(cycles[first]) - words[0] if lag is None else lag
+        errors += pair_run_errors(drive, lanes, cycles[first:end], run, sets, number == 0, words, end == len(cycles))
+        dut._log.info(f"run {number} from cycle {cycles[first]}: {end - first} beats, words {words}")
+    return errors
+
+
 async def pair_bench(dut, seed, ch_enable=0):
     """Group 0 locked in pair mode with a random manual set on every channel."""
     env, drive = await drive_bench(dut, seed)
@@ -637,41 +664,34 @@ async def test_tap_pair_partner_reset(dut):
     if quiet:
         errors.append(f"port 0 valid in cycle {quiet[0]} with channel 1 in ADC reset from cycle {reset} to {released}")
 
-    # Each run of merged beats against the model. Channel 0 runs on at one word per cycle.
-    breaks = np.flatnonzero(np.diff(low_cycles) != 1) + 1
-    starts = np.concatenate([[0], breaks])
-    ends = np.concatenate([breaks, [len(low_cycles)]])
-    if len(starts) != 2:
-        errors.append(f"{len(starts)} runs on port 0, expected one before and one after the ADC reset")
-    lag = None
-    for number, (first, end) in enumerate(zip(starts, ends)):
-        cycles = low_cycles[first:end]
-        ports = (low[first:end], high[first:end])
-        if number == 0:
-            words = fitting_word(drive, lanes, ports, sets, True, range(capture_word - 64, capture_word + 8), lambda word: range(word - 4, word + 5))
-        else:
-            words = fitting_word(drive, lanes, ports, sets, False, [int(cycles[0]) - lag], lambda word: range(word - 64, word + 64))
-        if words is None:
-            errors.append(f"run {number} from cycle {cycles[0]}: no words of the pair fit its first beats")
-            break
-        lag = int(cycles[0]) - words[0] if lag is None else lag
-        errors += pair_run_errors(drive, lanes, cycles, ports, sets, number == 0, words, end == len(low_cycles))
-        dut._log.info(f"run {number} from cycle {cycles[0]}: {len(cycles)} beats, words {words}")
+    errors += pair_runs_errors(dut, drive, lanes, (low_cycles, low, high), sets, capture_word, 4)
+    if len(np.flatnonzero(np.diff(low_cycles) != 1)) != 1:
+        errors.append("ports 0 and 1 did not carry exactly two runs, one before and one after the ADC reset")
     assert not errors, "\n".join(errors[:20])
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
 async def test_tap_pair_partner_disabled(dut):
-    """Pair mode on group 0 with channel 1 left out of CH_ENABLE: nothing on ports 0 and 1."""
-    env, drive, _ = await pair_bench(dut, 50, ch_enable=0b1101)
+    """Pair mode on group 0 with channel 1 left out of CH_ENABLE: the unaligned merge, with taps from the partner."""
+    env, drive, sets = await pair_bench(dut, 50, ch_enable=0b1101)
     try:
         drive.start_capture()
+        capture_word = drive.next_word
         await env.cycles(SETTLE_CYCLES)
         drive.stop_capture()
     finally:
         drive.stop()
-    beats = [len(drive.beats(c)[0]) for c in range(4)]
-    assert not any(beats[:2]), f"ports 0 to 3 carried {beats} beats in {SETTLE_CYCLES} cycles with channel 1 out of CH_ENABLE"
+
+    (low_cycles, low, low_user), (high_cycles, high, high_user) = [drive.beats(c) for c in range(2)]
+    errors = []
+    if len(low_cycles) < SETTLE_CYCLES // 2 or not np.array_equal(low_cycles, high_cycles):
+        errors.append(f"ports 0 and 1 carried {len(low_cycles)} and {len(high_cycles)} beats in {SETTLE_CYCLES} cycles, expected the same cycles")
+    aligned = int(np.count_nonzero((np.concatenate([low_user, high_user]) >> 30) & 1))
+    if aligned:
+        errors.append(f"{aligned} beats of ports 0 and 1 carry TUSER.ALIGN with channel 1 out of CH_ENABLE")
+    if not errors:
+        errors += pair_runs_errors(dut, drive, env.num_lanes, (low_cycles, low, high), sets, capture_word, 64)
+    assert not errors, "\n".join(errors[:20])
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
