@@ -694,6 +694,58 @@ async def test_tap_pair_partner_disabled(dut):
     assert not errors, "\n".join(errors[:20])
 
 
+def ramp_start(values):
+    """The ramp value of the first sample that most samples of a stretch agree with."""
+    values = np.asarray(values, dtype=np.int64).reshape(-1)
+    return int(np.bincount((values - np.arange(len(values))) % 4096, minlength=4096).argmax())
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
+async def test_tap_pair_ramp(dut):
+    """Pair mode in ramp mode with large taps. The merged ramps step by 0 and 1, so every sample has d_r = +-1."""
+    env, drive = await drive_bench(dut, 52)
+    lanes, shape = env.num_lanes, (env.num_ch, env.num_lanes)
+    taps = np.where(env.rng.random(shape) < 0.5, TAP_MIN, TAP_MAX)
+    offsets, gains = env.rng.integers(-512, 512, shape), np.full(shape, GAIN_MAX)
+    try:
+        await write_set(env, offsets, gains, taps)
+        await env.write(rm.REG_DP_CTRL, (1 << env.num_ch) - 1)
+        boundary = await env.commit()
+        await env.until(boundary + frame_cycles_of(env) + 20)
+        drive.start_sysref(env.cycle() + 40)
+        await lock(env, drive, align_config(lanes, pair_mode=1))
+        await env.cycles(64)
+        drive.start_capture()
+        await env.cycles(SETTLE_CYCLES)
+        drive.stop_capture()
+    finally:
+        drive.stop()
+
+    (low_cycles, low, _), (high_cycles, high, _) = [drive.beats(c) for c in range(2)]
+    errors = []
+    count = len(low_cycles)
+    if count < SETTLE_CYCLES // 2 or not np.array_equal(low_cycles, high_cycles) or np.any(np.diff(low_cycles) != 1):
+        errors.append(f"ports 0 and 1 carried {count} and {len(high_cycles)} beats, or a gap, in {SETTLE_CYCLES} cycles")
+    else:
+        merged = np.concatenate([low, high], axis=1) & 0xFFFF
+        beats = []
+        for c in range(2):
+            # One beat ahead and one past the end keep the outer lanes' neighbours
+            start = (ramp_start(merged[:, c::2]) - lanes) % 4096
+            raw = (start + np.arange((count + 2) * lanes)).reshape(count + 2, lanes) % 4096
+            zero = np.zeros(count + 2, dtype=np.int64)
+            beats.append(rm.Beats(raw, np.zeros(raw.shape, dtype=bool), np.ones(count + 2, dtype=bool), zero.astype(bool), zero, zero))
+        y = [rm.corrected_beats(beats[c], lanes, [], (offsets[c], gains[c], taps[c]), partner=beats[1 - c], upper=bool(c))[0] for c in range(2)]
+        expected = np.concatenate(rm.merge_pair(*y), axis=1)[1 : count + 1]
+        wrong = np.flatnonzero(np.any(expected != merged, axis=1))
+        if len(wrong):
+            b = int(wrong[0])
+            errors.append(f"{len(wrong)} of {count} merged beats differ, first at cycle {low_cycles[b]}: {list(merged[b])}, expected {list(expected[b])}")
+        moved = int(np.count_nonzero(expected != np.concatenate(rm.merge_pair(*[beats[c].samples for c in range(2)]), axis=1)[1 : count + 1]))
+        dut._log.info(f"{moved} of {expected.size} merged samples move by their tap term in the model")
+    assert not errors, "\n".join(errors[:20])
+
+
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_tap_registers(dut):
     """TAP shadows, TAP_ACTIVE after commits, writes at the boundary, bits above 11 and the lanes the build lacks."""
