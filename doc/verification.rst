@@ -227,9 +227,10 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_tap.test_tap_ramp_switch``
      - ``cg_irq`` bins ``underflow``, ``lost``
    * - Tap across the merged order of a pair, with the partner in ADC reset
-       or left out of CH_ENABLE (large build)
+       or left out of CH_ENABLE, and in ramp mode (large build)
      - ``test_tap.test_tap_pair_partner_reset``,
-       ``test_tap.test_tap_pair_partner_disabled``
+       ``test_tap.test_tap_pair_partner_disabled``,
+       ``test_tap.test_tap_pair_ramp``
      - none named yet
    * - TAP committed while the group calibrates: not offered, and the
        calibrated sets keep the tap loaded at ENABLE
@@ -327,6 +328,12 @@ channel 1 is in reset both ports must stay quiet, and the last pair beat
 before it has no right neighbour for lane L-1 of channel 1. With channel 1
 left out of CH_ENABLE the ports carry the unaligned merge, which the test
 checks in the same way, with TUSER.ALIGN clear.
+
+Pair mode is also the one place where a correct design gives ramp samples a
+tap term without any break. Both channels restart together, so the merged
+order reads v, v, v+1, v+1, ... and every sample has d_r = +1 or -1.
+``test_tap_pair_ramp`` runs it with h near +-8190 and compares every merged
+sample with the ramp rule of the model.
 
 Corner cases of the requirements
 --------------------------------
