@@ -316,6 +316,13 @@ def coefficient_sets(beats, num_lanes, swaps, initial=None):
     return offsets, gains, taps
 
 
+def joined_beats(beats):
+    """Links of the beats, less those whose ramp flag differs from the previous beat's."""
+    same = np.ones(len(beats), dtype=bool)
+    same[1:] = beats.ramp[1:] == beats.ramp[:-1]
+    return beats.linked & same
+
+
 def second_differences(beats, num_lanes, partner=None, upper=False):
     """d of every sample of a channel, 0 where a neighbour is missing.
 
@@ -327,7 +334,7 @@ def second_differences(beats, num_lanes, partner=None, upper=False):
     count = len(beats)
     own = signed_array(beats.samples, SAMPLE_BITS)
     if partner is None:
-        links = bandwidth.beat_links(beats.linked, num_lanes)
+        links = bandwidth.beat_links(joined_beats(beats), num_lanes)
         return bandwidth.second_difference(own.reshape(-1), links).reshape(count, num_lanes)
 
     if len(partner) != count:
@@ -336,7 +343,7 @@ def second_differences(beats, num_lanes, partner=None, upper=False):
     first, second = (other, own) if upper else (own, other)
     merged = np.stack([first, second], axis=2).reshape(count, 2 * num_lanes)
     both = beats.valid & partner.valid
-    joined = beats.linked & partner.linked
+    joined = joined_beats(beats) & joined_beats(partner)
     links = np.repeat(both[:, None], 2 * num_lanes, axis=1)
     links[:-1, -1] = joined[1:]
     links[-1, -1] = False
@@ -361,9 +368,9 @@ def corrected_beats(beats, num_lanes, swaps, initial=None, partner=None, upper=F
     saturated = (y < OUT_MIN) | (y > OUT_MAX)
     y = np.clip(y, OUT_MIN, OUT_MAX)
 
-    # Ramp beats keep the tap on 12-bit wrapped values
+    # Ramp beats add the tap product unshifted, so an odd h shows every nonzero d_r
     ramp_difference = signed_array(difference, SAMPLE_BITS)
-    ramp_value = (beats.samples + ((folded * ramp_difference + (1 << 13)) >> 14)) % 4096
+    ramp_value = (beats.samples + folded * ramp_difference) % 4096
     y = np.where(beats.ramp[:, None], ramp_value, y)
     saturated &= ~beats.ramp[:, None]
 
@@ -518,9 +525,18 @@ def self_check():
     ramp.samples[20:] = (ramp.samples[20:] + 1000) % 4096
     y, _ = corrected_beats(ramp, lanes, [], taps)
     assert y[19, 3] != ramp.samples[19, 3] and y[20, 0] != ramp.samples[20, 0]
+    d = signed(int(ramp.samples[19, 3] - 2 * ramp.samples[20, 0] + ramp.samples[20, 1]), 12)
+    assert y[20, 0] == (ramp.samples[20, 0] + int(bandwidth.folded_tap(65535, 2047)) * d) % 4096
     ramp.linked[20] = False
     y, _ = corrected_beats(ramp, lanes, [], taps)
     assert np.array_equal(y, ramp.samples)
+
+    # A change of the ramp flag unlinks, in both directions
+    mixed = free_mode_beats(rng.integers(-2048, 2048, (12, lanes)), np.zeros((12, lanes)), lanes, ramp=np.arange(12) % 8 >= 4)
+    y, _ = corrected_beats(mixed, lanes, [], taps)
+    plain, _ = corrected_beats(mixed, lanes, [], taps[:2])
+    assert y[4, 0] == mixed.samples[4, 0] and y[7, 3] == mixed.samples[7, 3]
+    assert y[3, 3] == plain[3, 3] and y[8, 0] == plain[8, 0]
 
     # Pair mode against plain loops over the merged order
     count = 60
