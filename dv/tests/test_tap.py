@@ -9,6 +9,7 @@ from harness.analog_drive import AnalogDrive, CalBench, cal_ctrl, tone_channels
 from harness.env import Env
 from harness.pair_drive import PairDrive, align
 from model import align_model as am
+from model import bandwidth
 from model import rsl_model as rm
 from test_datapath import SWAP_DELAY, StreamCheck, commit_clear_of_boundary, now_ps, released_stream
 
@@ -65,6 +66,25 @@ def random_set(env, gains=(14000, 19000), taps=(TAP_MIN, TAP_MAX + 1)):
     shape = (env.num_ch, env.num_lanes)
     offsets = env.rng.integers(-512, 512, shape)
     return offsets, env.rng.integers(*gains, shape), env.rng.integers(*taps, shape)
+
+
+def odd_h_set(env, sign=None):
+    """Gains and taps whose h is odd on every lane, so the unshifted ramp product shows every nonzero d_r.
+
+    With g = 65535, h is 4s, so the gain is drawn as well.
+    """
+    shape = (env.num_ch, env.num_lanes)
+    gains = np.empty(shape, dtype=np.int64)
+    taps = np.empty(shape, dtype=np.int64)
+    for c in range(env.num_ch):
+        for k in range(env.num_lanes):
+            while True:
+                gain, tap = int(env.rng.integers(40000, GAIN_MAX + 1)), int(env.rng.integers(1024, 2048))
+                tap = -tap if (sign if sign is not None else env.rng.choice([-1, 1])) < 0 else tap
+                if int(bandwidth.folded_tap(gain, tap)) % 2:
+                    break
+            gains[c, k], taps[c, k] = gain, tap
+    return gains, taps
 
 
 async def write_set(env, offsets, gains, taps):
@@ -375,9 +395,8 @@ async def test_tap_ramp_breaks(dut):
     lanes, num_ch = env.num_lanes, env.num_ch
     shape = (num_ch, lanes)
 
-    # Largest h, so a wrong neighbour moves the sample by about half its second difference
-    taps = np.where(env.rng.random(shape) < 0.5, TAP_MIN, TAP_MAX)
-    await write_set(env, env.rng.integers(-512, 512, shape), np.full(shape, GAIN_MAX), taps)
+    gains, taps = odd_h_set(env)
+    await write_set(env, env.rng.integers(-512, 512, shape), gains, taps)
     await env.write(rm.REG_DP_CTRL, (1 << num_ch) - 1)
     boundary = await env.commit()
     await env.until(boundary + frame_cycles_of(env) + 20)
@@ -403,7 +422,8 @@ async def test_tap_ramp_breaks(dut):
     await env.cycles(SETTLE_CYCLES)
 
     # A swap in mid-run, with the other sign on every tap
-    await write_set(env, np.zeros(shape, dtype=np.int64), np.full(shape, GAIN_MAX), -1 - taps)
+    gains, taps = odd_h_set(env)
+    await write_set(env, np.zeros(shape, dtype=np.int64), gains, taps)
     boundary = await commit_clear_of_boundary(env)
     await env.until(boundary + 2 * frame_cycles_of(env))
     status = await env.read(rm.REG_CH_IRQ_STATUS)
@@ -511,9 +531,9 @@ async def test_tap_ramp_relock(dut):
     env, drive = await drive_bench(dut, 45)
     lanes, num_ch = env.num_lanes, env.num_ch
     shape = (num_ch, lanes)
-    taps = np.where(env.rng.random(shape) < 0.5, TAP_MIN, TAP_MAX)
+    gains, taps = odd_h_set(env)
     try:
-        await write_set(env, np.zeros(shape, dtype=np.int64), np.full(shape, GAIN_MAX), taps)
+        await write_set(env, np.zeros(shape, dtype=np.int64), gains, taps)
         await env.write(rm.REG_DP_CTRL, (1 << num_ch) - 1)
         boundary = await env.commit()
         await env.until(boundary + frame_cycles_of(env) + 20)
@@ -694,19 +714,13 @@ async def test_tap_pair_partner_disabled(dut):
     assert not errors, "\n".join(errors[:20])
 
 
-def ramp_start(values):
-    """The ramp value of the first sample that most samples of a stretch agree with."""
-    values = np.asarray(values, dtype=np.int64).reshape(-1)
-    return int(np.bincount((values - np.arange(len(values))) % 4096, minlength=4096).argmax())
-
-
 @cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
 async def test_tap_pair_ramp(dut):
-    """Pair mode in ramp mode with large taps. The merged ramps step by 0 and 1, so every sample has d_r = +-1."""
+    """Pair mode in ramp mode with odd h. The merged ramps step by 0 and 1, so every sample has d_r = +-1."""
     env, drive = await drive_bench(dut, 52)
     lanes, shape = env.num_lanes, (env.num_ch, env.num_lanes)
-    taps = np.where(env.rng.random(shape) < 0.5, TAP_MIN, TAP_MAX)
-    offsets, gains = env.rng.integers(-512, 512, shape), np.full(shape, GAIN_MAX)
+    gains, taps = odd_h_set(env)
+    offsets = env.rng.integers(-512, 512, shape)
     try:
         await write_set(env, offsets, gains, taps)
         await env.write(rm.REG_DP_CTRL, (1 << env.num_ch) - 1)
@@ -728,21 +742,36 @@ async def test_tap_pair_ramp(dut):
         errors.append(f"ports 0 and 1 carried {count} and {len(high_cycles)} beats, or a gap, in {SETTLE_CYCLES} cycles")
     else:
         merged = np.concatenate([low, high], axis=1) & 0xFFFF
-        beats = []
-        for c in range(2):
+        sets = [(offsets[c], gains[c], taps[c]) for c in range(2)]
+
+        def model(first_a, first_b, beats_wanted):
             # One beat ahead and one past the end keep the outer lanes' neighbours
-            start = (ramp_start(merged[:, c::2]) - lanes) % 4096
-            raw = (start + np.arange((count + 2) * lanes)).reshape(count + 2, lanes) % 4096
-            zero = np.zeros(count + 2, dtype=np.int64)
-            beats.append(rm.Beats(raw, np.zeros(raw.shape, dtype=bool), np.ones(count + 2, dtype=bool), zero.astype(bool), zero, zero))
-        y = [rm.corrected_beats(beats[c], lanes, [], (offsets[c], gains[c], taps[c]), partner=beats[1 - c], upper=bool(c))[0] for c in range(2)]
-        expected = np.concatenate(rm.merge_pair(*y), axis=1)[1 : count + 1]
-        wrong = np.flatnonzero(np.any(expected != merged, axis=1))
-        if len(wrong):
-            b = int(wrong[0])
-            errors.append(f"{len(wrong)} of {count} merged beats differ, first at cycle {low_cycles[b]}: {list(merged[b])}, expected {list(expected[b])}")
-        moved = int(np.count_nonzero(expected != np.concatenate(rm.merge_pair(*[beats[c].samples for c in range(2)]), axis=1)[1 : count + 1]))
-        dut._log.info(f"{moved} of {expected.size} merged samples move by their tap term in the model")
+            beats = []
+            for first in (first_a, first_b):
+                raw = (first - lanes + np.arange((beats_wanted + 2) * lanes)).reshape(beats_wanted + 2, lanes) % 4096
+                zero = np.zeros(beats_wanted + 2, dtype=np.int64)
+                beats.append(rm.Beats(raw, np.zeros(raw.shape, dtype=bool), np.ones(beats_wanted + 2, dtype=bool), zero.astype(bool), zero, zero))
+            y = [rm.corrected_beats(beats[c], lanes, [], sets[c], partner=beats[1 - c], upper=bool(c))[0] for c in range(2)]
+            return np.concatenate(rm.merge_pair(*y), axis=1)[1 : beats_wanted + 1]
+
+        # Lane 1 of channel 0 has both neighbours in its own beat. With channel 1's ramp a steady
+        # step apart, its d_r is 2 step - 1, which gives channel 0's ramp from its output.
+        h = int(bandwidth.folded_tap(gains[0][1], taps[0][1]))
+        starts = None
+        for step in range(-32, 33):
+            first_a = (int(merged[0, 2]) - 1 - h * (2 * step - 1)) % 4096
+            if np.array_equal(model(first_a, (first_a + step) % 4096, 2), merged[:2]):
+                starts = (first_a, (first_a + step) % 4096)
+                break
+        if starts is None:
+            errors.append(f"no ramps of the pair within 32 of each other fit the first beats at cycle {low_cycles[0]}: {list(merged[0])}")
+        else:
+            expected = model(*starts, count)
+            wrong = np.flatnonzero(np.any(expected != merged, axis=1))
+            if len(wrong):
+                b = int(wrong[0])
+                errors.append(f"{len(wrong)} of {count} merged beats differ, first at cycle {low_cycles[b]}: {list(merged[b])}, expected {list(expected[b])}")
+            dut._log.info(f"ramps of the pair start at {starts}, every merged sample has d_r of one")
     assert not errors, "\n".join(errors[:20])
 
 
