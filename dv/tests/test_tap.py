@@ -341,6 +341,114 @@ async def test_tap_enable_at_swap_edge(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_tap_single_lanes(dut):
+    """Nonzero s on lane 0 only and on lane L-1 only, then swaps from nonzero to zero s at markers inside beats."""
+    env = Env(dut, seed=53)
+    env.analog = random_sources(env)
+    await env.start(adc_released=True)
+    await env.cycles(100)
+    lanes = env.num_lanes
+    frame = 37 * lanes + 3
+    mframe = frame * lanes * 2
+    response = await env.align_stop(frame, mframe)
+    stop_cycle, stop_time = response.cycle, now_ps()
+    frame_cycles = frame // lanes
+
+    offsets, gains, full = random_set(env, taps=(1, TAP_MAX + 1))
+    zero = np.zeros_like(full)
+    first_only, last_only = zero.copy(), zero.copy()
+    first_only[:, 0] = full[:, 0]
+    last_only[:, -1] = -full[:, -1]
+    commits = []
+    for taps in [first_only, last_only] + [full, zero] * 3:
+        await write_set(env, offsets, gains, taps)
+        boundary = await commit_clear_of_boundary(env)
+        commits.append((boundary, offsets, gains, taps.copy()))
+        await env.until(boundary + 2)
+        await env.cycles(int(env.rng.integers(frame_cycles, 3 * frame_cycles)))
+    last = env.cycle() - 1
+
+    errors, inside = [], 0
+    for c in range(env.num_ch):
+        check = TapCheck(env, c, stop_cycle + 1, stop_time, frame, mframe)
+        errors += check.run(last, commits)
+        if check.errors:
+            continue
+        if len(check.swaps) != len(commits):
+            errors.append(f"test setup: channel {c} saw {len(check.swaps)} swaps of {len(commits)} commits")
+            continue
+        inside += sum(1 for swap, commit in zip(check.swaps, commits) if not commit[3].any() and check.beats.mark_lane[swap.beat] > 0)
+    if not errors and not inside:
+        errors.append("test setup: no swap to zero taps fell inside a beat")
+    dut._log.info(f"{inside} swaps to zero taps at markers inside a beat")
+    assert not errors, "\n".join(errors[:20])
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_tap_committed_with_enable(dut):
+    """TAP committed in the same commit as ENABLE: the calibrated sets carry it, TAP_ACTIVE reads it and the output uses it."""
+    lanes = len(dut.adc_ovr) // len(dut.adc_rst_n)
+    num_ch = len(dut.adc_rst_n)
+    channels = tone_channels(num_ch, lanes, CAL_TONE * 575e6 * lanes, 54)
+    env = Env(dut, 54, analog=channels)
+    drive = AnalogDrive(env, channels)
+    await drive.start()
+    bench = CalBench(env, drive)
+    errors = []
+    try:
+        await bench.wait_stream()
+        taps = env.rng.integers(TAP_MIN, TAP_MAX + 1, (num_ch, lanes))
+        for c in range(num_ch):
+            for k in range(lanes):
+                await env.write(rm.coef_addr(rm.REG_TAP, c, k), rm.tap_word(int(taps[c, k])))
+        await bench.commit(cal_ctrl())
+        await bench.run_windows(2)
+        active = await read_taps(env)
+        if not np.array_equal(active, taps & 0xFFF):
+            errors.append(f"TAP_ACTIVE {active.tolist()} after two windows, expected the TAP committed with ENABLE {(taps & 0xFFF).tolist()}")
+
+        # Channel 0's output against its active set, read before and after a short capture
+        checked = False
+        for _ in range(4):
+            before = [await env.read(rm.coef_addr(base, 0, k)) for base in (rm.REG_COEF_ACTIVE, rm.REG_TAP_ACTIVE) for k in range(lanes)]
+            drive.start_capture()
+            capture_word = drive.next_word
+            await env.cycles(80)
+            drive.stop_capture()
+            after = [await env.read(rm.coef_addr(base, 0, k)) for base in (rm.REG_COEF_ACTIVE, rm.REG_TAP_ACTIVE) for k in range(lanes)]
+            if before == after:
+                fields = [rm.coef_fields(word) for word in before[:lanes]]
+                active_set = (np.array([f[0] for f in fields]), np.array([f[1] for f in fields]), np.array([rm.tap_field(w) for w in before[lanes:]]))
+                errors += captured_run_errors(drive, lanes, 0, active_set, capture_word)
+                checked = True
+                break
+        if not checked:
+            errors.append("test setup: channel 0's active set changed during every capture")
+    finally:
+        drive.stop()
+    assert not errors, "\n".join(errors[:20])
+
+
+def captured_run_errors(drive, lanes, channel, coefficients, capture_word):
+    """A captured stretch of one channel against the model, its first word searched for near the capture start."""
+    cycles, samples, _ = drive.beats(channel)
+    count = len(cycles)
+    if count < 16 or np.any(np.diff(cycles) != 1):
+        return [f"channel {channel}: {count} beats captured, or a gap"]
+    for word in range(capture_word - 64, capture_word + 8):
+        codes = drive.codes[channel][word - 1 : word + count + 1].astype(np.int64)
+        beats = rm.free_mode_beats(codes, np.zeros(codes.shape), lanes)
+        y, _ = rm.corrected_beats(beats, lanes, [], coefficients)
+        if np.array_equal(y[1:3], samples[:2]):
+            wrong = np.flatnonzero(np.any(y[1 : count + 1] != samples, axis=1))
+            if len(wrong):
+                b = int(wrong[0])
+                return [f"channel {channel} cycle {cycles[b]}: {list(samples[b])}, expected {list(y[b + 1])}"]
+            return []
+    return [f"channel {channel}: no word near {capture_word} fits the first captured beats with the active set"]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_tap_random(dut):
     """Random codes with overrange bits, random sets over the whole range, random TREADY, bit-exact with OVR."""
     env = Env(dut, seed=43)
@@ -655,9 +763,23 @@ async def pair_bench(dut, seed, ch_enable=0):
     return env, drive, [(offsets[c], gains[c], taps[c]) for c in range(2)]
 
 
+async def realigned_pair_errors(dut, env, drive, sets):
+    """Align group 0 in pair mode with every channel enabled, then check one capture bit-exact."""
+    await lock(env, drive, align_config(env.num_lanes, pair_mode=1))
+    await env.cycles(64)
+    drive.start_capture()
+    capture_word = drive.next_word
+    await env.cycles(SETTLE_CYCLES)
+    drive.stop_capture()
+    (low_cycles, low, _), (high_cycles, high, _) = [drive.beats(c) for c in range(2)]
+    if len(low_cycles) != SETTLE_CYCLES or not np.array_equal(low_cycles, high_cycles) or np.any(np.diff(low_cycles) != 1):
+        return [f"after the realignment ports 0 and 1 carried {len(low_cycles)} and {len(high_cycles)} beats in {SETTLE_CYCLES} cycles, or a gap"]
+    return [f"after the realignment: {text}" for text in pair_runs_errors(dut, drive, env.num_lanes, (low_cycles, low, high), sets, capture_word, 4)]
+
+
 @cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
 async def test_tap_pair_partner_reset(dut):
-    """Pair mode with taps across the merged order, and channel 1 held in ADC reset for a while."""
+    """Pair mode with taps across the merged order, channel 1 held in ADC reset for a while, then a realignment."""
     env, drive, sets = await pair_bench(dut, 46)
     lanes = env.num_lanes
     errors = []
@@ -673,11 +795,13 @@ async def test_tap_pair_partner_reset(dut):
         released = env.cycle()
         await env.cycles(SETTLE_CYCLES)
         drive.stop_capture()
+        captured = [drive.beats(c) for c in range(2)]
+        errors += await realigned_pair_errors(dut, env, drive, sets)
     finally:
         drive.stop()
 
     # Both ports carry beats in the same cycles, and nothing while channel 1 is in reset
-    (low_cycles, low, _), (high_cycles, high, _) = [drive.beats(c) for c in range(2)]
+    (low_cycles, low, _), (high_cycles, high, _) = captured
     if not np.array_equal(low_cycles, high_cycles):
         errors.append(f"ports 0 and 1 valid in different cycles: {len(low_cycles)} and {len(high_cycles)} beats")
     quiet = [int(c) for c in low_cycles if reset + STOP_SEEN_CYCLES + am.POP_TO_PORT <= c <= released]
@@ -692,17 +816,20 @@ async def test_tap_pair_partner_reset(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
 async def test_tap_pair_partner_disabled(dut):
-    """Pair mode on group 0 with channel 1 left out of CH_ENABLE: the unaligned merge, with taps from the partner."""
+    """Pair mode on group 0 with channel 1 left out of CH_ENABLE: the unaligned merge, then every channel again."""
     env, drive, sets = await pair_bench(dut, 50, ch_enable=0b1101)
+    realigned = []
     try:
         drive.start_capture()
         capture_word = drive.next_word
         await env.cycles(SETTLE_CYCLES)
         drive.stop_capture()
+        captured = [drive.beats(c) for c in range(2)]
+        realigned = await realigned_pair_errors(dut, env, drive, sets)
     finally:
         drive.stop()
 
-    (low_cycles, low, low_user), (high_cycles, high, high_user) = [drive.beats(c) for c in range(2)]
+    (low_cycles, low, low_user), (high_cycles, high, high_user) = captured
     errors = []
     if len(low_cycles) < SETTLE_CYCLES // 2 or not np.array_equal(low_cycles, high_cycles):
         errors.append(f"ports 0 and 1 carried {len(low_cycles)} and {len(high_cycles)} beats in {SETTLE_CYCLES} cycles, expected the same cycles")
@@ -711,6 +838,7 @@ async def test_tap_pair_partner_disabled(dut):
         errors.append(f"{aligned} beats of ports 0 and 1 carry TUSER.ALIGN with channel 1 out of CH_ENABLE")
     if not errors:
         errors += pair_runs_errors(dut, drive, env.num_lanes, (low_cycles, low, high), sets, capture_word, 64)
+    errors += realigned
     assert not errors, "\n".join(errors[:20])
 
 
