@@ -646,7 +646,7 @@ specification (Bandwidth mismatch) and the reference model.
        of a set with a nonzero s.
      - ``test_tap.test_tap_ramp_breaks`` (flush, ADC reset and underflow)
        and ``test_tap.test_tap_ramp_relock`` (lock, relock and an ADC reset
-       while locked), both in ramp mode with h near +-8190 and every beat
+       while locked), both in ramp mode with odd h and every beat
        checked, ``test_tap.test_tap_after_zero_stretch`` and
        ``test_tap.test_tap_enable_at_swap_edge`` (nonzero s committed after
        zero stretches, also at the first marker after the offer), both
@@ -662,8 +662,10 @@ specification (Bandwidth mismatch) and the reference model.
      - ``test_tap.test_tap_gain_step`` (eight manual commits alternating
        between gains of 0.3 to 0.55 and 1.7 to 2.0 with nonzero s, markers
        on two or more lanes other than 0, every sample on
-       both sides of each marker against the model), both builds, and model
-       test ``test_cal_bandwidth.test_tap_against_plain_integers``
+       both sides of each marker against the model) and
+       ``test_tap.test_tap_single_lanes`` (swaps from nonzero to zero s at
+       markers inside a beat), both builds, and model test
+       ``test_cal_bandwidth.test_tap_against_plain_integers``
    * - R7-1
      - A lone -1 dBFS tone far from every multiple failed the drift test at
        w = 12 to 18 (0.1875 fs at w = 12 on the small build). The ramp rose

@@ -252,8 +252,10 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        and at the earliest marker after the offer, random sets over the
        whole range with saturation and OVR, TAP and TAP_ACTIVE
      - ``test_tap.test_tap_gain_step``, ``test_tap.test_tap_after_zero_stretch``,
-       ``test_tap.test_tap_enable_at_swap_edge``, ``test_tap.test_tap_random``,
-       ``test_tap.test_tap_registers``, and every TAP and TAP_ACTIVE address in
+       ``test_tap.test_tap_enable_at_swap_edge``, ``test_tap.test_tap_single_lanes``
+       (s on lane 0 or lane L-1 alone, swaps to zero s inside a beat),
+       ``test_tap.test_tap_random``, ``test_tap.test_tap_registers``, and
+       every TAP and TAP_ACTIVE address in
        ``test_regs.test_reset_values_and_access``
      - none named yet, the tests compare every sample with the model
    * - Tap neighbours at a flush, an ADC reset, an underflow, a lock, a
@@ -269,9 +271,12 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_tap.test_tap_pair_ramp``
      - none named yet
    * - TAP committed while the group calibrates: not offered, and the
-       calibrated sets keep the tap loaded at ENABLE
-     - ``test_tap.test_tap_commit_while_calibrating``
-     - none, the test reads TAP_ACTIVE and COEF_ACTIVE
+       calibrated sets keep the tap loaded at ENABLE. TAP committed together
+       with ENABLE: the calibrated sets carry it and the output uses it
+     - ``test_tap.test_tap_commit_while_calibrating``,
+       ``test_tap.test_tap_committed_with_enable``
+     - none, the tests read TAP_ACTIVE and COEF_ACTIVE, and the second
+       checks channel 0's output against its active set
    * - Output stream: hold and drop, drop counters, TUSER
      - ``test_datapath.test_random_tready_drops``,
        ``test_regs.test_channel_irqs_and_counters``
@@ -345,6 +350,7 @@ the port, whose successor had already entered the correction, so that beat
 keeps its right neighbour. We check this calculation against ``correct_tap``
 of the bandwidth model in ``test_expected_against_model``. The tests keep
 TREADY high, so every beat reaches the port.
+
 Tap corrector tests
 -------------------
 
@@ -358,22 +364,24 @@ model itself.
 
 The ramp tests use the ramp rule. A ramp whose neighbours are consecutive has
 d_r = 0 and passes unchanged, so a correct design shows a clean ramp in every
-run. We set every gain to 65535 and every s to -2048 or 2047, which gives
-h near +-8190, so a sample that reads a wrong neighbour at a break moves by
-about half of its second difference and breaks the ramp. For example, lane 0
-of the first beat after a flush that wrongly took the last sample before it
-(say 1000) as its left neighbour, with x = 0 and x[n+1] = 1, moves by about
-500 codes. The checks split each port into runs at the cycles without TVALID,
-with TREADY held high, and require consecutive values and an INDEX step of L
-inside every run. A run after a flush or an ADC reset in free mode must start
-at ramp value 0.
+run. The tap product is added to a ramp sample unshifted, and we draw every
+gain and s so that h is odd, so h d_r is never a multiple of 4096 and a
+sample that reads a wrong neighbour at a break always leaves the ramp. Note
+that g = 65535 gives h = 4s, so the gain is drawn as well. For example, lane
+0 of the first beat after a flush that wrongly took the last sample before
+it (say 1000) as its left neighbour, with x = 0 and x[n+1] = 1, has
+d_r = 1001 and moves by 1001 h modulo 4096. The checks split each port into
+runs at the cycles without TVALID, with TREADY held high, and require
+consecutive values and an INDEX step of L inside every run. A run after a
+flush or an ADC reset in free mode must start at ramp value 0.
 
-A clean ramp has d_r = 0 everywhere, so these checks cannot show a tap that
-is wrongly bypassed in ramp mode. ``test_tap_ramp_switch`` sets and clears
-RAMP_EN in mid-run, so that ramp beats meet data beats and take a tap term,
-and checks every beat against the model. The word at which the ramp flag
-changes is not timed by the test. It is taken from the beats, by trying the
-flag changes next to the first and last beats that match a ramp.
+``test_tap_ramp_switch`` sets and clears RAMP_EN in mid-run on random codes.
+A beat whose ramp flag differs from the previous beat's is not linked, so the
+last data beat before a switch and the first ramp beat after it take no tap
+term across the switch. The test checks every beat against the model. The
+word at which the ramp flag changes is not timed by the test. It is taken
+from the beats, by trying the flag changes next to the first and last beats
+that match a ramp.
 
 Pair mode is checked on the merged order A0 B0 A1 B1 ... of ports 0 and 1.
 The model takes both channels' raw beats, and channel 1's first word after
@@ -383,11 +391,14 @@ before it has no right neighbour for lane L-1 of channel 1. With channel 1
 left out of CH_ENABLE the ports carry the unaligned merge, which the test
 checks in the same way, with TUSER.ALIGN clear.
 
-Pair mode is also the one place where a correct design gives ramp samples a
-tap term without any break. Both channels restart together, so the merged
-order reads v, v, v+1, v+1, ... and every sample has d_r = +1 or -1.
-``test_tap_pair_ramp`` runs it with h near +-8190 and compares every merged
-sample with the ramp rule of the model.
+Pair mode is the one place where a correct design gives ramp samples a tap
+term without any break. Both channels restart together, so the merged order
+reads v, v, v+1, v+1, ... and every sample has d_r = +1 or -1.
+``test_tap_pair_ramp`` runs it with odd h and compares every merged sample
+with the ramp rule of the model. The ramp values of the two channels are
+found from lane 1 of channel 2g, whose d_r follows from the step between the
+two ramps. The partner tests also realign the pair with every channel
+enabled at the end and check a stretch bit-exact.
 
 Corner cases of the requirements
 --------------------------------
