@@ -402,10 +402,18 @@ async def test_tap_committed_with_enable(dut):
             for k in range(lanes):
                 await env.write(rm.coef_addr(rm.REG_TAP, c, k), rm.tap_word(int(taps[c, k])))
         await bench.commit(cal_ctrl())
-        await bench.run_windows(2)
+
+        # The first windows qualify and offer nothing, so wait for the first calibrated set
+        unity = [rm.GAIN_UNITY << 16] * lanes
+        for windows in range(1, 9):
+            await bench.run_windows(windows)
+            if [await env.read(rm.coef_addr(rm.REG_COEF_ACTIVE, 0, k)) for k in range(lanes)] != unity:
+                break
+        else:
+            errors.append("test setup: no calibrated set reached channel 0 in 8 windows")
         active = await read_taps(env)
         if not np.array_equal(active, taps & 0xFFF):
-            errors.append(f"TAP_ACTIVE {active.tolist()} after two windows, expected the TAP committed with ENABLE {(taps & 0xFFF).tolist()}")
+            errors.append(f"TAP_ACTIVE {active.tolist()} after the first calibrated set, expected the TAP committed with ENABLE {(taps & 0xFFF).tolist()}")
 
         # Channel 0's output against its active set, read before and after a short capture
         checked = False
