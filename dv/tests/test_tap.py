@@ -537,7 +537,7 @@ async def test_tap_ramp_breaks(dut):
     env.adc.valid_gaps[gap_channel].update(range(edge, edge + 30))
     await env.cycles(SETTLE_CYCLES)
 
-    # A swap in mid-run, with the other sign on every tap
+    # A swap to a new odd-h set in mid-run
     gains, taps = odd_h_set(env)
     await write_set(env, np.zeros(shape, dtype=np.int64), gains, taps)
     boundary = await commit_clear_of_boundary(env)
