@@ -9,6 +9,7 @@ from harness.analog_drive import AnalogDrive, CalBench, cal_ctrl, tone_channels
 from harness.env import Env
 from harness.pair_drive import PairDrive, align
 from model import align_model as am
+from model import bandwidth
 from model import rsl_model as rm
 from test_datapath import SWAP_DELAY, StreamCheck, commit_clear_of_boundary, now_ps, released_stream
 
@@ -65,6 +66,25 @@ def random_set(env, gains=(14000, 19000), taps=(TAP_MIN, TAP_MAX + 1)):
     shape = (env.num_ch, env.num_lanes)
     offsets = env.rng.integers(-512, 512, shape)
     return offsets, env.rng.integers(*gains, shape), env.rng.integers(*taps, shape)
+
+
+def odd_h_set(env, sign=None):
+    """Gains and taps whose h is odd on every lane, so the unshifted ramp product shows every nonzero d_r.
+
+    With g = 65535, h is 4s, so the gain is drawn as well.
+    """
+    shape = (env.num_ch, env.num_lanes)
+    gains = np.empty(shape, dtype=np.int64)
+    taps = np.empty(shape, dtype=np.int64)
+    for c in range(env.num_ch):
+        for k in range(env.num_lanes):
+            while True:
+                gain, tap = int(env.rng.integers(40000, GAIN_MAX + 1)), int(env.rng.integers(1024, 2048))
+                tap = -tap if (sign if sign is not None else env.rng.choice([-1, 1])) < 0 else tap
+                if int(bandwidth.folded_tap(gain, tap)) % 2:
+                    break
+            gains[c, k], taps[c, k] = gain, tap
+    return gains, taps
 
 
 async def write_set(env, offsets, gains, taps):
@@ -321,6 +341,122 @@ async def test_tap_enable_at_swap_edge(dut):
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_tap_single_lanes(dut):
+    """Nonzero s on lane 0 only and on lane L-1 only, then swaps from nonzero to zero s at markers inside beats."""
+    env = Env(dut, seed=53)
+    env.analog = random_sources(env)
+    await env.start(adc_released=True)
+    await env.cycles(100)
+    lanes = env.num_lanes
+    frame = 37 * lanes + 3
+    mframe = frame * lanes * 2
+    response = await env.align_stop(frame, mframe)
+    stop_cycle, stop_time = response.cycle, now_ps()
+    frame_cycles = frame // lanes
+
+    offsets, gains, full = random_set(env, taps=(1, TAP_MAX + 1))
+    zero = np.zeros_like(full)
+    first_only, last_only = zero.copy(), zero.copy()
+    first_only[:, 0] = full[:, 0]
+    last_only[:, -1] = -full[:, -1]
+    commits = []
+    for taps in [first_only, last_only] + [full, zero] * 3:
+        await write_set(env, offsets, gains, taps)
+        boundary = await commit_clear_of_boundary(env)
+        commits.append((boundary, offsets, gains, taps.copy()))
+        await env.until(boundary + 2)
+        await env.cycles(int(env.rng.integers(frame_cycles, 3 * frame_cycles)))
+    last = env.cycle() - 1
+
+    errors, inside = [], 0
+    for c in range(env.num_ch):
+        check = TapCheck(env, c, stop_cycle + 1, stop_time, frame, mframe)
+        errors += check.run(last, commits)
+        if check.errors:
+            continue
+        if len(check.swaps) != len(commits):
+            errors.append(f"test setup: channel {c} saw {len(check.swaps)} swaps of {len(commits)} commits")
+            continue
+        inside += sum(1 for swap, commit in zip(check.swaps, commits) if not commit[3].any() and check.beats.mark_lane[swap.beat] > 0)
+    if not errors and not inside:
+        errors.append("test setup: no swap to zero taps fell inside a beat")
+    dut._log.info(f"{inside} swaps to zero taps at markers inside a beat")
+    assert not errors, "\n".join(errors[:20])
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_tap_committed_with_enable(dut):
+    """TAP committed in the same commit as ENABLE: the calibrated sets carry it, TAP_ACTIVE reads it and the output uses it."""
+    lanes = len(dut.adc_ovr) // len(dut.adc_rst_n)
+    num_ch = len(dut.adc_rst_n)
+    channels = tone_channels(num_ch, lanes, CAL_TONE * 575e6 * lanes, 54)
+    env = Env(dut, 54, analog=channels)
+    drive = AnalogDrive(env, channels)
+    await drive.start()
+    bench = CalBench(env, drive)
+    errors = []
+    try:
+        await bench.wait_stream()
+        taps = env.rng.integers(TAP_MIN, TAP_MAX + 1, (num_ch, lanes))
+        for c in range(num_ch):
+            for k in range(lanes):
+                await env.write(rm.coef_addr(rm.REG_TAP, c, k), rm.tap_word(int(taps[c, k])))
+        await bench.commit(cal_ctrl())
+
+        # The first windows qualify and offer nothing, so wait for the first calibrated set
+        unity = [rm.GAIN_UNITY << 16] * lanes
+        for windows in range(1, 9):
+            await bench.run_windows(windows)
+            if [await env.read(rm.coef_addr(rm.REG_COEF_ACTIVE, 0, k)) for k in range(lanes)] != unity:
+                break
+        else:
+            errors.append("test setup: no calibrated set reached channel 0 in 8 windows")
+        active = await read_taps(env)
+        if not np.array_equal(active, taps & 0xFFF):
+            errors.append(f"TAP_ACTIVE {active.tolist()} after the first calibrated set, expected the TAP committed with ENABLE {(taps & 0xFFF).tolist()}")
+
+        # Channel 0's output against its active set, read before and after a short capture
+        checked = False
+        for _ in range(4):
+            before = [await env.read(rm.coef_addr(base, 0, k)) for base in (rm.REG_COEF_ACTIVE, rm.REG_TAP_ACTIVE) for k in range(lanes)]
+            drive.start_capture()
+            capture_word = drive.next_word
+            await env.cycles(80)
+            drive.stop_capture()
+            after = [await env.read(rm.coef_addr(base, 0, k)) for base in (rm.REG_COEF_ACTIVE, rm.REG_TAP_ACTIVE) for k in range(lanes)]
+            if before == after:
+                fields = [rm.coef_fields(word) for word in before[:lanes]]
+                active_set = (np.array([f[0] for f in fields]), np.array([f[1] for f in fields]), np.array([rm.tap_field(w) for w in before[lanes:]]))
+                errors += captured_run_errors(drive, lanes, 0, active_set, capture_word)
+                checked = True
+                break
+        if not checked:
+            errors.append("test setup: channel 0's active set changed during every capture")
+    finally:
+        drive.stop()
+    assert not errors, "\n".join(errors[:20])
+
+
+def captured_run_errors(drive, lanes, channel, coefficients, capture_word):
+    """A captured stretch of one channel against the model, its first word searched for near the capture start."""
+    cycles, samples, _ = drive.beats(channel)
+    count = len(cycles)
+    if count < 16 or np.any(np.diff(cycles) != 1):
+        return [f"channel {channel}: {count} beats captured, or a gap"]
+    for word in range(capture_word - 64, capture_word + 8):
+        codes = drive.codes[channel][word - 1 : word + count + 1].astype(np.int64)
+        beats = rm.free_mode_beats(codes, np.zeros(codes.shape), lanes)
+        y, _ = rm.corrected_beats(beats, lanes, [], coefficients)
+        if np.array_equal(y[1:3], samples[:2]):
+            wrong = np.flatnonzero(np.any(y[1 : count + 1] != samples, axis=1))
+            if len(wrong):
+                b = int(wrong[0])
+                return [f"channel {channel} cycle {cycles[b]}: {list(samples[b])}, expected {list(y[b + 1])}"]
+            return []
+    return [f"channel {channel}: no word near {capture_word} fits the first captured beats with the active set"]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_tap_random(dut):
     """Random codes with overrange bits, random sets over the whole range, random TREADY, bit-exact with OVR."""
     env = Env(dut, seed=43)
@@ -375,9 +511,8 @@ async def test_tap_ramp_breaks(dut):
     lanes, num_ch = env.num_lanes, env.num_ch
     shape = (num_ch, lanes)
 
-    # Largest h, so a wrong neighbour moves the sample by about half its second difference
-    taps = np.where(env.rng.random(shape) < 0.5, TAP_MIN, TAP_MAX)
-    await write_set(env, env.rng.integers(-512, 512, shape), np.full(shape, GAIN_MAX), taps)
+    gains, taps = odd_h_set(env)
+    await write_set(env, env.rng.integers(-512, 512, shape), gains, taps)
     await env.write(rm.REG_DP_CTRL, (1 << num_ch) - 1)
     boundary = await env.commit()
     await env.until(boundary + frame_cycles_of(env) + 20)
@@ -402,8 +537,9 @@ async def test_tap_ramp_breaks(dut):
     env.adc.valid_gaps[gap_channel].update(range(edge, edge + 30))
     await env.cycles(SETTLE_CYCLES)
 
-    # A swap in mid-run, with the other sign on every tap
-    await write_set(env, np.zeros(shape, dtype=np.int64), np.full(shape, GAIN_MAX), -1 - taps)
+    # A swap to a new odd-h set in mid-run
+    gains, taps = odd_h_set(env)
+    await write_set(env, np.zeros(shape, dtype=np.int64), gains, taps)
     boundary = await commit_clear_of_boundary(env)
     await env.until(boundary + 2 * frame_cycles_of(env))
     status = await env.read(rm.REG_CH_IRQ_STATUS)
@@ -511,9 +647,9 @@ async def test_tap_ramp_relock(dut):
     env, drive = await drive_bench(dut, 45)
     lanes, num_ch = env.num_lanes, env.num_ch
     shape = (num_ch, lanes)
-    taps = np.where(env.rng.random(shape) < 0.5, TAP_MIN, TAP_MAX)
+    gains, taps = odd_h_set(env)
     try:
-        await write_set(env, np.zeros(shape, dtype=np.int64), np.full(shape, GAIN_MAX), taps)
+        await write_set(env, np.zeros(shape, dtype=np.int64), gains, taps)
         await env.write(rm.REG_DP_CTRL, (1 << num_ch) - 1)
         boundary = await env.commit()
         await env.until(boundary + frame_cycles_of(env) + 20)
@@ -635,9 +771,23 @@ async def pair_bench(dut, seed, ch_enable=0):
     return env, drive, [(offsets[c], gains[c], taps[c]) for c in range(2)]
 
 
+async def realigned_pair_errors(dut, env, drive, sets):
+    """Align group 0 in pair mode with every channel enabled, then check one capture bit-exact."""
+    await lock(env, drive, align_config(env.num_lanes, pair_mode=1))
+    await env.cycles(64)
+    drive.start_capture()
+    capture_word = drive.next_word
+    await env.cycles(SETTLE_CYCLES)
+    drive.stop_capture()
+    (low_cycles, low, _), (high_cycles, high, _) = [drive.beats(c) for c in range(2)]
+    if len(low_cycles) != SETTLE_CYCLES or not np.array_equal(low_cycles, high_cycles) or np.any(np.diff(low_cycles) != 1):
+        return [f"after the realignment ports 0 and 1 carried {len(low_cycles)} and {len(high_cycles)} beats in {SETTLE_CYCLES} cycles, or a gap"]
+    return [f"after the realignment: {text}" for text in pair_runs_errors(dut, drive, env.num_lanes, (low_cycles, low, high), sets, capture_word, 4)]
+
+
 @cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
 async def test_tap_pair_partner_reset(dut):
-    """Pair mode with taps across the merged order, and channel 1 held in ADC reset for a while."""
+    """Pair mode with taps across the merged order, channel 1 held in ADC reset for a while, then a realignment."""
     env, drive, sets = await pair_bench(dut, 46)
     lanes = env.num_lanes
     errors = []
@@ -653,11 +803,13 @@ async def test_tap_pair_partner_reset(dut):
         released = env.cycle()
         await env.cycles(SETTLE_CYCLES)
         drive.stop_capture()
+        captured = [drive.beats(c) for c in range(2)]
+        errors += await realigned_pair_errors(dut, env, drive, sets)
     finally:
         drive.stop()
 
     # Both ports carry beats in the same cycles, and nothing while channel 1 is in reset
-    (low_cycles, low, _), (high_cycles, high, _) = [drive.beats(c) for c in range(2)]
+    (low_cycles, low, _), (high_cycles, high, _) = captured
     if not np.array_equal(low_cycles, high_cycles):
         errors.append(f"ports 0 and 1 valid in different cycles: {len(low_cycles)} and {len(high_cycles)} beats")
     quiet = [int(c) for c in low_cycles if reset + STOP_SEEN_CYCLES + am.POP_TO_PORT <= c <= released]
@@ -672,17 +824,20 @@ async def test_tap_pair_partner_reset(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
 async def test_tap_pair_partner_disabled(dut):
-    """Pair mode on group 0 with channel 1 left out of CH_ENABLE: the unaligned merge, with taps from the partner."""
+    """Pair mode on group 0 with channel 1 left out of CH_ENABLE: the unaligned merge, then every channel again."""
     env, drive, sets = await pair_bench(dut, 50, ch_enable=0b1101)
+    realigned = []
     try:
         drive.start_capture()
         capture_word = drive.next_word
         await env.cycles(SETTLE_CYCLES)
         drive.stop_capture()
+        captured = [drive.beats(c) for c in range(2)]
+        realigned = await realigned_pair_errors(dut, env, drive, sets)
     finally:
         drive.stop()
 
-    (low_cycles, low, low_user), (high_cycles, high, high_user) = [drive.beats(c) for c in range(2)]
+    (low_cycles, low, low_user), (high_cycles, high, high_user) = captured
     errors = []
     if len(low_cycles) < SETTLE_CYCLES // 2 or not np.array_equal(low_cycles, high_cycles):
         errors.append(f"ports 0 and 1 carried {len(low_cycles)} and {len(high_cycles)} beats in {SETTLE_CYCLES} cycles, expected the same cycles")
@@ -691,22 +846,17 @@ async def test_tap_pair_partner_disabled(dut):
         errors.append(f"{aligned} beats of ports 0 and 1 carry TUSER.ALIGN with channel 1 out of CH_ENABLE")
     if not errors:
         errors += pair_runs_errors(dut, drive, env.num_lanes, (low_cycles, low, high), sets, capture_word, 64)
+    errors += realigned
     assert not errors, "\n".join(errors[:20])
-
-
-def ramp_start(values):
-    """The ramp value of the first sample that most samples of a stretch agree with."""
-    values = np.asarray(values, dtype=np.int64).reshape(-1)
-    return int(np.bincount((values - np.arange(len(values))) % 4096, minlength=4096).argmax())
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us", skip=SMALL)
 async def test_tap_pair_ramp(dut):
-    """Pair mode in ramp mode with large taps. The merged ramps step by 0 and 1, so every sample has d_r = +-1."""
+    """Pair mode in ramp mode with odd h. The merged ramps step by 0 and 1, so every sample has d_r = +-1."""
     env, drive = await drive_bench(dut, 52)
     lanes, shape = env.num_lanes, (env.num_ch, env.num_lanes)
-    taps = np.where(env.rng.random(shape) < 0.5, TAP_MIN, TAP_MAX)
-    offsets, gains = env.rng.integers(-512, 512, shape), np.full(shape, GAIN_MAX)
+    gains, taps = odd_h_set(env)
+    offsets = env.rng.integers(-512, 512, shape)
     try:
         await write_set(env, offsets, gains, taps)
         await env.write(rm.REG_DP_CTRL, (1 << env.num_ch) - 1)
@@ -728,21 +878,36 @@ async def test_tap_pair_ramp(dut):
         errors.append(f"ports 0 and 1 carried {count} and {len(high_cycles)} beats, or a gap, in {SETTLE_CYCLES} cycles")
     else:
         merged = np.concatenate([low, high], axis=1) & 0xFFFF
-        beats = []
-        for c in range(2):
+        sets = [(offsets[c], gains[c], taps[c]) for c in range(2)]
+
+        def model(first_a, first_b, beats_wanted):
             # One beat ahead and one past the end keep the outer lanes' neighbours
-            start = (ramp_start(merged[:, c::2]) - lanes) % 4096
-            raw = (start + np.arange((count + 2) * lanes)).reshape(count + 2, lanes) % 4096
-            zero = np.zeros(count + 2, dtype=np.int64)
-            beats.append(rm.Beats(raw, np.zeros(raw.shape, dtype=bool), np.ones(count + 2, dtype=bool), zero.astype(bool), zero, zero))
-        y = [rm.corrected_beats(beats[c], lanes, [], (offsets[c], gains[c], taps[c]), partner=beats[1 - c], upper=bool(c))[0] for c in range(2)]
-        expected = np.concatenate(rm.merge_pair(*y), axis=1)[1 : count + 1]
-        wrong = np.flatnonzero(np.any(expected != merged, axis=1))
-        if len(wrong):
-            b = int(wrong[0])
-            errors.append(f"{len(wrong)} of {count} merged beats differ, first at cycle {low_cycles[b]}: {list(merged[b])}, expected {list(expected[b])}")
-        moved = int(np.count_nonzero(expected != np.concatenate(rm.merge_pair(*[beats[c].samples for c in range(2)]), axis=1)[1 : count + 1]))
-        dut._log.info(f"{moved} of {expected.size} merged samples move by their tap term in the model")
+            beats = []
+            for first in (first_a, first_b):
+                raw = (first - lanes + np.arange((beats_wanted + 2) * lanes)).reshape(beats_wanted + 2, lanes) % 4096
+                zero = np.zeros(beats_wanted + 2, dtype=np.int64)
+                beats.append(rm.Beats(raw, np.zeros(raw.shape, dtype=bool), np.ones(beats_wanted + 2, dtype=bool), zero.astype(bool), zero, zero))
+            y = [rm.corrected_beats(beats[c], lanes, [], sets[c], partner=beats[1 - c], upper=bool(c))[0] for c in range(2)]
+            return np.concatenate(rm.merge_pair(*y), axis=1)[1 : beats_wanted + 1]
+
+        # Lane 1 of channel 0 has both neighbours in its own beat. With channel 1's ramp a steady
+        # step apart, its d_r is 2 step - 1, which gives channel 0's ramp from its output.
+        h = int(bandwidth.folded_tap(gains[0][1], taps[0][1]))
+        starts = None
+        for step in range(-32, 33):
+            first_a = (int(merged[0, 2]) - 1 - h * (2 * step - 1)) % 4096
+            if np.array_equal(model(first_a, (first_a + step) % 4096, 2), merged[:2]):
+                starts = (first_a, (first_a + step) % 4096)
+                break
+        if starts is None:
+            errors.append(f"no ramps of the pair within 32 of each other fit the first beats at cycle {low_cycles[0]}: {list(merged[0])}")
+        else:
+            expected = model(*starts, count)
+            wrong = np.flatnonzero(np.any(expected != merged, axis=1))
+            if len(wrong):
+                b = int(wrong[0])
+                errors.append(f"{len(wrong)} of {count} merged beats differ, first at cycle {low_cycles[b]}: {list(merged[b])}, expected {list(expected[b])}")
+            dut._log.info(f"ramps of the pair start at {starts}, every merged sample has d_r of one")
     assert not errors, "\n".join(errors[:20])
 
 
