@@ -23,6 +23,7 @@ bind rsl_correction rsl_correction_chk #(
     .swapped         (coef.swapped),
     .swap_lanes      (swap_lanes),
     .tap_enable      (tap_enable),
+    .pair_in         (pair_in),
     .pair_on         (pair_on),
     .partner_valid   (partner_valid_q),
     .left_ok         (left_ok),

@@ -25,6 +25,7 @@ module rsl_correction_chk
     input logic                               swapped,
     input logic [NUM_LANES-1:0]               swap_lanes,
     input logic [NUM_LANES-1:0]               tap_enable,
+    input logic                               pair_in,
     input logic                               pair_on,
     input logic                               partner_valid,
     input logic [NUM_LANES-1:0]               left_ok,
@@ -118,14 +119,16 @@ module rsl_correction_chk
       held_valid
   ) && $past(
       held_ramp
-  ) == held_ramp && (!pair_on || partner_valid && $past(
+  ) == held_ramp && $past(
+      pair_on
+  ) == pair_on && (!pair_on || partner_valid && $past(
       partner_valid
   )));
 
   a_right_linked :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     held_valid && right_ok[LAST] && !(pair_on && !UPPER) |-> din_valid && din_ramp == held_ramp
-      && (!pair_on || partner_valid && partner_in_valid));
+      && pair_in == pair_on && (!pair_on || partner_valid && partner_in_valid));
 
   // Every pair-mode neighbour comes from the partner
   a_partner_missing :
@@ -152,10 +155,23 @@ module rsl_correction_chk
   c_tap_enable_fall :
   cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $fell(tap_enable[0]));
 
+  c_last_tap_enable_rise :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(tap_enable[LAST]));
+
+  c_last_tap_enable_fall :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $fell(tap_enable[LAST]));
+
   if (PAIR_EN) begin : g_pair
     c_partner_missing :
     cover property (@(posedge clk) disable iff (!rst_n || !past_valid)
       pair_on && held_valid && !partner_valid && tap_enable[0]);
+
+    c_pair_mode_change :
+    cover property (@(posedge clk) disable iff (!rst_n || !past_valid) held_valid && $past(
+        held_valid
+    ) && pair_on != $past(
+        pair_on
+    ) && tap_enable[0]);
   end
 
   // The covergroup expansion declares members that are never read

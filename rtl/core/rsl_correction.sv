@@ -67,8 +67,10 @@ module rsl_correction
   logic  [ SAMPLE_W-1:0]               previous_q;
   logic                                previous_valid_q;
   logic                                previous_ramp_q;
+  logic                                previous_pair_q;
 
   // Neighbours
+  logic                                pair_in;
   logic                                pair_on;
   logic                                beat_now;
   logic                                beat_next;
@@ -190,13 +192,16 @@ module rsl_correction
     end
   end
 
+  // Each beat keeps the pair mode of the cycle it arrived in
   if (PAIR_EN) begin : g_pair
-    assign pair_on = pair_mode;
+    assign pair_in = pair_mode;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        pair_on <= 1'b0;
         partner_valid_q <= 1'b0;
       end else begin
+        pair_on <= pair_mode;
         partner_valid_q <= partner.valid & pair_mode;
       end
     end
@@ -207,18 +212,21 @@ module rsl_correction
       end
     end
   end else begin : g_single
+    assign pair_in = 1'b0;
     assign pair_on = 1'b0;
     assign partner_valid_q = 1'b0;
     assign partner_q = '0;
   end
 
   // A beat is linked to the beat of the previous cycle when both are valid,
-  // in pair mode in both channels. A change of the ramp flag also breaks the
-  // link, so that no data sample takes a ramp sample as its neighbour.
+  // in pair mode in both channels. A change of the ramp flag or of the pair
+  // mode also breaks the link, so that no data sample takes a ramp sample or
+  // a sample of the other order as its neighbour. Channels left out of
+  // CH_ENABLE keep running through a pair mode change.
   assign beat_now = side_q[0].valid & (~pair_on | partner_valid_q);
-  assign beat_next = din.valid & (~pair_on | partner.valid);
-  assign linked_now = beat_now & previous_valid_q & (previous_ramp_q == side_q[0].ramp);
-  assign linked_next = beat_next & beat_now & (din.ramp == side_q[0].ramp);
+  assign beat_next = din.valid & (~pair_in | partner.valid);
+  assign linked_now = beat_now & previous_valid_q & (previous_ramp_q == side_q[0].ramp) & (previous_pair_q == pair_on);
+  assign linked_next = beat_next & beat_now & (din.ramp == side_q[0].ramp) & (pair_in == pair_on);
 
   // The raw registers load with every beat, whatever the taps. The first beat
   // that can swap to a new set is held in the cycle after the offer, and its
@@ -235,6 +243,7 @@ module rsl_correction
     if (beat_now) begin
       previous_q <= pair_on ? partner_q[LAST] : own_q[LAST];
       previous_ramp_q <= side_q[0].ramp;
+      previous_pair_q <= pair_on;
     end
   end
 

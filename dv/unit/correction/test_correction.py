@@ -102,12 +102,12 @@ class Model:
 
     def entry(self, beat, partner):
         present = beat is not None and (not self.pair_mode or partner is not None)
-        return {"beat": beat, "partner": partner, "present": present}
+        return {"beat": beat, "partner": partner, "present": present, "pair": self.pair_mode}
 
     def merged(self, entry):
         """Samples of a beat in sample order, None where a sample is not available."""
         own = entry["beat"]["sample"] if entry["beat"] is not None else [None] * self.lanes
-        if not self.pair_mode:
+        if not entry["pair"]:
             return list(own)
         other = entry["partner"] if entry["partner"] is not None else [None] * self.lanes
         first, second = (other, own) if self.upper else (own, other)
@@ -115,13 +115,13 @@ class Model:
 
     @staticmethod
     def linked(earlier, later):
-        """Beats of consecutive cycles are linked when both are there with the same ramp flag."""
+        """Beats of consecutive cycles are linked when both are there with the same ramp flag and pair mode."""
         return (earlier is not None and earlier["present"] and later["present"]
-                and earlier["beat"]["ramp"] == later["beat"]["ramp"])
+                and earlier["beat"]["ramp"] == later["beat"]["ramp"] and earlier["pair"] == later["pair"])
 
     def neighbours(self, previous, current, following, lane):
-        width = 2 * self.lanes if self.pair_mode else self.lanes
-        position = 2 * lane + self.upper if self.pair_mode else lane
+        width = 2 * self.lanes if current["pair"] else self.lanes
+        position = 2 * lane + self.upper if current["pair"] else lane
         samples = self.merged(current)
         if position > 0:
             left = samples[position - 1]
@@ -143,7 +143,7 @@ class Model:
         if current is not None and current["beat"] is not None:
             held = current["beat"]
             swap = bool(held["mark"]) and self.pending
-            if self.pair_mode and current["partner"] is None:
+            if current["pair"] and current["partner"] is None:
                 self.edges["partner"] += 1
             out = dict(held)
             samples, ovr = [], []
@@ -193,6 +193,8 @@ class Bench:
         self.swaps = 0
         self.record = []
         self.model_sets = []
+        # The pair_mode pin, where it differs from the model's pair mode
+        self.pair_pin = None
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2, unit="ns").start())
@@ -214,7 +216,7 @@ class Bench:
         d.din_ramp.value = 0
         d.din_index.value = 0
         d.din_aligned.value = 0
-        d.pair_mode.value = int(self.model.pair_mode)
+        d.pair_mode.value = int(self.model.pair_mode if self.pair_pin is None else self.pair_pin)
         d.partner_valid.value = 0
         d.partner_sample.value = 0
         d.coef_update.value = 0
@@ -580,6 +582,7 @@ async def test_pair_partner_beats(dut):
     if not bench.pair_en:
         # The pin is driven high but the correction must act as outside pair mode
         bench.model.pair_mode = False
+        bench.pair_pin = True
     await bench.start()
     rng = random.Random(31 + int(dut.UPPER.value))
     lanes = bench.lanes
@@ -714,3 +717,31 @@ async def test_ramp_switch_unlinks(dut):
     # Without gaps only the switches and the two ends leave a lane without a neighbour
     assert bench.model.edges["left"] - left_before == switches + 1
     assert switches > 100
+
+
+@cocotb.test()
+async def test_pair_mode_change_unlinks(dut):
+    """Beats on either side of a pair mode change are not neighbours, in both directions."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(53 + int(dut.UPPER.value))
+    lanes = bench.lanes
+    partner = [rng.getrandbits(SAMPLE_W) for _ in range(lanes)]
+    await commit(bench, rng, tap_offer(rng, lanes), partner=partner)
+    changes = 0
+    pair = False
+    for n in range(800):
+        if rng.random() < 0.2:
+            pair = not pair
+            changes += 1
+        # The pin follows pair, and the model only where the build has pair mode
+        bench.model.pair_mode = pair and bool(bench.pair_en)
+        bench.pair_pin = pair
+        partner = [rng.getrandbits(SAMPLE_W) for _ in range(lanes)]
+        beat = random_beat(rng, lanes, mark=rng.random() < 0.05)
+        offer = tap_offer(rng, lanes) if rng.random() < 0.03 else None
+        await bench.cycle_with(beat, offer, partner=partner)
+    bench.model.pair_mode = False
+    await bench.drain()
+    assert changes > 100
+    assert bench.model.edges["tap_swaps"] > 5
