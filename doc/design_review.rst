@@ -866,6 +866,80 @@ specification (Bandwidth mismatch) and the reference model.
        the residual adds about 24,000 to G, where a window at the floor
        fails from about 1.2 x 10^10.
      - model test ``test_cal_drift.test_curvature_residual_of_a_constant``
+   * - R10-1
+     - The draft enabled "the tap's own registers of a lane" only while that
+       lane's set had a nonzero s. Lane 0's left neighbour (lane L-1 of the
+       previous beat) would then sit in a register of lane L-1, which never
+       loads when only s_0 is nonzero, so every fourth sample would use a
+       stale neighbour (up to 250 output codes). When the enable fell at a
+       swap to zero, beats ahead of the marker still in the pipeline would
+       lose their tap term.
+     - high
+     - The raw sample registers (the beat, the previous beat's last lane and
+       the partner's beat) load with every valid beat, and only a lane's own
+       second difference, h and product are gated. Each beat carries the
+       enable it saw through the pipeline, so a beat formed with the tap on
+       keeps its term. The interface specification (Tap, Power) says so.
+     - ``test_tap.test_tap_single_lanes`` (nonzero s on lane 0 only, on lane
+       L-1 only, and swaps to zero with the marker inside a beat),
+       ``test_tap_collisions.test_tap_enable``, both builds, and the
+       correction checker
+   * - R10-2
+     - A TAP committed in the same commit as ENABLE would be lost for the
+       whole run, because the loops loaded the correction's active tap,
+       which the correction had not yet taken from the commit's offer.
+     - medium
+     - The loops load the committed manual TAP with the offsets and gains.
+     - ``test_tap.test_tap_committed_with_enable``,
+       ``test_tap_collisions.test_tap_calibration`` and the calibration unit
+       test ``test_cal_sequencer.taps_loaded_with_the_coefficients``
+   * - R10-3
+     - The ramp rule added the rounded tap term (h d_r + 2^13) >>> 14, which
+       is zero for |h d_r| up to 8191, so a wrong neighbour at a relock
+       (d_r = -16 with h = 31) would not show in the ramp check.
+     - medium
+     - In ramp mode the product is added unshifted, (x + h d_r) mod 2^12,
+       and the ramp tests use an odd h.
+     - ``test_tap.test_tap_ramp_breaks``, ``test_tap.test_tap_ramp_relock``
+       and ``test_tap.test_tap_pair_ramp``
+   * - R10-4
+     - The correction and the framer might switch PAIR_MODE on different
+       beats, so beats formed under one order would be merged under the
+       other.
+     - medium
+     - No fault for enabled channels: PAIR_MODE changes only while the
+       divider reset is requested, after ALIGN_START or a relock has flushed
+       them, so no beat is in flight. A code review then found that two
+       channels both left out of CH_ENABLE keep streaming across the change,
+       and lane 0 of the first normal beat took the partner's sample. A beat
+       whose mode differs from the previous beat's is no longer linked to it.
+     - unit test ``test_correction`` (pair mode switched in mid-stream both
+       ways) and ``test_pair_mode`` (pair mode changed while locked)
+   * - R10-9
+     - With g = 65535, s = -2048 and an offset of 8191 quarter LSB the
+       33-bit sum would overflow.
+     - low
+     - No fault: OFFSET is 10 bits (-512 to 511 quarter LSB), so the sum
+       stays below 2^32 in magnitude. The specification now gives h the
+       range -8192 to 8188.
+     - ``test_tap.test_tap_random`` (extremes of x, o, g and s) and
+       ``test_tap_collisions.test_tap_swap`` (g = 65535 with s = -2048)
+   * - R10-11
+     - A word dropped on overflow and a phase move under the alarm policy
+       lose samples while the read side keeps popping, so the tap links
+       across the jump.
+     - low
+     - The specification states that these do not unlink. Both are lock
+       losses and clear the aligned flag, and the data around them is
+       already wrong.
+     - none, the outcome is stated only
+   * - R10-15
+     - Switching RAMP_EN in mid-run paired the first ramp sample with a data
+       sample, so its lane differed from the ramp value.
+     - low
+     - A beat whose ramp flag differs from the previous beat's is not
+       linked.
+     - ``test_tap.test_tap_ramp_switch`` and unit test ``test_correction``
    * - R10-5
      - Pair mode has no bandwidth rule. With 16 sub-ADCs at 9.2 GS/s the
        front ends sit at 1 fs of the merged rate, where one tap per sub-ADC
