@@ -2041,25 +2041,39 @@ sets of the large build.
 input              build pattern        taps of channel 0       worst image    loop off
                                         (codes)                 (dBc)          (dBc)
 ================== ===== ============== ======================= ============== ========
-target set         small alternating    -24, +29, -45, +41      -75.3          -68.7
-target set         small random, 1      +24, -23, +14, -18      -77.2          -70.0
-target set         small random, 2      -9, +5, -18, +20        -78.4          -74.2
-target set         small random, 3      -6, +11, -26, +20       -77.9          -73.7
+target set         small alternating                            -77.9          -68.7
+target set         small random, 1                              -75.1          -70.0
+target set         small random, 2                              -73.2          -74.2
+target set         small random, 3                              -74.2          -73.7
 target set         small random, 4      +12, +3, +21, -35       -76.8          -72.1
-16 random sets     small alternating                            -72.3 to -81.0
-large set          large alternating, 1 +-27 to +-33            -76.8          -70.0
-large set          large alternating, 2 +-23 to +-39            -76.0          -70.3
-large set          large random, 1      +23, -11, +17, -21, ... -78.2          -73.1
+16 random sets     small alternating                            -74.7 to -81.0
+large set          large alternating, 1                         -75.8          -70.0
+large set          large alternating, 2                         -76.2          -70.3
+large set          large random, 1                              -74.6          -73.1
 one tone at 0.2475 small alternating    0 for 400 windows       below -88
 or 0.26 fs
 ================== ===== ============== ======================= ============== ========
 
 The number after the pattern is the seed of the run. The ideal taps
 kappa u_k are +26, -20, +18 and -24 codes for channel 0 of random seed 1, and
-+-31 for the alternating pattern. Over the 16 random sets 14 reach -75 dBc.
-The first set reaches -74.8 dBc, with two taps of channel 1 at -16 and +12
-codes. The eleventh (0.1507, 0.26, 0.4395, 0.456 and 0.4797 fs) reaches
--72.3 dBc, although its taps settled within 6 codes of +-31. On that set,
++-31 for the alternating pattern.
+
+These runs are chaotic in the small. The figures above are those of the
+Python and NumPy that ``.ci/run`` installs, and the fourth random seed, which
+runs only with ``RSL_LONG=1``, and the taps given come from another build of
+NumPy. On that build the same runs read -75.3, -77.2, -78.4 and -77.9 dBc on
+the small build and -76.8, -76.0 and -78.2 dBc on the large one: a few sums
+round differently, a sign-sign step goes the other way, and the taps take
+another path. A single reading is therefore worth about +-3 dB, and the
+rule misses -75 dBc on three of the seven runs in the CI environment
+(listed in ``dv/known_issues.txt``). The hardware plan below is bit-exact
+and reads the same on both builds of NumPy except where noted.
+
+Over the 16 random sets 13 reach -75 dBc in the CI environment, and sets 8,
+10 and 11 read -74.7, -74.7 and -74.9 dBc. On the other build of NumPy 14
+reached it. There the first set read -74.8 dBc, with two taps of channel 1
+at -16 and +12 codes, and the eleventh (0.1507, 0.26, 0.4395, 0.456 and
+0.4797 fs) read -72.3 dBc, although its taps settled within 6 codes of +-31. On that set,
 taps held at +-31 in the same run read -76.0 to -77.3 dBc over three readings
 (``test_ideal_taps_on_the_worst_random_spectrum``), against -80.2 dBc at the
 expected balance, so most of that miss comes from what the gain and skew
@@ -2265,16 +2279,19 @@ input              build pattern        every product, plan, 128      plan, 256
                                         256 windows    windows (dBc)  windows (dBc)
                                         (dBc)
 ================== ===== ============== ============== ============== ==============
-target set         small alternating    -75.3          -67.4          -70.9
-target set         small random, 1      -77.2          -72.0          -75.1
-target set         small random, 2      -78.4          -72.9          -72.6
-target set         small random, 3      -77.9          -72.8          -75.4
-16 random sets     small alternating    14 of 16                      11 of 16
-large set          large alternating, 1 -76.8          -69.5          -76.2
-large set          large random, 1      -78.2          -72.6          -77.0
+target set         small alternating    -77.9          -67.4          -70.9
+target set         small random, 1      -75.1          -72.0          -75.1
+target set         small random, 2      -73.2          -72.9          -72.6
+target set         small random, 3      -74.2          -72.8          -75.4
+16 random sets     small alternating    13 of 16                      11 of 16
+large set          large alternating, 1 -75.8          -69.5          -73.7
+large set          large random, 1      -74.6          -72.6          -78.5
 ================== ===== ============== ============== ============== ==============
 
 The plan's figures hold for the floating-point and the bit-exact form alike.
+The two large-build runs after 256 windows read -76.2 and -77.0 dBc on the
+other build of NumPy, because the analog model's noise and the gain and skew
+loops are floating point, and the plan's taps follow them.
 The 16 random sets read -82.6 to -71.4 dBc. After 128 windows the loop has
 had 11 to 15 bandwidth windows, which the first pass over the set lags takes
 up, so the taps have hardly moved. With ``RSL_LONG=1`` the target input reads

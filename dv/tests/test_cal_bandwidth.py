@@ -635,17 +635,19 @@ def test_mode_gains_hold_single_tones():
 
 
 # Model rule in closed loop: tones, pattern, lanes, seed, worst image with the loop and without it
+# Figures as NumPy reads them under the Python of .ci/run. Another build of NumPy rounds a few sums
+# differently, and the sign-sign loop can then take another path and land a few dB away.
 MODEL_RUNS = {
-    "target": (bw.MULTI_TONES, "alternating", LANES, 1, -75.3, -68.7),
-    "target, random 1": (bw.MULTI_TONES, "random", LANES, 1, -77.2, -70.0),
-    "target, random 2": (bw.MULTI_TONES, "random", LANES, 2, -78.4, -74.2),
-    "target, random 3": (bw.MULTI_TONES, "random", LANES, 3, -77.9, -73.7),
-    "large, alternating 1": (LARGE_TONES, "alternating", 8, 1, -76.8, -70.0),
-    "large, alternating 2": (LARGE_TONES, "alternating", 8, 2, -76.0, -70.3),
-    "large, random 1": (LARGE_TONES, "random", 8, 1, -78.2, -73.1),
+    "target": (bw.MULTI_TONES, "alternating", LANES, 1, -77.9, -68.7),
+    "target-random-1": (bw.MULTI_TONES, "random", LANES, 1, -75.1, -70.0),
+    "target-random-2": (bw.MULTI_TONES, "random", LANES, 2, -73.2, -74.2),
+    "target-random-3": (bw.MULTI_TONES, "random", LANES, 3, -74.2, -73.7),
+    "large-alternating-1": (LARGE_TONES, "alternating", 8, 1, -75.8, -70.0),
+    "large-alternating-2": (LARGE_TONES, "alternating", 8, 2, -76.2, -70.3),
+    "large-random-1": (LARGE_TONES, "random", 8, 1, -74.6, -73.1),
 }
 if LONG:
-    MODEL_RUNS["target, random 4"] = (bw.MULTI_TONES, "random", LANES, 4, -76.8, -72.1)
+    MODEL_RUNS["target-random-4"] = (bw.MULTI_TONES, "random", LANES, 4, -76.8, -72.1)
 
 
 def model_scenario(fractions, pattern, lanes, seed, **options):
@@ -827,8 +829,8 @@ PLAN_RUNS = {
     "target-random-1": (bw.MULTI_TONES, "random", LANES, 1, {128: (-72.0, -72.0), 256: (-75.1, -75.1)}),
     "target-random-2": (bw.MULTI_TONES, "random", LANES, 2, {128: (-72.9, -72.9), 256: (-72.6, -72.6)}),
     "target-random-3": (bw.MULTI_TONES, "random", LANES, 3, {128: (-72.8, -72.8), 256: (-75.4, -75.4)}),
-    "large-alternating-1": (LARGE_TONES, "alternating", 8, 1, {128: (-69.5, -69.5), 256: (-76.2, -76.2)}),
-    "large-random-1": (LARGE_TONES, "random", 8, 1, {128: (-72.6, -72.6), 256: (-77.0, -77.0)}),
+    "large-alternating-1": (LARGE_TONES, "alternating", 8, 1, {128: (-69.5, -69.5), 256: (-73.7, -73.7)}),
+    "large-random-1": (LARGE_TONES, "random", 8, 1, {128: (-72.6, -72.6), 256: (-78.5, -78.5)}),
 }
 
 

@@ -134,8 +134,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | lone -1 dBFS tone 1 bin off a hold image of the taper, TRACK, w = 12 / 14, small build (reference model) | -72 dBc | -62.4 / -70.1 dBc (see the known issues) | `make test` (`test_cal_drift.test_lone_tone_beside_a_hold_image_in_track`) |
 | every calibration value within its width in the width table, model at the extremes of w, Lr, steps and SKEW_AVERAGE | fits | fits, each check shown live one bit narrower | `make test` (`test_cal_widths`) |
 | ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the later bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
-| model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -75.3 / -77.2 to -78.4 / -76.0 to -78.2 / 14 of 16 met, worst -72.3 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
-| hardware plan of the model bandwidth rule (one partner lag per window, bandwidth windows from the last gain and skew gear, numerators summed before a step), bit-exact and floating point alike: target input / random pattern, 3 seeds / large build, 2 runs / 16 random tone sets, after 256 windows | -75 dBc | -70.9 / -72.6 to -75.4 / -76.2 and -77.0 / 11 of 16 met, worst -71.4 dBc; after 128 windows -67.4 to -72.9 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_plan_in_closed_loop`, `test_plan_over_random_spectra`) |
+| model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -77.9 / -73.2 to -75.1 / -74.6 to -76.2 / 13 of 16 met, worst -74.7 dBc; single runs scatter by about 3 dB with the build of NumPy (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
+| hardware plan of the model bandwidth rule (one partner lag per window, bandwidth windows from the last gain and skew gear, numerators summed before a step), bit-exact and floating point alike: target input / random pattern, 3 seeds / large build, 2 runs / 16 random tone sets, after 256 windows | -75 dBc | -70.9 / -72.6 to -75.4 / -73.7 and -78.5 / 11 of 16 met, worst -71.4 dBc; after 128 windows -67.4 to -72.9 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_plan_in_closed_loop`, `test_plan_over_random_spectra`) |
 | qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
 | worst spur, large build without pair mode, 5fs/24 | -75 dBc | -89.1 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
 | worst spur at window 128 and over 16 TRACK windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -84.4 / -81.3 dBc at window 128 (0.02 fs: over windows 128 to 143 in ACQUIRE), -84.4 / -84.4 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
@@ -187,10 +187,11 @@ Open items, each with its reason. Tests that fail and may land are listed in
   the spectrum. The model rule,
   which reads the bandwidth errors through a single-pole front-end model,
   meets -75 dBc in the closed-loop model prototype on the target input
-  (-75.3 dBc, a margin smaller than one reading's spread), the random pattern
-  and the large build's tone set, but misses on 2 of 16 random tone sets
-  (-74.8 and -72.3 dBc, and with `RSL_LONG=1` -74.3 and -74.2 dBc on the
-  large build, listed in `dv/known_issues.txt`). Its hardware plan takes one
+  (-77.9 dBc) and on four of six other runs, but misses with the random
+  pattern on two seeds and on the large build's tone set (-73.2 to
+  -74.6 dBc) and on 3 of 16 random tone sets (-74.7 to -74.9 dBc), all
+  listed in `dv/known_issues.txt`. Its runs are chaotic in the small, and
+  another build of NumPy moves single readings by about 3 dB. Its hardware plan takes one
   partner lag per bandwidth window on the existing lane multipliers and has a
   bit-exact form that fits the shared arithmetic (221 cycles for a group on
   the small build, 412 on the large one, which runs on into the following
