@@ -2,8 +2,8 @@
 
 Roselite-TIADC is the digital receiver subsystem of a four-channel, 12-bit,
 4.6 GS/s time-interleaved ADC. It moves each channel's sub-ADC words into the
-core clock, corrects offset and gain per sub-ADC, and sends every channel out
-as a non-stalling AXI4-Stream. A SYSREF-driven alignment unit resets the analog
+core clock, corrects offset, gain and bandwidth mismatch per sub-ADC, and
+sends every channel out as a non-stalling AXI4-Stream. A SYSREF-driven alignment unit resets the analog
 clock dividers and releases every channel at a programmed latency, so that
 every chip of a panel gives the same sample index to the same analog instant.
 Background calibration of offset, gain and sampling skew closes sign-sign LMS
@@ -12,8 +12,8 @@ loops through the correction coefficients and the analog delay trims.
 ```
              adc_clk[c]                     clk (575 MHz)
   ADC c ──► ingress write ──► 16-word ──► ingress read ──► correction ──► framer ──► AXI4-Stream c
-  words     (ramp, restart,   elastic     (release,        (offset, gain,  (TUSER, hold
-            start point,      buffer,     index, slip)     swap at marker) and drop)
+  words     (ramp, restart,   elastic     (release,        (tap, offset,   (TUSER, hold
+            start point,      buffer,     index, slip)     gain, swap)     and drop)
             frame marker)     Gray ptrs        │                 │  ▲
                                                │                 ▼  │ offers
   sysref_phase/early/late ──► SYSREF capture ──► alignment FSM    statistics ──► sequencer ──► trim
@@ -28,8 +28,10 @@ loops through the correction coefficients and the analog delay trims.
 This is release 1.0 with its follow-up work: the calibration arithmetic at
 the widths its ranges need, one adder and multiplier per group shared by the
 qualifier and the update, a drift test for weak tones near even multiples of
-fs/(2M), and the fixes listed in the design review table. Every feature of the
-first release is in both builds (pair mode in the large build only), and the
+fs/(2M), the fixes listed in the design review table, and the first part of
+the bandwidth-mismatch corrector: a symmetric three-tap filter in every lane,
+set through the TAP registers. Every feature of the first release is in both
+builds (pair mode in the large build only), and the
 three requirement targets are met in simulation. Both full-size builds meet
 575 MHz before placement. The channel, register block and alignment units
 were laid out from the present RTL (the alignment unit less the few timebase
@@ -37,8 +39,8 @@ flops that its wrapper then left unconnected) and meet setup and hold at
 both corners with every net routed and no DRC violation. The statistics engine,
 qualifier and sequencer units changed after their last layout (see the known
 issues). Each figure below names the make target that measured it, and the
-known issues at the end list what was not run. The bandwidth-mismatch
-corrector of the later work is not built yet.
+known issues at the end list what was not run. The corrector's background
+loop, which would set the taps from the live signal, is not built yet.
 
 ## Builds
 
@@ -92,16 +94,23 @@ Everything below is in both builds unless marked, and is exercised by
   handshake with the divider edge checked on the grid, settle, start point,
   release at reference + R with head-word and occupancy checks, lock
   monitoring with MOVE_CONFIRM, alarm and relock policies, every timeout.
-- Correction: 8 (small) or 32 (large) four-stage offset, gain, round and
-  saturate lanes, with pending sets taken at the data frame marker at sample
-  resolution.
+- Correction: 8 (small) or 32 (large) five-stage lanes with a symmetric
+  three-tap filter on the raw samples (tap coefficient s_k per sub-ADC,
+  folded with the gain when a set is offered), offset, gain, one rounding and
+  saturation. Pending sets (offset, gain, tap) are taken at the data frame
+  marker at sample resolution. A sample whose neighbour is not a sample of
+  the same run (after a flush, release, relock, underflow, ADC reset, stop,
+  a change of the ramp flag or of pair mode) takes no tap term, and in pair
+  mode the tap follows the merged order of the two channels. The tap's own
+  registers run only while a lane has a nonzero tap.
 - Output framer: non-stalling AXI4-Stream with hold-and-drop, drop counters,
   TUSER frame start, lane, 25-bit index, aligned and overrange flags, and the
   pair-mode merge of two channels into one 16-way stream (large build).
 - Skew monitor: occupancy at the marker, windowed minimum and maximum, drift
   alarms.
 - APB4 register block with shadow registers committed at a local frame
-  boundary, W1C interrupts, counters, and the C header `sw/rsl_regs.h`.
+  boundary (offsets, gains, taps and trims among them), read-back of the
+  active sets, W1C interrupts, counters, and the C header `sw/rsl_regs.h`.
 - Calibration per channel pair: statistics engine (6L pipelined multipliers
   per group, Blackman-Harris tapered windows of 2^10 to 2^20 samples, only
   the running channels taking part), qualifier (overload, mean-removed low
@@ -144,6 +153,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.10% | `make test` (`test_cal_track.test_track_power`) |
 | tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -87.7 dBc | `make test` (`test_cal_track.test_track_power`) |
 | enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
+| tap corrector against the reference model: random sets with saturation, taps on single lanes, swaps on both sides of the marker with large gain changes, a nonzero tap after a long zero stretch, pair mode with a partner in reset or disabled, both builds | every sample exact | every sample exact | `make test` (`test_tap`, `test_tap_collisions`) |
+| ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
 | line / branch coverage of rtl/core and rtl/lib | 90% | small 99.1% / 98.6%, large 99.1% / 98.8% | `make coverage` |
@@ -153,7 +164,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
 | divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
 | pair-mode merge order, nothing lost or duplicated, index modulo 2P for every legal P | proven | unbounded (k-induction, depth 6), eight lanes, pass | `make formal` |
-| coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
+| coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +124.7 / +168.8 ps | `make synth` |
@@ -179,8 +190,11 @@ The test plan and its cover points are in `doc/verification.rst`.
 Open items, each with its reason. Tests that fail and may land are listed in
 `dv/known_issues.txt`.
 
-- The bandwidth-mismatch corrector, the first of the later features, is not
-  built. No second-order statistic blind to the front end works on every
+- The background loop of the bandwidth-mismatch corrector, the first of the
+  later features, is not built, so the taps come from the TAP registers
+  only (the calibrated sets carry the committed manual taps). Neither are its
+  lag windows, registers or the multi-tone, tracking and single-tone targets
+  with the loop on. No second-order statistic blind to the front end works on every
   input. Where the input has power at both f and fs/2 - f the windows cannot
   tell an error at one from the same error at the other, and on alias-free
   inputs the few lags of a window see only a few moments of the error over
@@ -282,3 +296,14 @@ Open items, each with its reason. Tests that fail and may land are listed in
   flat netlist.
 - `make lint` and `make elab` read `rsl_top` only, not the layout wrappers in
   `syn/pnr`.
+- Tap corrector: in pair mode only each channel's own ramp flag unlinks a
+  beat, so a partner with a different RAMP_EN is still taken as a
+  same-beat neighbour. A word dropped on overflow and a phase move under the
+  alarm policy do not unlink beats (as the interface specification states).
+  The raw sample registers that feed the tap load with every valid beat,
+  whatever the taps. The correction's checker compares the loaded second
+  difference with the RTL's own net, so which neighbour is chosen is checked
+  by the unit tests' model, the top-level tests and the swap proof, and that
+  proof covers normal mode only and cuts the multiplier that folds the gain
+  into the tap. The correction is about 2.3 times its release size (two
+  multipliers per lane).
