@@ -35,12 +35,12 @@ module rsl_stats_window #(
   localparam int unsigned MAX_LOG2 = 20;
   localparam int unsigned POSITION_W = MAX_LOG2 + 1;
 
-  // The correction is four stages deep and drops pending in the cycle after the
+  // The correction is five stages deep and drops pending two cycles after the
   // swap beat enters it, so pending delayed by three cycles belongs to the beat at
-  // the tap. Arming waits out the four beats already in flight, which may predate
+  // the tap. Arming waits out the five beats already in flight, which may predate
   // an offer made with the request.
   localparam int unsigned PENDING_DELAY = 3;
-  localparam int unsigned ARM_CYCLES = 4;
+  localparam int unsigned ARM_CYCLES = 5;
   localparam int unsigned ARM_W = $clog2(ARM_CYCLES);
 
   typedef enum logic [2:0] {
