@@ -81,7 +81,8 @@ Features and their tests
 Each feature of the interface and calibration specifications is listed with
 the top-level tests that exercise it and the cover points that show the test
 reached its case. Test names are ``module.test``. Unit testbenches in
-``dv/unit`` exercise the same units in more detail and are not repeated here.
+``dv/unit`` exercise the same units in more detail and are not repeated here,
+apart from the correction's (see Correction unit tests).
 
 .. list-table::
    :header-rows: 1
@@ -257,19 +258,22 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_tap.test_tap_random``, ``test_tap.test_tap_registers``, and
        every TAP and TAP_ACTIVE address in
        ``test_regs.test_reset_values_and_access``
-     - none named yet, the tests compare every sample with the model
+     - ``c_swap_nonzero_tap``, ``c_tap_enable_rise``, ``c_tap_enable_fall``,
+       ``c_last_tap_enable_rise``, ``c_last_tap_enable_fall`` (top-level hits
+       not yet measured), and the tests compare every sample with the model
    * - Tap neighbours at a flush, an ADC reset, an underflow, a lock, a
        relock and a lost channel, in ramp mode, and ramp beats next to data
        beats when RAMP_EN changes in mid-run
      - ``test_tap.test_tap_ramp_breaks``, ``test_tap.test_tap_ramp_relock``,
        ``test_tap.test_tap_ramp_switch``
-     - ``cg_irq`` bins ``underflow``, ``lost``
+     - ``cg_irq`` bins ``underflow``, ``lost``, and ``c_first_lane_no_left``,
+       ``c_last_lane_no_right`` (top-level hits not yet measured)
    * - Tap across the merged order of a pair, with the partner in ADC reset
        or left out of CH_ENABLE, and in ramp mode (large build)
      - ``test_tap.test_tap_pair_partner_reset``,
        ``test_tap.test_tap_pair_partner_disabled``,
        ``test_tap.test_tap_pair_ramp``
-     - none named yet
+     - ``c_partner_missing`` (top-level hits not yet measured)
    * - TAP committed while the group calibrates: not offered, and the
        calibrated sets keep the tap loaded at ENABLE. TAP committed together
        with ENABLE: the calibrated sets carry it and the output uses it
@@ -400,6 +404,54 @@ found from lane 1 of channel 2g, whose d_r follows from the step between the
 two ramps. The partner tests also realign the pair with every channel
 enabled at the end and check a stretch bit-exact.
 
+Correction unit tests
+---------------------
+
+The unit testbench drives ``rsl_correction`` alone, with four lanes and no
+pair mode for the small build, and with eight lanes as the lower and as the
+upper channel of a pair for the large build. Its cycle model applies the swap
+rule, the neighbour rules and the correction formula, with h from
+``folded_tap()`` of the bandwidth model. Every cycle it compares the output
+beat with its side band and OVR, the active set, and the pending and swapped
+flags. The partner's beat comes in on a port of its own, so the pair cases
+need no framer. The tests are in ``correction/test_correction`` and run on
+both builds.
+
+================================= =============================================
+test                              what it drives
+================================= =============================================
+``test_random_values``            random samples and sets with taps and
+                                  extremes, gaps and offers, with saturation
+``test_saturation``               full-scale samples with the largest gains
+                                  and offsets, and OVR
+``test_swap_every_lane``          one swap at each marker lane
+``test_offer_on_marker``          an offer in the swap cycle, and a marker
+                                  on an invalid beat
+``test_double_offer``             a second offer that replaces the pending set
+``test_ramp_bypass``              a continuous ramp, whose second differences
+                                  are zero, through swaps of random sets
+``test_reset_mid_traffic``        resets of one, two and five cycles with
+                                  beats and offers in flight
+``test_tap_against_reference``    runs with gaps and swaps of nonzero taps,
+                                  also compared with ``correct_tap()`` in
+                                  sample order
+``test_continuity``               runs of one to five beats, gaps of one to
+                                  three cycles and resets, with nonzero taps
+``test_pair_partner_beats``       neighbours from the partner's beat, with the
+                                  partner missing at times, and the pair pin
+                                  ignored without ``PAIR_EN``
+``test_ramp_tap_rule``            the ramp rule through the wrap, at jumps,
+                                  gaps and swaps, with no saturation
+``test_stale_operands``           nonzero taps at the first marker after 400
+                                  cycles of zero taps
+``test_swap_large_gain_change``   swaps between gains of 0x2000 and 0xF000
+                                  with nonzero taps at every marker lane
+``test_ramp_switch_unlinks``      the ramp flag changed in mid-run, where
+                                  only the switches unlink beats
+``test_pair_mode_change_unlinks`` the pair mode changed in mid-run, in both
+                                  directions
+================================= =============================================
+
 Corner cases of the requirements
 --------------------------------
 
@@ -443,6 +495,25 @@ Corner cases of the requirements
    * - Coefficient swap at every marker lane
      - ``cg_swap_lane``
      - ``test_datapath.test_coef_swap_any_lane``
+   * - Lane 0 without a left neighbour and lane L-1 without a right one,
+       with the tap on
+     - ``c_first_lane_no_left``, ``c_last_lane_no_right``
+     - the correction's unit test ``test_continuity``
+   * - Swap to a set with a nonzero tap
+     - ``c_swap_nonzero_tap``
+     - the correction's unit test ``test_swap_large_gain_change``
+   * - Tap enable of lane 0 and of lane L-1 rising and falling
+     - ``c_tap_enable_rise``, ``c_tap_enable_fall``,
+       ``c_last_tap_enable_rise``, ``c_last_tap_enable_fall``
+     - the correction's unit test ``test_stale_operands``
+   * - Pair mode with the tap on and the partner's beat missing (large
+       build)
+     - ``c_partner_missing``
+     - the correction's unit test ``test_pair_partner_beats``
+   * - Pair mode changed between two valid beats with the tap on (large
+       build)
+     - ``c_pair_mode_change``
+     - the correction's unit test ``test_pair_mode_change_unlinks``
    * - Timeout of each alignment state
      - ``cg_align`` bins ``search_timeout``, ``ack_timeout``, ``start_late``
      - ``test_align.test_search_timeout``, ``test_align.test_ack_timeout``,
@@ -471,18 +542,23 @@ in ``rsl_align_chk`` and the trim limits and timeout in ``rsl_trim_ctrl_chk``,
 so the unit testbenches count as well. The tone cover points are in
 ``rsl_qualifier_chk``. A pass near the threshold means the window passed
 the tone test but would have been frozen with twice the margin 1 - c, so its
-ratio lies within one margin of the threshold. The swap-lane covergroup is in
-``rsl_correction_chk`` and the two boundary cover points in
-``rsl_apb_regs_chk``.
+ratio lies within one margin of the threshold. The swap-lane covergroup and
+the tap cover points are in ``rsl_correction_chk``, and the two boundary
+cover points in ``rsl_apb_regs_chk``. The tap cover points look at lane 0
+and lane L-1 only. The two pair cover points exist only with ``PAIR_EN``, so
+the small build has none. ``rsl_corr_lane_chk`` holds assertions only.
 
 Formal proofs
 -------------
 
 Each proof runs on the RTL at the size given, with the environment stated as
 assumptions in its harness. Every property is also a concurrent assertion of a
-checker that runs in every simulation, except the timeout event and update
-handshake properties of the trim proof. The trim controller's unit test checks
-those against its own expectations in the cases it drives.
+checker that runs in every simulation, with two exceptions. The trim
+controller's unit test checks the timeout event and update handshake
+properties of the trim proof against its own expectations in the cases it
+drives. The value of the correction's second difference has no concurrent
+form, and the correction's unit tests compare it, through every output
+sample, with their model.
 
 .. list-table::
    :header-rows: 1
@@ -515,9 +591,14 @@ those against its own expectations in the cases it drives.
    * - ``correction:prove``
      - a reference model of the active and pending sets matches the RTL, a
        pending set becomes active only behind a marker beat, and every lane's
-       first stage takes offset and gain from the one set the model names
-       (pending from the marker lane up in the marker beat, active otherwise)
-     - four lanes
+       first stage takes offset, gain and h from the one set the model names
+       (pending from the marker lane up in the marker beat, active otherwise).
+       A lane's tap registers are enabled exactly when either of its sets has
+       a nonzero s, and its second difference is the one the model forms from
+       the raw samples of the beat and of the beats before and after it. It
+       is zero where a neighbour is missing or the ramp flag changes, and
+       taken modulo 2^12 in a ramp beat
+     - four lanes, no pair mode, h free
      - unbounded (k-induction, depth 8)
    * - ``trim:bmc``
      - at the trim bus ports: codes placed a cycle ahead of ``trim_load`` and
@@ -562,10 +643,20 @@ ENABLE is applied and from the commit otherwise, in every cycle, and whose
 cycle of its commit's offer. A commit that clears ENABLE therefore offers the
 manual set, and the manual set of one that sets it is not offered.
 
+The correction proof cuts the fold of the pending set (``pending_h``), so h
+is any value that the pending set carries, and the model follows it into the
+active set. The fold itself is checked in simulation, where the unit tests
+take h from ``folded_tap()`` of the bandwidth model. The harness builds one
+channel without pair mode, so the partner's samples are not in the proof
+either. The proof took 20 s in ``make formal FORMAL_TASKS=correction:prove``
+on a loaded machine.
+
 The concurrent forms are ``a_pair_merge_order`` and ``a_pair_index_wraps`` for
 the merge, ``a_active_at_marker`` and ``a_swap_from_marker_lane`` for the
-swap, ``a_codes_stable``, ``a_fall_after_ack`` and ``a_load_within_window``
-for the trim bus, and ``a_offer_only_while_owned`` for the offers.
+swap, ``a_tap_enable``, ``a_tap_loaded``, ``a_missing_neighbour``,
+``a_left_linked`` and ``a_right_linked`` for the tap operands,
+``a_codes_stable``, ``a_fall_after_ack`` and ``a_load_within_window`` for the
+trim bus, and ``a_offer_only_while_owned`` for the offers.
 
 Mutants
 -------
@@ -672,6 +763,11 @@ after its load and failed at step 25: the acknowledge of a timed-out load
 rose in the cycle in which the next load rose. The controller now completes a
 timed-out load only after the 16T-cycle watch window, so no load can start
 inside it, and the contract places a late acknowledge inside that window.
+
+The tap cover points were measured only with the correction's unit
+testbench, one test at a time on both builds, and the tests named in the
+table above hit them. Which top-level modules hit them is not known until
+the next ``make coverage`` run.
 
 A few cover points are reached only by a unit testbench:
 
