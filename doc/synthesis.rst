@@ -112,44 +112,60 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-above, 22,962 um^2 against 22,602 um^2 on the small build. On the large build
-it was 75,241 um^2 against 74,624 um^2 before the widths were cut. The target
+of ``make synth`` on the same sources. Before the tap corrector it was
+22,962 um^2 against 22,602 um^2 on the small build. The target
 uses the hierarchy mode of ``read_slang``, which is marked experimental and
-warns about interface fields that two units drive in part. The figures are per instance, taken from the
-first instance where instances differ by a few cells. The trim stop sits
-inside the update, so it is counted in the sequencer row.
+warns about interface fields that two units drive in part. The figures are
+per instance, taken from the first instance where instances differ by a few
+cells. The trim stop sits inside the update, so it is counted in the
+sequencer row.
 
-The table comes from one run each of ``make units-small`` and
-``make units-large`` on the present design. The small run takes about
-3 minutes and 0.6 GB, the large one about 10 minutes and 1.6 GB, on one core.
-``make units`` is not part of CI.
+The table comes from one ``make units`` run of both builds on commit
+b34b3f2, with the tap corrector in the correction. The small build took
+5 minutes and 0.7 GB, the large one 22 minutes and 1.8 GB, each on one core
+of a loaded machine (166 s and 602 s of processor time). ``make units`` is
+not part of CI.
 
 ================================== ========= ================ ================
 unit                               instances small build      large build
                                              cells / um^2     cells / um^2
 ================================== ========= ================ ================
-ingress                            per       6,710 / 998      10,868 / 1,642
+ingress                            per       6,710 / 998      10,812 / 1,636
                                    channel
-correction                         per       8,374 / 1,118    16,422 / 2,166
+correction                         per       19,485 / 2,518   38,843 / 5,004
                                    channel
 framer (even / odd channel)        per       331 / 58         836 / 117,
                                    channel                    1,242 / 172
-SYSREF capture                     one       1,139 / 167      1,275 / 185
-alignment FSM with timebase        one       6,729 / 928      6,774 / 937
-skew monitor                       one       1,393 / 200      2,582 / 374
-register block                     one       6,355 / 1,022    15,839 / 2,576
-statistics engine                  per group 79,182 / 10,252  150,357 / 19,464
-qualifier                          per group 7,520 / 912      7,565 / 913
-sequencer with update              per group 35,062 / 4,798   48,902 / 6,738
+SYSREF capture                     one       1,139 / 167      1,269 / 185
+alignment FSM with timebase        one       6,627 / 921      6,712 / 932
+skew monitor                       one       1,393 / 200      2,612 / 376
+register block                     one       7,182 / 1,153    18,906 / 3,094
+statistics engine                  per group 79,530 / 10,339  150,713 / 19,566
+qualifier                          per group 7,586 / 920      7,556 / 914
+sequencer with update              per group 35,587 / 4,873   50,198 / 6,887
 trim controller                    per group 2,185 / 294      3,907 / 522
-top-level wiring                   one       469 / 41         1,860 / 160
-sum                                          170,837 / 22,962 562,238 / 75,263
+top-level wiring                   one       682 / 59         2,714 / 234
+sum                                          194,832 / 26,066 658,982 / 87,702
 ================================== ========= ================ ================
 
-The statistics engine grew with the drift test, and the qualifier and the
-sequencer changed with the shared arithmetic. The sources of the other units
-did not change, and their cell counts moved by up to 5% (the trim controller)
-between this run and the one before it.
+The tap corrector changed three units. The correction grew from 8,374 cells
+and 1,118 um^2 to the figures above on the small build, and from 16,422 cells
+and 2,166 um^2 on the large one. The register block gained the shadow and
+committed TAP registers and the read paths of TAP and TAP_ACTIVE
+(6,355 / 1,022 and 15,839 / 2,576 before), and the sequencer holds the taps that the loops load
+(35,062 / 4,798 and 48,902 / 6,738 before). The top level wires the taps
+through. The sources of the other units did not change, and their cell counts
+moved by up to 1.5% (the alignment FSM) between this run and the one before
+it.
+
+The correction more than doubled because each lane now folds the gain into
+the tap with a 17 x 12 multiplier behind the pending set, multiplies h by the
+second difference with a 14 x 14 multiplier, and keeps h, the second
+difference and the tap product in registers of its own. The input stage also
+holds every raw beat for a cycle, with the last lane of the beat before it
+and, in pair mode, the partner's beat. One small-build correction has 1,294
+flops. A lane's tap registers hold while both of its sets have a zero s, as
+given under Tap in the interface specification.
 
 Per channel, with every instance counted, each group's units split over its
 two channels and the shared units over every channel, the area comes to:
@@ -157,14 +173,14 @@ two channels and the shared units over every channel, the area comes to:
 ======================================== ============ ============
 share per channel (um^2)                 small build  large build
 ======================================== ============ ============
-data path (ingress, correction, framer)  2,174        3,951
-calibration                              8,129        13,807
-shared units                             1,179        1,058
+data path (ingress, correction, framer)  3,569        6,789
+calibration                              8,214        13,931
+shared units                             1,250        1,205
 ======================================== ============ ============
 
-The calibration takes 71% of the area on the small build and 73% on the
-large one, about 3.7 and 3.5 times the data path of the channels it serves.
-The reasons follow.
+The calibration takes 63% of the area on the small build and 64% on the
+large one, about 2.3 and 2.1 times the data path of the channels it serves.
+Before the tap corrector it was 71% and 73%. The reasons follow.
 
 Statistics engine
    Each sub-ADC has a lane with three 17-bit multipliers in two stages, one
@@ -172,7 +188,7 @@ Statistics engine
    because a window runs up to 2^20 tapered samples at full precision and
    takes every beat. The third multiplier works in adjacent windows only,
    where SQ_k and ADJ_k need two products of the same weighted sample. On the
-   small build the engine takes about 1,130 um^2 per sub-ADC, its window
+   small build the engine takes about 1,290 um^2 per sub-ADC, its window
    control included. In TRACK the lanes work for at most one window time in
    16, and every register has a flop enable, so the engine's share of
    switching power is far below its share of area. Its leakage scales with
