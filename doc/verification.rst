@@ -259,21 +259,21 @@ apart from the correction's (see Correction unit tests).
        every TAP and TAP_ACTIVE address in
        ``test_regs.test_reset_values_and_access``
      - ``c_swap_nonzero_tap``, ``c_tap_enable_rise``, ``c_tap_enable_fall``,
-       ``c_last_tap_enable_rise``, ``c_last_tap_enable_fall`` (top-level hits
-       not yet measured), and the tests compare every sample with the model
+       ``c_last_tap_enable_rise``, ``c_last_tap_enable_fall``, and the tests
+       compare every sample with the model
    * - Tap neighbours at a flush, an ADC reset, an underflow, a lock, a
        relock and a lost channel, in ramp mode, and ramp beats next to data
        beats when RAMP_EN changes in mid-run
      - ``test_tap.test_tap_ramp_breaks``, ``test_tap.test_tap_ramp_relock``,
        ``test_tap.test_tap_ramp_switch``
      - ``cg_irq`` bins ``underflow``, ``lost``, and ``c_first_lane_no_left``,
-       ``c_last_lane_no_right`` (top-level hits not yet measured)
+       ``c_last_lane_no_right``
    * - Tap across the merged order of a pair, with the partner in ADC reset
        or left out of CH_ENABLE, and in ramp mode (large build)
      - ``test_tap.test_tap_pair_partner_reset``,
        ``test_tap.test_tap_pair_partner_disabled``,
        ``test_tap.test_tap_pair_ramp``
-     - ``c_partner_missing`` (top-level hits not yet measured)
+     - ``c_partner_missing``
    * - TAP committed while the group calibrates: not offered, and the
        calibrated sets keep the tap loaded at ENABLE. TAP committed together
        with ENABLE: the calibrated sets carry it and the output uses it
@@ -764,10 +764,15 @@ rose in the cycle in which the next load rose. The controller now completes a
 timed-out load only after the 16T-cycle watch window, so no load can start
 inside it, and the contract places a late acknowledge inside that window.
 
-The tap cover points were measured only with the correction's unit
-testbench, one test at a time on both builds, and the tests named in the
-table above hit them. Which top-level modules hit them is not known until
-the next ``make coverage`` run.
+The tap cover points were measured with the correction's unit testbench,
+one test at a time on both builds, and the tests named in the table above
+hit them. At the top level only ``test_tap`` was run with coverage. The
+whole module on the small build hit the six points that the small build
+has, and its three pair tests on the large build hit ``c_partner_missing``
+but not ``c_pair_mode_change``. A pair-mode change between two valid beats
+needs a channel that runs free across the change, which none of those tests
+sets up. The other top-level modules have not been run with coverage since
+the tap cover points were added.
 
 A few cover points are reached only by a unit testbench:
 
