@@ -13,16 +13,20 @@ Results
 
 These figures come from one ``make synth`` run per build of the complete
 design, calibration included. The crossing column is the worst slack over
-every clock domain crossing of the build (see below). Both rows were
-measured on the present design, with the calibration arithmetic at the
-widths of the calibration specification and shared between the qualifier
-and the update, and with the drift test in the statistics engine.
+every clock domain crossing of the build (see below). The small row was
+measured on commit b34b3f2, with the tap corrector in the correction. The
+large row is from the run before the tap corrector, with the calibration
+arithmetic at the widths of the calibration specification and shared between
+the qualifier and the update, and with the drift test in the statistics
+engine. It has not been measured again since. The statistics window's arming
+count, raised from 4 to 5 after b34b3f2 (one counter bit), is not in either
+row.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      167,547   22,647       +124.7 ps       +648.4 ps       +530.0 ps
+small      192,475   25,721       +151.5 ps       +654.3 ps       +535.8 ps
 large      558,344   74,878       +168.8 ps       +625.3 ps       +533.9 ps
 ========== ========= ============ =============== =============== ==============
 
@@ -112,16 +116,16 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-of ``make synth`` on the same sources. Before the tap corrector it was
-22,962 um^2 against 22,602 um^2 on the small build. The target
-uses the hierarchy mode of ``read_slang``, which is marked experimental and
-warns about interface fields that two units drive in part. The figures are
+of ``make synth`` on the same sources. On the small build of b34b3f2 it is
+26,066 um^2 against 25,721 um^2. The target uses the hierarchy mode of
+``read_slang``, which is marked experimental and warns about interface
+fields that two units drive in part. The figures are
 per instance, taken from the first instance where instances differ by a few
 cells. The trim stop sits inside the update, so it is counted in the
 sequencer row.
 
 The table comes from one ``make units`` run of both builds on commit
-b34b3f2, with the tap corrector in the correction. The small build took
+b34b3f2, the sources of the small row under Results. The small build took
 5 minutes and 0.7 GB, the large one 22 minutes and 1.8 GB, each on one core
 of a loaded machine (166 s and 602 s of processor time). ``make units`` is
 not part of CI.
