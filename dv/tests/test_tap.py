@@ -384,16 +384,21 @@ async def test_tap_single_lanes(dut):
     assert not errors, "\n".join(errors[:20])
 
 
+async def calibration_bench(dut, seed):
+    """Both channels on a tone of the calibration tests, with the calibration bench around them."""
+    lanes = len(dut.adc_ovr) // len(dut.adc_rst_n)
+    num_ch = len(dut.adc_rst_n)
+    channels = tone_channels(num_ch, lanes, CAL_TONE * 575e6 * lanes, seed)
+    env = Env(dut, seed, analog=channels)
+    drive = AnalogDrive(env, channels)
+    await drive.start()
+    return lanes, num_ch, env, drive, CalBench(env, drive)
+
+
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_tap_committed_with_enable(dut):
     """TAP committed in the same commit as ENABLE: the calibrated sets carry it, TAP_ACTIVE reads it and the output uses it."""
-    lanes = len(dut.adc_ovr) // len(dut.adc_rst_n)
-    num_ch = len(dut.adc_rst_n)
-    channels = tone_channels(num_ch, lanes, CAL_TONE * 575e6 * lanes, 54)
-    env = Env(dut, 54, analog=channels)
-    drive = AnalogDrive(env, channels)
-    await drive.start()
-    bench = CalBench(env, drive)
+    lanes, num_ch, env, drive, bench = await calibration_bench(dut, 54)
     errors = []
     try:
         await bench.wait_stream()
@@ -972,13 +977,7 @@ async def test_tap_registers(dut):
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_tap_commit_while_calibrating(dut):
     """A tap committed while group 0 calibrates is not offered, and the calibration keeps the tap loaded at ENABLE."""
-    lanes = len(dut.adc_ovr) // len(dut.adc_rst_n)
-    num_ch = len(dut.adc_rst_n)
-    channels = tone_channels(num_ch, lanes, CAL_TONE * 575e6 * lanes, 48)
-    env = Env(dut, 48, analog=channels)
-    drive = AnalogDrive(env, channels)
-    await drive.start()
-    bench = CalBench(env, drive)
+    lanes, num_ch, env, drive, bench = await calibration_bench(dut, 48)
     errors = []
     try:
         await bench.wait_stream()
