@@ -31,7 +31,11 @@ seq         ``rsl_pnr_seq``          sequencer with its update datapath and the
 
 The channel wrapper builds one ingress with ``NUM_CH`` set to 1, which only
 changes the width of the status vectors it writes. Its framer has no partner
-beat, because the small build has no pair mode.
+beat, because the small build has no pair mode. Its correction is built with
+the pair logic of channel A (``PAIR_EN`` set, ``UPPER`` clear), and the
+partner's beat, the pair mode and the tap coefficients come in on ports, so
+synthesis keeps the tap and the pair neighbours. Channel B's path from A's
+raw beat into its last lane is not laid out.
 
 The qualifier and the update share one 84-bit adder and one 20 x 27
 multiplier per group, which sit in the sequencer. Both are laid out with the
@@ -46,13 +50,15 @@ for the arithmetic, and it still runs at 45% utilization. The alignment unit
 needed 25% for about 430 ports, so the qual unit may need a lower figure too.
 The flow's ``synth`` target, run with the arguments that ``make pnr`` passes,
 maps the qual unit to 9,462 cells (1,099 um^2) and the seq unit, at two lanes
-per channel, to 34,787 cells (4,401 um^2). The qual and seq rows under Results come from layouts
-made before the arithmetic moved, and neither unit has been laid out since.
+per channel, to 34,787 cells (4,401 um^2). The qual row under Results comes
+from the present sources. The seq row comes from a layout made before the
+arithmetic moved, and the seq unit has not been laid out since.
 
 The stats wrapper brings out the drift test flags (``drift_busy`` and
 ``drift``) that the qualifier reads, and the align wrapper brings out the
 early frame boundary (``frame_boundary_ahead``) that the trim controller
-reads. Without these ports synthesis removes the logic behind them. The
+reads. Without these ports synthesis removes the logic behind them, and the
+align row under Results comes from a run with the port. The
 flow's ``synth`` target maps the stats unit to 52,017 cells (6,437 um^2) with
 the drift flags brought out and to 44,601 cells (5,528 um^2) without them, so
 the stats row under Results, from the sources before the drift test, does not
@@ -108,14 +114,14 @@ Results
 -------
 
 These figures come from the runs of this flow on the units above, with
-``syn/pnr_report.py``. The channel and register block rows come from the
-present sources of those units. The alignment row comes from the present
-RTL, but its wrapper did not yet bring out the early frame boundary, so
-synthesis removed the few flops of the timebase behind it. The qualifier row
-comes from the sources with the narrowed arithmetic and the drift test, one
-change before the qualifier's adder and multiplier moved into the sequencer,
-so it contains that arithmetic (about 5,800 cells by ``make units``).
-The statistics engine and sequencer rows are older and are described below.
+``syn/pnr_report.py``. The register block, alignment and qualifier rows come
+from the present sources of those units, the register block with the TAP
+and TAP_ACTIVE banks. The channel row comes from the correction before the
+tap corrector. A run with the tap (one change before a beat whose pair mode
+differs from the previous beat's was unlinked) was still in detailed routing
+when these results were written, with 5,166 router violations left after the
+first pass. The statistics engine and sequencer rows are older and are
+described below.
 Slack is in picoseconds, and a cell count includes tap cells and the buffers
 that layout added but not the fillers. Every unit listed has every net routed
 and no violation left in the router.
@@ -125,16 +131,16 @@ unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC s
                     (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 channel     19,943  2,529      162.5    0        51.7     0        712.3    0        27.5     0
-regs        11,308  1,354      347.8    0        52.2     0        625.8    0        22.5     0
-align       12,538  1,513      332.0    0        59.8     0        854.5    0        28.4     0
-qual        17,257  2,107      214.6    0        51.4     0        813.5    0        25.1     0
+regs        13,499  1,589      367.6    0        42.8     0        634.5    0        26.1     0
+align       12,043  1,469      365.2    0        40.7     0        893.7    0        17.8     0
+qual        10,399  1,172      41.2     0        23.5     0        555.6    0        14.1     0
 stats       45,290  5,548      9.6      0        85.2     0        659.9    0        38.4     0
 seq         46,135  5,452      65.9     0        89.8     0        565.5    0        42.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 
-The channel, register block and alignment units ran one after the other
-with three cores each, beside other jobs, in about 65, 45 and 35 minutes.
-The qualifier ran with two cores in about 60 minutes.
+The qualifier and alignment units ran one after the other with three cores
+each in about 35 minutes each. The register block then took about 90 minutes
+with three cores, beside the channel's run, syntheses and simulations.
 
 The qualifier was laid out at production size. The statistics engine is
 laid out at two lanes per channel, and the sequencer with its update datapath

@@ -13,21 +13,18 @@ Results
 
 These figures come from one ``make synth`` run per build of the complete
 design, calibration included. The crossing column is the worst slack over
-every clock domain crossing of the build (see below). The small row was
+every clock domain crossing of the build (see below). Both rows were
 measured on commit b34b3f2, with the tap corrector in the correction. The
-large row is from the run before the tap corrector, with the calibration
-arithmetic at the widths of the calibration specification and shared between
-the qualifier and the update, and with the drift test in the statistics
-engine. It has not been measured again since. The statistics window's arming
-count, raised from 4 to 5 after b34b3f2 (one counter bit), is not in either
-row.
+statistics window's arming count, raised from 4 to 5 after it (one counter
+bit), is not in either row. Before the tap corrector the builds had 167,547
+and 558,344 cells, and the worst slack on ``clk`` was +124.7 and +168.8 ps.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
 small      192,475   25,721       +151.5 ps       +654.3 ps       +535.8 ps
-large      558,344   74,878       +168.8 ps       +625.3 ps       +533.9 ps
+large      656,309   87,262       +131.6 ps       +636.7 ps       +527.9 ps
 ========== ========= ============ =============== =============== ==============
 
 The first run with the drift test missed ``clk`` by 25.7 ps on the small

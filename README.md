@@ -33,12 +33,11 @@ the bandwidth-mismatch corrector: a symmetric three-tap filter in every lane,
 set through the TAP registers. Every feature of the first release is in both
 builds (pair mode in the large build only), and the
 three requirement targets are met in simulation. Both full-size builds meet
-575 MHz before placement. The channel, register block and alignment units
-were laid out from the present RTL (the alignment unit less the few timebase
-flops that its wrapper then left unconnected) and meet setup and hold at
-both corners with every net routed and no DRC violation. The statistics engine,
-qualifier and sequencer units changed after their last layout (see the known
-issues). Each figure below names the make target that measured it, and the
+575 MHz before placement. The register block, alignment and qualifier
+units were laid out from the present RTL and meet setup
+and hold at both corners with every net routed and no DRC violation. The
+statistics engine and sequencer units changed after their last layout (see
+the known issues). Each figure below names the make target that measured it, and the
 known issues at the end list what was not run. The corrector's background
 loop, which would set the taps from the live signal, is not built yet.
 
@@ -159,7 +158,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
 | line / branch coverage of rtl/core and rtl/lib | 90% | small 99.1% / 98.6%, large 99.1% / 98.8% | `make coverage` |
 | test-plan cover points | all hit | small 95 of 95, large 113 of 113 | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 32 of 32, none waived, each by the one test its row names | `make mutants-ci` |
+| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
 | divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
@@ -167,10 +166,10 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +124.7 / +168.8 ps | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +648.4 / +625.3 ps, crossings +530.0 / +533.9 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +162.5 / +347.8 / +332.0 / +214.6 / +9.6 / +65.9 ps, worst hold +22.5 ps, 0 DRC, 0 unrouted (the last three units from older sources, see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (sources before the drift unit's last timing change) |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +151.5 / +131.6 ps (192,475 / 656,309 cells, commit b34b3f2) | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +654.3 / +636.7 ps, crossings +535.8 / +527.9 ps | `make synth` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met +162.5 before the tap (the run with the tap was still routing, see the known issues) / met +367.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted (statistics engine and sequencer from older sources, see the known issues) | `make pnr` |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit b34b3f2, zero taps) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
@@ -215,14 +214,15 @@ Open items, each with its reason. Tests that fail and may land are listed in
   the target input after 256 windows (-70.9 dBc, -71.5 dBc on average over
   four seeds) and on 5 of 16 random tone sets. Pair mode holds the taps and has no bandwidth target. The
   calibration document (Bandwidth mismatch) records the study.
-- The statistics engine, qualifier and sequencer units have not been laid
-  out on the present sources. The statistics engine gained the drift test,
-  and the calibration arithmetic moved from the qualifier into the sequencer
-  unit after their last layouts. The qualifier's latest layout (met at both
-  corners) still contained that arithmetic. The alignment unit's
-  layout wrapper left the early frame boundary unconnected until after its
-  last layout, so that run did not contain the logic behind it (a few flops
-  of the timebase).
+- The statistics engine and sequencer units have not been laid out on the
+  present sources. The statistics engine gained the drift test and the
+  window's longer arming, and the sequencer unit the shared calibration
+  arithmetic, the abort of a dropped window's update, the trim controller's
+  watch state and the tap pass-through after their last layouts. The
+  channel's layout with the tap corrector was still in detailed routing
+  (5,166 router violations after the first pass, on a machine shared with
+  CI and synthesis) when this landed, so the channel row comes from the
+  correction before the tap, which has about 2.3 times fewer cells.
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
@@ -270,17 +270,18 @@ Open items, each with its reason. Tests that fail and may land are listed in
   unit tests feed the model made-up windows where c is larger.
 - The long pair-mode run that shows the 25-bit index at P = 2^24
   (`RSL_LONG=1`, `test_pair_mode.test_pair_index_25_bits`) has not passed.
-  Its latest run reached 2.62 million of about 3.1 million cycles in 2 hours
-  on a busy machine and was stopped by the module's own 2-hour limit. An
-  explicit `--timeout` of `dv/run.py` now replaces that limit. The formal
+  An earlier run reached 2.62 million of about 3.1 million cycles in 2 hours
+  on a busy machine, and the latest, started with `--timeout 14400`, was
+  stopped after 2 hours 10 minutes on a machine with a load of about 20 to
+  give the CI run the machine. The formal
   proof of the merge covers every legal P.
 - The window-count collision test (`test_collisions.test_cal_w1c_meets_window`)
   takes the count cycle from the `irq` rise of a first run, because the
   specification states that cycle against the ports, not against the
   window's last sample.
 - Gate level covers one chip of the small build, without delays and on few
-  seeds, on the sources before the last timing change of the drift unit. Of
-  the alignment's
+  seeds, with every tap at zero, so the tap's arithmetic has not run on a
+  netlist. Of the alignment's
   error paths only an acknowledge timeout with its retry, and a missing and a
   late SYSREF edge after lock, run there. The large build's netlist, several
   netlists aligning to one SYSREF, the search timeout, configuration and
