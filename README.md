@@ -156,8 +156,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.1% / 98.6%, large 99.1% / 98.8% | `make coverage` |
-| test-plan cover points | all hit | small 95 of 95, large 113 of 113 | `make coverage` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.0% / 97.9%, large 99.2% / 98.8% | `make coverage` |
+| test-plan cover points | all hit | small 102 of 102, large 122 of 122 | `make coverage` |
 | mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
@@ -174,7 +174,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 23 minutes (1,353 s): suite with coverage 18 min (724 pass, 2 known, 24 skipped), formal 20 min beside it (the trim proof alone 1,191 s), mutants 162 s. Two syntheses shared the machine | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 28 minutes (1,669 s): suite with coverage 22 min (882 pass, 0 fail, 36 known, 27 skipped), formal 24 min beside it (the trim proof alone 1,238 s), mutants 229 s. A layout and a synthesis shared the machine | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
