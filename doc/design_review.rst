@@ -37,9 +37,10 @@ reading. The rows for the rule and its plan changed the model and the
 calibration specification (Bandwidth mismatch) only.
 
 Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
-corrector before any of its design. The corrector is not yet built, so
-their fixes stand in the calibration specification (Bandwidth mismatch) and
-the reference model, and the tests that need the RTL are not written yet.
+corrector before any of its design. The tap of the corrector is now in the
+RTL, and rows 19 and 20 name its top-level tests. The bandwidth loop is not
+built yet, so the fixes of rows 16 to 18 stand in the calibration
+specification (Bandwidth mismatch) and the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -643,10 +644,14 @@ the reference model, and the tests that need the RTL are not written yet.
      - A continuity flag with every beat, and a zero tap term for a
        sample without both neighbours. The tap registers run from the offer
        of a set with a nonzero s.
-     - model test ``test_cal_bandwidth.test_sample_without_a_neighbour_takes_no_tap_term``
-       covers the arithmetic only. The relock, ADC reset, ramp and manual
-       commit tests are not written, because the corrector is not yet
-       built.
+     - ``test_tap.test_tap_ramp_breaks`` (flush, ADC reset and underflow)
+       and ``test_tap.test_tap_ramp_relock`` (lock, relock and an ADC reset
+       while locked), both in ramp mode with odd h and every beat
+       checked, ``test_tap.test_tap_after_zero_stretch`` and
+       ``test_tap.test_tap_enable_at_swap_edge`` (nonzero s committed after
+       zero stretches, also at the first marker after the offer), both
+       builds, and model test
+       ``test_cal_bandwidth.test_sample_without_a_neighbour_takes_no_tap_term``
    * - 20
      - Worked by hand: with the tap after the gain, the last sample of the
        old frame would use a neighbour corrected with the new set, so a swap
@@ -654,9 +659,13 @@ the reference model, and the tests that need the RTL are not written yet.
      - medium
      - The tap works on the raw samples ahead of the offset and gain, so
        each output depends only on its own sub-ADC's set.
-     - model test ``test_cal_bandwidth.test_tap_against_plain_integers``
-       (a coefficient set per sample). The manual commit test across the
-       marker is not written, because the corrector is not yet built.
+     - ``test_tap.test_tap_gain_step`` (eight manual commits alternating
+       between gains of 0.3 to 0.55 and 1.7 to 2.0 with nonzero s, markers
+       on two or more lanes other than 0, every sample on
+       both sides of each marker against the model) and
+       ``test_tap.test_tap_single_lanes`` (swaps from nonzero to zero s at
+       markers inside a beat), both builds, and model test
+       ``test_cal_bandwidth.test_tap_against_plain_integers``
    * - R7-1
      - A lone -1 dBFS tone far from every multiple failed the drift test at
        w = 12 to 18 (0.1875 fs at w = 12 on the small build). The ramp rose
@@ -857,6 +866,80 @@ the reference model, and the tests that need the RTL are not written yet.
        the residual adds about 24,000 to G, where a window at the floor
        fails from about 1.2 x 10^10.
      - model test ``test_cal_drift.test_curvature_residual_of_a_constant``
+   * - R10-1
+     - The draft enabled "the tap's own registers of a lane" only while that
+       lane's set had a nonzero s. Lane 0's left neighbour (lane L-1 of the
+       previous beat) would then sit in a register of lane L-1, which never
+       loads when only s_0 is nonzero, so every fourth sample would use a
+       stale neighbour (up to 250 output codes). When the enable fell at a
+       swap to zero, beats ahead of the marker still in the pipeline would
+       lose their tap term.
+     - high
+     - The raw sample registers (the beat, the previous beat's last lane and
+       the partner's beat) load with every valid beat, and only a lane's own
+       second difference, h and product are gated. Each beat carries the
+       enable it saw through the pipeline, so a beat formed with the tap on
+       keeps its term. The interface specification (Tap, Power) says so.
+     - ``test_tap.test_tap_single_lanes`` (nonzero s on lane 0 only, on lane
+       L-1 only, and swaps to zero with the marker inside a beat),
+       ``test_tap_collisions.test_tap_enable``, both builds, and the
+       correction checker
+   * - R10-2
+     - A TAP committed in the same commit as ENABLE would be lost for the
+       whole run, because the loops loaded the correction's active tap,
+       which the correction had not yet taken from the commit's offer.
+     - medium
+     - The loops load the committed manual TAP with the offsets and gains.
+     - ``test_tap.test_tap_committed_with_enable``,
+       ``test_tap_collisions.test_tap_calibration`` and the calibration unit
+       test ``test_cal_sequencer.taps_loaded_with_the_coefficients``
+   * - R10-3
+     - The ramp rule added the rounded tap term (h d_r + 2^13) >>> 14, which
+       is zero for |h d_r| up to 8191, so a wrong neighbour at a relock
+       (d_r = -16 with h = 31) would not show in the ramp check.
+     - medium
+     - In ramp mode the product is added unshifted, (x + h d_r) mod 2^12,
+       and the ramp tests use an odd h.
+     - ``test_tap.test_tap_ramp_breaks``, ``test_tap.test_tap_ramp_relock``
+       and ``test_tap.test_tap_pair_ramp``
+   * - R10-4
+     - The correction and the framer might switch PAIR_MODE on different
+       beats, so beats formed under one order would be merged under the
+       other.
+     - medium
+     - No fault for enabled channels: PAIR_MODE changes only while the
+       divider reset is requested, after ALIGN_START or a relock has flushed
+       them, so no beat is in flight. A code review then found that two
+       channels both left out of CH_ENABLE keep streaming across the change,
+       and lane 0 of the first normal beat took the partner's sample. A beat
+       whose mode differs from the previous beat's is no longer linked to it.
+     - unit test ``test_correction`` (pair mode switched in mid-stream both
+       ways) and ``test_pair_mode`` (pair mode changed while locked)
+   * - R10-9
+     - With g = 65535, s = -2048 and an offset of 8191 quarter LSB the
+       33-bit sum would overflow.
+     - low
+     - No fault: OFFSET is 10 bits (-512 to 511 quarter LSB), so the sum
+       stays below 2^32 in magnitude. The specification now gives h the
+       range -8192 to 8188.
+     - ``test_tap.test_tap_random`` (extremes of x, o, g and s) and
+       ``test_tap_collisions.test_tap_swap`` (g = 65535 with s = -2048)
+   * - R10-11
+     - A word dropped on overflow and a phase move under the alarm policy
+       lose samples while the read side keeps popping, so the tap links
+       across the jump.
+     - low
+     - The specification states that these do not unlink. Both are lock
+       losses and clear the aligned flag, and the data around them is
+       already wrong.
+     - none, the outcome is stated only
+   * - R10-15
+     - Switching RAMP_EN in mid-run paired the first ramp sample with a data
+       sample, so its lane differed from the ramp value.
+     - low
+     - A beat whose ramp flag differs from the previous beat's is not
+       linked.
+     - ``test_tap.test_tap_ramp_switch`` and unit test ``test_correction``
    * - R10-5
      - Pair mode has no bandwidth rule. With 16 sub-ADCs at 9.2 GS/s the
        front ends sit at 1 fs of the merged rate, where one tap per sub-ADC

@@ -81,7 +81,8 @@ Features and their tests
 Each feature of the interface and calibration specifications is listed with
 the top-level tests that exercise it and the cover points that show the test
 reached its case. Test names are ``module.test``. Unit testbenches in
-``dv/unit`` exercise the same units in more detail and are not repeated here.
+``dv/unit`` exercise the same units in more detail and are not repeated here,
+apart from the correction's (see Correction unit tests).
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +183,8 @@ reached its case. Test names are ``module.test``. Unit testbenches in
      - ``test_align_collisions.test_core_reset_while_locked``
      - none, the test checks the ports in every reset cycle
    * - ALIGN_START while LOCKED: SEARCH with CAUSE NONE, the stream and its
-       index run on until the request, TUSER.ALIGN set up to t + 6 and clear
-       from t + 7, and a new lock with LOCK_COUNT 2
+       index run on until the request, TUSER.ALIGN set up to t + 7 and clear
+       from t + 8, and a new lock with LOCK_COUNT 2
      - ``test_align_collisions.test_align_start_while_locked``
      - none, the test checks every beat
    * - ADC reset of one enabled channel across the due cycle of the request
@@ -211,6 +212,75 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        ``test_datapath.test_swap_delay``,
        ``test_datapath.test_offer_while_channel_stopped``
      - ``cg_swap_lane`` (one bin per marker lane), ``c_swap_same_cycle_update``
+   * - Tap registers: TAP and TAP_ACTIVE reset values, shadow read-back
+       with strobes, PSLVERR on the channels and lanes a build lacks and on
+       writes to TAP_ACTIVE, and a commit that moves the taps alone
+     - ``test_tap_collisions.test_tap_registers``,
+       ``test_header.test_tap_fields``
+     - none, the test reads every address of both arrays
+   * - TAP against the Collisions table: COMMIT in a boundary cycle and one
+       cycle before it, TAP written while pending, one cycle before the copy
+       and in the copy cycle, two commits while pending, COMMIT in the copy
+       cycle, and two offers while a channel is stopped
+     - ``test_tap_collisions.test_tap_commit_collisions``,
+       ``test_tap_collisions.test_tap_offers_while_stopped``
+     - none, the tests check TAP_ACTIVE, ``irq`` and every output sample
+   * - Swap of a set with nonzero taps at the marker lane, gains swinging
+       between half and twice unity, and markers 5 to 8 cycles after the copy
+     - ``test_tap_collisions.test_tap_swap``,
+       ``test_tap_collisions.test_tap_swap_delay``
+     - none, the tests check every output sample
+   * - Tap enable: taps on, all off for 3000 cycles, on again, each lane on
+       its own, with every marker 7 cycles after a local boundary (the
+       earliest a copy there can swap)
+     - ``test_tap_collisions.test_tap_enable``
+     - none, the test checks every output sample
+   * - Taps under calibration: the sets that the loops offer carry the TAP
+       committed together with ENABLE, a later TAP commit reaches only the
+       idle group, and the commit that clears ENABLE offers the whole manual
+       set
+     - ``test_tap_collisions.test_tap_calibration``
+     - none, the test reads TAP_ACTIVE and COEF_ACTIVE and checks the outputs
+       after the calibration
+   * - Core reset and ADC reset of one channel with nonzero taps, in normal
+       and ramp mode, and an APB access in the first cycle after each reset
+     - ``test_tap_collisions.test_tap_core_reset``,
+       ``test_tap_collisions.test_tap_adc_reset``,
+       ``test_tap_collisions.test_tap_adc_reset_ramp``
+     - none, the tests check every output sample and the register reads
+   * - Tap corrector: manual sets with taps, the swap at markers on several
+       lanes with a large gain change, taps after a long stretch of zero taps
+       and at the earliest marker after the offer, random sets over the
+       whole range with saturation and OVR, TAP and TAP_ACTIVE
+     - ``test_tap.test_tap_gain_step``, ``test_tap.test_tap_after_zero_stretch``,
+       ``test_tap.test_tap_enable_at_swap_edge``, ``test_tap.test_tap_single_lanes``
+       (s on lane 0 or lane L-1 alone, swaps to zero s inside a beat),
+       ``test_tap.test_tap_random``, ``test_tap.test_tap_registers``, and
+       every TAP and TAP_ACTIVE address in
+       ``test_regs.test_reset_values_and_access``
+     - ``c_swap_nonzero_tap``, ``c_tap_enable_rise``, ``c_tap_enable_fall``,
+       ``c_last_tap_enable_rise``, ``c_last_tap_enable_fall``, and the tests
+       compare every sample with the model
+   * - Tap neighbours at a flush, an ADC reset, an underflow, a lock, a
+       relock and a lost channel, in ramp mode, and ramp beats next to data
+       beats when RAMP_EN changes in mid-run
+     - ``test_tap.test_tap_ramp_breaks``, ``test_tap.test_tap_ramp_relock``,
+       ``test_tap.test_tap_ramp_switch``
+     - ``cg_irq`` bins ``underflow``, ``lost``, and ``c_first_lane_no_left``,
+       ``c_last_lane_no_right``
+   * - Tap across the merged order of a pair, with the partner in ADC reset
+       or left out of CH_ENABLE, and in ramp mode (large build)
+     - ``test_tap.test_tap_pair_partner_reset``,
+       ``test_tap.test_tap_pair_partner_disabled``,
+       ``test_tap.test_tap_pair_ramp``
+     - ``c_partner_missing``
+   * - TAP committed while the group calibrates: not offered, and the
+       calibrated sets keep the tap loaded at ENABLE. TAP committed together
+       with ENABLE: the calibrated sets carry it and the output uses it
+     - ``test_tap.test_tap_commit_while_calibrating``,
+       ``test_tap.test_tap_committed_with_enable``
+     - none, the tests read TAP_ACTIVE and COEF_ACTIVE, and the second
+       checks channel 0's output against its active set
    * - Output stream: hold and drop, drop counters, TUSER
      - ``test_datapath.test_random_tready_drops``,
        ``test_regs.test_channel_irqs_and_counters``
@@ -276,6 +346,112 @@ reached its case. Test names are ``module.test``. Unit testbenches in
        with and without pair mode)
      - ``c_hold``, ``c_release``, ``c_hold_limit``, ``c_rescale_clear``
 
+The tap tests of ``test_tap_collisions`` work out every output sample
+from the correction formula with the tap term, in sample order, with lane 0
+of a run's first beat and lane L-1 of its last beat taking a zero second
+difference. A run that a core reset cuts is checked up to its last beat on
+the port, whose successor had already entered the correction, so that beat
+keeps its right neighbour. We check this calculation against ``correct_tap``
+of the bandwidth model in ``test_expected_against_model``. The tests keep
+TREADY high, so every beat reaches the port.
+
+Tap corrector tests
+-------------------
+
+The tap tests drive random codes, so that the second differences cover the
+whole 14-bit range, and compare every beat on the port with
+``corrected_beats()`` of the reference model. The model is given the beat
+links, so a beat after a break takes no left neighbour, and it runs one beat
+past the end of a check so that lane L-1 of the last beat keeps its right
+neighbour. The head beat of a run is found among the presented words by the
+model itself.
+
+The ramp tests use the ramp rule. A ramp whose neighbours are consecutive has
+d_r = 0 and passes unchanged, so a correct design shows a clean ramp in every
+run. The tap product is added to a ramp sample unshifted, and we draw every
+gain and s so that h is odd, so h d_r is never a multiple of 4096 and a
+sample that reads a wrong neighbour at a break always leaves the ramp. Note
+that g = 65535 gives h = 4s, so the gain is drawn as well. For example, lane
+0 of the first beat after a flush that wrongly took the last sample before
+it (say 1000) as its left neighbour, with x = 0 and x[n+1] = 1, has
+d_r = 1001 and moves by 1001 h modulo 4096. The checks split each port into
+runs at the cycles without TVALID, with TREADY held high, and require
+consecutive values and an INDEX step of L inside every run. A run after a
+flush or an ADC reset in free mode must start at ramp value 0.
+
+``test_tap_ramp_switch`` sets and clears RAMP_EN in mid-run on random codes.
+A beat whose ramp flag differs from the previous beat's is not linked, so the
+last data beat before a switch and the first ramp beat after it take no tap
+term across the switch. The test checks every beat against the model. The
+word at which the ramp flag changes is not timed by the test. It is taken
+from the beats, by trying the flag changes next to the first and last beats
+that match a ramp.
+
+Pair mode is checked on the merged order A0 B0 A1 B1 ... of ports 0 and 1.
+The model takes both channels' raw beats, and channel 1's first word after
+its ADC reset is searched for, because it restarts in free mode. While
+channel 1 is in reset both ports must stay quiet, and the last pair beat
+before it has no right neighbour for lane L-1 of channel 1. With channel 1
+left out of CH_ENABLE the ports carry the unaligned merge, which the test
+checks in the same way, with TUSER.ALIGN clear.
+
+Pair mode is the one place where a correct design gives ramp samples a tap
+term without any break. Both channels restart together, so the merged order
+reads v, v, v+1, v+1, ... and every sample has d_r = +1 or -1.
+``test_tap_pair_ramp`` runs it with odd h and compares every merged sample
+with the ramp rule of the model. The ramp values of the two channels are
+found from lane 1 of channel 2g, whose d_r follows from the step between the
+two ramps. The partner tests also realign the pair with every channel
+enabled at the end and check a stretch bit-exact.
+
+Correction unit tests
+---------------------
+
+The unit testbench drives ``rsl_correction`` alone, with four lanes and no
+pair mode for the small build, and with eight lanes as the lower and as the
+upper channel of a pair for the large build. Its cycle model applies the swap
+rule, the neighbour rules and the correction formula, with h from
+``folded_tap()`` of the bandwidth model. Every cycle it compares the output
+beat with its side band and OVR, the active set, and the pending and swapped
+flags. The partner's beat comes in on a port of its own, so the pair cases
+need no framer. The tests are in ``correction/test_correction`` and run on
+both builds.
+
+================================= =============================================
+test                              what it drives
+================================= =============================================
+``test_random_values``            random samples and sets with taps and
+                                  extremes, gaps and offers, with saturation
+``test_saturation``               full-scale samples with the largest gains
+                                  and offsets, and OVR
+``test_swap_every_lane``          one swap at each marker lane
+``test_offer_on_marker``          an offer in the swap cycle, and a marker
+                                  on an invalid beat
+``test_double_offer``             a second offer that replaces the pending set
+``test_ramp_bypass``              a continuous ramp, whose second differences
+                                  are zero, through swaps of random sets
+``test_reset_mid_traffic``        resets of one, two and five cycles with
+                                  beats and offers in flight
+``test_tap_against_reference``    runs with gaps and swaps of nonzero taps,
+                                  also compared with ``correct_tap()`` in
+                                  sample order
+``test_continuity``               runs of one to five beats, gaps of one to
+                                  three cycles and resets, with nonzero taps
+``test_pair_partner_beats``       neighbours from the partner's beat, with the
+                                  partner missing at times, and the pair pin
+                                  ignored without ``PAIR_EN``
+``test_ramp_tap_rule``            the ramp rule through the wrap, at jumps,
+                                  gaps and swaps, with no saturation
+``test_stale_operands``           nonzero taps at the first marker after 400
+                                  cycles of zero taps
+``test_swap_large_gain_change``   swaps between gains of 0x2000 and 0xF000
+                                  with nonzero taps at every marker lane
+``test_ramp_switch_unlinks``      the ramp flag changed in mid-run, where
+                                  only the switches unlink beats
+``test_pair_mode_change_unlinks`` the pair mode changed in mid-run, in both
+                                  directions
+================================= =============================================
+
 Corner cases of the requirements
 --------------------------------
 
@@ -319,6 +495,25 @@ Corner cases of the requirements
    * - Coefficient swap at every marker lane
      - ``cg_swap_lane``
      - ``test_datapath.test_coef_swap_any_lane``
+   * - Lane 0 without a left neighbour and lane L-1 without a right one,
+       with the tap on
+     - ``c_first_lane_no_left``, ``c_last_lane_no_right``
+     - the correction's unit test ``test_continuity``
+   * - Swap to a set with a nonzero tap
+     - ``c_swap_nonzero_tap``
+     - the correction's unit test ``test_swap_large_gain_change``
+   * - Tap enable of lane 0 and of lane L-1 rising and falling
+     - ``c_tap_enable_rise``, ``c_tap_enable_fall``,
+       ``c_last_tap_enable_rise``, ``c_last_tap_enable_fall``
+     - the correction's unit test ``test_stale_operands``
+   * - Pair mode with the tap on and the partner's beat missing (large
+       build)
+     - ``c_partner_missing``
+     - the correction's unit test ``test_pair_partner_beats``
+   * - Pair mode changed between two valid beats with the tap on (large
+       build)
+     - ``c_pair_mode_change``
+     - the correction's unit test ``test_pair_mode_change_unlinks``
    * - Timeout of each alignment state
      - ``cg_align`` bins ``search_timeout``, ``ack_timeout``, ``start_late``
      - ``test_align.test_search_timeout``, ``test_align.test_ack_timeout``,
@@ -347,18 +542,23 @@ in ``rsl_align_chk`` and the trim limits and timeout in ``rsl_trim_ctrl_chk``,
 so the unit testbenches count as well. The tone cover points are in
 ``rsl_qualifier_chk``. A pass near the threshold means the window passed
 the tone test but would have been frozen with twice the margin 1 - c, so its
-ratio lies within one margin of the threshold. The swap-lane covergroup is in
-``rsl_correction_chk`` and the two boundary cover points in
-``rsl_apb_regs_chk``.
+ratio lies within one margin of the threshold. The swap-lane covergroup and
+the tap cover points are in ``rsl_correction_chk``, and the two boundary
+cover points in ``rsl_apb_regs_chk``. The tap cover points look at lane 0
+and lane L-1 only. The two pair cover points exist only with ``PAIR_EN``, so
+the small build has none. ``rsl_corr_lane_chk`` holds assertions only.
 
 Formal proofs
 -------------
 
 Each proof runs on the RTL at the size given, with the environment stated as
 assumptions in its harness. Every property is also a concurrent assertion of a
-checker that runs in every simulation, except the timeout event and update
-handshake properties of the trim proof. The trim controller's unit test checks
-those against its own expectations in the cases it drives.
+checker that runs in every simulation, with two exceptions. The trim
+controller's unit test checks the timeout event and update handshake
+properties of the trim proof against its own expectations in the cases it
+drives. The value of the correction's second difference has no concurrent
+form, and the correction's unit tests compare it, through every output
+sample, with their model.
 
 .. list-table::
    :header-rows: 1
@@ -391,9 +591,14 @@ those against its own expectations in the cases it drives.
    * - ``correction:prove``
      - a reference model of the active and pending sets matches the RTL, a
        pending set becomes active only behind a marker beat, and every lane's
-       first stage takes offset and gain from the one set the model names
-       (pending from the marker lane up in the marker beat, active otherwise)
-     - four lanes
+       first stage takes offset, gain and h from the one set the model names
+       (pending from the marker lane up in the marker beat, active otherwise).
+       A lane's tap registers are enabled exactly when either of its sets has
+       a nonzero s, and its second difference is the one the model forms from
+       the raw samples of the beat and of the beats before and after it. It
+       is zero where a neighbour is missing or the ramp flag changes, and
+       taken modulo 2^12 in a ramp beat
+     - four lanes, no pair mode, h free
      - unbounded (k-induction, depth 8)
    * - ``trim:bmc``
      - at the trim bus ports: codes placed a cycle ahead of ``trim_load`` and
@@ -438,10 +643,20 @@ ENABLE is applied and from the commit otherwise, in every cycle, and whose
 cycle of its commit's offer. A commit that clears ENABLE therefore offers the
 manual set, and the manual set of one that sets it is not offered.
 
+The correction proof cuts the fold of the pending set (``pending_h``), so h
+is any value that the pending set carries, and the model follows it into the
+active set. The fold itself is checked in simulation, where the unit tests
+take h from ``folded_tap()`` of the bandwidth model. The harness builds one
+channel without pair mode, so the partner's samples are not in the proof
+either. The proof took 20 s in ``make formal FORMAL_TASKS=correction:prove``
+on a loaded machine.
+
 The concurrent forms are ``a_pair_merge_order`` and ``a_pair_index_wraps`` for
 the merge, ``a_active_at_marker`` and ``a_swap_from_marker_lane`` for the
-swap, ``a_codes_stable``, ``a_fall_after_ack`` and ``a_load_within_window``
-for the trim bus, and ``a_offer_only_while_owned`` for the offers.
+swap, ``a_tap_enable``, ``a_tap_loaded``, ``a_missing_neighbour``,
+``a_left_linked`` and ``a_right_linked`` for the tap operands,
+``a_codes_stable``, ``a_fall_after_ack`` and ``a_load_within_window`` for the
+trim bus, and ``a_offer_only_while_owned`` for the offers.
 
 Mutants
 -------
@@ -548,6 +763,16 @@ after its load and failed at step 25: the acknowledge of a timed-out load
 rose in the cycle in which the next load rose. The controller now completes a
 timed-out load only after the 16T-cycle watch window, so no load can start
 inside it, and the contract places a late acknowledge inside that window.
+
+The tap cover points were measured with the correction's unit testbench,
+one test at a time on both builds, and the tests named in the table above
+hit them. At the top level only ``test_tap`` was run with coverage. The
+whole module on the small build hit the six points that the small build
+has, and its three pair tests on the large build hit ``c_partner_missing``
+but not ``c_pair_mode_change``. A pair-mode change between two valid beats
+needs a channel that runs free across the change, which none of those tests
+sets up. The other top-level modules have not been run with coverage since
+the tap cover points were added.
 
 A few cover points are reached only by a unit testbench:
 

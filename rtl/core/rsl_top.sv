@@ -184,11 +184,15 @@ module rsl_top
     );
 
     rsl_correction #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .PAIR_EN(PAIR_EN),
+      .UPPER(1'(c % 2))
     ) u_correction (
       .clk(clk),
       .rst_n(rst_n),
+      .pair_mode(pair_mode[c/2]),
       .din(raw_beat[c].rx),
+      .partner(raw_beat[PARTNER].rx),
       .dout(out_beat[c].tx),
       .coef(coef_bus[c].dst)
     );
@@ -213,6 +217,7 @@ module rsl_top
 
     assign csr.coef_active_offset[c] = coef_bus[c].active_offset;
     assign csr.coef_active_gain[c] = coef_bus[c].active_gain;
+    assign csr.coef_active_tap[c] = coef_bus[c].active_tap;
 
     assign csr.evt_ingress[c] = {
       align_bus.evt_lost[c],
@@ -318,6 +323,7 @@ module rsl_top
       .pair_mode(pair_mode[g]),
       .cal_cfg(csr.cal_cfg[g]),
       .trim_code(group_trim_code),
+      .manual_tap({csr.coef_tap[CH_B], csr.coef_tap[CH_A]}),
       .ch_enabled(align_bus.ch_enable[CH_B:CH_A]),
       .ch_running(align_bus.wr_running[CH_B:CH_A]),
       .qual_start(qual_start),
@@ -365,8 +371,10 @@ module rsl_top
       assign coef_bus[CH].update = cal_owned ? seq_coef[s].update : coef_offer_q;
       assign coef_bus[CH].offset = cal_owned ? seq_coef[s].offset : csr.coef_offset[CH];
       assign coef_bus[CH].gain = cal_owned ? seq_coef[s].gain : csr.coef_gain[CH];
+      assign coef_bus[CH].tap = cal_owned ? seq_coef[s].tap : csr.coef_tap[CH];
       assign seq_coef[s].active_offset = coef_bus[CH].active_offset;
       assign seq_coef[s].active_gain = coef_bus[CH].active_gain;
+      assign seq_coef[s].active_tap = coef_bus[CH].active_tap;
       assign seq_coef[s].pending = coef_bus[CH].pending;
       assign seq_coef[s].swapped = coef_bus[CH].swapped;
     end

@@ -2,8 +2,8 @@
 
 Roselite-TIADC is the digital receiver subsystem of a four-channel, 12-bit,
 4.6 GS/s time-interleaved ADC. It moves each channel's sub-ADC words into the
-core clock, corrects offset and gain per sub-ADC, and sends every channel out
-as a non-stalling AXI4-Stream. A SYSREF-driven alignment unit resets the analog
+core clock, corrects offset, gain and bandwidth mismatch per sub-ADC, and
+sends every channel out as a non-stalling AXI4-Stream. A SYSREF-driven alignment unit resets the analog
 clock dividers and releases every channel at a programmed latency, so that
 every chip of a panel gives the same sample index to the same analog instant.
 Background calibration of offset, gain and sampling skew closes sign-sign LMS
@@ -12,8 +12,8 @@ loops through the correction coefficients and the analog delay trims.
 ```
              adc_clk[c]                     clk (575 MHz)
   ADC c ──► ingress write ──► 16-word ──► ingress read ──► correction ──► framer ──► AXI4-Stream c
-  words     (ramp, restart,   elastic     (release,        (offset, gain,  (TUSER, hold
-            start point,      buffer,     index, slip)     swap at marker) and drop)
+  words     (ramp, restart,   elastic     (release,        (tap, offset,   (TUSER, hold
+            start point,      buffer,     index, slip)     gain, swap)     and drop)
             frame marker)     Gray ptrs        │                 │  ▲
                                                │                 ▼  │ offers
   sysref_phase/early/late ──► SYSREF capture ──► alignment FSM    statistics ──► sequencer ──► trim
@@ -28,17 +28,18 @@ loops through the correction coefficients and the analog delay trims.
 This is release 1.0 with its follow-up work: the calibration arithmetic at
 the widths its ranges need, one adder and multiplier per group shared by the
 qualifier and the update, a drift test for weak tones near even multiples of
-fs/(2M), and the fixes listed in the design review table. Every feature of the
-first release is in both builds (pair mode in the large build only), and the
+fs/(2M), the fixes listed in the design review table, and the first part of
+the bandwidth-mismatch corrector: a symmetric three-tap filter in every lane,
+set through the TAP registers. Every feature of the first release is in both
+builds (pair mode in the large build only), and the
 three requirement targets are met in simulation. Both full-size builds meet
-575 MHz before placement. The channel, register block and alignment units
-were laid out from the present RTL (the alignment unit less the few timebase
-flops that its wrapper then left unconnected) and meet setup and hold at
-both corners with every net routed and no DRC violation. The statistics engine,
-qualifier and sequencer units changed after their last layout (see the known
-issues). Each figure below names the make target that measured it, and the
-known issues at the end list what was not run. The bandwidth-mismatch
-corrector of the later work is not built yet.
+575 MHz before placement. The register block, alignment and qualifier
+units were laid out from the present RTL and meet setup
+and hold at both corners with every net routed and no DRC violation. The
+statistics engine and sequencer units changed after their last layout (see
+the known issues). Each figure below names the make target that measured it, and the
+known issues at the end list what was not run. The corrector's background
+loop, which would set the taps from the live signal, is not built yet.
 
 ## Builds
 
@@ -92,16 +93,23 @@ Everything below is in both builds unless marked, and is exercised by
   handshake with the divider edge checked on the grid, settle, start point,
   release at reference + R with head-word and occupancy checks, lock
   monitoring with MOVE_CONFIRM, alarm and relock policies, every timeout.
-- Correction: 8 (small) or 32 (large) four-stage offset, gain, round and
-  saturate lanes, with pending sets taken at the data frame marker at sample
-  resolution.
+- Correction: 8 (small) or 32 (large) five-stage lanes with a symmetric
+  three-tap filter on the raw samples (tap coefficient s_k per sub-ADC,
+  folded with the gain when a set is offered), offset, gain, one rounding and
+  saturation. Pending sets (offset, gain, tap) are taken at the data frame
+  marker at sample resolution. A sample whose neighbour is not a sample of
+  the same run (after a flush, release, relock, underflow, ADC reset, stop,
+  a change of the ramp flag or of pair mode) takes no tap term, and in pair
+  mode the tap follows the merged order of the two channels. The tap's own
+  registers run only while a lane has a nonzero tap.
 - Output framer: non-stalling AXI4-Stream with hold-and-drop, drop counters,
   TUSER frame start, lane, 25-bit index, aligned and overrange flags, and the
   pair-mode merge of two channels into one 16-way stream (large build).
 - Skew monitor: occupancy at the marker, windowed minimum and maximum, drift
   alarms.
 - APB4 register block with shadow registers committed at a local frame
-  boundary, W1C interrupts, counters, and the C header `sw/rsl_regs.h`.
+  boundary (offsets, gains, taps and trims among them), read-back of the
+  active sets, W1C interrupts, counters, and the C header `sw/rsl_regs.h`.
 - Calibration per channel pair: statistics engine (6L pipelined multipliers
   per group, Blackman-Harris tapered windows of 2^10 to 2^20 samples, only
   the running channels taking part), qualifier (overload, mean-removed low
@@ -134,8 +142,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | lone -1 dBFS tone 1 bin off a hold image of the taper, TRACK, w = 12 / 14, small build (reference model) | -72 dBc | -62.4 / -70.1 dBc (see the known issues) | `make test` (`test_cal_drift.test_lone_tone_beside_a_hold_image_in_track`) |
 | every calibration value within its width in the width table, model at the extremes of w, Lr, steps and SKEW_AVERAGE | fits | fits, each check shown live one bit narrower | `make test` (`test_cal_widths`) |
 | ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the later bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
-| model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -75.3 / -77.2 to -78.4 / -76.0 to -78.2 / 14 of 16 met, worst -72.3 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
-| hardware plan of the model bandwidth rule (one partner lag per window, bandwidth windows from the last gain and skew gear, numerators summed before a step), bit-exact and floating point alike: target input / random pattern, 3 seeds / large build, 2 runs / 16 random tone sets, after 256 windows | -75 dBc | -70.9 / -72.6 to -75.4 / -76.2 and -77.0 / 11 of 16 met, worst -71.4 dBc; after 128 windows -67.4 to -72.9 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_plan_in_closed_loop`, `test_plan_over_random_spectra`) |
+| model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -77.9 / -73.2 to -75.1 / -74.6 to -76.2 / 13 of 16 met, worst -74.7 dBc; single runs scatter by about 3 dB with the build of NumPy (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
+| hardware plan of the model bandwidth rule (one partner lag per window, bandwidth windows from the last gain and skew gear, numerators summed before a step), bit-exact and floating point alike: target input / random pattern, 3 seeds / large build, 2 runs / 16 random tone sets, after 256 windows | -75 dBc | -70.9 / -72.6 to -75.4 / -73.7 and -78.5 / 11 of 16 met, worst -71.4 dBc; after 128 windows -67.4 to -72.9 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_plan_in_closed_loop`, `test_plan_over_random_spectra`) |
 | qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
 | worst spur, large build without pair mode, 5fs/24 | -75 dBc | -89.1 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
 | worst spur at window 128 and over 16 TRACK windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -84.4 / -81.3 dBc at window 128 (0.02 fs: over windows 128 to 143 in ACQUIRE), -84.4 / -84.4 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
@@ -144,27 +152,29 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.10% | `make test` (`test_cal_track.test_track_power`) |
 | tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -87.7 dBc | `make test` (`test_cal_track.test_track_power`) |
 | enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
+| tap corrector against the reference model: random sets with saturation, taps on single lanes, swaps on both sides of the marker with large gain changes, a nonzero tap after a long zero stretch, pair mode with a partner in reset or disabled, both builds | every sample exact | every sample exact | `make test` (`test_tap`, `test_tap_collisions`) |
+| ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.1% / 98.6%, large 99.1% / 98.8% | `make coverage` |
-| test-plan cover points | all hit | small 95 of 95, large 113 of 113 | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 32 of 32, none waived, each by the one test its row names | `make mutants-ci` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.0% / 97.9%, large 99.2% / 98.8% | `make coverage` |
+| test-plan cover points | all hit | small 102 of 102, large 122 of 122 | `make coverage` |
+| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
 | divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
 | pair-mode merge order, nothing lost or duplicated, index modulo 2P for every legal P | proven | unbounded (k-induction, depth 6), eight lanes, pass | `make formal` |
-| coefficient swap from the marker lane, one set per sample | proven | unbounded (k-induction, depth 8), four lanes, pass | `make formal` |
+| coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +124.7 / +168.8 ps | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +648.4 / +625.3 ps, crossings +530.0 / +533.9 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met: WC setup +162.5 / +347.8 / +332.0 / +214.6 / +9.6 / +65.9 ps, worst hold +22.5 ps, 0 DRC, 0 unrouted (the last three units from older sources, see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (sources before the drift unit's last timing change) |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +151.5 / +131.6 ps (192,475 / 656,309 cells, commit b34b3f2) | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +654.3 / +636.7 ps, crossings +535.8 / +527.9 ps | `make synth` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met +162.5 before the tap (the run with the tap was still routing, see the known issues) / met +367.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted (statistics engine and sequencer from older sources, see the known issues) | `make pnr` |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit b34b3f2, zero taps) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 23 minutes (1,353 s): suite with coverage 18 min (724 pass, 2 known, 24 skipped), formal 20 min beside it (the trim proof alone 1,191 s), mutants 162 s. Two syntheses shared the machine | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 28 minutes (1,669 s): suite with coverage 22 min (882 pass, 0 fail, 36 known, 27 skipped), formal 24 min beside it (the trim proof alone 1,238 s), mutants 229 s. A layout and a synthesis shared the machine | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
@@ -179,18 +189,22 @@ The test plan and its cover points are in `doc/verification.rst`.
 Open items, each with its reason. Tests that fail and may land are listed in
 `dv/known_issues.txt`.
 
-- The bandwidth-mismatch corrector, the first of the later features, is not
-  built. No second-order statistic blind to the front end works on every
+- The background loop of the bandwidth-mismatch corrector, the first of the
+  later features, is not built, so the taps come from the TAP registers
+  only (the calibrated sets carry the committed manual taps). Neither are its
+  lag windows, registers or the multi-tone, tracking and single-tone targets
+  with the loop on. No second-order statistic blind to the front end works on every
   input. Where the input has power at both f and fs/2 - f the windows cannot
   tell an error at one from the same error at the other, and on alias-free
   inputs the few lags of a window see only a few moments of the error over
   the spectrum. The model rule,
   which reads the bandwidth errors through a single-pole front-end model,
   meets -75 dBc in the closed-loop model prototype on the target input
-  (-75.3 dBc, a margin smaller than one reading's spread), the random pattern
-  and the large build's tone set, but misses on 2 of 16 random tone sets
-  (-74.8 and -72.3 dBc, and with `RSL_LONG=1` -74.3 and -74.2 dBc on the
-  large build, listed in `dv/known_issues.txt`). Its hardware plan takes one
+  (-77.9 dBc) and on four of six other runs, but misses with the random
+  pattern on two seeds and on the large build's tone set (-73.2 to
+  -74.6 dBc) and on 3 of 16 random tone sets (-74.7 to -74.9 dBc), all
+  listed in `dv/known_issues.txt`. Its runs are chaotic in the small, and
+  another build of NumPy moves single readings by about 3 dB. Its hardware plan takes one
   partner lag per bandwidth window on the existing lane multipliers and has a
   bit-exact form that fits the shared arithmetic (221 cycles for a group on
   the small build, 412 on the large one, which runs on into the following
@@ -200,14 +214,15 @@ Open items, each with its reason. Tests that fail and may land are listed in
   the target input after 256 windows (-70.9 dBc, -71.5 dBc on average over
   four seeds) and on 5 of 16 random tone sets. Pair mode holds the taps and has no bandwidth target. The
   calibration document (Bandwidth mismatch) records the study.
-- The statistics engine, qualifier and sequencer units have not been laid
-  out on the present sources. The statistics engine gained the drift test,
-  and the calibration arithmetic moved from the qualifier into the sequencer
-  unit after their last layouts. The qualifier's latest layout (met at both
-  corners) still contained that arithmetic. The alignment unit's
-  layout wrapper left the early frame boundary unconnected until after its
-  last layout, so that run did not contain the logic behind it (a few flops
-  of the timebase).
+- The statistics engine and sequencer units have not been laid out on the
+  present sources. The statistics engine gained the drift test and the
+  window's longer arming, and the sequencer unit the shared calibration
+  arithmetic, the abort of a dropped window's update, the trim controller's
+  watch state and the tap pass-through after their last layouts. The
+  channel's layout with the tap corrector was still in detailed routing
+  (5,166 router violations after the first pass, on a machine shared with
+  CI and synthesis) when this landed, so the channel row comes from the
+  correction before the tap, which has about 2.3 times fewer cells.
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
@@ -255,17 +270,18 @@ Open items, each with its reason. Tests that fail and may land are listed in
   unit tests feed the model made-up windows where c is larger.
 - The long pair-mode run that shows the 25-bit index at P = 2^24
   (`RSL_LONG=1`, `test_pair_mode.test_pair_index_25_bits`) has not passed.
-  Its latest run reached 2.62 million of about 3.1 million cycles in 2 hours
-  on a busy machine and was stopped by the module's own 2-hour limit. An
-  explicit `--timeout` of `dv/run.py` now replaces that limit. The formal
+  An earlier run reached 2.62 million of about 3.1 million cycles in 2 hours
+  on a busy machine, and the latest, started with `--timeout 14400`, was
+  stopped after 2 hours 10 minutes on a machine with a load of about 20 to
+  give the CI run the machine. The formal
   proof of the merge covers every legal P.
 - The window-count collision test (`test_collisions.test_cal_w1c_meets_window`)
   takes the count cycle from the `irq` rise of a first run, because the
   specification states that cycle against the ports, not against the
   window's last sample.
 - Gate level covers one chip of the small build, without delays and on few
-  seeds, on the sources before the last timing change of the drift unit. Of
-  the alignment's
+  seeds, with every tap at zero, so the tap's arithmetic has not run on a
+  netlist. Of the alignment's
   error paths only an acknowledge timeout with its retry, and a missing and a
   late SYSREF edge after lock, run there. The large build's netlist, several
   netlists aligning to one SYSREF, the search timeout, configuration and
@@ -282,3 +298,14 @@ Open items, each with its reason. Tests that fail and may land are listed in
   flat netlist.
 - `make lint` and `make elab` read `rsl_top` only, not the layout wrappers in
   `syn/pnr`.
+- Tap corrector: in pair mode only each channel's own ramp flag unlinks a
+  beat, so a partner with a different RAMP_EN is still taken as a
+  same-beat neighbour. A word dropped on overflow and a phase move under the
+  alarm policy do not unlink beats (as the interface specification states).
+  The raw sample registers that feed the tap load with every valid beat,
+  whatever the taps. The correction's checker compares the loaded second
+  difference with the RTL's own net, so which neighbour is chosen is checked
+  by the unit tests' model, the top-level tests and the swap proof, and that
+  proof covers normal mode only and cuts the multiplier that folds the gain
+  into the tap. The correction is about 2.3 times its release size (two
+  multipliers per lane).
