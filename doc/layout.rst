@@ -116,12 +116,10 @@ Results
 These figures come from the runs of this flow on the units above, with
 ``syn/pnr_report.py``. The register block, alignment and qualifier rows come
 from the present sources of those units, the register block with the TAP
-and TAP_ACTIVE banks. The channel row comes from the correction before the
-tap corrector. A run with the tap (one change before a beat whose pair mode
-differs from the previous beat's was unlinked) was still in detailed routing
-when these results were written, with 5,166 router violations left after the
-first pass. The statistics engine and sequencer rows are older and are
-described below.
+and TAP_ACTIVE banks. The channel row comes from the correction with the
+tap corrector, one change before a beat whose pair mode differs from the
+previous beat's was unlinked (a flop and a compare per channel). The
+statistics engine and sequencer rows are older and are described below.
 Slack is in picoseconds, and a cell count includes tap cells and the buffers
 that layout added but not the fillers. Every unit listed has every net routed
 and no violation left in the router.
@@ -130,7 +128,7 @@ and no violation left in the router.
 unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC setup BC hold  BC hold
                     (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
-channel     19,943  2,529      162.5    0        51.7     0        712.3    0        27.5     0
+channel     34,911  4,275      33.3     0        70.1     0        678.8    0        31.2     0
 regs        13,499  1,589      367.6    0        42.8     0        634.5    0        26.1     0
 align       12,043  1,469      365.2    0        40.7     0        893.7    0        17.8     0
 qual        10,399  1,172      41.2     0        23.5     0        555.6    0        14.1     0
@@ -139,8 +137,11 @@ seq         46,135  5,452      65.9     0        89.8     0        565.5    0   
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 
 The qualifier and alignment units ran one after the other with three cores
-each in about 35 minutes each. The register block then took about 90 minutes
-with three cores, beside the channel's run, syntheses and simulations.
+each in about 35 minutes each. The register block and the channel then ran
+side by side with three cores each, beside syntheses and simulations, in
+about 90 minutes and two hours. The channel's router left 5,166 violations
+after its first pass and cleared them in the passes after it. Before the tap
+corrector the channel had 19,943 cells and a WC setup slack of +162.5 ps.
 
 The qualifier was laid out at production size. The statistics engine is
 laid out at two lanes per channel, and the sequencer with its update datapath

@@ -33,8 +33,9 @@ the bandwidth-mismatch corrector: a symmetric three-tap filter in every lane,
 set through the TAP registers. Every feature of the first release is in both
 builds (pair mode in the large build only), and the
 three requirement targets are met in simulation. Both full-size builds meet
-575 MHz before placement. The register block, alignment and qualifier
-units were laid out from the present RTL and meet setup
+575 MHz before placement. The channel (with the tap), register block,
+alignment and qualifier units were laid out from the present RTL (the
+channel one small change older) and meet setup
 and hold at both corners with every net routed and no DRC violation. The
 statistics engine and sequencer units changed after their last layout (see
 the known issues). Each figure below names the make target that measured it, and the
@@ -168,7 +169,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +151.5 / +131.6 ps (192,475 / 656,309 cells, commit b34b3f2) | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +654.3 / +636.7 ps, crossings +535.8 / +527.9 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met +162.5 before the tap (the run with the tap was still routing, see the known issues) / met +367.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted (statistics engine and sequencer from older sources, see the known issues) | `make pnr` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met +33.3 / met +367.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted (statistics engine and sequencer from older sources, see the known issues) | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit b34b3f2, zero taps) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
@@ -219,10 +220,8 @@ Open items, each with its reason. Tests that fail and may land are listed in
   window's longer arming, and the sequencer unit the shared calibration
   arithmetic, the abort of a dropped window's update, the trim controller's
   watch state and the tap pass-through after their last layouts. The
-  channel's layout with the tap corrector was still in detailed routing
-  (5,166 router violations after the first pass, on a machine shared with
-  CI and synthesis) when this landed, so the channel row comes from the
-  correction before the tap, which has about 2.3 times fewer cells.
+  channel's layout comes from the tap corrector one change before a pair-mode
+  change unlinked beats (a flop and a compare per channel).
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
