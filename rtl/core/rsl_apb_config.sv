@@ -103,6 +103,7 @@ module rsl_apb_config
   localparam logic [DATA_W-1:0] COEF_MASK = 32'hFFFF_03FF;
   localparam logic [DATA_W-1:0] COEF_RESET = {GAIN_UNITY, 16'h0000};
   localparam logic [DATA_W-1:0] TRIM_MASK = 32'h0000_00FF;
+  localparam logic [DATA_W-1:0] TAP_MASK = DATA_W'((1 << TAP_W) - 1);
   localparam logic [DATA_W-1:0] TRIM_RESET = {24'h0, TRIM_CENTER};
   localparam logic [NUM_CAL_SHADOW-1:0][DATA_W-1:0] CAL_MASK = {
     32'hFFFF_FFFF,
@@ -239,10 +240,6 @@ module rsl_apb_config
   logic [NUM_CH-1:0][NUM_LANES-1:0][DATA_W-1:0] trim_shadow_q;
   logic [NUM_GROUPS-1:0][NUM_CAL_SHADOW-1:0][DATA_W-1:0] cal_shadow_q;
 
-  logic [TAP_W-1:0] tap_write_mask;
-
-  assign tap_write_mask = write_mask[TAP_W-1:0];
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dp_ctrl_shadow_q     <= DP_CTRL_RESET;
@@ -277,8 +274,8 @@ module rsl_apb_config
                 merge_write(coef_shadow_q[ch][lane], write_data, write_mask, COEF_MASK);
           end
           if (write_tap) begin
-            tap_shadow_q[ch][lane] <= (tap_shadow_q[ch][lane] & ~tap_write_mask) |
-                (write_data[TAP_W-1:0] & tap_write_mask);
+            tap_shadow_q[ch][lane] <= TAP_W'(
+                merge_write(DATA_W'(tap_shadow_q[ch][lane]), write_data, write_mask, TAP_MASK));
           end
           if (write_trim) begin
             trim_shadow_q[ch][lane] <=
