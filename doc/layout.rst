@@ -114,9 +114,10 @@ Results
 -------
 
 These figures come from the runs of this flow on the units above, with
-``syn/pnr_report.py``. The register block, alignment and qualifier rows come
-from the present sources of those units, the register block with the TAP
-and TAP_ACTIVE banks. The channel row comes from the correction with the
+``syn/pnr_report.py``. The alignment and qualifier rows come from the
+present sources of those units. The register block row comes from its TAP
+and TAP_ACTIVE banks one change before the TAP shadow write was routed
+through ``merge_write``, which computes the same logic. The channel row comes from the correction with the
 tap corrector, one change before a beat whose pair mode differs from the
 previous beat's was unlinked (a flop and a compare per channel). The
 statistics engine and sequencer rows are older and are described below.

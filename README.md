@@ -35,7 +35,7 @@ builds (pair mode in the large build only), and the
 three requirement targets are met in simulation. Both full-size builds meet
 575 MHz before placement. The channel (with the tap), register block,
 alignment and qualifier units were laid out from the present RTL (the
-channel one small change older) and meet setup
+channel and register block one small change older) and meet setup
 and hold at both corners with every net routed and no DRC violation. The
 statistics engine and sequencer units changed after their last layout (see
 the known issues). Each figure below names the make target that measured it, and the
