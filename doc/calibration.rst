@@ -2058,19 +2058,21 @@ The number after the pattern is the seed of the run. The ideal taps
 kappa u_k are +26, -20, +18 and -24 codes for channel 0 of random seed 1, and
 +-31 for the alternating pattern.
 
-These runs are chaotic in the small. The figures above are those of the
-Python and NumPy that ``.ci/run`` installs, and the fourth random seed, which
-runs only with ``RSL_LONG=1``, and the taps given come from another build of
-NumPy. On that build the same runs read -75.3, -77.2, -78.4 and -77.9 dBc on
-the small build and -76.8, -76.0 and -78.2 dBc on the large one: a few sums
-round differently, a sign-sign step goes the other way, and the taps take
-another path. A single reading is therefore worth about +-3 dB, and the
-rule misses -75 dBc on three of the seven runs in the CI environment
-(listed in ``dv/known_issues.txt``). The hardware plan below is bit-exact
-and reads the same on both builds of NumPy except where noted.
+These runs are chaotic in the small. Each sign-sign step compares a value
+with the set's total, and the prototype forms that total with ``math.fsum``,
+so the readings do not depend on how the Python version adds floats (its
+built-in sum became compensated in Python 3.12). With a plain sum, a few
+totals round differently, a step goes the other way and the taps take
+another path. The same runs then read -75.3, -77.2, -78.4 and -77.9 dBc on
+the small build and -76.8, -76.0 and -78.2 dBc on the large one, so a single
+reading is worth about +-3 dB. The fourth random seed, which runs only with
+``RSL_LONG=1``, and the taps given come from the plain sum. The rule misses
+-75 dBc on three of the seven runs (listed in ``dv/known_issues.txt``). The
+hardware plan below is bit-exact and reads the same either way except where
+noted.
 
-Over the 16 random sets 13 reach -75 dBc in the CI environment, and sets 8,
-10 and 11 read -74.7, -74.7 and -74.9 dBc. On the other build of NumPy 14
+Over the 16 random sets 13 reach -75 dBc, and sets 8,
+10 and 11 read -74.7, -74.7 and -74.9 dBc. With the plain sum 14
 reached it. There the first set read -74.8 dBc, with two taps of channel 1
 at -16 and +12 codes, and the eleventh (0.1507, 0.26, 0.4395, 0.456 and
 0.4797 fs) read -72.3 dBc, although its taps settled within 6 codes of +-31. On that set,
@@ -2289,9 +2291,9 @@ large set          large random, 1      -74.6          -72.6          -78.5
 ================== ===== ============== ============== ============== ==============
 
 The plan's figures hold for the floating-point and the bit-exact form alike.
-The two large-build runs after 256 windows read -76.2 and -77.0 dBc on the
-other build of NumPy, because the analog model's noise and the gain and skew
-loops are floating point, and the plan's taps follow them.
+The two large-build runs after 256 windows read -76.2 and -77.0 dBc with the
+plain sum, because the gain and skew loops of the prototype then take
+another path, and the plan's taps follow them.
 The 16 random sets read -82.6 to -71.4 dBc. After 128 windows the loop has
 had 11 to 15 bandwidth windows, which the first pass over the set lags takes
 up, so the taps have hardly moved. With ``RSL_LONG=1`` the target input reads
@@ -2379,3 +2381,86 @@ less than 1/256 in the bit-exact windows with 0.5 LSB rms noise
 wide margin. A dead zone, if one is used, must scale with the power P^2 and
 never with the mean lag-2 product C, which is near zero or negative for
 many inputs (for one tone at 0.26 fs it is -0.99 of the power).
+
+Bandwidth loop
+~~~~~~~~~~~~~~
+
+This section fixes how the sequencer runs the rule of the Hardware plan. It
+replaces the plan where the two differ. The rule engine (``rsl_cal_bandwidth``,
+one per group) runs between windows, as the gain and skew updates do, so no
+step is left pending across a window boundary.
+
+Enable and scope
+   CAL_CTRL.TAP_EN turns the loop on for the group. It is read at each
+   window start like the other quantity enables, and it is 0 after reset, so
+   the calibration then behaves as in the first release. The loop never runs
+   in pair mode. There the taps keep the values that the sets loaded, and
+   TAP_EN is ignored. A window start that reads TAP_EN clear also clears the
+   rule's state, so a loop that is turned on again starts afresh.
+
+Rotation
+   The loop is due when TAP_EN is set, the group is not in pair mode, and
+   every running set has its gain and skew loops at gear 3 (a disabled
+   quantity counts as at gear 3). When the loop is due after the updates of
+   an adjacent window, the rule engine first runs the adjacent window's
+   share for every set that updated from that window, and the next window is
+   a bandwidth window. The rotation is then qualifier, squares, adjacent,
+   bandwidth. The partner lag of each bandwidth window follows the lag
+   schedule of the Hardware plan, counted from the last restart of the rule.
+
+Bandwidth window
+   Every set that finished the window, runs, holds a passing verdict and
+   was not overloaded in it gives its SQ_k and R_k(m) to the rule. The rule
+   refreshes rho_m and the means. For a product lag with every rho_j and
+   x_k(1) valid, it then applies the spread gate and forms the numerators
+   as in Step rule. The spread gate uses the stored rho_1 and rho_2 of the
+   set::
+
+       sigma = rho_2 - ((2 rho_1^2 + 2^16) >> 17) + 2^17     (Q1.17)
+
+   and the numerators are formed only when sigma > SPREAD << 9. A window
+   that fails the gate leaves the summed sums and the gate parts as they
+   were. The bandwidth window makes no offset, gain or skew update.
+
+Step
+   A mode whose summed gain reaches the bound gives the signs of its summed
+   numerator. The direction of sub-ADC k is
+   D_k = sum over modes v of sign(re_v) cos(2 pi k v / L) - sign(im_v)
+   sin(2 pi k v / L). The D_k of a set sum to zero exactly, so each tap steps
+   by the sign of its own D_k, which is decided exactly (for L = 8 the
+   values are a + b/sqrt(2) with integers a and b). With the step of the
+   present tap gear::
+
+       s_k += step * sign(D_k)            for every k of the set
+       if |sum s_k| >= L * step:  s_k -= step * sign(sum s_k)
+       s_k held within -CLAMP to +CLAMP
+
+   A tap that the clamp holds raises CAL_IRQ_TAP_RANGE. The new taps are
+   offered with the set's present offsets and gains in the window's count
+   cycle, to the channel of the set.
+
+Gears and convergence
+   The tap gear of a set starts at 0 and takes its steps from
+   CAL_GEAR_TAP. Settle events count as for the other quantities, but only
+   in a window that steps (a window whose modes did not reach the bound
+   leaves the counters alone). The gear shifts under CAL_REVERSALS.SHIFT in
+   ACQUIRE. While the loop is enabled and not in pair mode, a set converges
+   only when its taps are also at gear 3 with CAL_REVERSALS.CONVERGE settle
+   events each. CAL_STATUS.GEAR_TAP reads the lowest tap gear over the
+   running sets.
+
+Restarts and discards
+   The rule's state (every rho_j, the means, x_k(1), the gate parts, the
+   summed sums and the lag schedule) clears where the gears restart (the
+   results of the first window after ENABLE rises or after a pair-mode
+   change), and when a window start reads TAP_EN clear. A bandwidth window
+   that is discarded or dropped makes no step. Leaving HOLD keeps the
+   rule's state. Each set's loop starts from the taps that its correction
+   holds active, as it does for offsets and gains.
+
+Tracking rate
+   While the loop is enabled and not in pair mode, the tracking gap after
+   every window is (I - 1) * (2^w + 1536) cycles instead of
+   (I - 1) * (2^w + 512), because the rule engine may keep the update
+   enable high for up to 1,024 cycles more per window. The enables therefore
+   stay high at most one cycle in I.

@@ -835,7 +835,7 @@ offset name             type  fields
 0x00   CAL_CTRL         RWS   [0] ENABLE (0), [1] HOLD (0), [7:4] WINDOW_LOG2-10
                               (0), [15:8] TRACK_INTERVAL (16, values below 16
                               act as 16), [16] OFFSET_EN (1), [17] GAIN_EN (1),
-                              [18] SKEW_EN (1)
+                              [18] SKEW_EN (1), [19] TAP_EN (0)
 0x04   CAL_GEAR_OFFSET  RWS   steps of gears 0..3 in bytes 0..3, quarter LSB
                               (16, 4, 2, 1)
 0x08   CAL_GEAR_GAIN    RWS   steps in gain LSB (64, 16, 4, 1)
@@ -858,9 +858,15 @@ offset name             type  fields
                               the running reference sets), [8] FROZEN,
                               [11:9] FREEZE_REASON (bit 9 overload, 10 power,
                               11 tone or band), [12] CONVERGED, [14:13] SET_TRACK,
-                              [17:16] SET_RUNNING, [21:20] SET_LATE
+                              [17:16] SET_RUNNING, [21:20] SET_LATE,
+                              [23:22] GEAR_TAP
 0x28   CAL_WINDOWS      RC    windows completed, qualifier and frozen
                               windows included, discarded ones not
+0x2C   CAL_GEAR_TAP     RWS   tap steps of gears 0..3 in bytes 0..3, in
+                              units of 2^-18 (8, 4, 2, 1)
+0x30   CAL_TAP_CTRL     RWS   [10:0] CLAMP (512), taps held within
+                              -CLAMP..+CLAMP, [23:16] SPREAD (16), spread
+                              threshold in units of 2^-8
 ====== ================ ===== ===================================================
 
 Calibration status
@@ -907,7 +913,8 @@ Interrupts
    4 MARGIN, 5 PERIOD_ERROR, 6 GAP, 7 CONFIG_ERROR, 8 LOCK_LOST.
    CH_IRQ_STATUS bits of channel c at 8c+i: 0 SLIP, 1 OVERFLOW, 2 UNDERFLOW,
    3 LOST, 4 DROP, 5 DRIFT. CAL_IRQ_STATUS bits of group g at 8g+i:
-   0 CONVERGED, 1 FREEZE_ON, 2 FREEZE_OFF, 3 TRIM_RANGE, 4 TRIM_TIMEOUT.
+   0 CONVERGED, 1 FREEZE_ON, 2 FREEZE_OFF, 3 TRIM_RANGE, 4 TRIM_TIMEOUT,
+   5 TAP_RANGE.
    ``irq`` is registered. It is high in the cycle after any status bit and
    its enable are both set.
 

@@ -1,5 +1,6 @@
 """Closed-loop prototype of the lag-2 bandwidth loop on top of the calibration study."""
 
+import math
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -126,7 +127,9 @@ class BandwidthRun(cal_study.LoopRun):
         loop = self.study.loop
         n = self.lanes
         step = loop.gears[self.gear[channel]]
-        signs = np.array([cal_model.sign(n * value - sum(values)) for value in values]) * loop.direction
+        # fsum rounds once, so the signs do not depend on how this Python sums floats
+        total = math.fsum(values)
+        signs = np.array([cal_model.sign(n * value - total) for value in values]) * loop.direction
         taps = self.taps[channel] + step * signs
         common = int(taps.sum())
         if abs(common) >= n * step:

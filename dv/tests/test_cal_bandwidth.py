@@ -635,8 +635,8 @@ def test_mode_gains_hold_single_tones():
 
 
 # Model rule in closed loop: tones, pattern, lanes, seed, worst image with the loop and without it
-# Figures as NumPy reads them under the Python of .ci/run. Another build of NumPy rounds a few sums
-# differently, and the sign-sign loop can then take another path and land a few dB away.
+# The loop's totals are exactly rounded, so every Python reads the same figures. A plain float sum
+# rounds a few of them differently, and the sign-sign loop then takes another path a few dB away.
 MODEL_RUNS = {
     "target": (bw.MULTI_TONES, "alternating", LANES, 1, -77.9, -68.7),
     "target-random-1": (bw.MULTI_TONES, "random", LANES, 1, -75.1, -70.0),

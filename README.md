@@ -143,7 +143,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | lone -1 dBFS tone 1 bin off a hold image of the taper, TRACK, w = 12 / 14, small build (reference model) | -72 dBc | -62.4 / -70.1 dBc (see the known issues) | `make test` (`test_cal_drift.test_lone_tone_beside_a_hold_image_in_track`) |
 | every calibration value within its width in the width table, model at the extremes of w, Lr, steps and SKEW_AVERAGE | fits | fits, each check shown live one bit narrower | `make test` (`test_cal_widths`) |
 | ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the later bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
-| model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -77.9 / -73.2 to -75.1 / -74.6 to -76.2 / 13 of 16 met, worst -74.7 dBc; single runs scatter by about 3 dB with the build of NumPy (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
+| model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -77.9 / -73.2 to -75.1 / -74.6 to -76.2 / 13 of 16 met, worst -74.7 dBc; single runs scatter by about 3 dB with the rounding of the loop's totals (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
 | hardware plan of the model bandwidth rule (one partner lag per window, bandwidth windows from the last gain and skew gear, numerators summed before a step), bit-exact and floating point alike: target input / random pattern, 3 seeds / large build, 2 runs / 16 random tone sets, after 256 windows | -75 dBc | -70.9 / -72.6 to -75.4 / -73.7 and -78.5 / 11 of 16 met, worst -71.4 dBc; after 128 windows -67.4 to -72.9 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_plan_in_closed_loop`, `test_plan_over_random_spectra`) |
 | qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
 | worst spur, large build without pair mode, 5fs/24 | -75 dBc | -89.1 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
@@ -205,7 +205,7 @@ Open items, each with its reason. Tests that fail and may land are listed in
   pattern on two seeds and on the large build's tone set (-73.2 to
   -74.6 dBc) and on 3 of 16 random tone sets (-74.7 to -74.9 dBc), all
   listed in `dv/known_issues.txt`. Its runs are chaotic in the small, and
-  another build of NumPy moves single readings by about 3 dB. Its hardware plan takes one
+  a plain float sum in place of an exactly rounded one moves single readings by about 3 dB. Its hardware plan takes one
   partner lag per bandwidth window on the existing lane multipliers and has a
   bit-exact form that fits the shared arithmetic (221 cycles for a group on
   the small build, 412 on the large one, which runs on into the following
