@@ -35,7 +35,9 @@ module rsl_qualifier_chk #(
   logic signed [PRODUCT_W-1:0] term;
   logic                        near_pass;
 
-  assign twice_margin_term = $signed(PRODUCT_W'(margin)) * PRODUCT_W'(even_result ? power : rest) <<< 1;
+  assign twice_margin_term = $signed(
+      PRODUCT_W'(margin)
+  ) * PRODUCT_W'(even_result ? power : rest) <<< 1;
   assign term = PRODUCT_W'(even_result ? even_term : odd_term) <<< 17;
   assign near_pass = (even_result || odd_result) && result < 0 && twice_margin_term >= term;
 

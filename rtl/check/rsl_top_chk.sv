@@ -35,7 +35,7 @@ module rsl_top_chk
     input cal_status_t [NUM_CH/2-1:0] cal_status,
 
     // Coefficient offers: applied CAL_CTRL and the active manual set
-    input cal_cfg_t [NUM_CH/2-1:0]                               cal_cfg,
+    input cal_cfg_t [NUM_CH/2-1:0]                              cal_cfg,
     input logic     [  NUM_CH-1:0][NUM_LANES-1:0][OFFSET_W-1:0] manual_offset,
     input logic     [  NUM_CH-1:0][NUM_LANES-1:0][  GAIN_W-1:0] manual_gain,
     input logic     [  NUM_CH-1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap
@@ -284,9 +284,9 @@ module rsl_top_chk
   // Coefficient offer ownership
   // The manual set is offered in the cycle after the copy cycle, which is
   // also the first cycle in which a committed ENABLE is applied.
-  logic                            manual_offer_q;
-  logic [NUM_CH-1:0]               enable_changed;
-  logic [NUM_CH-1:0]               offer_pending;
+  logic              manual_offer_q;
+  logic [NUM_CH-1:0] enable_changed;
+  logic [NUM_CH-1:0] offer_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) manual_offer_q <= 1'b0;
@@ -297,13 +297,13 @@ module rsl_top_chk
     localparam int unsigned GROUP = c / 2;
     localparam int unsigned SIDE = c % 2;
 
-    logic                                owned;
-    logic                                owned_q;
-    logic                                cal_update;
+    logic                               owned;
+    logic                               owned_q;
+    logic                               cal_update;
     logic [NUM_LANES-1:0][OFFSET_W-1:0] cal_offset;
     logic [NUM_LANES-1:0][  GAIN_W-1:0] cal_gain;
     logic [NUM_LANES-1:0][   TAP_W-1:0] cal_tap;
-    logic                                update;
+    logic                               update;
     logic [NUM_LANES-1:0][OFFSET_W-1:0] offset;
     logic [NUM_LANES-1:0][  GAIN_W-1:0] gain;
     logic [NUM_LANES-1:0][   TAP_W-1:0] tap;

@@ -5,24 +5,24 @@ module rsl_trim_ctrl_chk
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned STEP_W = 5
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  frame_boundary,
-    input logic                                  frame_boundary_ahead,
-    input logic [       7:0]                      ack_timeout,
-    input logic [TRIM_W-1:0]                      trim_min,
-    input logic [TRIM_W-1:0]                      trim_max,
-    input logic                                  pair_mode,
-    input logic                                  update,
-    input logic                                  busy,
-    input logic [1:0][NUM_LANES-1:0][STEP_W-1:0] step,
-    input logic [1:0]                            trim_load,
-    input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
-    input logic [1:0]                            ack_sync,
-    input logic                                  commit_applied,
-    input logic                                  cal_enable,
-    input logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_code,
-    input logic                                  take_manual
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         frame_boundary,
+    input logic                                         frame_boundary_ahead,
+    input logic [       7:0]                            ack_timeout,
+    input logic [TRIM_W-1:0]                            trim_min,
+    input logic [TRIM_W-1:0]                            trim_max,
+    input logic                                         pair_mode,
+    input logic                                         update,
+    input logic                                         busy,
+    input logic [       1:0][NUM_LANES-1:0][STEP_W-1:0] step,
+    input logic [       1:0]                            trim_load,
+    input logic [       1:0][NUM_LANES-1:0][TRIM_W-1:0] trim_code,
+    input logic [       1:0]                            ack_sync,
+    input logic                                         commit_applied,
+    input logic                                         cal_enable,
+    input logic [       1:0][NUM_LANES-1:0][TRIM_W-1:0] manual_code,
+    input logic                                         take_manual
 );
 
   localparam int unsigned COUNT_W = 13;

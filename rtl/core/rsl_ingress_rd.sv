@@ -156,17 +156,17 @@ module rsl_ingress_rd
   assign mode_aligned = align_mode && ch_enable && !free_latch_q;
 
   // Handshake and release
-  rd_state_e       state_q;
+  rd_state_e                state_q;
   logic      [SETTLE_W-1:0] settle_q;
   logic      [SETTLE_W-1:0] settle_target;
   logic                     stale_ack_q;
-  logic            running_q;
-  logic            lost;
-  logic            want_flush;
-  logic            release_free;
-  logic            release_aligned;
-  logic            underflow;
-  logic            pop;
+  logic                     running_q;
+  logic                     lost;
+  logic                     want_flush;
+  logic                     release_free;
+  logic                     release_aligned;
+  logic                     underflow;
+  logic                     pop;
 
   assign lost = running_q && !running_sync;
   assign want_flush = flush || !running_sync;

@@ -17,52 +17,52 @@ interface rsl_cal_skew_if #(
   localparam int unsigned READ_W = CHUNK_W + HIGH_W;
 
   // Pass in hand, one strobe per skew phase of the update
-  logic                               adj_sum;
-  logic                               norm;
-  logic                               spacing;
-  logic                               xsum;
-  logic                               position;
-  logic                               esum;
-  logic                               signs;
-  logic                               signs_end;
+  logic                         adj_sum;
+  logic                         norm;
+  logic                         spacing;
+  logic                         xsum;
+  logic                         position;
+  logic                         esum;
+  logic                         signs;
+  logic                         signs_end;
 
   // Reference set in hand and the pass counter
-  logic        [         COUNT_W-1:0] count;
-  logic        [         COUNT_W-1:0] members;
-  logic        [                 2:0] set_bits;
-  logic                               pair;
-  logic                               set;
-  logic                               last_gear;
-  logic        [                 3:0] skew_average;
-  logic                               clear_average;
-  logic                               rescale;
+  logic        [   COUNT_W-1:0] count;
+  logic        [   COUNT_W-1:0] members;
+  logic        [           2:0] set_bits;
+  logic                         pair;
+  logic                         set;
+  logic                         last_gear;
+  logic        [           3:0] skew_average;
+  logic                         clear_average;
+  logic                         rescale;
 
   // Power total of the adjacent window, and the shared arithmetic results
-  logic        [         TOTAL_W-1:0] power_total;
-  logic                               read_valid;
-  logic signed [          READ_W-1:0] read_data;
-  logic        [          WIDE_W-1:0] wide_result;
-  logic signed [       PRODUCT_W-1:0] product;
+  logic        [   TOTAL_W-1:0] power_total;
+  logic                         read_valid;
+  logic signed [    READ_W-1:0] read_data;
+  logic        [    WIDE_W-1:0] wide_result;
+  logic signed [ PRODUCT_W-1:0] product;
 
   // Operands of the skew phases
-  logic                               read_en;
-  logic        [        SUBADC_W-1:0] read_subadc;
-  logic        [      QUANTITY_W-1:0] read_quantity;
-  logic                               wide_operate;
-  logic                               wide_load;
-  logic        [          WIDE_W-1:0] wide_base;
-  logic        [          WIDE_W-1:0] wide_x;
-  logic                               wide_negate_x;
-  logic        [          WIDE_W-1:0] wide_y;
-  logic                               wide_negate_y;
-  logic signed [        MULT_A_W-1:0] mult_a;
-  logic signed [        MULT_B_W-1:0] mult_b;
+  logic                         read_en;
+  logic        [  SUBADC_W-1:0] read_subadc;
+  logic        [QUANTITY_W-1:0] read_quantity;
+  logic                         wide_operate;
+  logic                         wide_load;
+  logic        [    WIDE_W-1:0] wide_base;
+  logic        [    WIDE_W-1:0] wide_x;
+  logic                         wide_negate_x;
+  logic        [    WIDE_W-1:0] wide_y;
+  logic                         wide_negate_y;
+  logic signed [  MULT_A_W-1:0] mult_a;
+  logic signed [  MULT_B_W-1:0] mult_b;
 
   // Pass status
-  logic                               spacing_done;
-  logic                               averaging;
-  logic                               average_final;
-  logic                               cross_saturated;
+  logic                         spacing_done;
+  logic                         averaging;
+  logic                         average_final;
+  logic                         cross_saturated;
 
   modport update(
       output adj_sum,
