@@ -2391,30 +2391,37 @@ one per group) runs between windows, as the gain and skew updates do, so no
 step is left pending across a window boundary.
 
 Enable and scope
-   CAL_CTRL.TAP_EN turns the loop on for the group. It is read at each
-   window start like the other quantity enables, and it is 0 after reset, so
+   CAL_CTRL.TAP_EN turns the loop on for the group. It is 0 after reset, so
    the calibration then behaves as in the first release. The loop never runs
    in pair mode. There the taps keep the values that the sets loaded, and
-   TAP_EN is ignored. A window start that reads TAP_EN clear also clears the
-   rule's state, so a loop that is turned on again starts afresh.
+   TAP_EN is ignored. TAP_EN, CAL_GEAR_TAP and CAL_TAP_CTRL are read at each
+   window start with the other quantity enables, and the processing of a
+   window uses the values read at its own start, including the choice of the
+   tracking gap that follows it.
 
 Rotation
-   The loop is due when TAP_EN is set, the group is not in pair mode, and
-   every running set has its gain and skew loops at gear 3 (a disabled
-   quantity counts as at gear 3). When the loop is due after the updates of
-   an adjacent window, the rule engine first runs the adjacent window's
-   share for every set that updated from that window, and the next window is
-   a bandwidth window. The rotation is then qualifier, squares, adjacent,
-   bandwidth. The partner lag of each bandwidth window follows the lag
-   schedule of the Hardware plan, counted from the last restart of the rule.
+   A set is ready when it runs, is not frozen (see Freeze), is not late and
+   has its gain and skew loops at gear 3 (a disabled quantity counts as at
+   gear 3). The loop is due when TAP_EN is set, the group is not in pair mode
+   and at least one running set that is neither frozen nor late is ready,
+   while every such set is ready. When the loop is due after the updates of
+   an adjacent window, the rule engine runs the adjacent window's share for
+   every ready set that updated from that window, and the next window is a
+   bandwidth window. The rotation is then qualifier, squares, adjacent,
+   bandwidth. When the start of a bandwidth window reads TAP_EN clear, or
+   HOLD has cleared since the adjacent window, the window is a qualifier
+   window instead. The partner lag of each bandwidth window follows the lag
+   schedule of the Hardware plan. The schedule belongs to the group and
+   restarts with the rule's state. A bandwidth window that is counted
+   advances it, while one that is discarded or dropped does not.
 
 Bandwidth window
-   Every set that finished the window, runs, holds a passing verdict and
-   was not overloaded in it gives its SQ_k and R_k(m) to the rule. The rule
-   refreshes rho_m and the means. For a product lag with every rho_j and
-   x_k(1) valid, it then applies the spread gate and forms the numerators
-   as in Step rule. The spread gate uses the stored rho_1 and rho_2 of the
-   set::
+   Every ready set that finished the window and is not frozen or overloaded
+   in it gives its SQ_k and R_k(m) to the rule. The rule refreshes rho_m and
+   the means. For a product lag with every rho_j valid and an x_k(1) from an
+   adjacent share since the rule's last clear, it then applies the spread
+   gate and forms the numerators as in Step rule. The spread gate uses the
+   stored rho_1 and rho_2 of the set::
 
        sigma = rho_2 - ((2 rho_1^2 + 2^16) >> 17) + 2^17     (Q1.17)
 
@@ -2429,38 +2436,54 @@ Step
    sin(2 pi k v / L). The D_k of a set sum to zero exactly, so each tap steps
    by the sign of its own D_k, which is decided exactly (for L = 8 the
    values are a + b/sqrt(2) with integers a and b). With the step of the
-   present tap gear::
+   present tap gear, and the sums formed at 14 bits::
 
        s_k += step * sign(D_k)            for every k of the set
        if |sum s_k| >= L * step:  s_k -= step * sign(sum s_k)
        s_k held within -CLAMP to +CLAMP
 
-   A tap that the clamp holds raises CAL_IRQ_TAP_RANGE. The new taps are
+   A tap that the clamp holds raises CAL_IRQ_TAP_RANGE in the window's count
+   cycle. This includes a tap that was already beyond CLAMP (a manual TAP or
+   a lowered CLAMP), which the clamp pulls in at once. The new taps are
    offered with the set's present offsets and gains in the window's count
-   cycle, to the channel of the set.
+   cycle, to the channel of the set, when at least one tap changed.
 
-Gears and convergence
-   The tap gear of a set starts at 0 and takes its steps from
-   CAL_GEAR_TAP. Settle events count as for the other quantities, but only
-   in a window that steps (a window whose modes did not reach the bound
-   leaves the counters alone). The gear shifts under CAL_REVERSALS.SHIFT in
-   ACQUIRE. While the loop is enabled and not in pair mode, a set converges
-   only when its taps are also at gear 3 with CAL_REVERSALS.CONVERGE settle
-   events each. CAL_STATUS.GEAR_TAP reads the lowest tap gear over the
-   running sets.
+Gears
+   The tap gear of a set starts at 0 and takes its steps from CAL_GEAR_TAP.
+   Settle events count on sign(D_k) as for the other quantities, but only in
+   a window that steps (a window whose modes did not reach the bound leaves
+   the counters alone). The tap gear shifts under CAL_REVERSALS.SHIFT in
+   ACQUIRE and in TRACK alike, because the loop may start only after the set
+   has converged, and a single tone holds it for long stretches. The taps
+   take no part in convergence. CAL_STATUS.GEAR_TAP follows the rule of the
+   other gear fields and reads 0 in pair mode and while TAP_EN is clear.
 
 Restarts and discards
    The rule's state (every rho_j, the means, x_k(1), the gate parts, the
-   summed sums and the lag schedule) clears where the gears restart (the
-   results of the first window after ENABLE rises or after a pair-mode
-   change), and when a window start reads TAP_EN clear. A bandwidth window
-   that is discarded or dropped makes no step. Leaving HOLD keeps the
-   rule's state. Each set's loop starts from the taps that its correction
-   holds active, as it does for offsets and gains.
+   summed sums and the lag schedule) and the tap gears and settle counters
+   clear where the gears restart (the results of the first window after
+   ENABLE rises or after a pair-mode change), when a window start reads
+   TAP_EN clear, and when HOLD clears. A bandwidth window that is discarded
+   or dropped makes no step. Each set's loop starts from the taps that the
+   loops load with the offsets and gains, which are the committed manual
+   TAP values (see Manual and calibrated taps in the interface
+   specification). A pair-mode change therefore also returns the taps to
+   the manual values.
 
 Tracking rate
-   While the loop is enabled and not in pair mode, the tracking gap after
-   every window is (I - 1) * (2^w + 1536) cycles instead of
+   While the loop is enabled and not in pair mode, the tracking gap after a
+   window whose processing ran the rule (an adjacent window with its share,
+   or a bandwidth window) is (I - 1) * (2^w + 1536) cycles instead of
    (I - 1) * (2^w + 512), because the rule engine may keep the update
-   enable high for up to 1,024 cycles more per window. The enables therefore
-   stay high at most one cycle in I.
+   enable high for up to 1,024 cycles more in that window. The enables
+   therefore stay high at most one cycle in I. Other windows keep the old
+   gap, so the skew loop tracks drift as fast as before apart from the
+   fourth window in the rotation.
+
+Known limits
+   The spread gate reads the stored rho_2, which only a lag-2 window
+   refreshes. When the input changes from many tones to one tone just after
+   a lag-2 window, the next product-lag windows can still pass the gate and
+   step up to twice with old sums. A set that stops (ADC reset or relock)
+   keeps its part of the rule's state, so its first product-lag window after
+   it runs again can step on sums from before the stop.

@@ -641,12 +641,14 @@ Manual and calibrated taps
    moment the loops load the coefficients after ENABLE rises or the pair
    mode changes, so a TAP committed together with ENABLE is kept although
    the correction has not yet taken it.
-   The bandwidth loop is not built yet, so this tap does not change while the
-   calibration runs. A TAP committed meanwhile is not offered (as for COEF).
+   With CAL_CTRL.TAP_EN set outside pair mode, the bandwidth loop then moves
+   the taps, and each bandwidth window that changes a tap offers the new
+   taps with the set's present offsets and gains in its count cycle. A TAP
+   committed while ENABLE is set is not offered (as for COEF).
 
    TAP_ACTIVE[c][k] always reads the correction's active s_k. While the
-   calibration runs, that is the tap the loops loaded, and a TAP committed
-   in the meantime leaves TAP_ACTIVE unchanged.
+   calibration runs, that is the tap the loops loaded or last offered, and a
+   TAP committed in the meantime leaves TAP_ACTIVE unchanged.
 
 Skew monitor
 ------------
