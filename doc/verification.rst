@@ -514,6 +514,11 @@ Corner cases of the requirements
        build)
      - ``c_pair_mode_change``
      - the correction's unit test ``test_pair_mode_change_unlinks``
+   * - A lane's own tap with a missing neighbour, in ramp mode, and a swap
+       from a zero to a nonzero h and back
+     - ``c_missing_neighbour``, ``c_ramp_with_tap``, ``c_swap_to_tap``,
+       ``c_swap_from_tap`` (lane checker)
+     - ``test_tap`` on the small build hits all four
    * - Timeout of each alignment state
      - ``cg_align`` bins ``search_timeout``, ``ack_timeout``, ``start_late``
      - ``test_align.test_search_timeout``, ``test_align.test_ack_timeout``,

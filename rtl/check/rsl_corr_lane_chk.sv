@@ -68,4 +68,21 @@ module rsl_corr_lane_chk
   a_term_forced_zero :
   assert property (@(posedge clk) disable iff (!past_valid) !tap_on_q[1] |-> tap_term_zero);
 
+  // Tap cases
+  c_missing_neighbour :
+  cover property (@(posedge clk) disable iff (!past_valid)
+    stage_enable[0] && tap_enable && !neighbours_ok);
+
+  c_ramp_with_tap :
+  cover property (@(posedge clk) disable iff (!past_valid)
+    stage_enable[0] && tap_enable && bypass && neighbours_ok);
+
+  c_swap_to_tap :
+  cover property (@(posedge clk) disable iff (!past_valid)
+    stage_enable[0] && swap && pending_h != '0 && active_h == '0);
+
+  c_swap_from_tap :
+  cover property (@(posedge clk) disable iff (!past_valid)
+    stage_enable[0] && swap && pending_h == '0 && active_h != '0);
+
 endmodule
