@@ -169,6 +169,8 @@ package rsl_pkg;
   localparam logic [5:0] CAL_TRIM_CTRL = 6'h20;
   localparam logic [5:0] CAL_STATUS = 6'h24;
   localparam logic [5:0] CAL_WINDOWS = 6'h28;
+  localparam logic [5:0] CAL_GEAR_TAP = 6'h2C;
+  localparam logic [5:0] CAL_TAP_CTRL = 6'h30;
 
   // Command bits in CMD
   localparam int unsigned CMD_COMMIT = 0;
@@ -204,7 +206,8 @@ package rsl_pkg;
   localparam int unsigned CAL_IRQ_FREEZE_OFF = 2;
   localparam int unsigned CAL_IRQ_TRIM_RANGE = 3;
   localparam int unsigned CAL_IRQ_TRIM_TIMEOUT = 4;
-  localparam int unsigned CAL_IRQ_W = 5;
+  localparam int unsigned CAL_IRQ_TAP_RANGE = 5;
+  localparam int unsigned CAL_IRQ_W = 6;
 
   // Alignment configuration, taken by the FSM at an alignment start
   typedef struct packed {
@@ -271,6 +274,7 @@ package rsl_pkg;
     logic        offset_en;
     logic        gain_en;
     logic        skew_en;
+    logic        tap_en;
     logic [31:0] gear_offset;
     logic [31:0] gear_gain;
     logic [31:0] gear_skew;
@@ -284,6 +288,9 @@ package rsl_pkg;
     logic [7:0]  trim_min;
     logic [7:0]  trim_max;
     logic [7:0]  trim_ack_timeout;
+    logic [31:0] gear_tap;
+    logic [10:0] tap_clamp;
+    logic [7:0]  tap_spread;
   } cal_cfg_t;
 
   // Calibration group status
@@ -298,6 +305,7 @@ package rsl_pkg;
     logic [1:0]  set_track;
     logic [1:0]  set_running;
     logic [1:0]  set_late;
+    logic [1:0]  gear_tap;
     logic [31:0] windows;
   } cal_status_t;
 
