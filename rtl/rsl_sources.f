@@ -9,6 +9,7 @@ rtl/if/rsl_stats_if.sv
 rtl/if/rsl_sysref_if.sv
 rtl/if/rsl_cal_skew_if.sv
 rtl/if/rsl_cal_arith_if.sv
+rtl/if/rsl_cal_tap_if.sv
 rtl/lib/rsl_sync.sv
 rtl/core/rsl_corr_lane.sv
 rtl/core/rsl_correction.sv
