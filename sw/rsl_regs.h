@@ -107,6 +107,7 @@
 #define RSL_CAL_IRQ_FREEZE_OFF      2u
 #define RSL_CAL_IRQ_TRIM_RANGE      3u
 #define RSL_CAL_IRQ_TRIM_TIMEOUT    4u
+#define RSL_CAL_IRQ_TAP_RANGE       5u
 #define RSL_CAL_IRQ_BIT(g, i)       (8u * (g) + (i))
 
 /* Alignment, taken by the FSM at the next alignment start */
@@ -300,6 +301,8 @@
 #define RSL_CAL_CTRL_GAIN_EN_MASK         0x00020000u
 #define RSL_CAL_CTRL_SKEW_EN_SHIFT        18u
 #define RSL_CAL_CTRL_SKEW_EN_MASK         0x00040000u
+#define RSL_CAL_CTRL_TAP_EN_SHIFT         19u
+#define RSL_CAL_CTRL_TAP_EN_MASK          0x00080000u
 #define RSL_CAL_CTRL_RESET                0x00071000u
 
 /* Gear step tables: gear n in byte n */
@@ -369,6 +372,8 @@
 #define RSL_CAL_STATUS_SET_RUNNING_MASK   0x00030000u
 #define RSL_CAL_STATUS_SET_LATE_SHIFT     20u
 #define RSL_CAL_STATUS_SET_LATE_MASK      0x00300000u
+#define RSL_CAL_STATUS_GEAR_TAP_SHIFT     22u
+#define RSL_CAL_STATUS_GEAR_TAP_MASK      0x00C00000u
 
 #define RSL_CAL_STATE_IDLE                0u
 #define RSL_CAL_STATE_ACQUIRE             1u
@@ -377,5 +382,16 @@
 
 #define RSL_CAL_WINDOWS(g)                (RSL_CAL_BASE(g) + 0x28u)
 #define RSL_CAL_WINDOWS_RESET             0x00000000u
+
+/* Bandwidth loop, tap steps and clamp in units of 2^-18 */
+#define RSL_CAL_GEAR_TAP(g)               (RSL_CAL_BASE(g) + 0x2Cu)
+#define RSL_CAL_GEAR_TAP_RESET            0x01020408u
+
+#define RSL_CAL_TAP_CTRL(g)               (RSL_CAL_BASE(g) + 0x30u)
+#define RSL_CAL_TAP_CTRL_CLAMP_SHIFT      0u
+#define RSL_CAL_TAP_CTRL_CLAMP_MASK       0x000007FFu
+#define RSL_CAL_TAP_CTRL_SPREAD_SHIFT     16u
+#define RSL_CAL_TAP_CTRL_SPREAD_MASK      0x00FF0000u
+#define RSL_CAL_TAP_CTRL_RESET            0x00100200u
 
 #endif /* RSL_REGS_H */

@@ -87,6 +87,14 @@ CH_IRQ_LOST = 3
 CH_IRQ_DROP = 4
 CH_IRQ_DRIFT = 5
 
+CAL_IRQ_CONVERGED = 0
+CAL_IRQ_FREEZE_ON = 1
+CAL_IRQ_FREEZE_OFF = 2
+CAL_IRQ_TRIM_RANGE = 3
+CAL_IRQ_TRIM_TIMEOUT = 4
+CAL_IRQ_TAP_RANGE = 5
+CAL_IRQ_W = 6
+
 ALIGN_IDLE = 0
 ALIGN_SEARCH = 1
 ALIGN_DIVRESET = 2
@@ -140,7 +148,7 @@ def register_map(num_ch, num_lanes, pair_en):
     groups = num_ch // 2
     channels = (1 << num_ch) - 1
     ch_irq = sum(0x3F << (8 * c) for c in range(num_ch))
-    cal_irq = sum(0x1F << (8 * g) for g in range(groups))
+    cal_irq = sum(((1 << CAL_IRQ_W) - 1) << (8 * g) for g in range(groups))
     align_writable = 0x0000FFFF | (channels << 16) | ((0x3 if pair_en else 0) << 20)
     regs = [
         Register("ID", REG_ID, "RO", 0x52534C01),
@@ -178,7 +186,7 @@ def register_map(num_ch, num_lanes, pair_en):
             regs.append(Register(f"TRIM[{c}][{k}]", coef_addr(REG_TRIM, c, k), "RWS", TRIM_CENTER, 0xFF, 0xFF))
             regs.append(Register(f"TRIM_ACTIVE[{c}][{k}]", coef_addr(REG_TRIM_ACTIVE, c, k), "RO", TRIM_CENTER, defined=0xFF))
     cal = [
-        ("CAL_CTRL", 0x00, "RWS", (16 << 8) | (7 << 16), 0x0007FFF3),
+        ("CAL_CTRL", 0x00, "RWS", (16 << 8) | (7 << 16), 0x000FFFF3),
         ("CAL_GEAR_OFFSET", 0x04, "RWS", 0x01020410, 0xFFFFFFFF),
         ("CAL_GEAR_GAIN", 0x08, "RWS", 0x01041040, 0xFFFFFFFF),
         ("CAL_GEAR_SKEW", 0x0C, "RWS", 0x01020408, 0xFFFFFFFF),
@@ -189,10 +197,12 @@ def register_map(num_ch, num_lanes, pair_en):
         ("CAL_TRIM_CTRL", 0x20, "RWS", 0x10FF0080, 0xFFFFFFFF),
         ("CAL_STATUS", 0x24, "RO", 0, 0),
         ("CAL_WINDOWS", 0x28, "RC", 0, 0),
+        ("CAL_GEAR_TAP", 0x2C, "RWS", 0x01020408, 0xFFFFFFFF),
+        ("CAL_TAP_CTRL", 0x30, "RWS", 512 | (16 << 16), 0x00FF07FF),
     ]
     for g in range(groups):
         for name, offset, access, reset, writable in cal:
-            defined = writable if access == "RWS" else (0x337FFF if name == "CAL_STATUS" else 0xFFFFFFFF)
+            defined = writable if access == "RWS" else (0xF37FFF if name == "CAL_STATUS" else 0xFFFFFFFF)
             regs.append(Register(f"{name}[{g}]", REG_CAL + CAL_STRIDE * g + offset, access, reset, writable, defined))
     return regs
 
@@ -206,8 +216,8 @@ def unmapped_addresses(num_ch, num_lanes):
     for base in (REG_COEF, REG_TAP, REG_COEF_ACTIVE, REG_TAP_ACTIVE, REG_TRIM, REG_TRIM_ACTIVE):
         holes += [coef_addr(base, c, k) for c in range(4) for k in range(8) if c >= num_ch or k >= num_lanes]
     for g in range(num_ch // 2, 4):
-        holes += [REG_CAL + CAL_STRIDE * g, REG_CAL + CAL_STRIDE * g + 0x24]
-    holes += [REG_CAL + CAL_STRIDE * g + offset for g in range(num_ch // 2) for offset in (0x2C, 0x30, 0x3C)]
+        holes += [REG_CAL + CAL_STRIDE * g + offset for offset in (0x00, 0x24, 0x2C, 0x30)]
+    holes += [REG_CAL + CAL_STRIDE * g + offset for g in range(num_ch // 2) for offset in (0x34, 0x38, 0x3C)]
     return sorted(set(a for a in holes if a not in mapped and a <= 0xFFFC))
 
 

@@ -354,15 +354,16 @@ def test_identification(header, spec, package):
 
 def test_interrupt_bits(header, package):
     bits = spec_interrupts()
-    assert len(bits) == 9 + 6 + 5
+    assert len(bits) == 9 + 6 + 6
     for name, bit in bits.items():
         assert header.value(f"RSL_{name}") == bit, f"RSL_{name}"
         assert package[name] == bit, f"package {name}"
     assert package["IRQ_GLOBAL_W"] == 9
     assert package["CH_IRQ_W"] == 6
-    assert package["CAL_IRQ_W"] == 5
+    assert package["CAL_IRQ_W"] == 6
     assert header.value("RSL_CH_IRQ_BIT", 3, 5) == 8 * 3 + 5
     assert header.value("RSL_CAL_IRQ_BIT", 1, 4) == 8 * 1 + 4
+    assert header.value("RSL_CAL_IRQ_BIT", 1, 5) == 8 * 1 + 5
 
 
 def test_package_addresses(header, spec, package):

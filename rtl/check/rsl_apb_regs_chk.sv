@@ -36,7 +36,7 @@ module rsl_apb_regs_chk
     input logic      [    NUM_CH-1:0][NUM_LANES-1:0][     31:0] coef_committed,
     input logic      [    NUM_CH-1:0][NUM_LANES-1:0][TAP_W-1:0] tap_committed,
     input logic      [    NUM_CH-1:0][NUM_LANES-1:0][     31:0] trim_committed,
-    input logic      [(NUM_CH/2)-1:0][          8:0][     31:0] cal_committed
+    input logic      [(NUM_CH/2)-1:0][         10:0][     31:0] cal_committed
 );
 
   // Checks start one edge after a reset at a real clock edge

@@ -34,7 +34,7 @@ module rsl_apb_config
     output logic [NUM_CH-1:0][NUM_LANES-1:0][31:0] coef_shadow,
     output logic [NUM_CH-1:0][NUM_LANES-1:0][TAP_W-1:0] tap_shadow,
     output logic [NUM_CH-1:0][NUM_LANES-1:0][31:0] trim_shadow,
-    output logic [(NUM_CH/2)-1:0][8:0][31:0] cal_shadow,
+    output logic [(NUM_CH/2)-1:0][15:0][31:0] cal_shadow,
     rsl_csr_if.regs csr
 );
 
@@ -43,7 +43,7 @@ module rsl_apb_config
   localparam int unsigned CH_SEL_W = 2;
   localparam int unsigned LANE_SEL_W = 3;
   localparam int unsigned CAL_SEL_W = 4;
-  localparam int unsigned NUM_CAL_SHADOW = 9;
+  localparam int unsigned NUM_CAL_SHADOW = 11;
 
   // Calibration shadow words, in address order
   localparam int unsigned CAL_WORD_CTRL = 0;
@@ -55,6 +55,24 @@ module rsl_apb_config
   localparam int unsigned CAL_WORD_QUAL_POWER = 6;
   localparam int unsigned CAL_WORD_QUAL_TONE = 7;
   localparam int unsigned CAL_WORD_TRIM_CTRL = 8;
+  localparam int unsigned CAL_WORD_GEAR_TAP = 9;
+  localparam int unsigned CAL_WORD_TAP_CTRL = 10;
+
+  // Group offset of each shadow word. CAL_STATUS and CAL_WINDOWS lie between
+  // TRIM_CTRL and GEAR_TAP, so a shadow index is not its word offset.
+  localparam logic [NUM_CAL_SHADOW-1:0][CAL_SEL_W-1:0] CAL_SHADOW_OFFSET = {
+    CAL_TAP_CTRL[5:2],
+    CAL_GEAR_TAP[5:2],
+    CAL_TRIM_CTRL[5:2],
+    CAL_QUAL_TONE[5:2],
+    CAL_QUAL_POWER[5:2],
+    CAL_QUAL_OVR[5:2],
+    CAL_REVERSALS[5:2],
+    CAL_GEAR_SKEW[5:2],
+    CAL_GEAR_GAIN[5:2],
+    CAL_GEAR_OFFSET[5:2],
+    CAL_CTRL[5:2]
+  };
 
   // Field positions
   localparam int unsigned ALIGN_CTRL_MODE_LSB = 4;
@@ -106,6 +124,8 @@ module rsl_apb_config
   localparam logic [DATA_W-1:0] TAP_MASK = DATA_W'((1 << TAP_W) - 1);
   localparam logic [DATA_W-1:0] TRIM_RESET = {24'h0, TRIM_CENTER};
   localparam logic [NUM_CAL_SHADOW-1:0][DATA_W-1:0] CAL_MASK = {
+    32'h00FF_07FF,
+    32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'h0000_FFFF,
     32'hFFFF_FFFF,
@@ -114,9 +134,11 @@ module rsl_apb_config
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
-    32'h0007_FFF3
+    32'h000F_FFF3
   };
   localparam logic [NUM_CAL_SHADOW-1:0][DATA_W-1:0] CAL_RESET = {
+    32'h0010_0200,
+    32'h0102_0408,
     32'h10FF_0080,
     32'h0000_FFDF,
     32'h0000_0100,
@@ -292,7 +314,7 @@ module rsl_apb_config
         if (!rst_n) begin
           cal_shadow_q[group][word] <= CAL_RESET[word];
         end else if (write_cal && write_word[CAL_SEL_W] == 1'(group) &&
-                     write_word[CAL_SEL_W-1:0] == CAL_SEL_W'(word)) begin
+                     write_word[CAL_SEL_W-1:0] == CAL_SHADOW_OFFSET[word]) begin
           cal_shadow_q[group][word] <=
               merge_write(cal_shadow_q[group][word], write_data, write_mask, CAL_MASK[word]);
         end
@@ -347,6 +369,7 @@ module rsl_apb_config
       cal_cfg[group].offset_en          = cal_committed_q[group][CAL_WORD_CTRL][16];
       cal_cfg[group].gain_en            = cal_committed_q[group][CAL_WORD_CTRL][17];
       cal_cfg[group].skew_en            = cal_committed_q[group][CAL_WORD_CTRL][18];
+      cal_cfg[group].tap_en             = cal_committed_q[group][CAL_WORD_CTRL][19];
       cal_cfg[group].gear_offset        = cal_committed_q[group][CAL_WORD_GEAR_OFFSET];
       cal_cfg[group].gear_gain          = cal_committed_q[group][CAL_WORD_GEAR_GAIN];
       cal_cfg[group].gear_skew          = cal_committed_q[group][CAL_WORD_GEAR_SKEW];
@@ -360,6 +383,9 @@ module rsl_apb_config
       cal_cfg[group].trim_min           = cal_committed_q[group][CAL_WORD_TRIM_CTRL][15:8];
       cal_cfg[group].trim_max           = cal_committed_q[group][CAL_WORD_TRIM_CTRL][23:16];
       cal_cfg[group].trim_ack_timeout   = cal_committed_q[group][CAL_WORD_TRIM_CTRL][31:24];
+      cal_cfg[group].gear_tap           = cal_committed_q[group][CAL_WORD_GEAR_TAP];
+      cal_cfg[group].tap_clamp          = cal_committed_q[group][CAL_WORD_TAP_CTRL][10:0];
+      cal_cfg[group].tap_spread         = cal_committed_q[group][CAL_WORD_TAP_CTRL][23:16];
     end
   end
 
@@ -391,6 +417,15 @@ module rsl_apb_config
   assign coef_shadow    = coef_shadow_q;
   assign tap_shadow     = tap_shadow_q;
   assign trim_shadow    = trim_shadow_q;
-  assign cal_shadow     = cal_shadow_q;
+
+  // Calibration shadows by group offset
+  always_comb begin
+    cal_shadow = '0;
+    for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
+      for (int unsigned word = 0; word < NUM_CAL_SHADOW; word++) begin
+        cal_shadow[group][CAL_SHADOW_OFFSET[word]] = cal_shadow_q[group][word];
+      end
+    end
+  end
 
 endmodule

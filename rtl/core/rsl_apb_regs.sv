@@ -34,7 +34,7 @@ module rsl_apb_regs
   localparam int unsigned CH_SEL_W = 2;
   localparam int unsigned LANE_SEL_W = 3;
   localparam int unsigned CAL_SEL_W = 4;
-  localparam int unsigned NUM_CAL_SHADOW = 9;
+  localparam int unsigned NUM_CAL_WORDS = 1 << CAL_SEL_W;
   localparam int unsigned SLOT_W = 8;  // per-channel and per-group interrupt slot
 
   // Address banks
@@ -132,7 +132,7 @@ module rsl_apb_regs
       addr_writable = bank_hit[BANK_COEF] || bank_hit[BANK_TAP] || bank_hit[BANK_TRIM];
     end
     if (bank_hit[BANK_CAL] && 32'(addr_group) < NUM_GROUPS &&
-        {addr_cal_word, 2'b00} <= CAL_WINDOWS) begin
+        {addr_cal_word, 2'b00} <= CAL_TAP_CTRL) begin
       addr_mapped   = 1'b1;
       addr_writable = {addr_cal_word, 2'b00} != CAL_STATUS;
     end
@@ -263,21 +263,21 @@ module rsl_apb_regs
   assign csr.cmd_sysref_arm  = cmd_sysref_arm_q;
 
   // Configuration and shadow registers
-  logic                                                  commit_pending;
-  logic                                                  commit_apply;
-  logic [    DATA_W-1:0]                                 align_ctrl;
-  logic [    DATA_W-1:0]                                 frame_len;
-  logic [    DATA_W-1:0]                                 mframe_len;
-  logic [    DATA_W-1:0]                                 release_word;
-  logic [    DATA_W-1:0]                                 settle;
-  logic [    DATA_W-1:0]                                 search_timeout;
-  logic [    DATA_W-1:0]                                 dp_ctrl;
-  logic [    DATA_W-1:0]                                 skew_ctrl;
-  logic [    DATA_W-1:0]                                 skew_window;
-  logic [    NUM_CH-1:0][     NUM_LANES-1:0][DATA_W-1:0] coef_shadow;
-  logic [    NUM_CH-1:0][     NUM_LANES-1:0][ TAP_W-1:0] tap_shadow;
-  logic [    NUM_CH-1:0][     NUM_LANES-1:0][DATA_W-1:0] trim_shadow;
-  logic [NUM_GROUPS-1:0][NUM_CAL_SHADOW-1:0][DATA_W-1:0] cal_shadow;
+  logic                                                 commit_pending;
+  logic                                                 commit_apply;
+  logic [    DATA_W-1:0]                                align_ctrl;
+  logic [    DATA_W-1:0]                                frame_len;
+  logic [    DATA_W-1:0]                                mframe_len;
+  logic [    DATA_W-1:0]                                release_word;
+  logic [    DATA_W-1:0]                                settle;
+  logic [    DATA_W-1:0]                                search_timeout;
+  logic [    DATA_W-1:0]                                dp_ctrl;
+  logic [    DATA_W-1:0]                                skew_ctrl;
+  logic [    DATA_W-1:0]                                skew_window;
+  logic [    NUM_CH-1:0][    NUM_LANES-1:0][DATA_W-1:0] coef_shadow;
+  logic [    NUM_CH-1:0][    NUM_LANES-1:0][ TAP_W-1:0] tap_shadow;
+  logic [    NUM_CH-1:0][    NUM_LANES-1:0][DATA_W-1:0] trim_shadow;
+  logic [NUM_GROUPS-1:0][NUM_CAL_WORDS-1:0][DATA_W-1:0] cal_shadow;
 
   rsl_apb_config #(
       .NUM_CH   (NUM_CH),
@@ -555,9 +555,7 @@ module rsl_apb_regs
     bank_rdata[BANK_CAL] = '0;
     for (int unsigned group = 0; group < NUM_GROUPS; group++) begin
       if (read_group == 1'(group)) begin
-        if (32'(read_cal_word) < NUM_CAL_SHADOW) begin
-          bank_rdata[BANK_CAL] = cal_shadow[group][read_cal_word];
-        end
+        bank_rdata[BANK_CAL] = cal_shadow[group][read_cal_word];
         if ({read_cal_word, 2'b00} == CAL_STATUS) begin
           bank_rdata[BANK_CAL][1:0]  = csr.cal_status[group].state;
           bank_rdata[BANK_CAL][3:2]  = csr.cal_status[group].gear_offset;
@@ -569,6 +567,7 @@ module rsl_apb_regs
           bank_rdata[BANK_CAL][14:13] = csr.cal_status[group].set_track;
           bank_rdata[BANK_CAL][17:16] = csr.cal_status[group].set_running;
           bank_rdata[BANK_CAL][21:20] = csr.cal_status[group].set_late;
+          bank_rdata[BANK_CAL][23:22] = csr.cal_status[group].gear_tap;
         end
         if ({read_cal_word, 2'b00} == CAL_WINDOWS) begin
           bank_rdata[BANK_CAL] = cal_windows[group];

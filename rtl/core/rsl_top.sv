@@ -382,6 +382,7 @@ module rsl_top
     assign csr.evt_cal[g][CAL_IRQ_CONVERGED] = seq_evt_cal[CAL_IRQ_CONVERGED];
     assign csr.evt_cal[g][CAL_IRQ_FREEZE_ON] = seq_evt_cal[CAL_IRQ_FREEZE_ON];
     assign csr.evt_cal[g][CAL_IRQ_FREEZE_OFF] = seq_evt_cal[CAL_IRQ_FREEZE_OFF];
+    assign csr.evt_cal[g][CAL_IRQ_TAP_RANGE] = seq_evt_cal[CAL_IRQ_TAP_RANGE];
   end
 
 endmodule

@@ -29,7 +29,8 @@ MASK32 = 0xFFFF_FFFF
 # Global, channel and group interrupt bits
 IRQ_BITS = 9
 CH_IRQ_BITS = 6
-CAL_IRQ_BITS = 5
+CAL_IRQ_BITS = 6
+CAL_IRQ_TAP_RANGE = 5
 
 # Command bits
 COMMIT, ALIGN_START, ALIGN_STOP, RELOCK, SYSREF_ARM = 1, 2, 4, 8, 16
@@ -44,10 +45,11 @@ ALIGN_CFG = [
 SKEW_CFG = [("window_frames", 16), ("drift_max", 8), ("occ_low", 8), ("occ_high", 8)]
 CAL_CFG = [
     ("enable", 1), ("hold", 1), ("window_log2_m10", 4), ("track_interval", 8), ("offset_en", 1),
-    ("gain_en", 1), ("skew_en", 1), ("gear_offset", 32), ("gear_gain", 32), ("gear_skew", 32),
-    ("reversals_shift", 8), ("reversals_converge", 8), ("skew_average", 4), ("qual_ovr_thresh", 16),
-    ("qual_power_thresh", 32), ("qual_tone_c", 16), ("trim_center", 8), ("trim_min", 8),
-    ("trim_max", 8), ("trim_ack_timeout", 8),
+    ("gain_en", 1), ("skew_en", 1), ("tap_en", 1), ("gear_offset", 32), ("gear_gain", 32),
+    ("gear_skew", 32), ("reversals_shift", 8), ("reversals_converge", 8), ("skew_average", 4),
+    ("qual_ovr_thresh", 16), ("qual_power_thresh", 32), ("qual_tone_c", 16), ("trim_center", 8),
+    ("trim_min", 8), ("trim_max", 8), ("trim_ack_timeout", 8), ("gear_tap", 32), ("tap_clamp", 11),
+    ("tap_spread", 8),
 ]
 ALIGN_STATUS = [
     ("state", 4), ("cause", 4), ("locked", 1), ("aligned", 1), ("ref_lane", 3),
@@ -57,7 +59,7 @@ SYSREF_STATUS = [("nominal", 3), ("resolved", 3), ("delta", 2), ("margin", 1), (
 CAL_STATUS = [
     ("state", 2), ("gear_offset", 2), ("gear_gain", 2), ("gear_skew", 2), ("frozen", 1),
     ("freeze_reason", 3), ("converged", 1), ("set_track", 2), ("set_running", 2), ("set_late", 2),
-    ("windows", 32),
+    ("gear_tap", 2), ("windows", 32),
 ]
 
 
@@ -94,7 +96,7 @@ def register_map(num_ch, num_lanes, pair_en):
     groups = num_ch // 2
     ch_all = (1 << num_ch) - 1
     ch_irq = sum(0x3F << (8 * c) for c in range(num_ch))
-    cal_irq = sum(0x1F << (8 * g) for g in range(groups))
+    cal_irq = sum(((1 << CAL_IRQ_BITS) - 1) << (8 * g) for g in range(groups))
     align_mask = 0xFFFF | (ch_all << 16) | ((((1 << groups) - 1) << 20) if pair_en else 0)
     regs = [
         Register("ID", 0x000, "RO", 0x52534C01),
@@ -134,7 +136,7 @@ def register_map(num_ch, num_lanes, pair_en):
     for g in range(groups):
         base = 0x400 + 0x40 * g
         regs += [
-            Register(f"CAL_CTRL{g}", base + 0x00, "RWS", (16 << 8) | (7 << 16), 0x0007FFF3),
+            Register(f"CAL_CTRL{g}", base + 0x00, "RWS", (16 << 8) | (7 << 16), 0x000FFFF3),
             Register(f"CAL_GEAR_OFFSET{g}", base + 0x04, "RWS", 16 | (4 << 8) | (2 << 16) | (1 << 24), MASK32),
             Register(f"CAL_GEAR_GAIN{g}", base + 0x08, "RWS", 64 | (16 << 8) | (4 << 16) | (1 << 24), MASK32),
             Register(f"CAL_GEAR_SKEW{g}", base + 0x0C, "RWS", 8 | (4 << 8) | (2 << 16) | (1 << 24), MASK32),
@@ -145,6 +147,8 @@ def register_map(num_ch, num_lanes, pair_en):
             Register(f"CAL_TRIM_CTRL{g}", base + 0x20, "RWS", 128 | (255 << 16) | (16 << 24), MASK32),
             Register(f"CAL_STATUS{g}", base + 0x24, "RO"),
             Register(f"CAL_WINDOWS{g}", base + 0x28, "RC"),
+            Register(f"CAL_GEAR_TAP{g}", base + 0x2C, "RWS", 8 | (4 << 8) | (2 << 16) | (1 << 24), MASK32),
+            Register(f"CAL_TAP_CTRL{g}", base + 0x30, "RWS", 512 | (16 << 16), 0x00FF07FF),
         ]
     return {reg.name: reg for reg in regs}
 
@@ -152,10 +156,10 @@ def register_map(num_ch, num_lanes, pair_en):
 def unmapped_addresses(num_ch, num_lanes):
     groups = num_ch // 2
     addrs = [0x028, 0x02C, 0x03C, 0x058, 0x05C, 0x06C, 0x07C, 0x08C, 0x09C, 0x0BC, 0x0DC,
-             0x0FC, 0x42C, 0x43C, 0x800, 0x1000, 0xFFFC, 0x001, 0x102, 0x181, 0x283]
+             0x0FC, 0x434, 0x438, 0x43C, 0x800, 0x1000, 0xFFFC, 0x001, 0x102, 0x181, 0x283]
     addrs += [0x0A0 + 4 * c for c in range(num_ch, 8)]
     addrs += [0x0C0 + 4 * c for c in range(num_ch, 8)]
-    addrs += [0x400 + 0x40 * groups, 0x400 + 0x40 * groups + 0x24]
+    addrs += [0x400 + 0x40 * groups + offset for offset in (0x00, 0x24, 0x2C, 0x30)]
     for c in range(4):
         for k in range(8):
             if c >= num_ch or k >= num_lanes:
@@ -546,6 +550,7 @@ async def committed_defaults(dut):
         assert (cal["reversals_shift"], cal["reversals_converge"], cal["skew_average"]) == (4, 8, 2)
         assert (cal["qual_ovr_thresh"], cal["qual_power_thresh"], cal["qual_tone_c"]) == (16, 256, 65503)
         assert (cal["trim_center"], cal["trim_min"], cal["trim_max"], cal["trim_ack_timeout"]) == (128, 0, 255, 16)
+        assert (cal["tap_en"], cal["gear_tap"], cal["tap_clamp"], cal["tap_spread"]) == (0, 0x01020408, 512, 16)
 
 
 @cocotb.test()
@@ -658,12 +663,12 @@ async def collision_w1c_with_event(dut):
     assert await tb.reg("CH_IRQ_STATUS") == 1 << (8 * last + 5)
 
     group = tb.groups - 1
-    tb.at(tb.cycle + 1, evt_cal=0x1F << (5 * group))
+    tb.at(tb.cycle + 1, evt_cal=((1 << CAL_IRQ_BITS) - 1) << (CAL_IRQ_BITS * group))
     await tb.idle(2)
     done = tb.next_write_done()
-    tb.at(done, evt_cal=1 << (5 * group + 4))
+    tb.at(done, evt_cal=0b11 << (CAL_IRQ_BITS * group + 4))
     await tb.write(tb.addr("CAL_IRQ_STATUS"), MASK32)
-    assert await tb.reg("CAL_IRQ_STATUS") == 1 << (8 * group + 4)
+    assert await tb.reg("CAL_IRQ_STATUS") == 0b11 << (8 * group + 4)
 
 
 @cocotb.test()
@@ -728,6 +733,83 @@ async def collision_coef_commit_while_calibration_runs(dut):
     assert element(int(dut.coef_gain.value), 2, 16) == 0x3000
     assert element(int(dut.coef_offset.value), 2, 10) == 2
     assert element(int(dut.coef_tap.value), 2, 12) == 0x123
+
+
+@cocotb.test()
+async def bandwidth_loop_registers(dut):
+    """CAL_GEAR_TAP, CAL_TAP_CTRL and CAL_CTRL.TAP_EN merge by byte in the shadow and reach cal_cfg at a commit."""
+    tb = await setup(dut)
+    group = tb.groups - 1
+    gear = tb.addr(f"CAL_GEAR_TAP{group}")
+    tap_ctrl = tb.addr(f"CAL_TAP_CTRL{group}")
+    cal_ctrl = tb.addr(f"CAL_CTRL{group}")
+
+    def tap_cfg(g):
+        cal = tb.cal_cfg(g)
+        return cal["tap_en"], cal["gear_tap"], cal["tap_clamp"], cal["tap_spread"]
+
+    async def commit():
+        await tb.write(tb.addr("CMD"), COMMIT)
+        boundary = tb.cycle + 2
+        tb.at(boundary, frame_boundary=1)
+        await tb.idle(3)
+        assert tb.pulses("commit_applied", boundary, boundary) == [boundary]
+
+    # Byte merges against the reset values
+    await tb.write(gear, 0x4030_2010, strb=0b0101)
+    assert await tb.read(gear) == 0x0130_0410
+    await tb.write(tap_ctrl, MASK32, strb=0b0010)
+    assert await tb.read(tap_ctrl) == 0x0010_0700
+    await tb.write(tap_ctrl, 0x1234_5678, strb=0b0101)
+    assert await tb.read(tap_ctrl) == 0x0034_0778
+    await tb.write(cal_ctrl, 0xFFFF_FFFF, strb=0b0100)
+    assert await tb.read(cal_ctrl) == 0x000F_1000
+    await tb.write(cal_ctrl, 0x0008_0000, strb=0b1011)
+    assert await tb.read(cal_ctrl) == 0x000F_0000
+    await tb.write(cal_ctrl, 0x0000_1000, strb=0b0010)
+    assert await tb.read(cal_ctrl) == 0x000F_1000
+    assert tap_cfg(group) == (0, 0x0102_0408, 512, 16), "shadow write reached cal_cfg"
+
+    # Commit copies the shadows
+    await commit()
+    assert tap_cfg(group) == (1, 0x0130_0410, 0x778, 0x34)
+    cal = tb.cal_cfg(group)
+    assert (cal["offset_en"], cal["gain_en"], cal["skew_en"], cal["track_interval"]) == (1, 1, 1, 16)
+    for other in range(group):
+        assert tap_cfg(other) == (0, 0x0102_0408, 512, 16), f"group {other} took group {group}'s write"
+
+    # A write after the commit stays in the shadow
+    await tb.write(gear, 0x0808_0808)
+    assert await tb.read(gear) == 0x0808_0808
+    assert tap_cfg(group)[1] == 0x0130_0410
+
+    # A write completing in the copy cycle is left for the next commit
+    await tb.write(tb.addr("CMD"), COMMIT)
+    done = tb.next_write_done()
+    tb.at(done, frame_boundary=1)
+    await tb.write(tap_ctrl, 0x0001_0001)
+    await tb.idle(2)
+    assert tb.pulses("commit_applied", done, done) == [done]
+    assert tap_cfg(group) == (1, 0x0808_0808, 0x778, 0x34)
+    await commit()
+    assert tap_cfg(group) == (1, 0x0808_0808, 1, 1)
+
+    # TAP_RANGE is W1C per group byte and drives irq through its enable
+    tap_range = sum(1 << (CAL_IRQ_BITS * g + CAL_IRQ_TAP_RANGE) for g in range(tb.groups))
+    bits = sum(1 << (8 * g + CAL_IRQ_TAP_RANGE) for g in range(tb.groups))
+    await tb.write(tb.addr("IRQ_STATUS"), MASK32)
+    fire = tb.cycle + 1
+    tb.at(fire, evt_cal=tap_range)
+    await tb.idle(3)
+    assert tb.log[fire + 2]["irq"] == 0
+    assert await tb.reg("CAL_IRQ_STATUS") == bits
+    done = await tb.write(tb.addr("CAL_IRQ_ENABLE"), 1 << (8 * group + CAL_IRQ_TAP_RANGE))
+    await tb.idle(2)
+    assert tb.log[done + 2]["irq"] == 1
+    await tb.write(tb.addr("CAL_IRQ_STATUS"), MASK32, strb=1 << group)
+    assert await tb.reg("CAL_IRQ_STATUS") == bits & ~(0xFF << (8 * group))
+    await tb.idle(2)
+    assert int(dut.irq.value) == 0
 
 
 @cocotb.test()
@@ -844,7 +926,8 @@ async def status_views(dut):
             assert await tb.reg(f"CAL_STATUS{g}") == (
                 s["state"] | s["gear_offset"] << 2 | s["gear_gain"] << 4 | s["gear_skew"] << 6
                 | s["frozen"] << 8 | s["freeze_reason"] << 9 | s["converged"] << 12
-                | s["set_track"] << 13 | s["set_running"] << 16 | s["set_late"] << 20)
+                | s["set_track"] << 13 | s["set_running"] << 16 | s["set_late"] << 20
+                | s["gear_tap"] << 22)
 
 
 @cocotb.test()
@@ -861,7 +944,7 @@ async def interrupts_per_bit(dut):
             sources.append(("CH_IRQ", 8 * c + bit, {name: value}))
     for g in range(tb.groups):
         for bit in range(CAL_IRQ_BITS):
-            sources.append(("CAL_IRQ", 8 * g + bit, {"evt_cal": 1 << (5 * g + bit)}))
+            sources.append(("CAL_IRQ", 8 * g + bit, {"evt_cal": 1 << (CAL_IRQ_BITS * g + bit)}))
 
     for prefix, bit, event in sources:
         status = tb.addr(f"{prefix}_STATUS")
