@@ -43,6 +43,16 @@ sample n = 0 of the window is its first sample at or after the marker. The
 products also read the one sample of every sub-ADC that follows the window,
 so the engine finishes one beat after the last window sample.
 
+A bandwidth window reads further, up to the third beat after the beat that
+holds its last sample on the small build and up to the second on the large
+build. It does so at every lag, because these are the beats that lag 12
+needs. A missing beat among them drops the channel from the window like any
+other missing beat. For example, a window of w = 10 on the small build that
+starts on lane 0 of beat b has its last sample in beat b + 1023 and reads
+beat b + 1026 last. Its results are in nine cycles after beat b + 1026 has
+been at the tap. When the marker is on another lane, the last sample is in
+beat b + 1024 and the last beat read is b + 1027.
+
 Only running reference sets take part in a window. A channel is enabled
 while its bit is set in the CH_ENABLE that the ingress has applied, and it
 runs while it is enabled and its write side runs (STATUS.CH_RUNNING). Without
@@ -57,7 +67,8 @@ no window is requested until one does.
 
 The next window starts at the first marker at which all of these hold:
 
-1. The previous window, including its following beat, has passed the tap.
+1. The previous window, including the beats it reads after its last sample,
+   has passed the tap.
 2. Any coefficient set offered after the previous window to a taking channel
    has been taken by its correction. The window starts at the very marker
    where the set is taken, so every sample of a window is corrected with one
@@ -105,7 +116,8 @@ Statistics
 
 Let y_k[n] be the n-th corrected 16-bit sample of sub-ADC k in the window and
 z_k[n] the channel sample that directly follows it, which is a sample of the
-next sub-ADC (in the next beat for the last sub-ADC). Every window accumulates the overrange bits of each sub-ADC with
+next sub-ADC (in the next beat for the last sub-ADC). In a bandwidth window of
+lag m, v_k[n] is the channel sample m places after y_k[n]. Every window accumulates the overrange bits of each sub-ADC with
 adders. The rest depends on the window kind.
 
 =========== ============ ==========================================================
@@ -119,6 +131,9 @@ squares     RAMP_k       u_k[0] + ... + u_k[n] at the last n of each taper step
 adjacent    SUM_k        u_k[n]
 adjacent    SQ_k         u_k[n] * y_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
+bandwidth   SUM_k        u_k[n]
+bandwidth   SQ_k         u_k[n] * y_k[n]
+bandwidth   R_k(m)       u_k[n] * v_k[n]
 qualifier   DSQ_k        (y_k[n+1] - y_k[n])^2
 qualifier   SSQ_k        (y_k[n+1] + y_k[n])^2
 qualifier   PS_k         y_k[n+1] + y_k[n]
@@ -145,6 +160,21 @@ and ADJ_k come from the same samples. The qualifier window uses the first two
 multipliers for its two squares. All multipliers are 17 x 17 bits signed.
 Every window clears the accumulators it uses when it starts, so the SQ_k that
 an update reads always belongs to the window just finished.
+
+The bandwidth window is an adjacent window whose second product takes v_k[n]
+in place of z_k[n]. The sequencer gives the lag m (2 to 12) with the request.
+Pair mode never requests this kind, and the engine would run such a request
+as an adjacent window. The window uses the same three multipliers, keeps
+R_k(m) in the accumulator of ADJ_k and reports it as ADJ. SUM_k, SQ_k and the
+overrange counts are those of an adjacent window on the same samples, and
+the drift test does not run after it. Each lane picks v_k[n] from the next 12
+channel samples with a multiplexer. Its inputs are the beat at the tap, the
+held beat and the beats before it (two on the small build, one on the large
+build), which are kept in registers that load in bandwidth windows only. The
+multiplexer select is zero outside a bandwidth window, so the partner path
+does not follow the stream between windows. ``lag_window()`` in
+``dv/model/bandwidth_plan.py`` is the bit-exact definition of SQ_k and
+R_k(m).
 
 Taper
 ~~~~~
@@ -949,10 +979,11 @@ sees the new values. A window is in progress from its request until its
 results are in, and it is then being processed until it is counted.
 
 The results of a window are in when the statistics engine reports it done.
-That is nine cycles after the beat that follows the window of the last
-taking channel to finish has been at the tap. Without pair mode the two
-channels start at their own markers, so one channel can finish well before
-the other. The channel that finished first waits and can no longer be
+That is nine cycles after the last beat that the window reads of the last
+taking channel to finish has been at the tap. This is the beat that follows
+the window, or for a bandwidth window the beat given in Windows. Without
+pair mode the two channels start at their own markers, so one channel can
+finish well before the other. The channel that finished first waits and can no longer be
 dropped from the window. A dropped channel is not waited for. The qualifier
 then
 runs, followed by the update of set 0 and then of set 1, for the sets that
@@ -1133,7 +1164,7 @@ quantity                        bits    largest value and reason
 SUM_k, ALT_k                    36 s    2^w * 32767 < 2^35
 SQ_k                            50 u    2^w * 32767 * 32768 < 2^50, never negative
                                         because u_k[n] has the sign of y_k[n]
-ADJ_k                           51 s    as SQ_k
+ADJ_k, R_k(m)                   51 s    as SQ_k
 DSQ_k                           52 u    2^w * 65535^2 < 2^52
 SSQ_k                           53 u    2^w * 2^32 = 2^52, reached when every sample
                                         is -32768

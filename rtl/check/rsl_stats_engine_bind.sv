@@ -1,7 +1,8 @@
 // Attach the rsl_stats_engine assertions
 bind rsl_stats_engine rsl_stats_engine_chk #(
     .NUM_LANES(NUM_LANES),
-    .GROUP    (GROUP)
+    .GROUP    (GROUP),
+    .HISTORY_W($bits(history_q))
 ) u_rsl_stats_engine_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -15,6 +16,13 @@ bind rsl_stats_engine rsl_stats_engine_chk #(
     .window_log2_m10   (stats.window_log2_m10),
     .squares_kind      (kind_q == stats.KIND_SQUARES),
     .adjacent_kind     (adjacent_mode),
+    .bandwidth_kind    (bandwidth_mode),
+    .accept            (accept),
+    .request_kind      (stats.kind),
+    .request_lag       (stats.lag),
+    .lag               (lag_q),
+    .partner_history   (history_q),
+    .lane_partner      (lane_partner),
     .window_consume    (window_consume),
     .window_capture    (window_capture),
     .lane_take         (lane_take),

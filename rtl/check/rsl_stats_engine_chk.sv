@@ -5,7 +5,8 @@ module rsl_stats_engine_chk #(
     parameter int unsigned SQ_W = 52,
     parameter int unsigned ADJ_W = 53,
     parameter int unsigned SUM_W = 38,
-    parameter int unsigned OVR_W = 21
+    parameter int unsigned OVR_W = 21,
+    parameter int unsigned HISTORY_W = 128
 ) (
     input logic                              clk,
     input logic                              rst_n,
@@ -19,6 +20,13 @@ module rsl_stats_engine_chk #(
     input logic [            3:0]            window_log2_m10,
     input logic                              squares_kind,
     input logic                              adjacent_kind,
+    input logic                              bandwidth_kind,
+    input logic                              accept,
+    input logic [            1:0]            request_kind,
+    input logic [            3:0]            request_lag,
+    input logic [            3:0]            lag,
+    input logic [  HISTORY_W-1:0]            partner_history,
+    input logic [2*NUM_LANES-1:0][     15:0] lane_partner,
     input logic [            1:0]            window_consume,
     input logic [            1:0]            window_capture,
     input logic [2*NUM_LANES-1:0]            lane_take,
@@ -35,6 +43,8 @@ module rsl_stats_engine_chk #(
 
   localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
   localparam int unsigned COUNT_W = 22;
+
+  logic                               bandwidth_busy;
 
   logic [NUM_SUBADC-1:0][COUNT_W-1:0] take_count_q;
   logic [           3:0]              window_log2_m10_q;
@@ -130,6 +140,41 @@ module rsl_stats_engine_chk #(
 
   a_discard_without_done :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) discarded |-> !done && !started);
+
+  // Bandwidth windows. The lag arrives with the request and holds while the window
+  // runs, and the partner path is still outside bandwidth windows.
+  assign bandwidth_busy = busy && bandwidth_kind;
+
+  a_lag_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      accept && request_kind == rsl_pkg::KIND_BANDWIDTH |->
+      request_lag >= 4'(rsl_pkg::MIN_LAG) && request_lag <= 4'(rsl_pkg::MAX_LAG))
+  else $error("group %0d bandwidth window requested with lag %0d", GROUP, request_lag);
+
+  a_lag_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      bandwidth_busy |-> request_lag == lag)
+  else
+    $error("group %0d lag changed from %0d to %0d in a bandwidth window", GROUP, lag, request_lag);
+
+  a_partner_history_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !bandwidth_busy |=> $stable(
+      partner_history
+  ));
+
+  a_partner_select_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      !bandwidth_busy |-> lane_partner == '0);
+
+  c_bandwidth_lag_2 :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+      done
+  ) && bandwidth_kind && lag == 4'd2 && finished != '0);
+
+  c_bandwidth_lag_12 :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
+      done
+  ) && bandwidth_kind && lag == 4'd12 && finished != '0);
 
   a_done_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(

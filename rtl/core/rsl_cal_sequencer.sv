@@ -324,6 +324,7 @@ module rsl_cal_sequencer
   assign stats.enable = running;
   assign stats.request = window_q == W_REQUEST;
   assign stats.kind = kind_q;
+  assign stats.lag = '0;
   assign stats.window_log2_m10 = window_cfg_q.window_log2_m10;
   assign stats.pair_mode = window_pair_q;
   assign stats.take = taking_q & set_running;

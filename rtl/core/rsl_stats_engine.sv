@@ -4,7 +4,9 @@
 // runs every beat through one lane per sub-ADC. A taking channel that misses a
 // beat or loses its take bit drops out alone. The results stay in the lane
 // accumulators, which the sequencer reads one value at a time until the next
-// window starts. After a squares window the drift unit reads them as well.
+// window starts. After a squares window the drift unit reads them as well. A
+// bandwidth window of lag m is an adjacent window whose second product takes the
+// sample m places later, picked per lane from the last few beats of its channel.
 module rsl_stats_engine
   import rsl_pkg::*;
 #(
@@ -36,6 +38,12 @@ module rsl_stats_engine
 
   localparam logic [3:0] MAX_LOG2_M10 = 4'd10;
 
+  // A bandwidth window reads BEYOND_BEATS beats past the beat that holds its last
+  // sample, 3 with four lanes and 2 with eight. A lane picks its partner
+  // PARTNER_DELAY cycles after its take, when the newest of them is at the tap.
+  localparam int unsigned BEYOND_BEATS = (NUM_LANES - 1 + MAX_LAG) / NUM_LANES;
+  localparam int unsigned PARTNER_DELAY = BEYOND_BEATS - 1;
+
   // Cycles from the end of the last take until every accumulator and carry is settled
   localparam int unsigned DRAIN_CYCLES = 7;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES);
@@ -49,6 +57,8 @@ module rsl_stats_engine
   state_e                                                 state_q;
   logic        [   DRAIN_W-1:0]                           drain_count_q;
   logic        [           1:0]                           kind_q;
+  logic        [     LAG_W-1:0]                           lag_q;
+  logic        [           1:0]                           kind_taken;
   logic                                                   pair_q;
   logic                                                   opened_q;
   logic                                                   request_hold_q;
@@ -72,6 +82,8 @@ module rsl_stats_engine
   logic                                                   drain_end;
   logic                                                   qual_mode;
   logic                                                   adjacent_mode;
+  logic                                                   bandwidth_mode;
+  logic        [           1:0]                           tail_beats;
 
   // Per channel window control, index 0 is channel 2g
   logic        [           1:0]                           window_arm;
@@ -125,7 +137,8 @@ module rsl_stats_engine
   logic signed [  RESULT_W-1:0]                           read_data_q;
 
   assign qual_mode = kind_q == stats.KIND_QUAL;
-  assign adjacent_mode = kind_q == stats.KIND_ADJACENT;
+  assign bandwidth_mode = kind_q == stats.KIND_BANDWIDTH;
+  assign adjacent_mode = kind_q == stats.KIND_ADJACENT || bandwidth_mode;
 
   // Taking channels. In pair mode channel 2g's control runs the pair.
   always_comb begin
@@ -211,13 +224,20 @@ module rsl_stats_engine
   assign window_log2_m10 = stats.window_log2_m10 > MAX_LOG2_M10 ? MAX_LOG2_M10 :
       stats.window_log2_m10;
 
+  // Pair mode has no bandwidth window, and a request for one runs as an adjacent window
+  assign kind_taken = stats.kind == stats.KIND_BANDWIDTH && stats.pair_mode ?
+      stats.KIND_ADJACENT : stats.kind;
+  assign tail_beats = kind_taken == stats.KIND_BANDWIDTH ? 2'(PARTNER_DELAY) : 2'd0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kind_q <= stats.KIND_QUAL;
+      lag_q <= '0;
       pair_q <= 1'b0;
       window_log2_m10_q <= '0;
     end else if (accept) begin
-      kind_q <= stats.kind;
+      kind_q <= kind_taken;
+      lag_q <= stats.lag;
       pair_q <= stats.pair_mode;
       window_log2_m10_q <= window_log2_m10;
     end
@@ -265,6 +285,7 @@ module rsl_stats_engine
         .arm            (window_arm[c]),
         .abandon        (window_abandon[c]),
         .window_log2_m10(window_log2_m10),
+        .tail_beats     (tail_beats),
         .beat_valid     (window_valid[c]),
         .beat_mark      (window_mark[c]),
         .beat_mark_lane (window_mark_lane[c]),
@@ -300,6 +321,42 @@ module rsl_stats_engine
     if (hold_capture[1]) begin
       hold_sample_q[1] <= beat_b.sample;
       hold_ovr_q[1] <= beat_b.ovr;
+    end
+  end
+
+  // Partner beats, newest first, loaded in bandwidth windows only
+  logic [1:0][PARTNER_DELAY-1:0][NUM_LANES-1:0][OUT_W-1:0] history_q;
+  logic [1:0][MAX_LAG-1:0] lag_select_q;
+  logic [MAX_LAG-1:0] lag_decoded;
+  logic [NUM_SUBADC-1:0][OUT_W-1:0] lane_partner;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (hold_capture[c] && bandwidth_mode) begin
+        history_q[c][0] <= hold_sample_q[c];
+        for (int d = 1; d < PARTNER_DELAY; d++) begin
+          history_q[c][d] <= history_q[c][d-1];
+        end
+      end
+    end
+  end
+
+  // Lag select, one-hot on the partner offset. It is set while the channel runs a
+  // bandwidth window and clear otherwise, so the partner multiplexers stay at zero
+  // and do not follow the live beats at the tap between windows.
+  always_comb begin
+    for (int o = 0; o < MAX_LAG; o++) begin
+      lag_decoded[o] = 32'(lag_q) == o + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!rst_n || window_abandon[c] || window_finished[c]) begin
+        lag_select_q[c] <= '0;
+      end else if (channel_clear[c] && bandwidth_mode) begin
+        lag_select_q[c] <= lag_decoded;
+      end
     end
   end
 
@@ -342,6 +399,31 @@ module rsl_stats_engine
       assign lane_take[INDEX] = window_take[control][k];
       assign lane_clear[INDEX] = channel_clear[c];
 
+      // Partner among the next MAX_LAG samples in channel order. The lane takes beat b,
+      // and PARTNER_DELAY cycles later beat b + PARTNER_DELAY + 1 is at the tap, the one
+      // before it in hold_sample_q and the older ones in history_q.
+      logic [MAX_LAG-1:0][OUT_W-1:0] candidate;
+
+      for (genvar o = 1; o <= MAX_LAG; o++) begin : g_offset
+        localparam int unsigned BEAT = (k + o) / NUM_LANES;
+        localparam int unsigned SOURCE_LANE = (k + o) % NUM_LANES;
+
+        if (BEAT > PARTNER_DELAY) begin : g_tap
+          assign candidate[o-1] = tap_sample[c][SOURCE_LANE];
+        end else if (BEAT == PARTNER_DELAY) begin : g_hold
+          assign candidate[o-1] = hold_sample_q[c][SOURCE_LANE];
+        end else begin : g_history
+          assign candidate[o-1] = history_q[c][PARTNER_DELAY-1-BEAT][SOURCE_LANE];
+        end
+      end
+
+      always_comb begin
+        lane_partner[INDEX] = '0;
+        for (int o = 0; o < MAX_LAG; o++) begin
+          lane_partner[INDEX] = lane_partner[INDEX] | ({OUT_W{lag_select_q[c][o]}} & candidate[o]);
+        end
+      end
+
       // Taper weight of the window that runs this lane. The window gives the weight of
       // the beat at the tap, and the lane registers it with the sample at the take.
       always_comb begin
@@ -358,23 +440,26 @@ module rsl_stats_engine
       end
 
       rsl_stats_lane #(
-          .SAMPLE_W(OUT_W),
-          .WEIGHT_W(WEIGHT_W),
-          .SQ_W    (SQ_W),
-          .ADJ_W   (ADJ_W),
-          .SUM_W   (SUM_W),
-          .RAMP_W  (RAMP_W),
-          .OVR_W   (OVR_W)
+          .SAMPLE_W     (OUT_W),
+          .WEIGHT_W     (WEIGHT_W),
+          .SQ_W         (SQ_W),
+          .ADJ_W        (ADJ_W),
+          .SUM_W        (SUM_W),
+          .RAMP_W       (RAMP_W),
+          .OVR_W        (OVR_W),
+          .PARTNER_DELAY(PARTNER_DELAY)
       ) u_lane (
           .clk          (clk),
           .rst_n        (rst_n),
           .qual_mode    (qual_mode),
           .adjacent_mode(adjacent_mode),
+          .partner_mode (bandwidth_mode),
           .take         (lane_take[INDEX]),
           .flush        (abandon),
           .sample       (hold_sample_q[c][k]),
           .follower     (follower),
           .successor    (tap_sample[c][k]),
+          .partner      (lane_partner[INDEX]),
           .overrange    (hold_ovr_q[c][k]),
           .weight       (weight),
           .step_end     (step_end),

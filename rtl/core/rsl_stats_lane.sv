@@ -2,7 +2,9 @@
 // Squares and adjacent windows weight the sample with the taper in the first multiplier and
 // multiply the rounded result by the sample or its follower in the second. An adjacent
 // window also multiplies the weighted sample by the sample in the third, so its SQ and ADJ
-// come from the same samples. A qualifier window squares the difference and the sum of two
+// come from the same samples. A bandwidth window runs as an adjacent window, except that the
+// partner sample m places later replaces the follower a few stages down the second operand's
+// delay line. A qualifier window squares the difference and the sum of two
 // consecutive samples in the first two multipliers. A squares window also sums the weighted
 // sample with alternating sign in the adjacent accumulator, which is idle then, and the
 // running value of its sum at the end of each taper step in the ramp accumulator. Every
@@ -14,17 +16,21 @@ module rsl_stats_lane #(
     parameter int unsigned ADJ_W = 53,
     parameter int unsigned SUM_W = 38,
     parameter int unsigned RAMP_W = 44,
-    parameter int unsigned OVR_W = 21
+    parameter int unsigned OVR_W = 21,
+    // Cycles after the take at which the engine presents the partner sample, 1 or 2
+    parameter int unsigned PARTNER_DELAY = 1
 ) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic                qual_mode,
     input  logic                adjacent_mode,
+    input  logic                partner_mode,
     input  logic                take,
     input  logic                flush,
     input  logic [SAMPLE_W-1:0] sample,
     input  logic [SAMPLE_W-1:0] follower,
     input  logic [SAMPLE_W-1:0] successor,
+    input  logic [SAMPLE_W-1:0] partner,
     input  logic                overrange,
     input  logic [WEIGHT_W-1:0] weight,
     input  logic                step_end,
@@ -58,6 +64,7 @@ module rsl_stats_lane #(
   logic signed [OPERAND_W-1:0] first_q;
   logic signed [OPERAND_W-1:0] second_q;
   logic signed [OPERAND_W-1:0] second_delay_q     [3];
+  logic signed [OPERAND_W-1:0] second_source      [3];
   logic                        overrange_q;
   logic signed [OPERAND_W-1:0] first_multiplicand_q;
   logic signed [PRODUCT_W-1:0] first_product;
@@ -74,6 +81,7 @@ module rsl_stats_lane #(
   logic signed [PRODUCT_W-1:0] adj_addend;
   logic                        qual_mode_q;
   logic                        adjacent_mode_q;
+  logic                        partner_mode_q;
   logic                        squares_mode;
   logic                        sq_enable;
   logic                        adj_enable;
@@ -94,9 +102,11 @@ module rsl_stats_lane #(
     if (!rst_n) begin
       qual_mode_q <= 1'b0;
       adjacent_mode_q <= 1'b0;
+      partner_mode_q <= 1'b0;
     end else if (!active) begin
       qual_mode_q <= qual_mode;
       adjacent_mode_q <= adjacent_mode;
+      partner_mode_q <= partner_mode;
     end
   end
 
@@ -147,15 +157,25 @@ module rsl_stats_lane #(
       .product     (first_product)
   );
 
+  // Second operand delay line, with the partner sample swapped in
+  always_comb begin
+    second_source[0] = second_q;
+    second_source[1] = second_delay_q[0];
+    second_source[2] = second_delay_q[1];
+    if (partner_mode_q) begin
+      second_source[PARTNER_DELAY-1] = OPERAND_W'($signed(partner));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      second_delay_q[0] <= second_q;
+      second_delay_q[0] <= second_source[0];
     end
     if (valid_q[1]) begin
-      second_delay_q[1] <= second_delay_q[0];
+      second_delay_q[1] <= second_source[1];
     end
     if (valid_q[2]) begin
-      second_delay_q[2] <= second_delay_q[1];
+      second_delay_q[2] <= second_source[2];
     end
   end
 

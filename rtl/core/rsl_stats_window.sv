@@ -2,8 +2,9 @@
 // for a marker beat that left the correction with no coefficient set pending, then
 // feeds 2^w samples of every lane to the lanes, one beat behind the tap so that the
 // following beat is at hand. Lanes below the marker lane start one beat late and
-// take the taper weight of the beat before. A beat missing while running ends the
-// window with missing.
+// take the taper weight of the beat before. A bandwidth window reads tail_beats more
+// beats after the following one, for the partner samples, and takes nothing from
+// them. A beat missing while running ends the window with missing.
 module rsl_stats_window #(
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned WEIGHT_W  = 16
@@ -13,6 +14,7 @@ module rsl_stats_window #(
     input  logic                 arm,
     input  logic                 abandon,
     input  logic [          3:0] window_log2_m10,
+    input  logic [          1:0] tail_beats,
     input  logic                 beat_valid,
     input  logic                 beat_mark,
     input  logic [          2:0] beat_mark_lane,
@@ -57,8 +59,10 @@ module rsl_stats_window #(
   logic   [              3:0] shift_q;
   logic   [   POSITION_W-1:0] position_q;
   logic   [   POSITION_W-1:0] length_q;
+  logic   [   POSITION_W-1:0] end_q;
   logic   [   POSITION_W-1:0] last_q;
   logic   [    NUM_LANES-1:0] late_q;
+  logic                       tail_q;
   logic                       first_beat;
   logic                       extra_beat;
   logic                       last_beat;
@@ -124,25 +128,33 @@ module rsl_stats_window #(
     end
   end
 
-  // Window length and position
+  // Window length and position. The length is a power of two of at least 1024, so
+  // the tail is ORed in rather than added.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shift_q    <= '0;
       length_q   <= '0;
+      end_q      <= '0;
       position_q <= '0;
       late_q     <= '0;
       last_q     <= '0;
+      tail_q     <= 1'b0;
     end else begin
       if (arm) begin
         shift_q  <= window_log2_m10;
         length_q <= start_length;
+        end_q    <= start_length | POSITION_W'(tail_beats);
       end
       if (start) begin
         position_q <= '0;
         late_q <= ~({NUM_LANES{1'b1}} << beat_mark_lane);
-        last_q <= length_q - POSITION_W'(beat_mark_lane == '0);
+        last_q <= end_q - POSITION_W'(beat_mark_lane == '0);
+        tail_q <= 1'b0;
       end else if (consume) begin
         position_q <= position_q + 1'b1;
+        if (extra_beat) begin
+          tail_q <= 1'b1;
+        end
       end
     end
   end
@@ -150,7 +162,7 @@ module rsl_stats_window #(
   // A lane below the marker lane holds sample n - 1 in beat n, so it starts one
   // beat late and runs one beat past the others.
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_take
-    assign take[k] = consume && (late_q[k] ? !first_beat : !extra_beat);
+    assign take[k] = consume && !tail_q && (late_q[k] ? !first_beat : !extra_beat);
   end
 
   assign late = late_q;

@@ -9,15 +9,17 @@ interface rsl_stats_if #(
   // Every result is read sign-extended to this width, so SSQ up to 2^52 stays positive
   localparam int unsigned RESULT_W = 54;
 
-  // Window kinds
+  // Window kinds and the partner lag of a bandwidth window
   localparam int unsigned KIND_W = 2;
   localparam logic [KIND_W-1:0] KIND_QUAL = 2'd0;
   localparam logic [KIND_W-1:0] KIND_SQUARES = 2'd1;
   localparam logic [KIND_W-1:0] KIND_ADJACENT = 2'd2;
+  localparam logic [KIND_W-1:0] KIND_BANDWIDTH = rsl_pkg::KIND_BANDWIDTH;
+  localparam int unsigned LAG_W = rsl_pkg::LAG_W;
 
-  // Result quantities. SQ belongs to the last squares or adjacent window, because
-  // every window clears its accumulators when it starts. ALT is read after a
-  // squares window only.
+  // Result quantities. SQ belongs to the last squares, adjacent or bandwidth window,
+  // because every window clears its accumulators when it starts. ALT is read after a
+  // squares window only, and ADJ holds R_k(m) after a bandwidth window.
   localparam int unsigned QUANTITY_W = 3;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SUM = 3'd0;
   localparam logic [QUANTITY_W-1:0] QUANTITY_SQ = 3'd1;
@@ -29,12 +31,14 @@ interface rsl_stats_if #(
   localparam logic [QUANTITY_W-1:0] QUANTITY_ALT = 3'd7;
 
   // Window control. The engine takes a request while it is idle and captures kind,
-  // window_log2_m10 and pair_mode with it. A request seen in the cycle of started or
-  // later is only taken after request has been low, so one request gives one window.
+  // lag, window_log2_m10 and pair_mode with it. A request seen in the cycle of started
+  // or later is only taken after request has been low, so one request gives one window.
   // Enable low stops the engine at once and abandons a window without discarded.
+  // Lag (2 to 12) is read in bandwidth windows only, which pair mode never requests.
   logic                         enable;
   logic                         request;
   logic        [    KIND_W-1:0] kind;
+  logic        [     LAG_W-1:0] lag;
   logic        [           3:0] window_log2_m10;
   logic                         pair_mode;
 
@@ -72,6 +76,7 @@ interface rsl_stats_if #(
       input enable,
       input request,
       input kind,
+      input lag,
       input window_log2_m10,
       input pair_mode,
       input take,
@@ -92,6 +97,7 @@ interface rsl_stats_if #(
       output enable,
       output request,
       output kind,
+      output lag,
       output window_log2_m10,
       output pair_mode,
       output take,

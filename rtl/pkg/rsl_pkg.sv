@@ -44,6 +44,13 @@ package rsl_pkg;
   localparam int unsigned MAX_SUBADC = 2 * MAX_LANES;
   localparam int unsigned MAX_SUBADC_W = $clog2(MAX_SUBADC);
 
+  // Bandwidth window, the statistics window kind after qualifier, squares and
+  // adjacent (0 to 2), and its partner lag in channel samples
+  localparam logic [1:0] KIND_BANDWIDTH = 2'd3;
+  localparam int unsigned LAG_W = 4;
+  localparam int unsigned MIN_LAG = 2;
+  localparam int unsigned MAX_LAG = 12;
+
   // Bank index of member k of a reference set. In pair mode the members run in
   // sample order, so member k is lane k/2 of channel k%2. The lane count is a
   // power of two, and callers pass their constant NUM_LANES so the masks fold.

@@ -21,6 +21,7 @@ module rsl_stats_engine_tb
     input  logic                           enable,
     input  logic                           request,
     input  logic [                    1:0] kind,
+    input  logic [                    3:0] lag,
     input  logic [                    3:0] window_log2_m10,
     input  logic                           pair_mode,
     input  logic [                    1:0] take,
@@ -79,6 +80,7 @@ module rsl_stats_engine_tb
   assign stats.enable = enable;
   assign stats.request = request;
   assign stats.kind = kind;
+  assign stats.lag = lag;
   assign stats.window_log2_m10 = window_log2_m10;
   assign stats.pair_mode = pair_mode;
   assign stats.take = take;

@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from model import analog, cal_model
+from model import analog, bandwidth_plan, cal_model
 from model import cal_study
 
 TOPLEVEL = "rsl_stats_engine_tb"
@@ -38,7 +38,9 @@ RAMP_W = 44
 DRIFT_TEST_PHASE = 3
 DRIFT_LIMIT = 600
 
-KIND_CODE = {cal_model.QUAL: 0, cal_model.SQUARES: 1, cal_model.ADJACENT: 2}
+BANDWIDTH = "bandwidth"
+KIND_CODE = {cal_model.QUAL: 0, cal_model.SQUARES: 1, cal_model.ADJACENT: 2, BANDWIDTH: 3}
+LAGS = range(2, 13)
 QUANTITY = {"SUM": 0, "SQ": 1, "ADJ": 2, "DSQ": 3, "SSQ": 4, "PS": 5, "OVR": 6, "ALT": 7}
 
 # Beats between the request and the first marker the engine may use. The engine
@@ -106,9 +108,41 @@ def expected_values(stats):
     return values
 
 
-def model_window(a, b, starts, log2n, kind, pair):
-    """Expected results in storage order ch*L + lane."""
+def beyond_beats(lanes):
+    """Beats a bandwidth window reads past the beat that holds its last sample, what lag 12 needs."""
+    return (lanes - 1 + max(LAGS)) // lanes
+
+
+def last_sample_beat(channel, beat, log2n):
+    """Beat that holds the last sample of the window that starts at the marker of beat."""
+    return beat + (1 << log2n) - (channel.marks[beat] == 0)
+
+
+def bandwidth_window(channel, beat, log2n, lag):
+    """SQ_k and R_k(lag) from the plan's lag_window, SUM_k and OVR_k from the adjacent window
+    of the same samples, all in sub-ADC order."""
+    lanes = channel.lanes
+    start = channel.start(beat)
+    samples = channel.samples.reshape(-1)
+    assert start + (lanes << log2n) + lag <= len(samples), "window runs past the samples"
+    square, product = bandwidth_plan.lag_window(samples[start:], log2n, lanes, lag)
+    column = [(k - start) % lanes for k in range(lanes)]
+    sums = cal_model.window_stats(samples, channel.ovr.reshape(-1), start, log2n, lanes, cal_model.ADJACENT)
+    square = [square[i] for i in column]
+    assert square == sums.square, "lag_window and window_stats disagree on SQ_k"
+    return {"SUM": sums.total, "SQ": square, "ADJ": [product[i] for i in column], "OVR": sums.ovr}, sums
+
+
+def model_window(a, b, starts, log2n, kind, pair, lag=None):
+    """Expected results in storage order ch*L + lane. A bandwidth window in pair mode runs as an
+    adjacent window."""
     lanes = a.lanes
+    if kind == BANDWIDTH and pair:
+        kind = cal_model.ADJACENT
+    if kind == BANDWIDTH:
+        per_channel = [bandwidth_window(channel, beat, log2n, lag) for channel, beat in zip((a, b), starts)]
+        values = {q: list(per_channel[0][0][q]) + list(per_channel[1][0][q]) for q in per_channel[0][0]}
+        return values, [sums for _, sums in per_channel]
     if pair:
         stats = cal_model.window_stats(merged(a, b, "samples"), merged(a, b, "ovr"),
                                        2 * starts[0] * lanes + 2 * a.marks[starts[0]], log2n,
@@ -134,6 +168,7 @@ class Bench:
         self.channels = None
         self.started_at = []
         self.done_at = []
+        self.done_rises = []
         self.discarded_at = []
         self.active_idle = 0
         self.watch_idle = False
@@ -148,6 +183,7 @@ class Bench:
         d.enable.value = 0
         d.request.value = 0
         d.kind.value = 0
+        d.lag.value = 0
         d.window_log2_m10.value = 0
         d.pair_mode.value = 0
         d.take.value = 0b11
@@ -172,6 +208,7 @@ class Bench:
             self.started_at.append(self.cycle)
         if d.done.value and (not self.done_at or self.done_at[-1] != self.cycle - 1):
             self.done_at.append(self.cycle)
+            self.done_rises.append(self.cycle)
         elif d.done.value:
             self.done_at[-1] = self.cycle
         if d.discarded.value:
@@ -206,11 +243,14 @@ class Bench:
             await self.tick()
         assert condition(), f"timed out at cycle {self.cycle}"
 
-    async def window(self, kind, log2n, pair=False, expect_discard=False):
+    async def window(self, kind, log2n, pair=False, expect_discard=False, lag=None):
         """Request one window now and wait for its end. Returns the request beat."""
         d = self.dut
         request_beat = self.cycle
         d.kind.value = KIND_CODE[kind]
+        # Other kinds keep the last lag, which the engine must ignore
+        if kind == BANDWIDTH:
+            d.lag.value = lag
         d.window_log2_m10.value = log2n - 10
         d.pair_mode.value = int(pair)
         d.request.value = 1
@@ -304,17 +344,17 @@ async def check_drift(bench, sets, pair, finished, label, recorded):
     return want_flags
 
 
-async def run_and_check(bench, kind, log2n, pair=False, label="", finished=0b11):
+async def run_and_check(bench, kind, log2n, pair=False, label="", finished=0b11, lag=None):
     # Request only where no marker falls within the guard
     while any(bench.cycle <= m < bench.cycle + ARM_GUARD for ch in bench.channels for m in ch.marks):
         await bench.tick()
     recorded = len(bench.drift_totals)
-    request_beat = await bench.window(kind, log2n, pair)
+    request_beat = await bench.window(kind, log2n, pair, lag=lag)
     got = int(bench.dut.finished.value)
     want = finished & (0b01 if pair else 0b11)
     assert got == want, f"{label or kind}: finished 0b{got:02b}, expected 0b{want:02b}"
     starts = start_beats(bench, request_beat, pair)
-    expected, sets = model_window(*bench.channels, starts, log2n, kind, pair)
+    expected, sets = model_window(*bench.channels, starts, log2n, kind, pair, lag)
     lanes = bench.channels[0].lanes
     only = None if pair else [c * lanes + k for c in range(2) if (finished >> c) & 1 for k in range(lanes)]
     await bench.check(expected, label or f"{kind} w={log2n}", only)
@@ -550,7 +590,7 @@ async def test_idle_between_windows(dut):
     assert bench.active_idle == 0
 
 
-async def deposit_window(bench, kind, targets):
+async def deposit_window(bench, kind, targets, lag=None):
     """Run one window and preset the upper accumulator halves just after it starts.
 
     targets maps a quantity to a function of (sub-ADC, model value) giving the value
@@ -559,6 +599,8 @@ async def deposit_window(bench, kind, targets):
     d = bench.dut
     request_beat = bench.cycle
     d.kind.value = KIND_CODE[kind]
+    if kind == BANDWIDTH:
+        d.lag.value = lag
     d.window_log2_m10.value = 0
     d.pair_mode.value = 0
     d.request.value = 1
@@ -566,7 +608,7 @@ async def deposit_window(bench, kind, targets):
     await bench.until(lambda: len(bench.started_at) > starts, 5000)
     d.request.value = 0
     start_pair = start_beats(bench, request_beat, False)
-    expected, _ = model_window(*bench.channels, start_pair, 10, kind, False)
+    expected, _ = model_window(*bench.channels, start_pair, 10, kind, False, lag)
     # Channel 2g+1 starts on its own marker, so wait until both have cleared before
     # presetting. The checker expects empty accumulators in the cycle after a clear.
     while bench.cycle < start_pair[1] + 8:
@@ -598,14 +640,14 @@ async def test_accumulator_range(dut):
     """Full-scale samples with preset accumulators reach the largest values of a w = 20 window."""
     bench, rng = await setup(dut, 77)
     lanes = len(dut.a_ovr)
-    beats = 3 * 1200
+    beats = 4 * 1200
     low = np.full((beats, lanes), -32768)
     # Alternate full scale on channel 2g+1 so DSQ sees the largest step
     alternate = np.where((np.arange(beats) % 2)[:, None] == 0, 32767, -32768) * np.ones((1, lanes), dtype=np.int64)
     a = Channel(low, np.ones((beats, lanes)))
     b = Channel(alternate, np.ones((beats, lanes)))
-    place_marks(a, rng, 20, 1200, 3, lanes=[0])
-    place_marks(b, rng, 20, 1200, 3, lanes=[1 % lanes])
+    place_marks(a, rng, 20, 1200, 4, lanes=[0])
+    place_marks(b, rng, 20, 1200, 4, lanes=[1 % lanes])
     bench.load(a, b)
     full = 1 << 20
 
@@ -640,6 +682,13 @@ async def test_accumulator_range(dut):
         "SQ": lambda i, v: align(sq_low)((1 << 50) - 1, v),
     })
     await bench.check(expected, "adjacent range")
+
+    await bench.until(lambda: bench.cycle >= 3600 + 5, 1300)
+    expected = await deposit_window(bench, BANDWIDTH, {
+        "ADJ": lambda i, v: align(adj_low)(-(1 << 50) if v < 0 else (1 << 50) - 1, v),
+        "SQ": lambda i, v: align(sq_low)((1 << 50) - 1, v),
+    }, lag=12)
+    await bench.check(expected, "bandwidth range")
 
 
 @cocotb.test()
@@ -790,3 +839,128 @@ async def test_window_waits_for_drift(dut):
             changed_while_busy = bench.cycle
     dut.request.value = 0
     assert changed_while_busy is None, f"lane_sum changed at cycle {changed_while_busy} while drift_busy"
+
+
+def results_in(channels, starts, log2n, beyond, gaps=(None, None)):
+    """Cycle in which done rises: nine cycles after the last beat that the window reads, or after
+    the missing beat of a channel that drops out later than that."""
+    last = [gap if gap is not None else last_sample_beat(channel, beat, log2n) + beyond
+            for channel, beat, gap in zip(channels, starts, gaps)]
+    return max(last) + 9
+
+
+@cocotb.test()
+async def test_bandwidth_every_lag(dut):
+    """A bandwidth window at every lag from 2 to 12 on random full-scale samples against the
+    plan's lag_window, with done nine cycles after the last beat it reads."""
+    bench, rng = await setup(dut, 300)
+    lanes = len(dut.a_ovr)
+    plan = [(lag, 10) for lag in LAGS] + [(2, 11), (12, 11)]
+    spacing = (1 << 11) + 300
+    beats = (len(plan) + 1) * spacing
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 20, spacing, len(plan) + 1)
+    place_marks(b, rng, 57, spacing, len(plan) + 1)
+    bench.load(a, b)
+    for n, (lag, log2n) in enumerate(plan):
+        await bench.until(lambda: bench.cycle >= n * spacing + 5, spacing)
+        rises = len(bench.done_rises)
+        await run_and_check(bench, BANDWIDTH, log2n, label=f"lag {lag} w={log2n}", lag=lag)
+        starts = (n * spacing + 20, n * spacing + 57)
+        want = results_in((a, b), starts, log2n, beyond_beats(lanes))
+        assert bench.done_rises[rises] == want, f"lag {lag}: done at cycle {bench.done_rises[rises]}, expected {want}"
+
+
+@cocotb.test()
+async def test_bandwidth_back_to_back(dut):
+    """Bandwidth windows among the other kinds, each requested as soon as the one before is done."""
+    bench, rng = await setup(dut, 310)
+    lanes = len(dut.a_ovr)
+    length = 1 << 10
+    spacing = 2 * ARM_GUARD + 3
+    plan = [(cal_model.QUAL, None), (cal_model.SQUARES, None), (cal_model.ADJACENT, None), (BANDWIDTH, 12),
+            (BANDWIDTH, 2), (cal_model.SQUARES, None), (BANDWIDTH, 9), (cal_model.QUAL, None),
+            (BANDWIDTH, 4), (cal_model.ADJACENT, None), (BANDWIDTH, 11)]
+    beats = (len(plan) + 1) * (length + 60) + 200
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 16, spacing, beats // spacing - 2)
+    place_marks(b, rng, 23, spacing, beats // spacing - 2)
+    bench.load(a, b)
+    for n, (kind, lag) in enumerate(plan):
+        await run_and_check(bench, kind, 10, label=f"back to back {n} {kind} {lag or ''}", lag=lag)
+
+
+@cocotb.test()
+async def test_bandwidth_missing_beat(dut):
+    """A missing beat among the beats that a bandwidth window reads past its last sample drops
+    that channel at every lag, one beat later it does not, and a discard leaves the next window exact."""
+    bench, rng = await setup(dut, 320)
+    lanes = len(dut.a_ovr)
+    beyond = beyond_beats(lanes)
+    length = 1 << 10
+    spacing = length + 400
+    # Per window: lag, the gap of each channel as (where, beats) or None, and the channels that
+    # finish, None for a discard. A gap "past" k beats follows the beat of the last sample.
+    plan = [
+        (12, ("past", beyond), ("past", beyond + 1), 0b10),
+        (2, ("past", beyond + 1), ("past", beyond - 1), 0b01),
+        (2, ("past", beyond), None, 0b10),
+        (7, ("mid", 500), ("mid", 300), None),
+        (7, None, None, 0b11),
+        (12, ("past", 2), ("past", beyond), None),
+        (5, None, ("past", 1), 0b01),
+        (5, None, None, 0b11),
+    ]
+    beats = (len(plan) + 1) * spacing
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    mark_lanes = [0, lanes - 1, 1, 2 % lanes, 0, 3 % lanes, lanes - 1, 1]
+    place_marks(a, rng, 20, spacing, len(plan), lanes=mark_lanes)
+    place_marks(b, rng, 40, spacing, len(plan), lanes=list(reversed(mark_lanes)))
+    missing = []
+    for n, (_, *gaps, _) in enumerate(plan):
+        missing.append([None, None])
+        for c, (channel, first, gap) in enumerate(zip((a, b), (20, 40), gaps)):
+            if gap is None:
+                continue
+            where, offset = gap
+            marker = n * spacing + first
+            base = last_sample_beat(channel, marker, 10) if where == "past" else marker
+            channel.valid[base + offset] = False
+            missing[n][c] = base + offset
+    bench.load(a, b)
+
+    for n, (lag, _, _, finished) in enumerate(plan):
+        await bench.until(lambda: bench.cycle >= n * spacing + 5, spacing * 2)
+        label = f"window {n} lag {lag}"
+        if finished is None:
+            dones = len(bench.done_at)
+            await bench.window(BANDWIDTH, 10, expect_discard=True, lag=lag)
+            assert len(bench.done_at) == dones, f"{label}: done after a discarded window"
+        else:
+            rises = len(bench.done_rises)
+            await run_and_check(bench, BANDWIDTH, 10, label=label, finished=finished, lag=lag)
+            starts = (n * spacing + 20, n * spacing + 40)
+            drops = [None if (finished >> c) & 1 else missing[n][c] for c in range(2)]
+            want = results_in((a, b), starts, 10, beyond, drops)
+            assert bench.done_rises[rises] == want, f"{label}: done at cycle {bench.done_rises[rises]}, expected {want}"
+
+
+@cocotb.test()
+async def test_bandwidth_in_pair_mode(dut):
+    """A bandwidth request in pair mode runs as an adjacent window of the pair."""
+    bench, rng = await setup(dut, 330)
+    lanes = len(dut.a_ovr)
+    length = 1 << 10
+    spacing = length + 400
+    beats = 4 * spacing
+    a = random_channel(rng, beats, lanes)
+    b = random_channel(rng, beats, lanes)
+    place_marks(a, rng, 20, spacing, 4, lanes=[lanes - 1, 0, 1])
+    place_marks(b, rng, 33, spacing, 4)
+    bench.load(a, b)
+    for n, kind, lag in ((0, BANDWIDTH, 12), (1, cal_model.SQUARES, None), (2, BANDWIDTH, 2)):
+        await bench.until(lambda: bench.cycle >= n * spacing + 5, spacing)
+        await run_and_check(bench, kind, 10, pair=True, label=f"pair {kind} {lag or ''}", lag=lag)
