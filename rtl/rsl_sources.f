@@ -1,5 +1,7 @@
 // Design sources shared by both builds
 rtl/pkg/rsl_pkg.sv
+rtl/pkg/rsl_bw_pkg.sv
+rtl/core/rsl_bw_tables.sv
 rtl/if/rsl_beat_if.sv
 rtl/if/rsl_coef_if.sv
 rtl/if/rsl_align_if.sv
@@ -44,4 +46,5 @@ rtl/core/rsl_cal_stop.sv
 rtl/core/rsl_cal_update.sv
 rtl/core/rsl_cal_apply.sv
 rtl/core/rsl_cal_sequencer.sv
+rtl/core/rsl_cal_bw_front.sv
 rtl/core/rsl_top.sv
