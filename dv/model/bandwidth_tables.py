@@ -40,7 +40,9 @@ def row_function(lanes, rows):
     lines = [
         f"  // Fitted rows times 2^{bandwidth_plan.ROW_FRAC} for {lanes} sub-ADCs per set, index {{row, lag}}",
         f"  function automatic logic signed [{ROW_W - 1}:0] row_{lanes}(input logic [3:0] row, input logic [3:0] lag);",
-        "    case ({row, lag})",
+        "    logic [7:0] entry;",
+        "    entry = {row, lag};",
+        "    case (entry)",
     ]
     for index, (key, row) in enumerate(zip(keys, rows)):
         name = key if isinstance(key, str) else f"{key[0]}{key[1]}"

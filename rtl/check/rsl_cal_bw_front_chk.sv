@@ -57,7 +57,9 @@ module rsl_cal_bw_front_chk
       start |-> lag >= LAG_W'(1) && lag <= LAG_W'(NUM_LAGS - 1));
 
   a_done_ends_a_share :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) done |-> !busy && $past(busy));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) done |-> !busy && $past(
+      busy
+  ));
 
   a_held_with_done :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) held |-> done);
@@ -65,8 +67,21 @@ module rsl_cal_bw_front_chk
   // Outputs for the back half
   a_outputs_stable_while_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-      !busy && !clear && !start |=> $stable(rho) && $stable(rho_valid) && $stable(means) &&
-      $stable(x_now) && $stable(x_one) && $stable(x_one_valid) && $stable(product_lag));
+      !busy && !clear && !start |=> $stable(
+      rho
+  ) && $stable(
+      rho_valid
+  ) && $stable(
+      means
+  ) && $stable(
+      x_now
+  ) && $stable(
+      x_one
+  ) && $stable(
+      x_one_valid
+  ) && $stable(
+      product_lag
+  ));
 
   a_rho_zero_always_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)

@@ -138,7 +138,9 @@ package rsl_bw_tables;
 
   // Fitted rows times 2^24 for 4 sub-ADCs per set, index {row, lag}
   function automatic logic signed [26:0] row_4(input logic [3:0] row, input logic [3:0] lag);
-    case ({row, lag})
+    logic [7:0] entry;
+    entry = {row, lag};
+    case (entry)
       // c
       8'd0: return 27'sd336014;
       8'd1: return -27'sd403027;
@@ -327,7 +329,9 @@ package rsl_bw_tables;
 
   // Fitted rows times 2^24 for 8 sub-ADCs per set, index {row, lag}
   function automatic logic signed [26:0] row_8(input logic [3:0] row, input logic [3:0] lag);
-    case ({row, lag})
+    logic [7:0] entry;
+    entry = {row, lag};
+    case (entry)
       // c
       8'd0: return 27'sd336014;
       8'd1: return -27'sd403027;

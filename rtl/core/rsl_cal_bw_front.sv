@@ -1,10 +1,9 @@
-// Front half of the bandwidth rule of one calibration group. Each start reads
-// one reference set's SQ_k and lag products from the result bank, takes the
-// reciprocal of the set's power, refreshes rho_m and the spectral means, and on
-// the adjacent share and the product lags forms x_k(m) for the back half. All
-// wide products run on the shared multiplier and adder, one issue each per
-// cycle. A fixed-priority pick feeds the multiplier, and every operation
-// carries a tag that says where its result goes when it comes out.
+// Front half of the bandwidth rule of one calibration group. Each start takes one
+// reference set's SQ_k and lag products from the result bank, normalises them by
+// the reciprocal of the set's power, and refreshes rho_m, the spectral means and,
+// on the adjacent share and the product lags, x_k(m). Every wide product goes
+// through the shared multiplier and adder. We tag each operation with the place
+// its result goes, so a fixed-priority pick can keep the multiplier busy.
 module rsl_cal_bw_front
   import rsl_bw_pkg::*;
 #(
@@ -106,22 +105,22 @@ module rsl_cal_bw_front
   } mult_kind_e;
 
   typedef enum logic [1:0] {
-    A_TOTAL,
-    A_CSUM,
+    A_SQUARE_TOTAL,
+    A_LAG_TOTAL,
     A_X,
     A_MEAN
   } wide_kind_e;
 
   typedef struct packed {
-    logic            valid;
-    mult_kind_e      kind;
+    logic               valid;
+    mult_kind_e         kind;
     logic [INDEX_W-1:0] index;
-    logic [2:0]      piece;
+    logic [2:0]         piece;
   } mult_tag_t;
 
   typedef struct packed {
-    logic            valid;
-    wide_kind_e      kind;
+    logic               valid;
+    wide_kind_e         kind;
     logic [INDEX_W-1:0] index;
   } wide_tag_t;
 
@@ -182,8 +181,8 @@ module rsl_cal_bw_front
   end
 
   // Arithmetic pair
-  logic signed [MULT_A_W-1:0] mult_a;
-  logic signed [MULT_B_W-1:0] mult_b;
+  logic signed [ MULT_A_W-1:0] mult_a;
+  logic signed [ MULT_B_W-1:0] mult_b;
   logic signed [PRODUCT_W-1:0] product;
   logic wide_operate, wide_load, wide_negate_x;
   wide_t wide_base, wide_x;
@@ -233,11 +232,11 @@ module rsl_cal_bw_front
   assign mult_done_mean = mult_out.valid && mult_out.kind == M_MEAN;
 
   // Power and correlation sums
-  logic total_valid_q, shift_valid_q, power_valid_q, csum_valid_q, c_valid_q;
+  logic square_total_valid_q, shift_valid_q, power_valid_q, lag_total_valid_q, c_valid_q;
   logic norm_valid;
-  logic [TOTAL_W-1:0] total_q;
-  logic signed [TOTAL_W-1:0] csum_q, csum_shifted;
-  logic [LENGTH_W-1:0] total_length;
+  logic [TOTAL_W-1:0] square_total_q;
+  logic signed [TOTAL_W-1:0] lag_total_q, lag_shifted;
+  logic [LENGTH_W-1:0] square_length;
   logic [SHIFT_W-1:0] shift_q;
   logic [POWER_BITS-1:0] power_q;
   logic signed [C_BITS-1:0] c_q;
@@ -246,48 +245,51 @@ module rsl_cal_bw_front
   assign norm_valid = power_valid_q && c_valid_q;
 
   always_comb begin
-    total_length = '0;
+    square_length = '0;
     for (int i = 0; i < TOTAL_W; i++) begin
-      if (total_q[i]) total_length = LENGTH_W'(i + 1);
+      if (square_total_q[i]) square_length = LENGTH_W'(i + 1);
     end
   end
 
-  assign csum_shifted = csum_q >>> shift_q;
-  assign c_fits = &csum_shifted[TOTAL_W-1:C_BITS-1] || ~|csum_shifted[TOTAL_W-1:C_BITS-1];
+  assign lag_shifted = lag_total_q >>> shift_q;
+  assign c_fits = &lag_shifted[TOTAL_W-1:C_BITS-1] || ~|lag_shifted[TOTAL_W-1:C_BITS-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || begin_share) begin
-      total_valid_q <= 1'b0;
-      shift_valid_q <= 1'b0;
-      power_valid_q <= 1'b0;
-      csum_valid_q  <= 1'b0;
-      c_valid_q     <= 1'b0;
+      square_total_valid_q <= 1'b0;
+      shift_valid_q        <= 1'b0;
+      power_valid_q        <= 1'b0;
+      lag_total_valid_q    <= 1'b0;
+      c_valid_q            <= 1'b0;
     end else begin
-      if (wide_out.valid && wide_out.kind == A_TOTAL) total_valid_q <= 1'b1;
-      if (wide_out.valid && wide_out.kind == A_CSUM) csum_valid_q <= 1'b1;
-      if (total_valid_q) shift_valid_q <= 1'b1;
+      if (wide_out.valid && wide_out.kind == A_SQUARE_TOTAL) square_total_valid_q <= 1'b1;
+      if (wide_out.valid && wide_out.kind == A_LAG_TOTAL) lag_total_valid_q <= 1'b1;
+      if (square_total_valid_q) shift_valid_q <= 1'b1;
       if (shift_valid_q) power_valid_q <= 1'b1;
-      if (csum_valid_q && shift_valid_q) c_valid_q <= 1'b1;
+      if (lag_total_valid_q && shift_valid_q) c_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wide_out.valid && wide_out.kind == A_TOTAL) total_q <= wide_result[TOTAL_W-1:0];
-    if (wide_out.valid && wide_out.kind == A_CSUM) csum_q <= wide_result[TOTAL_W-1:0];
-    if (total_valid_q && !shift_valid_q) begin
-      shift_q <= total_length > LENGTH_W'(POWER_BITS) ? SHIFT_W'(total_length - LENGTH_W'(POWER_BITS)) : '0;
+    if (wide_out.valid && wide_out.kind == A_SQUARE_TOTAL)
+      square_total_q <= wide_result[TOTAL_W-1:0];
+    if (wide_out.valid && wide_out.kind == A_LAG_TOTAL) lag_total_q <= wide_result[TOTAL_W-1:0];
+    if (square_total_valid_q && !shift_valid_q) begin
+      shift_q <= square_length > LENGTH_W'(POWER_BITS) ? SHIFT_W'(square_length - LENGTH_W'(POWER_BITS)) : '0;
     end
-    if (shift_valid_q && !power_valid_q) power_q <= POWER_BITS'(total_q >> shift_q);
-    if (csum_valid_q && shift_valid_q && !c_valid_q) begin
+    if (shift_valid_q && !power_valid_q) power_q <= POWER_BITS'(square_total_q >> shift_q);
+    if (lag_total_valid_q && shift_valid_q && !c_valid_q) begin
       if (c_fits) begin
-        c_q <= csum_shifted[C_BITS-1:0];
+        c_q <= lag_shifted[C_BITS-1:0];
       end else begin
-        c_q <= csum_shifted[TOTAL_W-1] ? {1'b1, {(C_BITS - 1) {1'b0}}} : {1'b0, {(C_BITS - 1) {1'b1}}};
+        c_q <= lag_shifted[TOTAL_W-1] ? {1'b1, {(C_BITS - 1) {1'b0}}} : {1'b0, {(C_BITS - 1) {1'b1}}};
       end
     end
   end
 
-  // Reciprocal q = floor((2^34 - 1) / p): seed, two Newton steps and two corrections
+  // Reciprocal q = floor((2^34 - 1) / p): seed, two Newton steps and two corrections.
+  // A power total below 2^15 leaves the top bit of p clear, and q is then not the
+  // reciprocal. The model makes the same assumption.
   recip_e recip_q;
   logic [1:0] step_q;
   logic fix_q;
@@ -358,7 +360,7 @@ module rsl_cal_bw_front
   logic signed [RHO_BITS:0] change_q;
 
   assign rho_round = (ROUND_W'(product >>> (RECIP_SHIFT - RHO_FRAC - 1)) + ROUND_W'(1)) >>> 1;
-  assign rho_fits = &rho_round[ROUND_W-1:RHO_BITS-1] || ~|rho_round[ROUND_W-1:RHO_BITS-1];
+  assign rho_fits  = &rho_round[ROUND_W-1:RHO_BITS-1] || ~|rho_round[ROUND_W-1:RHO_BITS-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || begin_share) begin
@@ -459,7 +461,7 @@ module rsl_cal_bw_front
 
   assign v_round = X_BITS'((ROUND_W'(product >>> (V_SHIFT - 1)) + ROUND_W'(1)) >>> 1);
   assign x_round = (ROUND_W'(product >>> (X_SHIFT - 1)) + ROUND_W'(1)) >>> 1;
-  assign x_fits = &x_round[ROUND_W-1:X_BITS-1] || ~|x_round[ROUND_W-1:X_BITS-1];
+  assign x_fits  = &x_round[ROUND_W-1:X_BITS-1] || ~|x_round[ROUND_W-1:X_BITS-1];
 
   always_comb begin
     if (x_fits) begin
@@ -586,7 +588,7 @@ module rsl_cal_bw_front
       wide_x = WIDE_W'(read_data);
       if (read_lane == LANE_BITS'(NUM_LANES - 1)) begin
         wide_issue.valid = 1'b1;
-        wide_issue.kind  = read_index_q[LANE_BITS] ? A_CSUM : A_TOTAL;
+        wide_issue.kind  = read_index_q[LANE_BITS] ? A_LAG_TOTAL : A_SQUARE_TOTAL;
       end
     end else if (mult_done_x) begin
       wide_operate = 1'b1;
@@ -643,7 +645,7 @@ module rsl_cal_bw_front
           end
         end
       endcase
-      if ((csum_valid_q && shift_valid_q && !c_valid_q && !c_fits) ||
+      if ((lag_total_valid_q && shift_valid_q && !c_valid_q && !c_fits) ||
           (mult_done_rho && !rho_fits) || (t_shift_valid_q && !t_fits) ||
           (mult_done_w && !x_fits)) begin
         held_any_q <= 1'b1;

@@ -47,7 +47,7 @@ module rsl_cal_bw_front_tb
 
   always_ff @(posedge clk) begin
     if (bank_write) bank[bank_quantity][bank_subadc] <= bank_data;
-    if (read_en) read_data <= bank[read_quantity == QUANTITY_ADJ][read_subadc];
+    if (read_en) read_data <= bank[read_quantity==QUANTITY_ADJ][read_subadc];
   end
 
   always_ff @(posedge clk) begin
