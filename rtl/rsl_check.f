@@ -26,6 +26,8 @@ rtl/check/rsl_cal_stop_chk.sv
 rtl/check/rsl_cal_apply_chk.sv
 rtl/check/rsl_cal_bind.sv
 rtl/check/rsl_cal_stop_bind.sv
+rtl/check/rsl_cal_bandwidth_chk.sv
+rtl/check/rsl_cal_bandwidth_bind.sv
 rtl/check/rsl_qualifier_chk.sv
 rtl/check/rsl_qualifier_bind.sv
 rtl/check/rsl_top_chk.sv

@@ -44,5 +44,8 @@ rtl/core/rsl_cal_skew.sv
 rtl/core/rsl_cal_stop.sv
 rtl/core/rsl_cal_update.sv
 rtl/core/rsl_cal_apply.sv
+rtl/core/rsl_cal_bw_direction.sv
+rtl/core/rsl_cal_bw_back.sv
+rtl/core/rsl_cal_bandwidth.sv
 rtl/core/rsl_cal_sequencer.sv
 rtl/core/rsl_top.sv

@@ -4,6 +4,9 @@
 // The package holds register offsets and field constants for software and the testbench as well, so not every one is read by RTL
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/rsl_pkg.sv"
 
+// The bandwidth rule's formats are shared by both halves, and each half reads only some of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/rsl_bw_pkg.sv"
+
 // Restart and writing status of each write side are synchronized for testbenches to observe; the FSM sequences on wr_late and the release checks instead
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_align_if.sv" -match "*'wr_restarted'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_align_if.sv" -match "*'wr_writing'*"
