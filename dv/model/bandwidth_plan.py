@@ -229,6 +229,8 @@ POWER_BITS = 16
 C_BITS = 18
 GATE_SHIFT = 7  # g_m(v) >> 7 on both ports of the gate's squares
 
+SPREAD_FRAC = 8  # CAL_TAP_CTRL.SPREAD
+
 INVERSE_KAPPA_FRAC = 12
 INVERSE_KAPPA = round((1 << INVERSE_KAPPA_FRAC) / bandwidth_estimate.TAP_PER_BANDWIDTH)
 HALF_ROOT_FRAC = 19
@@ -425,6 +427,8 @@ class FixedRule:
         self.gate_parts = {}
         self.summed_gain = [0] * (lanes // 2)
         self.summed_numerator = [[0, 0] for _ in range(lanes // 2)]
+        self.due = [False] * (lanes // 2)
+        self.sigma = None
 
     def _hold(self, value, bits):
         held = hold(value, bits)
@@ -479,17 +483,28 @@ class FixedRule:
         rho, self.lag_one, ready = self._normalise(1, square, product, ())
         self._refresh(1, rho, ready)
 
-    def window(self, lag, square, product, taps, arith=None):
+    def window(self, lag, square, product, taps, arith=None, spread=None):
         """Signs of every mode's numerator (a complex array of -1, 0, +1), or None without a step.
 
         arith lets two sets share one schedule, as the two sets of a group share the arithmetic.
+        With spread (CAL_TAP_CTRL.SPREAD) given, the rule takes its spread gate from the stored
+        rho_1 and rho_2, and a window that fails it returns None and leaves the sums alone. due
+        names the modes that reached the step bound in this window.
         """
         self.arith = Arith() if arith is None else arith
+        self.due = [False] * (self.lanes // 2)
         rho, x, ready = self._normalise(lag, square, product, ())
         means_ready = self._refresh(lag, rho, ready)
         if lag not in product_lags(self.lanes) or not all(self.valid) or self.lag_one is None:
             return None
+        if spread is not None and not self.spread_open(spread):
+            return None
         return self._numerator(lag, x, taps, means_ready)
+
+    def spread_open(self, spread):
+        """sigma = rho_2 - 2 rho_1^2 + 1 in Q1.17 against SPREAD / 256."""
+        self.sigma = self.rho[2] - ((2 * self.rho[1] ** 2 + (1 << 16)) >> 17) + (1 << RHO_FRAC)
+        return self.sigma > spread << (RHO_FRAC - SPREAD_FRAC)
 
     # Update
 
@@ -633,11 +648,45 @@ class FixedRule:
                 self.summed_numerator[v - 1][1] += parts[2] - parts[3]
                 arith.add(3, done)
             if self.summed_gain[v - 1] >= step_bound:
+                self.due[v - 1] = True
                 re, im = self.summed_numerator[v - 1]
                 signs[v - 1] = cal_model.sign(re) + 1j * cal_model.sign(im)
                 self.summed_gain[v - 1] = 0
                 self.summed_numerator[v - 1] = [0, 0]
         return signs
+
+
+# cos and sin of j eighths of a turn as (a, b), worth a + b / sqrt(2)
+EIGHTH_COS = ((1, 0), (0, 1), (0, 0), (0, -1), (-1, 0), (0, -1), (0, 0), (0, 1))
+EIGHTH_SIN = ((0, 0), (0, 1), (1, 0), (0, 1), (0, 0), (0, -1), (-1, 0), (0, -1))
+
+
+def root_sign(a, b):
+    """Sign of a + b / sqrt(2) for integers a and b."""
+    if a * b >= 0:
+        return cal_model.sign(a + b)
+    return cal_model.sign(a) if 2 * a * a > b * b else cal_model.sign(b)
+
+
+def step_signs(signs, lanes):
+    """sign(D_k) of every sub-ADC, from the signs of each mode's summed numerator, in integers.
+
+    D_k = sum over v of sign(re_v) cos(2 pi k v / L) - sign(im_v) sin(2 pi k v / L). For L = 8
+    the cosines and sines are multiples of 1 / sqrt(2), so D_k is a + b / sqrt(2) and never
+    cancels unless a and b both do.
+    """
+    if 8 % lanes:
+        raise ValueError("the tap step is defined for 2, 4 or 8 sub-ADCs")
+    directions = []
+    for k in range(lanes):
+        a = b = 0
+        for v, value in enumerate(signs, 1):
+            eighth = (k * v % lanes) * (8 // lanes)
+            re, im = int(np.real(value)), int(np.imag(value))
+            a += re * EIGHTH_COS[eighth][0] - im * EIGHTH_SIN[eighth][0]
+            b += re * EIGHTH_COS[eighth][1] - im * EIGHTH_SIN[eighth][1]
+        directions.append(root_sign(a, b))
+    return directions
 
 
 def operation_counts(lanes, seed=5):

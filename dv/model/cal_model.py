@@ -25,6 +25,7 @@ BLACKMAN_HARRIS = (0.35875, 0.48829, 0.14128, 0.01168)
 QUAL = "qual"
 SQUARES = "squares"
 ADJACENT = "adjacent"
+BANDWIDTH = "bandwidth"
 ROTATION = (QUAL, SQUARES, ADJACENT)
 
 # Sequencer states, as in CAL_STATUS.STATE
@@ -47,10 +48,16 @@ IRQ_FREEZE_ON = 1
 IRQ_FREEZE_OFF = 2
 IRQ_TRIM_RANGE = 3
 IRQ_TRIM_TIMEOUT = 4
+IRQ_TAP_RANGE = 5
 
 QUANTITIES = ("offset", "gain", "skew")
+TAP = "tap"
 LAST_GEAR = 3
 LATE_WINDOWS = 512  # windows finished in ACQUIRE after which a set is late
+
+# Tracking gap per window is (I - 1) * (2^w + extra) cycles
+GAP_EXTRA = 512
+TAP_GAP_EXTRA = 1536
 
 # In-band level that freezes a squares window, 2^-17 of its tapered power
 BAND_LOG2 = 17
@@ -203,7 +210,7 @@ class WindowStats:
     log2n: int
     ovr: list
     total: list = field(default_factory=list)  # taper-weighted sum, squares and adjacent windows
-    product: list = field(default_factory=list)  # weighted square or weighted adjacent product
+    product: list = field(default_factory=list)  # weighted square, adjacent product or lag product
     square: list = field(default_factory=list)  # weighted square of the adjacent window
     alternating: list = field(default_factory=list)  # sum of (-1)^n u[n], squares window
     ramp: list = field(default_factory=list)  # running sum of u at the end of each taper step, summed
@@ -211,29 +218,47 @@ class WindowStats:
     diff_sq: list = field(default_factory=list)  # qualifier window
     sum_sq: list = field(default_factory=list)
     pair_sum: list = field(default_factory=list)
+    lag: int = 0  # partner lag of a bandwidth window
 
 
-def window_stats(samples, ovr, start, log2n, lanes, kind):
+def window_stats(samples, ovr, start, log2n, lanes, kind, lag=0):
     """Statistics of the window that starts at channel sample start of a reference set.
 
     samples holds the corrected 16-bit samples of the set in sample order (channel order, or the
     merged order A0 B0 A1 B1 in pair mode), so sample t belongs to sub-ADC t mod lanes. The window
-    covers lanes * 2^w samples, and products also read the lanes samples that follow it.
+    covers lanes * 2^w samples, and products also read the lanes samples that follow it. A
+    bandwidth window pairs each weighted sample with the sample lag places later, so it reads lag
+    samples past its end.
     """
     count = 1 << log2n
     span = count * lanes
     y = np.asarray(samples, dtype=np.int64)
-    if start + span + lanes > len(y):
+    if start + span + (lag if kind == BANDWIDTH else lanes) > len(y):
         raise ValueError("window runs past the samples")
     flags = np.asarray(ovr, dtype=np.int64)[start : start + span].reshape(count, lanes)
     block = y[start : start + span].reshape(count, lanes)
-    after = y[start + lanes : start + span + lanes].reshape(count, lanes)
-    following = y[start + 1 : start + span + 1].reshape(count, lanes)
 
     # Columns in sub-ADC order
     order = np.argsort((start + np.arange(lanes)) % lanes)
-    flags, block, after, following = flags[:, order], block[:, order], after[:, order], following[:, order]
+    flags, block = flags[:, order], block[:, order]
     stats = WindowStats(kind=kind, log2n=log2n, ovr=[int(v) for v in flags.sum(axis=0)])
+
+    if kind == BANDWIDTH:
+        if lag < 1:
+            raise ValueError("a bandwidth window needs a partner lag")
+        later = y[start + lag : start + span + lag].reshape(count, lanes)[:, order]
+        weighted = (taper_weights(log2n)[:, None] * block + 32768) >> 16
+        stats.lag = lag
+        stats.total = [int(v) for v in weighted.sum(axis=0)]
+        stats.square = [int(v) for v in (weighted * block).sum(axis=0)]
+        stats.product = [int(v) for v in (weighted * later).sum(axis=0)]
+        check_width("SUM_k", *stats.total)
+        check_width("SQ_k", *stats.square)
+        check_width("ADJ_k", *stats.product)
+        return stats
+
+    after = y[start + lanes : start + span + lanes].reshape(count, lanes)[:, order]
+    following = y[start + 1 : start + span + 1].reshape(count, lanes)[:, order]
 
     if kind == QUAL:
         diff = after - block
@@ -380,6 +405,10 @@ class CalConfig:
     trim_center: int = 128
     trim_min: int = 0
     trim_max: int = 255
+    tap_en: bool = False
+    gear_tap: tuple = (8, 4, 2, 1)
+    tap_clamp: int = 512
+    tap_spread: int = 16  # 2^-8 units
     drift_curvature: bool = False  # model option, no register
 
     def enabled(self, quantity):
@@ -389,19 +418,20 @@ class CalConfig:
 class ReferenceSet:
     """Coefficients, trims and loop state of the sub-ADCs that share one reference."""
 
-    def __init__(self, lanes, offsets, gains, trims):
+    def __init__(self, lanes, offsets, gains, trims, taps=None):
         self.lanes = lanes
         self.offset = list(offsets)
         self.gain = list(gains)
         self.trim = list(trims)
+        self.tap = list(taps) if taps is not None else [0] * lanes
         self.restart()
 
     def restart(self):
         self.tracking = False
         self.acquire_windows = 0
-        self.gear = {q: 0 for q in QUANTITIES}
-        self.last_sign = {q: [0] * self.lanes for q in QUANTITIES}
-        self.reversals = {q: [0] * self.lanes for q in QUANTITIES}
+        self.gear = {q: 0 for q in QUANTITIES + (TAP,)}
+        self.last_sign = {q: [0] * self.lanes for q in QUANTITIES + (TAP,)}
+        self.reversals = {q: [0] * self.lanes for q in QUANTITIES + (TAP,)}
         self.verdict = None
         self.overloaded = False
         self.in_band = False
@@ -476,6 +506,30 @@ class ReferenceSet:
             value = [o - step * sign(common) for o in value]
         self.offset = [min(max(o, OFFSET_MIN), OFFSET_MAX) for o in value]
         self._count("offset", signs, config, shifting)
+
+    def clear_tap_gear(self):
+        self.gear[TAP] = 0
+        self.last_sign[TAP] = [0] * self.lanes
+        self.reversals[TAP] = [0] * self.lanes
+
+    def gears_done(self, config):
+        """Gain and skew loops at gear 3, a disabled quantity counting as there."""
+        return all(not config.enabled(q) or self.gear[q] == LAST_GEAR for q in ("gain", "skew"))
+
+    def update_tap(self, directions, config):
+        """One step of every tap by the sign of its D_k. Returns True when the clamp held a tap.
+
+        The tap gear shifts in ACQUIRE and TRACK alike.
+        """
+        step = config.gear_tap[self.gear[TAP]]
+        value = [s + step * d for s, d in zip(self.tap, directions)]
+        common = sum(value)
+        if abs(common) >= self.lanes * step:
+            value = [s - step * sign(common) for s in value]
+        clamped = any(abs(s) > config.tap_clamp for s in value)
+        self.tap = [min(max(s, -config.tap_clamp), config.tap_clamp) for s in value]
+        self._count(TAP, directions, config, True)
+        return clamped
 
     def update_gain(self, powers, config, shifting):
         step = config.gear_gain[self.gear["gain"]]
@@ -612,22 +666,31 @@ class WindowResult:
     reasons: list
     events: set
     trims_changed: list
-    coefs_changed: list
+    coefs_changed: list  # offsets, gains or taps, which go out in one offer
+    taps_changed: list = field(default_factory=list)
+    lag: int = 0
 
 
 class CalSequencer:
     """One group's sequencer, qualifier and trim arithmetic, advanced one window at a time.
 
     sets lists the reference sets of the group: two channels of L sub-ADCs without pair mode, one
-    pair of 2L sub-ADCs with it. Coefficients and trims start from the given active values. Each set
-    is in ACQUIRE or TRACK on its own. A set that is not running takes part in no window, and step()
-    gets None in its place. A set dropped from a window (a missing beat or a stop on its channel) also
-    gets None and is named in dropped.
+    pair of 2L sub-ADCs with it. Coefficients, trims and taps start from the given active values.
+    Each set is in ACQUIRE or TRACK on its own. A set that is not running takes part in no window,
+    and step() gets None in its place. A set dropped from a window (a missing beat or a stop on its
+    channel) also gets None and is named in dropped.
+
+    With config.tap_en set and pair False, a bandwidth window follows each adjacent window once every
+    running set that is neither frozen nor late is ready (see ready()). next_kind() and next_lag()
+    say which statistics the next window must hold, and each set's bandwidth rule is a
+    bandwidth_plan.FixedRule. The taps given are the committed manual TAP values, which the loops
+    load as ENABLE rises.
     """
 
-    def __init__(self, config, lanes, sets=2, offsets=None, gains=None, trims=None):
+    def __init__(self, config, lanes, sets=2, offsets=None, gains=None, trims=None, taps=None, pair=False):
         self.config = config
         self.lanes = lanes
+        self.pair = pair
         self.sets = []
         for r in range(sets):
             self.sets.append(
@@ -636,25 +699,69 @@ class CalSequencer:
                     offsets[r] if offsets is not None else [0] * lanes,
                     gains[r] if gains is not None else [GAIN_UNITY] * lanes,
                     trims[r] if trims is not None else [config.trim_center] * lanes,
+                    taps[r] if taps is not None else None,
                 )
             )
         self.running = [True] * sets
         self.enabled = [True] * sets
         self.control = IDLE
         self.slot = 0
+        self.bandwidth_next = False
         self.windows = 0
         self.frozen = False
         self.taking = [True] * sets
+        self.window_config = config
+        self.rule_ran = False
+        self.clear_rule()
 
-    def enable(self):
+    def enable(self, taps=None):
         """ENABLE rises: every set in ACQUIRE, gears at 0. Each set keeps its present coefficients,
         which must be those its correction holds active in the first window that the set finishes.
         That is the manual set when one is pending as ENABLE rises, even for a set that sits out
-        the first windows and takes the manual set only once it runs again."""
+        the first windows and takes the manual set only once it runs again. taps, one list per set,
+        are the committed manual TAP values, which the loops load in place of their own."""
         self.control = RUN
         self.slot = 0
-        for ref in self.sets:
+        self.bandwidth_next = False
+        for index, ref in enumerate(self.sets):
             ref.restart()
+            if taps is not None:
+                ref.tap = list(taps[index])
+        self.clear_rule()
+
+    def clear_rule(self):
+        """Every rho_j, mean, x_k(1), gate part and summed sum of the rule go, the lag schedule
+        restarts, and so do the tap gears and settle counters."""
+        # Rules are built on first use, so a run with the loop off never loads the rule's tables
+        self.rules = [None] * len(self.sets)
+        self.bandwidth_windows = 0
+        for ref in self.sets:
+            ref.clear_tap_gear()
+
+    def rule(self, index):
+        if self.rules[index] is None:
+            self.rules[index] = _bandwidth_plan().FixedRule(self.lanes)
+        return self.rules[index]
+
+    @property
+    def loop_enabled(self):
+        return self.config.tap_en and not self.pair
+
+    def ready(self, index):
+        """The set runs, is neither frozen nor late, and has its gain and skew loops at gear 3."""
+        ref = self.sets[index]
+        return self.running[index] and not ref.frozen and not ref.late and ref.gears_done(self.config)
+
+    def loop_due(self):
+        """The loop is enabled and every running set that is neither frozen nor late, one at least, is ready."""
+        if not self.loop_enabled:
+            return False
+        judged = [index for index, ref in enumerate(self.sets) if self.running[index] and not ref.frozen and not ref.late]
+        return bool(judged) and all(self.ready(index) for index in judged)
+
+    def next_lag(self):
+        """Partner lag of the next bandwidth window, from the lag schedule since the rule last cleared."""
+        return _bandwidth_plan().lag_schedule(self.lanes, self.bandwidth_windows + 1)[-1]
 
     def disable(self):
         self.control = IDLE
@@ -668,6 +775,8 @@ class CalSequencer:
         if self.control == HOLD:
             self.control = RUN
             self.slot = 0
+            self.bandwidth_next = False
+            self.clear_rule()
             for ref in self.sets:
                 ref.verdict = None
                 ref.overloaded = False
@@ -690,7 +799,11 @@ class CalSequencer:
         self.sets[index].stop()
 
     def next_kind(self):
-        return ROTATION[self.slot]
+        """Kind of the next window, for the registers in self.config as its start reads them.
+
+        A bandwidth window whose start reads TAP_EN clear is a qualifier window instead.
+        """
+        return BANDWIDTH if self.bandwidth_next and self.loop_enabled else ROTATION[self.slot]
 
     def may_request(self):
         return self.control == RUN and any(self.running)
@@ -703,6 +816,18 @@ class CalSequencer:
         """
         taking = [ref for ref, took in zip(self.sets, self.taking) if took]
         return bool(taking) and all(ref.tracking or ref.late or ref.held for ref in taking)
+
+    def tracking_gap(self):
+        """Cycles that the next window waits after the update enable falls, 0 at the back-to-back rate.
+
+        The registers are those that the start of the window just done read. The gap is longer after
+        a window whose processing ran the bandwidth rule.
+        """
+        if not self.tracking_rate():
+            return 0
+        config = self.window_config
+        extra = TAP_GAP_EXTRA if self.rule_ran else GAP_EXTRA
+        return (max(config.track_interval, 16) - 1) * ((1 << config.log2n) + extra)
 
     @property
     def converged(self):
@@ -722,10 +847,15 @@ class CalSequencer:
         not take part or was dropped) and make its updates."""
         if self.control != RUN:
             raise RuntimeError("no window runs outside RUN")
-        kind = ROTATION[self.slot]
+        kind = self.next_kind()
         config = self.config
+        self.window_config = config
+        self.rule_ran = kind == BANDWIDTH
+        if not config.tap_en:
+            self.clear_rule()
+        lag = self.next_lag() if kind == BANDWIDTH else 0
         events = set()
-        updated, reasons, trims_changed, coefs_changed = [], [], [], []
+        updated, reasons, trims_changed, coefs_changed, taps_changed = [], [], [], [], []
         self.taking = [window is not None for window in stats]
         if not any(self.taking):
             raise ValueError("a window needs at least one taking set")
@@ -743,13 +873,14 @@ class CalSequencer:
                 reasons.append(0)
                 coefs_changed.append(False)
                 trims_changed.append(False)
+                taps_changed.append(False)
                 continue
             if not self.running[index]:
                 raise ValueError(f"set {index} is stopped but took part in the window")
-            if window.kind != kind:
-                raise ValueError(f"expected a {kind} window")
+            if window.kind != kind or window.lag != lag:
+                raise ValueError(f"expected a {kind} window" + (f" of lag {lag}" if lag else ""))
             shifting = not ref.tracking
-            before = (list(ref.offset), list(ref.gain), list(ref.trim))
+            before = (list(ref.offset), list(ref.gain), list(ref.trim), list(ref.tap))
             ref.overloaded = sum(window.ovr) > config.qual_ovr
             if kind == SQUARES:
                 ref.in_band = band_content(window) or drift_content(window, ref.lanes, config.drift_curvature)
@@ -758,6 +889,11 @@ class CalSequencer:
                 ref.verdict = qualify(window, ref.lanes, config)
                 ref.overloaded = False
                 ref.squares = None
+            elif kind == BANDWIDTH:
+                if ref.verdict == 0 and self.ready(index):
+                    done = True
+                    if self.update_taps(index, window, lag):
+                        events.add(IRQ_TAP_RANGE)
             elif ref.verdict == 0 and not ref.window_reasons:
                 done = True
                 if config.offset_en:
@@ -771,8 +907,9 @@ class CalSequencer:
                         events.add(IRQ_TRIM_RANGE)
             updated.append(done)
             reasons.append((ref.verdict or 0) | ref.window_reasons)
-            coefs_changed.append((ref.offset, ref.gain) != before[:2])
+            coefs_changed.append((ref.offset, ref.gain, ref.tap) != before[:2] + before[3:])
             trims_changed.append(ref.trim != before[2])
+            taps_changed.append(ref.tap != before[3])
 
             # Convergence of this set
             if not ref.tracking:
@@ -791,12 +928,36 @@ class CalSequencer:
 
         # Rotation, held on the qualifier while every set that finished is frozen by its verdict
         taking = [ref for ref, took in zip(self.sets, self.taking) if took]
-        if kind == QUAL and all(ref.verdict for ref in taking):
+        if kind == BANDWIDTH:
+            self.bandwidth_windows += 1
+            self.slot = 0
+        elif kind == QUAL and all(ref.verdict for ref in taking):
             self.slot = 0
         else:
             self.slot = (self.slot + 1) % len(ROTATION)
+
+        # Adjacent share of the rule, for the ready sets that updated, before a bandwidth window
+        self.bandwidth_next = kind == ADJACENT and self.loop_due()
+        if self.bandwidth_next:
+            self.rule_ran = True
+            for index, window in enumerate(stats):
+                if updated[index] and self.ready(index):
+                    self.rule(index).adjacent(window.square, window.product)
         self.windows += 1
-        return WindowResult(kind, updated, reasons, events, trims_changed, coefs_changed)
+        return WindowResult(kind, updated, reasons, events, trims_changed, coefs_changed, taps_changed, lag)
+
+    def update_taps(self, index, window, lag):
+        """Feed one set's bandwidth window to its rule and step the taps when a mode is due.
+
+        Returns True when the clamp held a tap.
+        """
+        rule = self.rule(index)
+        ref = self.sets[index]
+        signs = rule.window(lag, window.square, window.product, ref.tap, spread=self.config.tap_spread)
+        if signs is None or not any(rule.due):
+            return False
+        directions = _bandwidth_plan().step_signs(signs, self.lanes)
+        return ref.update_tap(directions, self.config)
 
     def status(self):
         """CAL_STATUS fields of the group."""
@@ -810,6 +971,7 @@ class CalSequencer:
             "gear_offset": min(ref.gear["offset"] for ref in chosen),
             "gear_gain": min(ref.gear["gain"] for ref in chosen),
             "gear_skew": min(ref.gear["skew"] for ref in chosen),
+            "gear_tap": min(ref.gear[TAP] for ref in chosen) if self.loop_enabled else 0,
             "frozen": int(self.frozen),
             "freeze_reason": reasons,
             "converged": int(self.converged),
@@ -817,3 +979,12 @@ class CalSequencer:
             "set_running": sum(int(run) << r for r, run in enumerate(self.running)),
             "set_late": sum(int(ref.late) << r for r, ref in enumerate(self.sets)),
         }
+
+
+def _bandwidth_plan():
+    # Imported late, because the plan imports this module
+    try:
+        from . import bandwidth_plan
+    except ImportError:
+        import bandwidth_plan
+    return bandwidth_plan

@@ -21,7 +21,6 @@ STATS_LATENCY = 8
 UPDATE_LATENCY = 256
 TRIM_HANDSHAKE = 40
 TRIM_SETTLE = 256
-BUSY_LIMIT = 512
 LOCAL_LEAD = 40  # samples by which the local frame boundary leads the data marker
 
 
@@ -123,7 +122,7 @@ class LoopRun:
                 )
             )
         self.base_skews = [adc.skews.copy() for adc in self.adcs]
-        self.seq = cal_model.CalSequencer(scenario.config, self.lanes, sets=channels)
+        self.seq = cal_model.CalSequencer(scenario.config, self.lanes, sets=channels, pair=scenario.pair)
         self.seq.enable()
         for channel in scenario.idle_channels:
             self.adcs[channel].tones[0].amplitude = 0.0
@@ -162,6 +161,7 @@ class LoopRun:
         config = scenario.config
         count = 1 << config.log2n
         kind = self.seq.next_kind()
+        lag = self.seq.next_lag() if kind == cal_model.BANDWIDTH else 0
         start = self._next_marker(self.cycle * self.lanes)
         number = self.seq.windows
         clipping = scenario.clip_windows and scenario.clip_windows[0] <= number <= scenario.clip_windows[1]
@@ -176,22 +176,21 @@ class LoopRun:
             if not self.seq.running[channel]:
                 stats.append(None)
                 continue
-            y, over = self._samples(channel, start, count * self.lanes + self.lanes, amplitude)
+            y, over = self._samples(channel, start, count * self.lanes + max(self.lanes, lag), amplitude)
             if not scenario.taper and kind != cal_model.QUAL:
                 stats.append(untapered_stats(y, over, config.log2n, self.lanes, kind))
             else:
-                stats.append(cal_model.window_stats(y, over, 0, config.log2n, self.lanes, kind))
+                stats.append(cal_model.window_stats(y, over, 0, config.log2n, self.lanes, kind, lag))
         result = self.seq.step(stats)
 
         # Window turn timing
-        end = (start + count * self.lanes + self.lanes + self.lanes - 1) // self.lanes + STATS_LATENCY
+        end = (start + count * self.lanes + max(self.lanes, lag) + self.lanes - 1) // self.lanes + STATS_LATENCY
         ready = end + (UPDATE_LATENCY if any(result.coefs_changed) else 0)
         self.busy += count + 1 + STATS_LATENCY + (UPDATE_LATENCY if kind != cal_model.QUAL else 0)
         if any(result.trims_changed):
             boundary = self._next_marker(ready * self.lanes + LOCAL_LEAD) - LOCAL_LEAD
             ready = max(ready, -(-boundary // self.lanes) + TRIM_HANDSHAKE + TRIM_SETTLE)
-        if self.seq.tracking_rate():
-            ready += (max(config.track_interval, 16) - 1) * (count + BUSY_LIMIT)
+        ready += self.seq.tracking_gap()
         if self.seq.state == cal_model.TRACK and self.track_start is None:
             self.track_start = (ready, self.busy)
         self.cycle = ready
