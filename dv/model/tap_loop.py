@@ -1,11 +1,11 @@
 """Bandwidth loop of the calibration model in closed loop, and expected taps for the top-level tests.
 
 Expected taps come in two ways. From window statistics, which is exact: build a CalSequencer with
-the group's active registers (CalConfig with tap_en set) and the coefficients, trims and taps
-that the corrections hold as ENABLE rises, and for every counted window call window_taps() with
-the corrected samples each set saw. From the analog stimulus, which follows the same rules on the
-model's own window timing and so matches the design only in its figures: stimulus_run() runs
-copies of the testbench's analog channels.
+the group's active registers (CalConfig with tap_en set), the coefficients and trims that the
+corrections hold as ENABLE rises and the committed manual TAP values, and for every counted
+window call window_taps() with the corrected samples each set saw. From the analog stimulus,
+which follows the same rules on the model's own window timing and so matches the design only in
+its figures: stimulus_run() runs copies of the testbench's analog channels.
 
     seq = cal_model.CalSequencer(cal_model.CalConfig(tap_en=True), lanes, taps=manual_taps)
     seq.enable()

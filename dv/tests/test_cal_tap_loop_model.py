@@ -256,7 +256,7 @@ def test_pair_mode_holds_the_taps():
     run.seq.sets[0].gear["gain"] = run.seq.sets[0].gear["skew"] = cm.LAST_GEAR
     kinds = [run.run_window().kind for _ in range(60)]
     assert cm.BANDWIDTH not in kinds and run.seq.sets[0].tap == taps
-    assert run.seq.rules == [None]
+    assert run.seq.rules == [None] and run.seq.status()["gear_tap"] == 0
 
 
 def test_small_clamp_raises_tap_range():
