@@ -2416,8 +2416,8 @@ Rotation
    advances it, while one that is discarded or dropped does not.
 
 Bandwidth window
-   Every ready set that finished the window and is not frozen or overloaded
-   in it gives its SQ_k and R_k(m) to the rule. The rule refreshes rho_m and
+   Every ready set that finished the window, holds a passing verdict and is
+   not frozen or overloaded in it gives its SQ_k and R_k(m) to the rule. The rule refreshes rho_m and
    the means. For a product lag with every rho_j valid and an x_k(1) from an
    adjacent share since the rule's last clear, it then applies the spread
    gate and forms the numerators as in Step rule. The spread gate uses the
@@ -2436,7 +2436,8 @@ Step
    sin(2 pi k v / L). The D_k of a set sum to zero exactly, so each tap steps
    by the sign of its own D_k, which is decided exactly (for L = 8 the
    values are a + b/sqrt(2) with integers a and b). With the step of the
-   present tap gear, and the sums formed at 14 bits::
+   present tap gear, s_k + step formed at 13 bits and the set's total at 16
+   bits::
 
        s_k += step * sign(D_k)            for every k of the set
        if |sum s_k| >= L * step:  s_k -= step * sign(sum s_k)
@@ -2460,8 +2461,8 @@ Gears
 
 Restarts and discards
    The rule's state (every rho_j, the means, x_k(1), the gate parts, the
-   summed sums and the lag schedule) and the tap gears and settle counters
-   clear where the gears restart (the results of the first window after
+   summed sums and the lag schedule) and the tap gears, settle counters and
+   last nonzero signs clear where the gears restart (the results of the first window after
    ENABLE rises or after a pair-mode change), when a window start reads
    TAP_EN clear, and when HOLD clears. A bandwidth window that is discarded
    or dropped makes no step. Each set's loop starts from the taps that the
@@ -2471,9 +2472,9 @@ Restarts and discards
    the manual values.
 
 Tracking rate
-   While the loop is enabled and not in pair mode, the tracking gap after a
-   window whose processing ran the rule (an adjacent window with its share,
-   or a bandwidth window) is (I - 1) * (2^w + 1536) cycles instead of
+   While the loop is enabled and not in pair mode, the tracking gap after an
+   adjacent window that makes the loop due, and after a bandwidth window, is
+   (I - 1) * (2^w + 1536) cycles instead of
    (I - 1) * (2^w + 512), because the rule engine may keep the update
    enable high for up to 1,024 cycles more in that window. The enables
    therefore stay high at most one cycle in I. Other windows keep the old

@@ -1,7 +1,13 @@
 # Layout constraints shared by every unit wrapper, times in ps
 set period 1739
 set input_max [expr {0.25 * $period}]
-set input_min 20
+
+# Every core input of a unit is launched by a flop of a neighbouring unit on
+# the same clock tree, so its earliest arrival includes that tree's insertion
+# delay. Without it, a unit whose inputs feed flops directly (the sequencer
+# latches its whole configuration) asks for thousands of hold buffers.
+set clock_insertion_min 150
+set input_min [expr {20 + $clock_insertion_min}]
 set output_max [expr {0.25 * $period}]
 set output_min 20
 
