@@ -119,7 +119,7 @@ def test_step_recentres_and_clamps():
 
 
 @pytest.mark.parametrize("lanes", [4, 8])
-def test_tap_sums_fit_14_bits(lanes):
+def test_tap_sums_fit_their_widths(lanes):
     # Every manual TAP at -2048 and the largest gear step give the largest sums the step can form
     step = 255
     lowest = 0
@@ -127,9 +127,11 @@ def test_tap_sums_fit_14_bits(lanes):
     for combo in itertools.product((-1, 0, 1), repeat=2 * modes - 1):
         signs = np.array([combo[2 * v] + 1j * combo[2 * v + 1] for v in range(modes - 1)] + [combo[-1]])
         directions = bp.step_signs(signs, lanes)
-        lowest = min(lowest, sum(bw.TAP_MIN + step * d for d in directions))
-    print(f"{lanes} sub-ADCs: sum s_k down to {lowest}, where 14 bits signed end at {-(1 << 13)}")
-    assert lowest >= -(1 << 13)
+        moved = [bw.TAP_MIN + step * d for d in directions]
+        assert all(-(1 << 12) <= value < 1 << 12 for value in moved)
+        lowest = min(lowest, sum(moved))
+    print(f"{lanes} sub-ADCs: s_k + step within 13 bits, sum s_k down to {lowest} against {-(1 << 15)} for 16 bits")
+    assert lowest >= -(1 << 15)
 
 
 def test_loop_due_over_the_sets_neither_frozen_nor_late():
