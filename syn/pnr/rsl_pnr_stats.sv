@@ -24,6 +24,7 @@ module rsl_pnr_stats
     input  logic                           enable,
     input  logic                           request,
     input  logic [                    1:0] kind,
+    input  logic [                    3:0] lag,
     input  logic [                    3:0] window_log2_m10,
     input  logic                           pair_mode,
     input  logic [                    1:0] take,
@@ -66,8 +67,10 @@ module rsl_pnr_stats
     assign coef[side].update        = 1'b0;
     assign coef[side].offset        = '0;
     assign coef[side].gain          = '0;
+    assign coef[side].tap           = '0;
     assign coef[side].active_offset = '0;
     assign coef[side].active_gain   = '0;
+    assign coef[side].active_tap    = '0;
     assign coef[side].pending       = coef_pending[side];
     assign coef[side].swapped       = coef_swapped[side];
   end
@@ -75,6 +78,7 @@ module rsl_pnr_stats
   assign stats_bus.enable          = enable;
   assign stats_bus.request         = request;
   assign stats_bus.kind            = kind;
+  assign stats_bus.lag             = lag;
   assign stats_bus.window_log2_m10 = window_log2_m10;
   assign stats_bus.pair_mode       = pair_mode;
   assign stats_bus.take            = take;
