@@ -2417,7 +2417,10 @@ Rotation
 
 Bandwidth window
    Every ready set that finished the window, holds a passing verdict and is
-   not frozen or overloaded in it gives its SQ_k and R_k(m) to the rule. The rule refreshes rho_m and
+   not frozen or overloaded in it gives its SQ_k and R_k(m) to the rule. A
+   set whose power total (the sum of its SQ_k) is below 2^15 is skipped, as
+   if it had not taken part, because the reciprocal needs a 16-bit power.
+   The same holds for the adjacent share. The rule refreshes rho_m and
    the means. For a product lag with every rho_j valid and an x_k(1) from an
    adjacent share since the rule's last clear, it then applies the spread
    gate and forms the numerators as in Step rule. The spread gate uses the
