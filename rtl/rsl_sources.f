@@ -44,5 +44,6 @@ rtl/core/rsl_cal_skew.sv
 rtl/core/rsl_cal_stop.sv
 rtl/core/rsl_cal_update.sv
 rtl/core/rsl_cal_apply.sv
+rtl/core/rsl_cal_lags.sv
 rtl/core/rsl_cal_sequencer.sv
 rtl/core/rsl_top.sv

@@ -5,14 +5,15 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .LATE_W   (LATE_W),
     // State widths of the gear, trim stop and skew sum units. Lint reports a
     // width change in those units that is not followed here.
-    .GEARS_W  (12 + 60 * NUM_LANES),
+    .GEARS_W  (16 + 80 * NUM_LANES),
     .STOP_W   (16 + 72 * NUM_LANES),
     .AVERAGE_W(8 + 168 * NUM_LANES)
 ) u_cal_chk (
     .clk(clk),
     .rst_n(rst_n),
     .window_state(window_q),
-    .processing(window_q == W_QUALIFY || window_q == W_UPDATE_START || window_q == W_UPDATE_WAIT),
+    .processing(window_q == W_QUALIFY || window_q == W_UPDATE_START || window_q == W_UPDATE_WAIT ||
+                window_q == W_RULE || window_q == W_RULE_WAIT),
     .between_windows(window_q == W_OFF || window_q == W_WAIT),
     .trim_wait(window_q == W_TRIM_WAIT),
     .trim_applied(trim.applied),
@@ -35,6 +36,22 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .settle_done(settle_q == '0),
     .cal_enable(cal_cfg.enable),
     .pair_mode(pair_mode),
+    .window_pair(window_pair_q),
+    .window_tap_en(window_cfg_q.tap_en),
+    .tap_clamp(window_cfg_q.tap_clamp),
+    .count_cycle(window_q == W_FINISH && !dropping),
+    .rule_clear(rule.clear),
+    .rule_start(rule.start),
+    .rule_busy(rule.busy),
+    .rule_done(rule.done),
+    .rule_gated(rule.gated),
+    .rule_lag(rule.lag),
+    .step_valid(step_valid_q),
+    .tap_pass(u_update.u_apply.quantity == 2'd3 &&
+              (u_update.u_apply.propose || u_update.u_apply.apply || u_update.u_apply.apply_q)),
+    .tap_set(u_update.set_q),
+    .update_init(update_init),
+    .tap_range(evt_q[CAL_IRQ_TAP_RANGE]),
     .set_track(set_track_q),
     .late_count(acquire_count_q),
     .gears({gear, u_update.u_gears.last_sign_q, u_update.u_gears.reversal_q}),

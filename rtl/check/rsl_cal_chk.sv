@@ -39,6 +39,23 @@ module rsl_cal_chk
 
     // Loop state of both sets
     input logic                                              pair_mode,
+    input logic                                              window_pair,
+    input logic                                              window_tap_en,
+    input logic [         10:0]                              tap_clamp,
+    input logic                                              count_cycle,
+
+    // Bandwidth rule engine and tap steps
+    input logic                                              rule_clear,
+    input logic                                              rule_start,
+    input logic                                              rule_busy,
+    input logic                                              rule_done,
+    input logic                                              rule_gated,
+    input logic [          3:0]                              rule_lag,
+    input logic                                              step_valid,
+    input logic                                              tap_pass,
+    input logic                                              tap_set,
+    input logic [          1:0]                              update_init,
+    input logic                                              tap_range,
     input logic [          1:0]                              set_track,
     input logic [          1:0][   LATE_W-1:0]               late_count,
     input logic [  GEARS_W-1:0]                              gears,
@@ -52,9 +69,12 @@ module rsl_cal_chk
     input logic [AVERAGE_W-1:0]                              average_state
 );
 
-  // Budget of the update enable per window
+  // Budget of the update enable per window, and what the rule engine may add
   localparam int unsigned UPDATE_BUDGET = 496;
-  localparam int unsigned NUM_WINDOW_STATES = 10;
+  localparam int unsigned RULE_BUDGET = 1024;
+  localparam int unsigned NUM_WINDOW_STATES = 12;
+  localparam logic [1:0] KIND_BANDWIDTH = 2'd3;
+  localparam logic [3:0] LAST_PRODUCT_LAG = NUM_LANES == 4 ? 4'd4 : 4'd3;
 
   // Checks start one edge after a reset at a real clock edge
   logic past_valid;
@@ -72,6 +92,16 @@ module rsl_cal_chk
       busy_cycles_q <= '0;
     end else if (update_en && busy_cycles_q != '1) begin
       busy_cycles_q <= busy_cycles_q + 1'b1;
+    end
+  end
+
+  logic [10:0] total_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || qual_start) begin
+      total_cycles_q <= '0;
+    end else if ((update_en || rule_busy) && total_cycles_q != '1) begin
+      total_cycles_q <= total_cycles_q + 1'b1;
     end
   end
 
@@ -211,5 +241,79 @@ module rsl_cal_chk
 
   a_trim_step_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) trim_update |-> step_in_range);
+
+  // Bandwidth loop. Taps move only in the tap pass of a bandwidth window that
+  // stepped, or when the loops load the correction's set.
+  a_rule_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) rule_start |-> !rule_busy && !rule_clear);
+
+  a_rule_budget :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) total_cycles_q <= 11'(UPDATE_BUDGET) +
+      (window_tap_en && !window_pair ? 11'(RULE_BUDGET) : 11'd0));
+
+  a_no_bandwidth_window_unless_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) request && kind == KIND_BANDWIDTH |->
+      window_tap_en && !window_pair);
+
+  a_no_rule_in_pair_mode :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) rule_start |-> !window_pair && window_tap_en);
+
+  a_tap_pass_after_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) tap_pass |-> processing &&
+      kind == KIND_BANDWIDTH && step_valid);
+
+  a_taps_change_with_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $changed(
+      tap
+  ) |-> $past(
+      tap_pass || update_init != '0
+  ));
+
+  // Every tap of a set that stepped sits within the clamp when the window is counted
+  logic [1:0] stepped_q;
+  logic [1:0] taps_in_range;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || count_cycle || between_windows) begin
+      stepped_q <= '0;
+    end else if (tap_pass) begin
+      stepped_q[tap_set] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      taps_in_range[ch] = 1'b1;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if ($signed(tap[ch][lane]) > $signed({1'b0, tap_clamp}) ||
+            $signed(tap[ch][lane]) < -$signed({1'b0, tap_clamp})) begin
+          taps_in_range[ch] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_taps_within_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) count_cycle |->
+      (taps_in_range | ~stepped_q) == 2'b11);
+
+  c_spread_gate_open :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) rule_done && !rule_gated &&
+      rule_lag >= 4'd2 && rule_lag <= LAST_PRODUCT_LAG);
+
+  c_spread_gate_shut :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) rule_done && rule_gated);
+
+  c_tap_clamp_hit :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) tap_range);
+
+  c_tap_gear_shift :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) tap_pass && $changed(
+      gears[GEARS_W-1-:16]
+  ));
+
+  c_bandwidth_window_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) !cal_enable && processing &&
+      kind == KIND_BANDWIDTH);
 
 endmodule

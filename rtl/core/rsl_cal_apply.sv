@@ -3,8 +3,9 @@
 // set the datapath proposes a sign, from which we form the new value and the
 // common mode of the set, and the apply pass then re-centers, clamps and
 // stores. The common mode is complete three cycles after the last proposal,
-// and a value is stored two cycles after its apply request. The taps are only
-// loaded with the offsets and gains for now.
+// and a value is stored two cycles after its apply request. Taps step on the
+// bandwidth rule's signs the way offsets step on theirs, and are then held
+// within the tap clamp.
 module rsl_cal_apply
   import rsl_pkg::*;
 #(
@@ -19,14 +20,17 @@ module rsl_cal_apply
     input logic [       1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [       1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
     input logic [       1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap,
+    input logic [       1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
+    input logic                                           load_active_tap,
     input logic [       1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
     input logic [TRIM_W-1:0]                              trim_center,
     input logic [TRIM_W-1:0]                              trim_min,
     input logic [TRIM_W-1:0]                              trim_max,
+    input logic [      10:0]                              tap_clamp,
     input logic                                           clear_changes,
     input logic                                           abort,
 
-    // Quantity in hand: 0 offset, 1 gain, 2 skew
+    // Quantity in hand: 0 offset, 1 gain, 2 skew, 3 tap
     input logic [1:0] quantity,
     input logic [7:0] step,
     input logic [2:0] set_bits,
@@ -46,6 +50,7 @@ module rsl_cal_apply
     output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
     output logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] tap,
     output logic [1:0]                              coef_changed,
+    output logic                                    tap_range,
     output logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step,
     output logic [1:0]                              skew_updated
 );
@@ -56,6 +61,8 @@ module rsl_cal_apply
   localparam int unsigned COMMON_W = 24;
   localparam logic [1:0] Q_OFFSET = 2'd0;
   localparam logic [1:0] Q_GAIN = 2'd1;
+  localparam logic [1:0] Q_SKEW = 2'd2;
+  localparam logic [1:0] Q_TAP = 2'd3;
   localparam logic [1:0] SIGN_PLUS = 2'b01;
   localparam logic [1:0] SIGN_MINUS = 2'b11;
   localparam int signed OFFSET_MIN = -512;
@@ -72,6 +79,7 @@ module rsl_cal_apply
   logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] tap_q;
   logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step_q;
   logic [1:0] coef_changed_q, skew_updated_q;
+  logic tap_range_q;
   value_t [NUM_SUBADC-1:0] value_q;
   logic signed [COMMON_W-1:0] common_q;
 
@@ -84,6 +92,7 @@ module rsl_cal_apply
   function automatic value_t present(logic [1:0] which, logic [SUBADC_W-1:0] index,
                                      logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] offsets,
                                      logic [1:0][NUM_LANES-1:0][GAIN_W-1:0] gains,
+                                     logic [1:0][NUM_LANES-1:0][TAP_W-1:0] taps,
                                      logic [1:0][NUM_LANES-1:0][TRIM_W-1:0] trims);
     logic channel;
     logic [LANE_BITS-1:0] lane;
@@ -92,6 +101,7 @@ module rsl_cal_apply
     case (which)
       Q_OFFSET: return VALUE_W'($signed(offsets[channel][lane]));
       Q_GAIN:   return VALUE_W'({1'b0, gains[channel][lane]});
+      Q_TAP:    return VALUE_W'($signed(taps[channel][lane]));
       default:  return VALUE_W'({1'b0, trims[channel][lane]});
     endcase
   endfunction
@@ -115,12 +125,12 @@ module rsl_cal_apply
       if (propose) begin
         propose_member_q <= propose_member;
         propose_sign_q   <= propose_sign;
-        current_q        <= present(quantity, propose_index, offset_q, gain_q, trim_code);
+        current_q        <= present(quantity, propose_index, offset_q, gain_q, tap_q, trim_code);
       end
     end
   end
 
-  // An offset follows the sign, a gain goes against it, and a trim moves one step
+  // An offset or tap follows the sign, a gain goes against it, and a trim moves one step
   value_t proposed;
   logic signed [COMMON_W-1:0] common_term;
 
@@ -128,7 +138,7 @@ module rsl_cal_apply
     proposed = '0;
     common_term = '0;
     case (quantity)
-      Q_OFFSET: begin
+      Q_OFFSET, Q_TAP: begin
         proposed = current_q;
         if (propose_sign_q == SIGN_PLUS) proposed = current_q + step_value;
         if (propose_sign_q == SIGN_MINUS) proposed = current_q - step_value;
@@ -191,15 +201,15 @@ module rsl_cal_apply
     end
   end
 
-  // Re-centering: offsets and gains by one step once the common mode reaches
-  // Lr steps, trims by one code once it reaches Lr codes. The step is
+  // Re-centering: offsets, gains and taps by one step once the common mode
+  // reaches Lr steps, trims by one code once it reaches Lr codes. The step is
   // subtracted from every value. Trims re-center away from a limit that a
   // trim would be pushed past, and never toward a limit that a trim sits at.
   logic signed [COMMON_W-1:0] common_limit;
   value_t recenter_step, recenter_step_q;
 
   always_comb begin
-    if (quantity == Q_OFFSET || quantity == Q_GAIN) begin
+    if (quantity != Q_SKEW) begin
       common_limit  = COMMON_W'({1'b0, step}) <<< set_bits;
       recenter_step = step_value;
     end else begin
@@ -212,7 +222,7 @@ module rsl_cal_apply
       recenter_step = -recenter_step;
     end
 
-    if (quantity != Q_OFFSET && quantity != Q_GAIN) begin
+    if (quantity == Q_SKEW) begin
       if (past_min_q) begin
         recenter_step = -VALUE_W'(1);
       end else if (past_max_q) begin
@@ -232,6 +242,10 @@ module rsl_cal_apply
       recenter_step_q <= recenter_step;
     end
   end
+
+  value_t tap_limit;
+
+  assign tap_limit = VALUE_W'({1'b0, tap_clamp});
 
   // Apply: the re-centered value is registered, then clamped and stored
   logic apply_q;
@@ -260,16 +274,20 @@ module rsl_cal_apply
       trim_step_q    <= '0;
       coef_changed_q <= '0;
       skew_updated_q <= '0;
+      tap_range_q    <= 1'b0;
     end else begin
+      // The loop takes the correction's taps only while it can run, otherwise the
+      // committed manual ones, as the first release did
       for (int ch = 0; ch < 2; ch++) begin
         if (init[ch]) offset_q[ch] <= active_offset[ch];
         if (init[ch]) gain_q[ch] <= active_gain[ch];
-        if (init[ch]) tap_q[ch] <= manual_tap[ch];
+        if (init[ch]) tap_q[ch] <= load_active_tap ? active_tap[ch] : manual_tap[ch];
       end
       if (clear_changes) begin
         trim_step_q    <= '0;
         coef_changed_q <= '0;
         skew_updated_q <= '0;
+        tap_range_q    <= 1'b0;
       end
 
       if (apply_q && !abort) begin
@@ -292,6 +310,18 @@ module rsl_cal_apply
             if (GAIN_W'(moved) != gain_q[channel][lane]) coef_changed_q[channel] <= 1'b1;
             gain_q[channel][lane] <= GAIN_W'(moved);
           end
+          Q_TAP: begin
+            if (moved > tap_limit) begin
+              moved = tap_limit;
+              tap_range_q <= 1'b1;
+            end
+            if (moved < -tap_limit) begin
+              moved = -tap_limit;
+              tap_range_q <= 1'b1;
+            end
+            if (TAP_W'(moved) != tap_q[channel][lane]) coef_changed_q[channel] <= 1'b1;
+            tap_q[channel][lane] <= TAP_W'(moved);
+          end
           default: begin
             if (moved < -skew_step) moved = -skew_step;
             if (moved > skew_step) moved = skew_step;
@@ -307,6 +337,7 @@ module rsl_cal_apply
   assign gain = gain_q;
   assign tap = tap_q;
   assign coef_changed = coef_changed_q;
+  assign tap_range = tap_range_q;
   assign trim_step = trim_step_q;
   assign skew_updated = skew_updated_q;
 

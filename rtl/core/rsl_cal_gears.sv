@@ -30,12 +30,12 @@ module rsl_cal_gears
     input logic pair_mode,
     input logic shifting,
 
-    output logic [1:0][2:0][1:0] gear,
+    output logic [1:0][3:0][1:0] gear,
     output logic [1:0]           converged
 );
 
   localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
-  localparam int unsigned NUM_QUANTITIES = 3;
+  localparam int unsigned NUM_QUANTITIES = 4;
   localparam int unsigned REVERSAL_W = 8;
   localparam logic [1:0] LAST_GEAR = 2'd3;
   localparam logic [1:0] SIGN_ZERO = 2'b00;
@@ -89,10 +89,10 @@ module rsl_cal_gears
     end
   end
 
-  // A disabled quantity counts as converged
+  // A disabled quantity counts as converged, and the taps only count while their loop can run
   always_comb begin
     logic [NUM_QUANTITIES-1:0] enabled;
-    enabled = {cfg.skew_en, cfg.gain_en, cfg.offset_en};
+    enabled = {cfg.tap_en && !pair_mode, cfg.skew_en, cfg.gain_en, cfg.offset_en};
     for (int s = 0; s < 2; s++) begin
       logic [NUM_QUANTITIES-1:0] settled;
       for (int q = 0; q < NUM_QUANTITIES; q++) begin

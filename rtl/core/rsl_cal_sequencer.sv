@@ -2,8 +2,10 @@
 // runs IDLE, RUN and HOLD, and within RUN each reference set is in ACQUIRE or
 // TRACK on its own. Windows are requested for the running sets in the rotation
 // qualifier, squares, adjacent, and after each window the bank goes to the
-// qualifier and then to the update datapath for the sets that finished it. New
-// offsets and gains are offered to the two corrections and trim moves go to the
+// qualifier and then to the update datapath for the sets that finished it. Once
+// the gain and skew loops are at their last gear, the bandwidth rule engine runs
+// after each adjacent window and a bandwidth window follows it. New offsets,
+// gains and taps are offered to the two corrections and trim moves go to the
 // trim controller before the next window may start.
 module rsl_cal_sequencer
   import rsl_pkg::*;
@@ -24,6 +26,7 @@ module rsl_cal_sequencer
     rsl_coef_if.src  coef_a,
     rsl_coef_if.src  coef_b,
     rsl_trim_if.seq  trim,
+    rsl_cal_tap_if.seq rule,
 
     // Group configuration and the codes the trim controller holds
     input logic                                      pair_mode,
@@ -74,6 +77,7 @@ module rsl_cal_sequencer
   localparam int unsigned GAP_W = 21;
   localparam int unsigned MIN_INTERVAL = 16;
   localparam int unsigned GAP_EXTRA = 512;
+  localparam int unsigned GAP_EXTRA_TAP = 1536;
 
   // Window length codes above 10 run the longest window, 2^20 samples
   localparam logic [3:0] MAX_LOG2_M10 = 4'd10;
@@ -81,6 +85,9 @@ module rsl_cal_sequencer
   localparam logic [1:0] KIND_QUAL = 2'd0;
   localparam logic [1:0] KIND_SQUARES = 2'd1;
   localparam logic [1:0] KIND_ADJACENT = 2'd2;
+  localparam logic [1:0] KIND_BANDWIDTH = 2'd3;
+  localparam int unsigned LAG_W = 4;
+  localparam logic [LAG_W-1:0] ADJACENT_LAG = LAG_W'(1);
 
   localparam logic [2:0] REASON_OVERLOAD = 3'b001;
   localparam logic [2:0] REASON_TONE = 3'b100;
@@ -97,6 +104,8 @@ module rsl_cal_sequencer
     W_QUALIFY,
     W_UPDATE_START,
     W_UPDATE_WAIT,
+    W_RULE,
+    W_RULE_WAIT,
     W_FINISH,
     W_TRIM,
     W_TRIM_WAIT
@@ -175,8 +184,9 @@ module rsl_cal_sequencer
   logic [1:0][NUM_LANES-1:0][TAP_W-1:0] tap;
   logic [1:0] update_init, coef_changed, skew_updated;
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
-  logic [1:0][2:0][1:0] gear;
+  logic [1:0][3:0][1:0] gear;
   logic [1:0] set_converged;
+  logic run_tap, tap_range, load_active_tap;
 
   // Sets of the window and their verdicts
   logic last_set;
@@ -204,11 +214,37 @@ module rsl_cal_sequencer
     end
   end
 
-  assign run_offset = kind_q != KIND_QUAL && set_pass[set_q] && window_cfg_q.offset_en;
+  assign run_offset = (kind_q == KIND_SQUARES || kind_q == KIND_ADJACENT) && set_pass[set_q] &&
+      window_cfg_q.offset_en;
   assign run_gain = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
       window_cfg_q.gain_en;
   assign run_skew = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
       window_cfg_q.skew_en;
+
+  // Bandwidth loop of the window just finished. It is due once every running set
+  // has its gain and skew loops at the last gear.
+  localparam logic [1:0] LAST_GEAR = 2'd3;
+
+  logic loop_on, loop_due;
+  logic bandwidth_next_q;
+  logic step_valid_q;
+  logic [NUM_LANES-1:0][1:0] step_q;
+  logic [LAG_W-1:0] lag;
+
+  assign loop_on = window_cfg_q.tap_en && !window_pair_q;
+
+  always_comb begin
+    loop_due = loop_on;
+    for (int s = 0; s < 2; s++) begin
+      if (set_running[s] && ((window_cfg_q.gain_en && gear[s][1] != LAST_GEAR) ||
+                             (window_cfg_q.skew_en && gear[s][2] != LAST_GEAR))) begin
+        loop_due = 1'b0;
+      end
+    end
+  end
+
+  assign run_tap = kind_q == KIND_BANDWIDTH && set_pass[set_q] && step_valid_q;
+  assign load_active_tap = loop_on;
 
   rsl_cal_arith_if #(
       .WIDE_W  (ARITH_WIDE_W),
@@ -227,6 +263,8 @@ module rsl_cal_sequencer
       .active_offset({coef_b.active_offset, coef_a.active_offset}),
       .active_gain  ({coef_b.active_gain, coef_a.active_gain}),
       .manual_tap   (manual_tap),
+      .active_tap   ({coef_b.active_tap, coef_a.active_tap}),
+      .load_active_tap(load_active_tap),
       .start        (update_start),
       .abort        (update_abort),
       .set          (set_q),
@@ -235,6 +273,8 @@ module rsl_cal_sequencer
       .run_offset   (run_offset),
       .run_gain     (run_gain),
       .run_skew     (run_skew),
+      .run_tap      (run_tap),
+      .tap_step     (step_q),
       .cfg          (window_cfg_q),
       .clear_changes(clear_changes),
       .trim_code    (trim_code),
@@ -249,22 +289,39 @@ module rsl_cal_sequencer
       .gain         (gain),
       .tap          (tap),
       .coef_changed (coef_changed),
+      .tap_range    (tap_range),
       .trim_step    (trim_step),
       .skew_updated (skew_updated),
       .gear         (gear),
       .converged    (set_converged)
   );
 
-  // Enable of the update logic, qualifier included, for the duty-cycle count
+  // Enable of the update logic, qualifier included, for the duty-cycle count. The
+  // rule engine adds its own busy time.
   logic update_en;
 
   assign update_en = update_active || qual_busy;
 
-  // Result bank, shared with the qualifier
-  assign stats.read_en = qual_busy ? qual_read_en : update_read_en;
-  assign stats.read_subadc = qual_busy ? qual_read_subadc : update_read_subadc;
-  assign stats.read_quantity = qual_busy ? qual_read_quantity : update_read_quantity;
+  // Result bank, shared with the qualifier and the rule engine. The three never
+  // run at once.
+  always_comb begin
+    if (rule.busy) begin
+      stats.read_en = rule.read_en;
+      stats.read_subadc = rule.read_subadc;
+      stats.read_quantity = rule.read_quantity;
+    end else if (qual_busy) begin
+      stats.read_en = qual_read_en;
+      stats.read_subadc = qual_read_subadc;
+      stats.read_quantity = qual_read_quantity;
+    end else begin
+      stats.read_en = update_read_en;
+      stats.read_subadc = update_read_subadc;
+      stats.read_quantity = update_read_quantity;
+    end
+  end
+
   assign qual_read_data = stats.read_data;
+  assign rule.read_data = stats.read_data;
 
   // Shared adder and multiplier. The qualifier owns them while its busy flop is
   // set, and the update only starts after the qualifier's done, so the two
@@ -341,15 +398,16 @@ module rsl_cal_sequencer
   // Start conditions of the next window
   logic may_start;
 
-  assign may_start = running && !stats.busy && !trim.busy && settle_q == '0 && gap_done &&
-      set_running != '0;
+  assign may_start = running && !stats.busy && !trim.busy && !rule.busy && settle_q == '0 &&
+      gap_done && set_running != '0;
 
   // Window being processed, and whether ENABLE or the pair mode has dropped it
   logic processing;
   logic drop_q, dropping;
 
   assign processing = window_q == W_QUALIFY || window_q == W_UPDATE_START ||
-      window_q == W_UPDATE_WAIT || window_q == W_FINISH;
+      window_q == W_UPDATE_WAIT || window_q == W_RULE || window_q == W_RULE_WAIT ||
+      window_q == W_FINISH;
   assign dropping = drop_q || !cal_cfg.enable || pair_change;
 
   // Update requests. A dropped window stops the update at once, so that no gear,
@@ -383,7 +441,31 @@ module rsl_cal_sequencer
 
   assign interval = window_cfg_q.track_interval < 8'(MIN_INTERVAL) ? 8'(MIN_INTERVAL) :
       window_cfg_q.track_interval;
-  assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) + GAP_W'(GAP_EXTRA);
+  assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) +
+      (loop_on ? GAP_W'(GAP_EXTRA_TAP) : GAP_W'(GAP_EXTRA));
+
+  // Rule engine. Its state restarts with the gears and whenever a window start
+  // reads TAP_EN clear.
+  logic window_start;
+
+  assign window_start = window_q == W_WAIT && may_start;
+
+  assign rule.clear = update_restart || (window_start && !cal_cfg.tap_en);
+  assign rule.start = window_q == W_RULE && set_pass[set_q] && !rule.busy && !dropping;
+  assign rule.set = set_q;
+  assign rule.lag = kind_q == KIND_BANDWIDTH ? lag : ADJACENT_LAG;
+  assign rule.taps = tap[set_q];
+  assign rule.spread = window_cfg_q.tap_spread;
+
+  rsl_cal_lags #(
+      .NUM_LANES(NUM_LANES)
+  ) u_lags (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (rule.clear),
+      .advance(window_q == W_FINISH && !dropping && kind_q == KIND_BANDWIDTH),
+      .lag    (lag)
+  );
 
   // Finish of a window. The gap follows when every set that finished the window
   // is in TRACK, late, or frozen by its verdict or the band test.
@@ -454,6 +536,9 @@ module rsl_cal_sequencer
       restart_due_q   <= 1'b0;
       load_due_q      <= '0;
       requalify_q     <= 1'b0;
+      bandwidth_next_q <= 1'b0;
+      step_valid_q    <= 1'b0;
+      step_q          <= '0;
     end else begin
       enable_q      <= cal_cfg.enable;
       pair_q        <= pair_mode;
@@ -510,6 +595,9 @@ module rsl_cal_sequencer
             window_q <= W_OFF;
           end else if (may_start) begin
             window_cfg_q <= cal_cfg;
+            if (kind_q == KIND_BANDWIDTH && !cal_cfg.tap_en) begin
+              kind_q <= KIND_QUAL;
+            end
             if (cal_cfg.window_log2_m10 > MAX_LOG2_M10) begin
               window_cfg_q.window_log2_m10 <= MAX_LOG2_M10;
             end
@@ -552,7 +640,7 @@ module rsl_cal_sequencer
               end
             end
             set_q    <= !finished_q[0];
-            window_q <= W_UPDATE_START;
+            window_q <= kind_q == KIND_BANDWIDTH ? W_RULE : W_UPDATE_START;
           end
         end
 
@@ -564,11 +652,52 @@ module rsl_cal_sequencer
           if (dropping) begin
             window_q <= W_FINISH;
           end else if (update_done) begin
-            if (last_set) begin
-              window_q <= W_FINISH;
-            end else begin
+            if (!last_set) begin
               set_q    <= 1'b1;
+              window_q <= kind_q == KIND_BANDWIDTH ? W_RULE : W_UPDATE_START;
+            end else if (kind_q == KIND_ADJACENT && loop_due) begin
+              bandwidth_next_q <= 1'b1;
+              set_q            <= !set_pass[0];
+              window_q         <= W_RULE;
+            end else begin
+              window_q <= W_FINISH;
+            end
+          end
+        end
+
+        // The rule runs the adjacent window's share for each set that updated
+        // from it, or a bandwidth window for each set that may step. A set that
+        // takes no part is passed over.
+        W_RULE: begin
+          if (dropping) begin
+            window_q <= W_FINISH;
+          end else if (!set_pass[set_q]) begin
+            step_valid_q <= 1'b0;
+            if (kind_q == KIND_BANDWIDTH) begin
               window_q <= W_UPDATE_START;
+            end else if (!set_q && set_pass[1]) begin
+              set_q <= 1'b1;
+            end else begin
+              window_q <= W_FINISH;
+            end
+          end else if (!rule.busy) begin
+            window_q <= W_RULE_WAIT;
+          end
+        end
+
+        W_RULE_WAIT: begin
+          if (dropping) begin
+            window_q <= W_FINISH;
+          end else if (rule.done) begin
+            step_valid_q <= rule.step_valid;
+            step_q       <= rule.step;
+            if (kind_q == KIND_BANDWIDTH) begin
+              window_q <= W_UPDATE_START;
+            end else if (!set_q && set_pass[1]) begin
+              set_q    <= 1'b1;
+              window_q <= W_RULE;
+            end else begin
+              window_q <= W_FINISH;
             end
           end
         end
@@ -576,6 +705,7 @@ module rsl_cal_sequencer
         // A window dropped while it was processed leaves no trace
         W_FINISH: begin
           if (dropping) begin
+            bandwidth_next_q <= 1'b0;
             window_q <= running ? W_WAIT : W_OFF;
           end else begin
             evt_window_q <= 1'b1;
@@ -583,6 +713,7 @@ module rsl_cal_sequencer
             evt_q[CAL_IRQ_FREEZE_ON] <= any_frozen && !frozen_q;
             evt_q[CAL_IRQ_FREEZE_OFF] <= !any_frozen && frozen_q;
             evt_q[CAL_IRQ_CONVERGED] <= converge_now != '0;
+            evt_q[CAL_IRQ_TAP_RANGE] <= tap_range;
             for (int s = 0; s < 2; s++) begin
               if (converge_now[s]) begin
                 set_track_q[s] <= 1'b1;
@@ -593,7 +724,11 @@ module rsl_cal_sequencer
               end
             end
 
-            if (kind_q == KIND_ADJACENT || (kind_q == KIND_QUAL && all_verdicts_frozen)) begin
+            bandwidth_next_q <= 1'b0;
+            if (kind_q == KIND_ADJACENT && bandwidth_next_q) begin
+              kind_q <= KIND_BANDWIDTH;
+            end else if (kind_q == KIND_ADJACENT || kind_q == KIND_BANDWIDTH ||
+                         (kind_q == KIND_QUAL && all_verdicts_frozen)) begin
               kind_q <= KIND_QUAL;
             end else begin
               kind_q <= kind_q + 1'b1;
@@ -729,8 +864,10 @@ module rsl_cal_sequencer
     cal_status.gear_offset = 2'd3;
     cal_status.gear_gain = 2'd3;
     cal_status.gear_skew = 2'd3;
+    cal_status.gear_tap = 2'd3;
     for (int s = 0; s < 2; s++) begin
       if (gear_sets[s]) begin
+        if (gear[s][3] < cal_status.gear_tap) cal_status.gear_tap = gear[s][3];
         if (gear[s][0] < cal_status.gear_offset) cal_status.gear_offset = gear[s][0];
         if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
@@ -744,6 +881,7 @@ module rsl_cal_sequencer
       cal_status.gear_offset = 2'd0;
       cal_status.gear_gain   = 2'd0;
       cal_status.gear_skew   = 2'd0;
+      cal_status.gear_tap    = 2'd0;
     end
   end
 

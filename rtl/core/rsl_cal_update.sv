@@ -1,5 +1,6 @@
 // Sign-sign LMS update of one calibration group. On each start it updates one
-// reference set from the result bank: offsets, then gains, then trim moves.
+// reference set from the result bank: offsets, then gains, then trim moves, or
+// after a bandwidth window the taps alone from the rule engine's signs.
 // This module sequences the passes and makes the offset and gain decisions.
 // The skew estimate sits in rsl_cal_skew, the gear-3 trim stop in
 // rsl_cal_stop, and the new values are formed in rsl_cal_apply. The work is
@@ -25,6 +26,8 @@ module rsl_cal_update
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
     input logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap,
+    input logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
+    input logic                                    load_active_tap,
 
     // One reference set per start, stopped by abort with no further change
     input logic     start,
@@ -35,6 +38,8 @@ module rsl_cal_update
     input logic     run_offset,
     input logic     run_gain,
     input logic     run_skew,
+    input logic     run_tap,
+    input logic     [NUM_LANES-1:0][1:0] tap_step,
     // The update reads the gear tables, thresholds and enables of the register copy only
     // verilator lint_off UNUSEDSIGNAL
     input cal_cfg_t cfg,
@@ -59,9 +64,10 @@ module rsl_cal_update
     output logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
     output logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] tap,
     output logic [1:0]                              coef_changed,
+    output logic                                    tap_range,
     output logic [1:0][NUM_LANES-1:0][  STEP_W-1:0] trim_step,
     output logic [1:0]                              skew_updated,
-    output logic [1:0][          2:0][         1:0] gear,
+    output logic [1:0][          3:0][         1:0] gear,
     output logic [1:0]                              converged
 );
 
@@ -104,7 +110,8 @@ module rsl_cal_update
   typedef enum logic [1:0] {
     Q_OFFSET = 2'd0,
     Q_GAIN   = 2'd1,
-    Q_SKEW   = 2'd2
+    Q_SKEW   = 2'd2,
+    Q_TAP    = 2'd3
   } quantity_e;
 
   typedef enum logic [3:0] {
@@ -121,6 +128,7 @@ module rsl_cal_update
     U_POSITION,
     U_ESUM,
     U_SIGN,
+    U_TAP,
     U_NEXT
   } phase_e;
 
@@ -140,7 +148,7 @@ module rsl_cal_update
   assign active   = phase_q != U_IDLE;
 
   // Steps of the present gears
-  logic [1:0][2:0][1:0] gear_q;
+  logic [1:0][3:0][1:0] gear_q;
   logic [7:0] step;
 
   // The step is registered, since it only changes with the quantity or the gear
@@ -151,6 +159,7 @@ module rsl_cal_update
       case (quantity_q)
         Q_OFFSET: step <= cfg.gear_offset[8*gear_q[set_q][Q_OFFSET]+:8];
         Q_GAIN:   step <= cfg.gear_gain[8*gear_q[set_q][Q_GAIN]+:8];
+        Q_TAP:    step <= cfg.gear_tap[8*gear_q[set_q][Q_TAP]+:8];
         default:  step <= cfg.gear_skew[8*gear_q[set_q][Q_SKEW]+:8];
       endcase
     end
@@ -379,16 +388,29 @@ module rsl_cal_update
       .converged(converged)
   );
 
-  // Coefficients and trim moves
-  logic propose_compare, propose_move;
-  logic [ COUNT_W-1:0] move_member;
+  // Coefficients, taps and trim moves. The tap pass clears the common mode in
+  // its first cycle and proposes one member per cycle after it.
+  logic propose_compare, propose_move, propose_tap;
+  logic [ COUNT_W-1:0] move_member, tap_member;
   logic [SUBADC_W-1:0] propose_member;
+  logic [         1:0] propose_sign;
 
   assign move_member = count_q - MOVE_START - 1'b1;
+  assign tap_member = count_q - 1'b1;
   assign propose_compare = phase_q == U_COMPARE && value_valid;
   assign propose_move = phase_q == U_SIGN && (!averaging || average_final) &&
       count_q > MOVE_START && count_q <= members + MOVE_START;
-  assign propose_member = SUBADC_W'(propose_compare ? value_member : move_member);
+  assign propose_tap = phase_q == U_TAP && count_q != '0;
+
+  always_comb begin
+    if (propose_tap) begin
+      propose_member = SUBADC_W'(tap_member);
+      propose_sign   = tap_step[tap_member[LANE_BITS-1:0]];
+    end else begin
+      propose_member = SUBADC_W'(propose_compare ? value_member : move_member);
+      propose_sign   = sign_q[propose_member];
+    end
+  end
 
   rsl_cal_apply #(
       .NUM_LANES(NUM_LANES)
@@ -399,20 +421,23 @@ module rsl_cal_update
       .active_offset(active_offset),
       .active_gain(active_gain),
       .manual_tap(manual_tap),
+      .active_tap(active_tap),
+      .load_active_tap(load_active_tap),
       .trim_code(trim_code),
       .trim_center(cfg.trim_center),
       .trim_min(cfg.trim_min),
       .trim_max(cfg.trim_max),
+      .tap_clamp(cfg.tap_clamp),
       .clear_changes(clear_changes),
       .abort(abort),
       .quantity(quantity_q),
       .step(step),
       .set_bits(set_bits),
-      .clear_common(phase_q == U_BAND || phase_q == U_ESUM),
-      .propose(propose_compare || propose_move),
+      .clear_common(phase_q == U_BAND || phase_q == U_ESUM || (phase_q == U_TAP && count_q == '0)),
+      .propose(propose_compare || propose_move || propose_tap),
       .propose_member(propose_member),
       .propose_index(SUBADC_W'(storage(NUM_LANES, propose_member, pair_q, set_q))),
-      .propose_sign(sign_q[propose_member]),
+      .propose_sign(propose_sign),
       .prepare(phase_q == U_APPLY && count_q == 7'd2),
       .apply(phase_q == U_APPLY && count_q > 7'd2 && count_q < members + 7'd3),
       .apply_member(SUBADC_W'(apply_member)),
@@ -421,6 +446,7 @@ module rsl_cal_update
       .gain(gain),
       .tap(tap),
       .coef_changed(coef_changed),
+      .tap_range(tap_range),
       .trim_step(trim_step),
       .skew_updated(skew_updated)
   );
@@ -461,6 +487,9 @@ module rsl_cal_update
             end else if (run_skew) begin
               quantity_q <= Q_SKEW;
               phase_q    <= U_SUM;
+            end else if (run_tap) begin
+              quantity_q <= Q_TAP;
+              phase_q    <= U_TAP;
             end else begin
               phase_q <= U_NEXT;
             end
@@ -562,6 +591,14 @@ module rsl_cal_update
           end
         end
 
+        U_TAP: begin
+          count_q <= count_q + 1'b1;
+          if (count_q == members) begin
+            count_q <= '0;
+            phase_q <= U_APPLY;
+          end
+        end
+
         U_NEXT: begin
           done_q  <= 1'b1;
           phase_q <= U_IDLE;
@@ -654,6 +691,12 @@ module rsl_cal_update
         U_SIGN: begin
           if (stop_sign_valid) begin
             sign_q[stop_sign_member] <= stop_sign;
+          end
+        end
+
+        U_TAP: begin
+          if (propose_tap) begin
+            sign_q[tap_member] <= propose_sign;
           end
         end
 

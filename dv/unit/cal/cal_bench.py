@@ -8,12 +8,13 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 import analog  # noqa: E402
 import cal_model  # noqa: E402
+import cal_tap_model  # noqa: E402
 
 OFFSET_W = 10
 GAIN_W = 16
@@ -21,11 +22,12 @@ TRIM_W = 8
 TAP_W = 12
 RESULT_W = 54
 UPDATE_BUDGET = 496
+RULE_BUDGET = 1024
 SETTLE_CYCLES = 256
 TRIM_DELAY = 20
 
 QUANTITY = {"sum": 0, "sq": 1, "adj": 2, "dsq": 3, "ssq": 4, "ps": 5, "ovr": 6, "alt": 7}
-KINDS = (cal_model.QUAL, cal_model.SQUARES, cal_model.ADJACENT)
+KINDS = (cal_model.QUAL, cal_model.SQUARES, cal_model.ADJACENT, cal_tap_model.BANDWIDTH)
 
 # cal_cfg_t fields, most significant first
 CFG_FIELDS = (
@@ -36,6 +38,7 @@ CFG_FIELDS = (
     ("offset_en", 1),
     ("gain_en", 1),
     ("skew_en", 1),
+    ("tap_en", 1),
     ("gear_offset", 32),
     ("gear_gain", 32),
     ("gear_skew", 32),
@@ -49,6 +52,9 @@ CFG_FIELDS = (
     ("trim_min", 8),
     ("trim_max", 8),
     ("trim_ack_timeout", 8),
+    ("gear_tap", 32),
+    ("tap_clamp", 11),
+    ("tap_spread", 8),
 )
 
 STATUS_FIELDS = (
@@ -62,6 +68,7 @@ STATUS_FIELDS = (
     ("set_track", 2),
     ("set_running", 2),
     ("set_late", 2),
+    ("gear_tap", 2),
     ("windows", 32),
 )
 
@@ -109,6 +116,10 @@ def pack_config(config, enable=True, hold=False, log2_field=None):
         "trim_min": config.trim_min,
         "trim_max": config.trim_max,
         "trim_ack_timeout": 16,
+        "tap_en": int(config.tap_en),
+        "gear_tap": gear_word(config.gear_tap),
+        "tap_clamp": config.tap_clamp,
+        "tap_spread": config.tap_spread,
     }
     word = 0
     for name, width in CFG_FIELDS:
@@ -158,12 +169,19 @@ class Source:
         return cal_model.window_stats(y, over, 0, log2n, self.lanes, kind)
 
 
+def tap_config(config):
+    """The configuration with the bandwidth loop's registers, at their reset values unless given."""
+    if isinstance(config, cal_tap_model.TapConfig):
+        return config
+    return cal_tap_model.TapConfig(**dataclasses.asdict(config))
+
+
 class Bench:
     def __init__(self, dut, pair=False, config=None, frequency=0.1234, seed=1):
         self.dut = dut
         self.lanes = int(dut.NUM_LANES.value)
         self.pair = pair
-        self.config = config or cal_model.CalConfig()
+        self.config = tap_config(config or cal_model.CalConfig())
         self.rng = np.random.default_rng(seed)
         # Taps use a stream of their own and leave the rest of the stimulus as the seed gives it
         self.tap_rng = np.random.default_rng([seed, TAP_W])
@@ -184,6 +202,23 @@ class Bench:
         self.log2_field = None
         self.collecting = False
 
+        # Rule engine played by the bench. By default every product-lag window from the 11th on
+        # steps on signs drawn from a stream of its own.
+        self.rule_rng = np.random.default_rng([seed, 5])
+        self.rule_cycles = 40
+        self.rule_starts = []
+        self.rule_clears = 0
+        self.rule_errors = []
+        self.rule_reads = 0
+        self.decide = self.random_steps
+        self.bank = {}
+        self.active_taps = None
+
+    def random_steps(self, index, lag, taps):
+        model = self.model
+        if lag not in range(2, 5 if self.lanes == 4 else 4) or model.bandwidth_windows < 10:
+            return None
+        return [int(v) for v in self.rule_rng.integers(-1, 2, len(taps))]
     def change_config(self, **changes):
         """Register changes that take effect from the next window on."""
         self.changes.update(changes)
@@ -242,6 +277,7 @@ class Bench:
         # The loops leave the taps alone, so every offer carries the taps loaded with the coefficients
         self.taps = [[int(v) for v in self.tap_rng.integers(-2048, 2048, lanes)] for _ in range(2)]
         self.loaded_taps = self.taps
+        self.active_taps = [list(row) for row in self.taps]
         dut.rst_n.value = 0
         dut.cal_cfg.value = pack_config(self.config, enable=False)
         dut.pair_mode.value = int(self.pair)
@@ -253,6 +289,13 @@ class Bench:
         dut.stats_started.value = 0
         dut.stats_done.value = 0
         dut.stats_discarded.value = 0
+        dut.rule_busy.value = 0
+        dut.rule_done.value = 0
+        dut.rule_step_valid.value = 0
+        dut.rule_step.value = 0
+        dut.rule_read_en.value = 0
+        dut.rule_read_subadc.value = 0
+        dut.rule_read_quantity.value = 0
         dut.preset.value = 0
         dut.commit_applied.value = 0
         dut.manual_offer.value = 0
@@ -272,6 +315,56 @@ class Bench:
         if not self.collecting:
             self.collecting = True
             cocotb.start_soon(self._collect_events())
+            cocotb.start_soon(self._rule_engine())
+
+    async def _rule_engine(self):
+        """Answers each rule start after rule_cycles busy cycles, reading the set's SQ_k through the
+        sequencer's result port on the way, with the run that the model queued for it."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.rule_clear.value):
+                self.rule_clears += 1
+            if not int(dut.rule_start.value):
+                continue
+            index = int(dut.rule_set.value)
+            lag = int(dut.rule_lag.value)
+            taps = unpack(int(dut.rule_taps.value), self.lanes, TAP_W, signed=True)
+            spread = int(dut.rule_spread.value)
+            self.rule_starts.append((index, lag, taps))
+            expected = self.model.runs.pop(0) if self.model is not None and self.model.runs else None
+            signs = None
+            if expected is None:
+                self.rule_errors.append(f"window {self.windows}: rule started for set {index} lag {lag} with no run queued")
+            else:
+                signs = expected[3]
+                if (index, lag, taps) != tuple(expected[:3]):
+                    self.rule_errors.append(f"window {self.windows}: rule started with set {index} lag {lag} taps {taps}, model {expected[:3]}")
+                if spread != self.config.tap_spread:
+                    self.rule_errors.append(f"window {self.windows}: spread {spread}, register {self.config.tap_spread}")
+            dut.rule_busy.value = 1
+            cycles = 1
+            for k in range(min(self.lanes, self.rule_cycles // 2)):
+                address = (index * self.lanes + k) * 8 + QUANTITY["sq"]
+                dut.rule_read_en.value = 1
+                dut.rule_read_subadc.value = address >> 3
+                dut.rule_read_quantity.value = QUANTITY["sq"]
+                await RisingEdge(dut.clk)
+                dut.rule_read_en.value = 0
+                await FallingEdge(dut.clk)
+                value = int(dut.rule_read_data.value) & ((1 << RESULT_W) - 1)
+                if address in self.bank and value != self.bank[address]:
+                    self.rule_errors.append(f"window {self.windows}: rule read {value:#x} at {address}, bank {self.bank[address]:#x}")
+                self.rule_reads += 1
+                cycles += 1
+            await ClockCycles(dut.clk, max(self.rule_cycles - cycles, 1))
+            dut.rule_done.value = 1
+            dut.rule_busy.value = 0
+            dut.rule_step_valid.value = int(signs is not None)
+            dut.rule_step.value = pack(signs or [0] * self.lanes, 2)
+            await RisingEdge(dut.clk)
+            dut.rule_done.value = 0
+            dut.rule_step_valid.value = 0
 
     async def _collect_events(self):
         while True:
@@ -286,16 +379,20 @@ class Bench:
     async def enable(self):
         offsets, gains, trims = self.initial
         if self.model is None:
-            self.model = cal_model.CalSequencer(
+            self.model = cal_tap_model.TapSequencer(
                 dataclasses.replace(self.config),
                 self.set_lanes,
                 sets=self.set_count,
+                taps=self.set_arrays(self.taps),
+                decide=lambda index, lag, taps: self.decide(index, lag, taps),
                 offsets=self.set_arrays(offsets),
                 gains=self.set_arrays(gains),
                 trims=self.set_arrays(trims),
             )
         self.model.enable()
-        self.loaded_taps = self.taps
+        # The loop starts from the correction's taps, and without it the committed manual taps are loaded
+        self.loaded_taps = self.active_taps if self.config.tap_en and not self.pair else self.taps
+        self.model.load_taps(self.set_arrays(self.loaded_taps))
         self.enabled = True
         self.drive_config()
         await RisingEdge(self.dut.clk)
@@ -320,7 +417,8 @@ class Bench:
     def request_limit(self):
         # Longest wait the spec allows before a request: the tracking gap plus trim settling
         interval = max(self.config.track_interval, 16)
-        return (interval - 1) * ((1 << self.config.log2n) + 512) + 4096
+        extra = 1536 if self.config.tap_en and not self.pair else 512
+        return (interval - 1) * ((1 << self.config.log2n) + extra) + 4096
 
     async def wait_request(self, limit=None):
         dut = self.dut
@@ -339,12 +437,15 @@ class Bench:
 
     def make_stats(self, kind):
         log2n = self.config.log2n
-        return [
-            self.sources[s].window(self.model.sets[s], log2n, kind, self.config.trim_center)
+        # A bandwidth window gives SQ_k and R_k(m), which the adjacent window's products stand in for
+        source_kind = cal_model.ADJACENT if kind == cal_tap_model.BANDWIDTH else kind
+        stats = [
+            self.sources[s].window(self.model.sets[s], log2n, source_kind, self.config.trim_center)
             if self.model.running[s]
             else None
             for s in range(self.set_count)
         ]
+        return [None if window is None else dataclasses.replace(window, kind=kind) for window in stats]
 
     async def write_bank(self, stats):
         dut = self.dut
@@ -370,6 +471,7 @@ class Bench:
                     dut.bank_write.value = 1
                     dut.bank_address.value = index * 8 + QUANTITY[name]
                     dut.bank_data.value = int(value) & mask
+                    self.bank[index * 8 + QUANTITY[name]] = int(value) & mask
                     await RisingEdge(dut.clk)
         dut.bank_write.value = 0
 
@@ -393,6 +495,8 @@ class Bench:
         await self.wait_request()
         kind = KINDS[int(dut.kind.value)]
         assert kind == model.next_kind(), f"window {self.windows}: kind {kind}, model {model.next_kind()}"
+        if kind == cal_tap_model.BANDWIDTH:
+            assert int(dut.lag.value) == model.next_lag(), f"window {self.windows}: lag {int(dut.lag.value)}, model {model.next_lag()}"
         assert int(dut.window_log2_m10.value) == self.config.log2n - 10
         assert int(dut.stats_pair_mode.value) == int(self.pair)
         if stats is None:
@@ -415,7 +519,11 @@ class Bench:
 
         offers_before = unpack(int(dut.offer_count.value), 2, 16)
         trims_before = int(dut.trim_update_count.value)
-        coefs_before = (self.channel_arrays([r.offset for r in model.sets]), self.channel_arrays([r.gain for r in model.sets]))
+        coefs_before = (
+            self.channel_arrays([r.offset for r in model.sets]),
+            self.channel_arrays([r.gain for r in model.sets]),
+            self.channel_arrays([r.tap for r in model.sets]),
+        )
         self.events = []
         await self.pulse(dut.stats_done)
         result = model.step(stats)
@@ -429,28 +537,34 @@ class Bench:
         busy = int(dut.busy_cycles.value)
         self.busy_max = max(self.busy_max, busy)
         self.busy_by_kind[kind] = max(self.busy_by_kind.get(kind, 0), busy)
-        assert busy <= UPDATE_BUDGET, f"update enable high for {busy} cycles"
+        budget = UPDATE_BUDGET + (RULE_BUDGET if self.config.tap_en and not self.pair else 0)
+        assert busy <= budget, f"update enable high for {busy} cycles"
+        assert not self.rule_errors, "; ".join(self.rule_errors)
+        assert not model.runs, f"window {self.windows}: rule runs {model.runs} not started"
 
         # Events and status
         events = 0
         for value in self.events:
             events |= value
         expected = 0
-        for bit in (cal_model.IRQ_CONVERGED, cal_model.IRQ_FREEZE_ON, cal_model.IRQ_FREEZE_OFF):
+        watched = (cal_model.IRQ_CONVERGED, cal_model.IRQ_FREEZE_ON, cal_model.IRQ_FREEZE_OFF, cal_tap_model.IRQ_TAP_RANGE)
+        for bit in watched:
             if bit in result.events:
                 expected |= 1 << bit
-        assert events & 0x7 == expected, f"window {self.windows}: events {events:#x}, model {expected:#x}"
+        mask = sum(1 << bit for bit in watched)
+        assert events & mask == expected, f"window {self.windows}: events {events:#x}, model {expected:#x}"
         self.check_status()
 
         # Offers
         offsets = self.channel_arrays([r.offset for r in model.sets])
         gains = self.channel_arrays([r.gain for r in model.sets])
+        taps = self.channel_arrays([r.tap for r in model.sets])
         offers = unpack(int(dut.offer_count.value), 2, 16)
         offered_offset = unpack(int(dut.offered_offset.value), 2 * self.lanes, OFFSET_W, signed=True)
         offered_gain = unpack(int(dut.offered_gain.value), 2 * self.lanes, GAIN_W)
         offered_tap = unpack(int(dut.offered_tap.value), 2 * self.lanes, TAP_W, signed=True)
         for ch in range(2):
-            changed = offsets[ch] != coefs_before[0][ch] or gains[ch] != coefs_before[1][ch]
+            changed = offsets[ch] != coefs_before[0][ch] or gains[ch] != coefs_before[1][ch] or taps[ch] != coefs_before[2][ch]
             assert offers[ch] - offers_before[ch] == int(changed), (
                 f"window {self.windows}: channel {ch} offers {offers[ch] - offers_before[ch]}, model change {changed}"
             )
@@ -461,9 +575,10 @@ class Bench:
                 assert offered_gain[ch * self.lanes : (ch + 1) * self.lanes] == gains[ch], (
                     f"window {self.windows}: channel {ch} gains {offered_gain[ch * self.lanes:(ch + 1) * self.lanes]}, model {gains[ch]}"
                 )
-                assert offered_tap[ch * self.lanes : (ch + 1) * self.lanes] == self.loaded_taps[ch], (
-                    f"window {self.windows}: channel {ch} taps {offered_tap[ch * self.lanes:(ch + 1) * self.lanes]}, loaded {self.loaded_taps[ch]}"
+                assert offered_tap[ch * self.lanes : (ch + 1) * self.lanes] == taps[ch], (
+                    f"window {self.windows}: channel {ch} taps {offered_tap[ch * self.lanes:(ch + 1) * self.lanes]}, model {taps[ch]}"
                 )
+                self.active_taps[ch] = list(taps[ch])
 
         # Trim moves
         if any(result.trims_changed):
@@ -479,7 +594,7 @@ class Bench:
     def check_status(self):
         status = unpack_status(int(self.dut.cal_status.value))
         expected = self.model.status()
-        for name in ("state", "gear_offset", "gear_gain", "gear_skew", "frozen", "freeze_reason", "converged", "set_track", "set_running", "set_late"):
+        for name in ("state", "gear_offset", "gear_gain", "gear_skew", "gear_tap", "frozen", "freeze_reason", "converged", "set_track", "set_running", "set_late"):
             assert status[name] == expected[name], f"window {self.windows}: status {name} {status[name]}, model {expected[name]}"
 
     def check_trims(self):

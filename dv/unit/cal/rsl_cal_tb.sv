@@ -1,5 +1,6 @@
-// Sequencer and qualifier of one group with a result bank and corrections played by the
-// testbench, and either a trim controller played by it or the real one with a trim DAC
+// Sequencer and qualifier of one group with a result bank, corrections and a bandwidth rule
+// engine played by the testbench, and either a trim controller played by it or the real one
+// with a trim DAC
 module rsl_cal_tb
   import rsl_pkg::*;
 #(
@@ -24,6 +25,7 @@ module rsl_cal_tb
     // Statistics engine played by the test
     output logic       request,
     output logic [1:0] kind,
+    output logic [3:0] lag,
     output logic [3:0] window_log2_m10,
     output logic       stats_enable,
     output logic       stats_pair_mode,
@@ -31,6 +33,22 @@ module rsl_cal_tb
     input  logic       stats_started,
     input  logic       stats_done,
     input  logic       stats_discarded,
+
+    // Bandwidth rule engine played by the test
+    output logic                                  rule_clear,
+    output logic                                  rule_start,
+    output logic                                  rule_set,
+    output logic        [        3:0]             rule_lag,
+    output logic signed [NUM_LANES-1:0][TAP_W-1:0] rule_taps,
+    output logic        [        7:0]             rule_spread,
+    input  logic                                  rule_busy,
+    input  logic                                  rule_done,
+    input  logic                                  rule_step_valid,
+    input  logic signed [NUM_LANES-1:0][      1:0] rule_step,
+    input  logic                                  rule_read_en,
+    input  logic        [$clog2(2*NUM_LANES)-1:0] rule_read_subadc,
+    input  logic        [        2:0]             rule_read_quantity,
+    output logic signed [       53:0]             rule_read_data,
 
     // Starting coefficients and trims
     input logic                                    preset,
@@ -71,6 +89,7 @@ module rsl_cal_tb
   rsl_coef_if #(.NUM_LANES(NUM_LANES)) coef_a ();
   rsl_coef_if #(.NUM_LANES(NUM_LANES)) coef_b ();
   rsl_trim_if #(.NUM_LANES(NUM_LANES)) trim ();
+  rsl_cal_tap_if #(.NUM_LANES(NUM_LANES)) rule ();
 
   // Qualifier wiring
   logic qual_start, qual_full, qual_band, qual_pair_mode, qual_read_en, qual_busy, qual_done;
@@ -93,6 +112,7 @@ module rsl_cal_tb
       .coef_a              (coef_a.src),
       .coef_b              (coef_b.src),
       .trim                (trim.seq),
+      .rule                (rule.seq),
       .pair_mode           (pair_mode),
       .cal_cfg             (cal_cfg),
       .trim_code           (trim_code),
@@ -159,6 +179,23 @@ module rsl_cal_tb
 
   assign request = stats.request;
   assign kind = stats.kind;
+  assign lag = u_sequencer.lag;
+
+  assign rule_clear = rule.clear;
+  assign rule_start = rule.start;
+  assign rule_set = rule.set;
+  assign rule_lag = rule.lag;
+  assign rule_taps = rule.taps;
+  assign rule_spread = rule.spread;
+  assign rule.busy = rule_busy;
+  assign rule.done = rule_done;
+  assign rule.step_valid = rule_step_valid;
+  assign rule.step = rule_step;
+  assign rule.gated = 1'b0;
+  assign rule.read_en = rule_read_en;
+  assign rule.read_subadc = rule_read_subadc;
+  assign rule.read_quantity = rule_read_quantity;
+  assign rule_read_data = rule.read_data;
   assign window_log2_m10 = stats.window_log2_m10;
   assign stats_enable = stats.enable;
   assign stats_pair_mode = stats.pair_mode;
@@ -337,7 +374,7 @@ module rsl_cal_tb
       busy_cycles_max <= '0;
     end else if (qual_start) begin
       busy_cycles <= '0;
-    end else if (qual_busy || u_sequencer.update_active) begin
+    end else if (qual_busy || u_sequencer.update_active || rule_busy) begin
       busy_cycles <= busy_cycles + 1'b1;
       if (busy_cycles + 1'b1 > busy_cycles_max) begin
         busy_cycles_max <= busy_cycles + 1'b1;
