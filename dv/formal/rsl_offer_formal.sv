@@ -22,6 +22,7 @@ module rsl_offer_formal
   rsl_stats_if #(.NUM_LANES(NUM_LANES)) stats ();
   rsl_coef_if #(.NUM_LANES(NUM_LANES)) coef[2] ();
   rsl_trim_if #(.NUM_LANES(NUM_LANES)) trim ();
+  rsl_cal_tap_if #(.NUM_LANES(NUM_LANES)) rule ();
   rsl_cal_arith_if qual_arith ();
 
   logic                 qual_start;
@@ -45,6 +46,7 @@ module rsl_offer_formal
       .coef_a              (coef[0].src),
       .coef_b              (coef[1].src),
       .trim                (trim.seq),
+      .rule                (rule.seq),
       .pair_mode           (pair_mode),
       .cal_cfg             (cal_cfg),
       .trim_code           (trim_code),

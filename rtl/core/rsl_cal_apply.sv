@@ -20,8 +20,6 @@ module rsl_cal_apply
     input logic [       1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [       1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
     input logic [       1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap,
-    input logic [       1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
-    input logic                                           load_active_tap,
     input logic [       1:0][NUM_LANES-1:0][  TRIM_W-1:0] trim_code,
     input logic [TRIM_W-1:0]                              trim_center,
     input logic [TRIM_W-1:0]                              trim_min,
@@ -276,12 +274,10 @@ module rsl_cal_apply
       skew_updated_q <= '0;
       tap_range_q    <= 1'b0;
     end else begin
-      // The loop takes the correction's taps only while it can run, otherwise the
-      // committed manual ones, as the first release did
       for (int ch = 0; ch < 2; ch++) begin
         if (init[ch]) offset_q[ch] <= active_offset[ch];
         if (init[ch]) gain_q[ch] <= active_gain[ch];
-        if (init[ch]) tap_q[ch] <= load_active_tap ? active_tap[ch] : manual_tap[ch];
+        if (init[ch]) tap_q[ch] <= manual_tap[ch];
       end
       if (clear_changes) begin
         trim_step_q    <= '0;

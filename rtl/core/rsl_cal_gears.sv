@@ -1,7 +1,8 @@
 // Gears, settle events and convergence of the calibration loops of one group.
 // The update datapath reports the sign of every coefficient it updates and asks
 // for a gear check after each quantity. A quantity of a reference set shifts one
-// gear down once every coefficient of the set has enough settle events.
+// gear down once every coefficient of the set has enough settle events. The taps
+// shift in TRACK as well and take no part in convergence.
 module rsl_cal_gears
   import rsl_pkg::*;
 #(
@@ -12,6 +13,7 @@ module rsl_cal_gears
     input logic rst_n,
 
     input logic restart,
+    input logic clear_taps,
 
     // Only the enables and settle thresholds of the register copy are read
     // verilator lint_off UNUSEDSIGNAL
@@ -39,6 +41,7 @@ module rsl_cal_gears
   localparam int unsigned REVERSAL_W = 8;
   localparam logic [1:0] LAST_GEAR = 2'd3;
   localparam logic [1:0] SIGN_ZERO = 2'b00;
+  localparam logic [1:0] Q_TAP = 2'd3;
 
   logic [1:0][NUM_QUANTITIES-1:0][1:0] gear_q;
   logic [NUM_QUANTITIES-1:0][NUM_SUBADC-1:0][1:0] last_sign_q;
@@ -78,7 +81,7 @@ module rsl_cal_gears
         end
       end
 
-      if (check && shifting && gear_q[set][quantity] != LAST_GEAR && all_shift) begin
+      if (check && (shifting || quantity == Q_TAP) && gear_q[set][quantity] != LAST_GEAR && all_shift) begin
         gear_q[set][quantity] <= gear_q[set][quantity] + 1'b1;
         for (int i = 0; i < NUM_SUBADC; i++) begin
           if (in_set[i]) begin
@@ -86,13 +89,20 @@ module rsl_cal_gears
           end
         end
       end
+
+      if (clear_taps) begin
+        gear_q[0][Q_TAP]   <= '0;
+        gear_q[1][Q_TAP]   <= '0;
+        last_sign_q[Q_TAP] <= '0;
+        reversal_q[Q_TAP]  <= '0;
+      end
     end
   end
 
-  // A disabled quantity counts as converged, and the taps only count while their loop can run
+  // A disabled quantity counts as converged
   always_comb begin
     logic [NUM_QUANTITIES-1:0] enabled;
-    enabled = {cfg.tap_en && !pair_mode, cfg.skew_en, cfg.gain_en, cfg.offset_en};
+    enabled = {1'b0, cfg.skew_en, cfg.gain_en, cfg.offset_en};
     for (int s = 0; s < 2; s++) begin
       logic [NUM_QUANTITIES-1:0] settled;
       for (int q = 0; q < NUM_QUANTITIES; q++) begin

@@ -186,7 +186,7 @@ module rsl_cal_sequencer
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
   logic [1:0][3:0][1:0] gear;
   logic [1:0] set_converged;
-  logic run_tap, tap_range, load_active_tap;
+  logic run_tap, tap_range;
 
   // Sets of the window and their verdicts
   logic last_set;
@@ -221,12 +221,16 @@ module rsl_cal_sequencer
   assign run_skew = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
       window_cfg_q.skew_en;
 
-  // Bandwidth loop of the window just finished. It is due once every running set
-  // has its gain and skew loops at the last gear.
+  // Bandwidth loop of the window in hand. A set is ready when it runs, is neither
+  // frozen nor late and has its gain and skew loops at the last gear. The loop is
+  // due when every running set that is neither frozen nor late is ready, and
+  // there is at least one.
   localparam logic [1:0] LAST_GEAR = 2'd3;
 
   logic loop_on, loop_due;
+  logic [1:0] set_frozen, set_ready, rule_take;
   logic bandwidth_next_q;
+  logic rule_ran_q;
   logic step_valid_q;
   logic [NUM_LANES-1:0][1:0] step_q;
   logic [LAG_W-1:0] lag;
@@ -234,17 +238,25 @@ module rsl_cal_sequencer
   assign loop_on = window_cfg_q.tap_en && !window_pair_q;
 
   always_comb begin
-    loop_due = loop_on;
+    loop_due = 1'b0;
     for (int s = 0; s < 2; s++) begin
-      if (set_running[s] && ((window_cfg_q.gain_en && gear[s][1] != LAST_GEAR) ||
-                             (window_cfg_q.skew_en && gear[s][2] != LAST_GEAR))) begin
+      set_frozen[s] = (verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] || band_failed_q[s];
+      set_ready[s] = set_used[s] && set_running[s] && !set_frozen[s] && !set_late[s] &&
+          (!window_cfg_q.gain_en || gear[s][1] == LAST_GEAR) &&
+          (!window_cfg_q.skew_en || gear[s][2] == LAST_GEAR);
+      rule_take[s] = set_pass[s] && set_ready[s];
+      if (set_ready[s]) begin
+        loop_due = loop_on;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (set_used[s] && set_running[s] && !set_frozen[s] && !set_late[s] && !set_ready[s]) begin
         loop_due = 1'b0;
       end
     end
   end
 
-  assign run_tap = kind_q == KIND_BANDWIDTH && set_pass[set_q] && step_valid_q;
-  assign load_active_tap = loop_on;
+  assign run_tap = kind_q == KIND_BANDWIDTH && rule_take[set_q] && step_valid_q;
 
   rsl_cal_arith_if #(
       .WIDE_W  (ARITH_WIDE_W),
@@ -259,12 +271,11 @@ module rsl_cal_sequencer
       .rst_n        (rst_n),
       .init         (update_init),
       .restart      (update_restart),
+      .clear_taps   (rule.clear),
       .drop_average (update_drop_average),
       .active_offset({coef_b.active_offset, coef_a.active_offset}),
       .active_gain  ({coef_b.active_gain, coef_a.active_gain}),
       .manual_tap   (manual_tap),
-      .active_tap   ({coef_b.active_tap, coef_a.active_tap}),
-      .load_active_tap(load_active_tap),
       .start        (update_start),
       .abort        (update_abort),
       .set          (set_q),
@@ -442,16 +453,16 @@ module rsl_cal_sequencer
   assign interval = window_cfg_q.track_interval < 8'(MIN_INTERVAL) ? 8'(MIN_INTERVAL) :
       window_cfg_q.track_interval;
   assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) +
-      (loop_on ? GAP_W'(GAP_EXTRA_TAP) : GAP_W'(GAP_EXTRA));
+      (loop_on && rule_ran_q ? GAP_W'(GAP_EXTRA_TAP) : GAP_W'(GAP_EXTRA));
 
-  // Rule engine. Its state restarts with the gears and whenever a window start
-  // reads TAP_EN clear.
+  // Rule engine. Its state and the tap gears restart with the other gears, when
+  // HOLD clears and whenever a window start reads TAP_EN clear.
   logic window_start;
 
   assign window_start = window_q == W_WAIT && may_start;
 
-  assign rule.clear = update_restart || (window_start && !cal_cfg.tap_en);
-  assign rule.start = window_q == W_RULE && set_pass[set_q] && !rule.busy && !dropping;
+  assign rule.clear = update_restart || update_drop_average || (window_start && !cal_cfg.tap_en);
+  assign rule.start = window_q == W_RULE && rule_take[set_q] && !rule.busy && !dropping;
   assign rule.set = set_q;
   assign rule.lag = kind_q == KIND_BANDWIDTH ? lag : ADJACENT_LAG;
   assign rule.taps = tap[set_q];
@@ -537,6 +548,7 @@ module rsl_cal_sequencer
       load_due_q      <= '0;
       requalify_q     <= 1'b0;
       bandwidth_next_q <= 1'b0;
+      rule_ran_q      <= 1'b0;
       step_valid_q    <= 1'b0;
       step_q          <= '0;
     end else begin
@@ -595,6 +607,7 @@ module rsl_cal_sequencer
             window_q <= W_OFF;
           end else if (may_start) begin
             window_cfg_q <= cal_cfg;
+            rule_ran_q   <= 1'b0;
             if (kind_q == KIND_BANDWIDTH && !cal_cfg.tap_en) begin
               kind_q <= KIND_QUAL;
             end
@@ -657,7 +670,7 @@ module rsl_cal_sequencer
               window_q <= kind_q == KIND_BANDWIDTH ? W_RULE : W_UPDATE_START;
             end else if (kind_q == KIND_ADJACENT && loop_due) begin
               bandwidth_next_q <= 1'b1;
-              set_q            <= !set_pass[0];
+              set_q            <= !rule_take[0];
               window_q         <= W_RULE;
             end else begin
               window_q <= W_FINISH;
@@ -665,23 +678,24 @@ module rsl_cal_sequencer
           end
         end
 
-        // The rule runs the adjacent window's share for each set that updated
-        // from it, or a bandwidth window for each set that may step. A set that
-        // takes no part is passed over.
+        // The rule runs the adjacent window's share for each ready set that
+        // updated from it, or a bandwidth window for each ready set that may
+        // step. A set that takes no part is passed over.
         W_RULE: begin
           if (dropping) begin
             window_q <= W_FINISH;
-          end else if (!set_pass[set_q]) begin
+          end else if (!rule_take[set_q]) begin
             step_valid_q <= 1'b0;
             if (kind_q == KIND_BANDWIDTH) begin
               window_q <= W_UPDATE_START;
-            end else if (!set_q && set_pass[1]) begin
+            end else if (!set_q && rule_take[1]) begin
               set_q <= 1'b1;
             end else begin
               window_q <= W_FINISH;
             end
           end else if (!rule.busy) begin
-            window_q <= W_RULE_WAIT;
+            rule_ran_q <= 1'b1;
+            window_q   <= W_RULE_WAIT;
           end
         end
 
@@ -693,7 +707,7 @@ module rsl_cal_sequencer
             step_q       <= rule.step;
             if (kind_q == KIND_BANDWIDTH) begin
               window_q <= W_UPDATE_START;
-            end else if (!set_q && set_pass[1]) begin
+            end else if (!set_q && rule_take[1]) begin
               set_q    <= 1'b1;
               window_q <= W_RULE;
             end else begin
@@ -882,6 +896,9 @@ module rsl_cal_sequencer
       cal_status.gear_gain   = 2'd0;
       cal_status.gear_skew   = 2'd0;
       cal_status.gear_tap    = 2'd0;
+    end
+    if (pair_q || !cal_cfg.tap_en) begin
+      cal_status.gear_tap = 2'd0;
     end
   end
 

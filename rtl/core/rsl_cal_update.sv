@@ -22,12 +22,11 @@ module rsl_cal_update
     // Loop control
     input logic [1:0]                              init,
     input logic                                    restart,
+    input logic                                    clear_taps,
     input logic                                    drop_average,
     input logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] active_offset,
     input logic [1:0][NUM_LANES-1:0][  GAIN_W-1:0] active_gain,
     input logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] manual_tap,
-    input logic [1:0][NUM_LANES-1:0][   TAP_W-1:0] active_tap,
-    input logic                                    load_active_tap,
 
     // One reference set per start, stopped by abort with no further change
     input logic     start,
@@ -375,6 +374,7 @@ module rsl_cal_update
       .clk      (clk),
       .rst_n    (rst_n),
       .restart  (restart),
+      .clear_taps(clear_taps),
       .cfg      (cfg),
       .count    (phase_q == U_APPLY && count_q > 7'd2 && count_q < members + 7'd3 && !abort),
       .quantity (quantity_q),
@@ -421,8 +421,6 @@ module rsl_cal_update
       .active_offset(active_offset),
       .active_gain(active_gain),
       .manual_tap(manual_tap),
-      .active_tap(active_tap),
-      .load_active_tap(load_active_tap),
       .trim_code(trim_code),
       .trim_center(cfg.trim_center),
       .trim_min(cfg.trim_min),

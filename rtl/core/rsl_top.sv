@@ -249,6 +249,10 @@ module rsl_top
       .NUM_LANES(NUM_LANES)
     ) seq_coef[2] ();
 
+    rsl_cal_tap_if #(
+      .NUM_LANES(NUM_LANES)
+    ) rule_bus ();
+
     logic                                      qual_start;
     logic                                      qual_full;
     logic                                      qual_band;
@@ -320,6 +324,7 @@ module rsl_top
       .coef_a(seq_coef[0].src),
       .coef_b(seq_coef[1].src),
       .trim(trim_bus.seq),
+      .rule(rule_bus.seq),
       .pair_mode(pair_mode[g]),
       .cal_cfg(csr.cal_cfg[g]),
       .trim_code(group_trim_code),
@@ -382,6 +387,19 @@ module rsl_top
     assign csr.evt_cal[g][CAL_IRQ_CONVERGED] = seq_evt_cal[CAL_IRQ_CONVERGED];
     assign csr.evt_cal[g][CAL_IRQ_FREEZE_ON] = seq_evt_cal[CAL_IRQ_FREEZE_ON];
     assign csr.evt_cal[g][CAL_IRQ_FREEZE_OFF] = seq_evt_cal[CAL_IRQ_FREEZE_OFF];
+    assign csr.evt_cal[g][CAL_IRQ_TAP_RANGE] = seq_evt_cal[CAL_IRQ_TAP_RANGE];
+
+    // The rule engine is not instantiated yet. Until it is, every start is answered
+    // at once with no step, so a set TAP_EN runs bandwidth windows that leave the
+    // taps alone.
+    assign rule_bus.busy = 1'b0;
+    assign rule_bus.done = rule_bus.start;
+    assign rule_bus.step_valid = 1'b0;
+    assign rule_bus.step = '0;
+    assign rule_bus.gated = 1'b0;
+    assign rule_bus.read_en = 1'b0;
+    assign rule_bus.read_subadc = '0;
+    assign rule_bus.read_quantity = '0;
   end
 
 endmodule

@@ -212,7 +212,6 @@ class Bench:
         self.rule_reads = 0
         self.decide = self.random_steps
         self.bank = {}
-        self.active_taps = None
 
     def random_steps(self, index, lag, taps):
         model = self.model
@@ -277,7 +276,6 @@ class Bench:
         # The loops leave the taps alone, so every offer carries the taps loaded with the coefficients
         self.taps = [[int(v) for v in self.tap_rng.integers(-2048, 2048, lanes)] for _ in range(2)]
         self.loaded_taps = self.taps
-        self.active_taps = [list(row) for row in self.taps]
         dut.rst_n.value = 0
         dut.cal_cfg.value = pack_config(self.config, enable=False)
         dut.pair_mode.value = int(self.pair)
@@ -390,8 +388,8 @@ class Bench:
                 trims=self.set_arrays(trims),
             )
         self.model.enable()
-        # The loop starts from the correction's taps, and without it the committed manual taps are loaded
-        self.loaded_taps = self.active_taps if self.config.tap_en and not self.pair else self.taps
+        # The loops load the committed manual taps with the coefficients
+        self.loaded_taps = self.taps
         self.model.load_taps(self.set_arrays(self.loaded_taps))
         self.enabled = True
         self.drive_config()
@@ -578,7 +576,6 @@ class Bench:
                 assert offered_tap[ch * self.lanes : (ch + 1) * self.lanes] == taps[ch], (
                     f"window {self.windows}: channel {ch} taps {offered_tap[ch * self.lanes:(ch + 1) * self.lanes]}, model {taps[ch]}"
                 )
-                self.active_taps[ch] = list(taps[ch])
 
         # Trim moves
         if any(result.trims_changed):

@@ -24,22 +24,16 @@ class TapConfig(cal_model.CalConfig):
 
 
 class TapSet(cal_model.ReferenceSet):
-    """A reference set with its taps, tap gear and settle counters."""
-
-    loop_possible = True
+    """A reference set with its taps, tap gear and settle counters. The taps take no part in convergence."""
 
     def restart(self):
         super().restart()
+        self.clear_taps()
+
+    def clear_taps(self):
         self.tap_gear = 0
         self.tap_last = [0] * self.lanes
         self.tap_settles = [0] * self.lanes
-
-    def converged(self, config):
-        if not super().converged(config):
-            return False
-        if not (config.tap_en and self.loop_possible):
-            return True
-        return self.tap_gear == TAP_LAST_GEAR and min(self.tap_settles) >= config.rev_converge
 
     def step_taps(self, signs, config):
         """One step on the rule's signs, then the re-centering and the clamp. Returns True on a clamp."""
@@ -57,7 +51,8 @@ class TapSet(cal_model.ReferenceSet):
                 self.tap_settles[k] = min(self.tap_settles[k] + 1, 255)
             if sign != 0:
                 self.tap_last[k] = sign
-        if not self.tracking and self.tap_gear < TAP_LAST_GEAR and min(self.tap_settles) >= config.rev_shift:
+        # The tap gear shifts in TRACK as well
+        if self.tap_gear < TAP_LAST_GEAR and min(self.tap_settles) >= config.rev_shift:
             self.tap_gear += 1
             self.tap_settles = [0] * lanes
         return clamped
@@ -76,7 +71,6 @@ class TapSequencer(cal_model.CalSequencer):
         super().__init__(config, lanes, sets=sets, **kwargs)
         for ref, set_taps in zip(self.sets, taps):
             ref.__class__ = TapSet
-            ref.loop_possible = sets == 2
             ref.tap = list(set_taps)
             ref.restart()
         self.pair = sets == 1
@@ -85,9 +79,13 @@ class TapSequencer(cal_model.CalSequencer):
         self.bandwidth_next = False
         self.bandwidth_windows = 0
         self.lags = []
+        self.rule_ran = False
 
     def clear_rule(self):
+        """The rule's state and lag schedule, and every tap gear and settle counter, start afresh."""
         self.bandwidth_windows = 0
+        for ref in self.sets:
+            ref.clear_taps()
 
     def load_taps(self, taps):
         for ref, set_taps in zip(self.sets, taps):
@@ -99,21 +97,29 @@ class TapSequencer(cal_model.CalSequencer):
         self.clear_rule()
 
     def release(self):
+        was_held = self.control == cal_model.HOLD
         super().release()
         self.bandwidth_next = False
+        if was_held:
+            self.clear_rule()
 
-    def loop_due(self):
+    def candidates(self, late):
+        """Running sets that are neither frozen nor late, given each set's lateness."""
+        return [index for index, ref in enumerate(self.sets) if self.running[index] and not ref.frozen and not late[index]]
+
+    def ready(self, index):
         config = self.config
-        if not config.tap_en or self.pair:
+        ref = self.sets[index]
+        if config.gain_en and ref.gear["gain"] != cal_model.LAST_GEAR:
             return False
-        for ref, run in zip(self.sets, self.running):
-            if not run:
-                continue
-            if config.gain_en and ref.gear["gain"] != cal_model.LAST_GEAR:
-                return False
-            if config.skew_en and ref.gear["skew"] != cal_model.LAST_GEAR:
-                return False
-        return True
+        return not (config.skew_en and ref.gear["skew"] != cal_model.LAST_GEAR)
+
+    def loop_due(self, late=None):
+        late = [ref.late for ref in self.sets] if late is None else late
+        if not self.config.tap_en or self.pair:
+            return False
+        candidates = self.candidates(late)
+        return bool(candidates) and all(self.ready(index) for index in candidates)
 
     def next_kind(self):
         if self.bandwidth_next and self.config.tap_en:
@@ -124,25 +130,31 @@ class TapSequencer(cal_model.CalSequencer):
         return bandwidth_plan.lag_schedule(self.lanes, self.bandwidth_windows + 1)[-1]
 
     def step(self, stats, dropped=()):
+        # Lateness changes as the window is counted, after the loop has been judged
+        late = [ref.late for ref in self.sets]
         if not self.config.tap_en:
             self.clear_rule()
         if self.next_kind() == BANDWIDTH:
-            return self._bandwidth_window(stats)
+            return self._bandwidth_window(stats, late)
         self.bandwidth_next = False
         result = super().step(stats, dropped)
-        if result.kind == cal_model.ADJACENT and self.loop_due():
+        self.rule_ran = False
+        if result.kind == cal_model.ADJACENT and self.loop_due(late):
+            candidates = self.candidates(late)
             for index, ref in enumerate(self.sets):
-                if result.updated[index]:
+                if result.updated[index] and index in candidates and self.ready(index):
                     self.runs.append((index, ADJACENT_LAG, list(ref.tap), None))
+                    self.rule_ran = True
             self.bandwidth_next = True
         return result
 
-    def _bandwidth_window(self, stats):
+    def _bandwidth_window(self, stats, late):
         config = self.config
         events = set()
         lag = self.next_lag()
         self.lags.append(lag)
         updated, reasons, coefs_changed = [], [], []
+        self.rule_ran = False
         self.taking = [window is not None for window in stats]
         for index, (ref, window) in enumerate(zip(self.sets, stats)):
             if window is None:
@@ -151,9 +163,10 @@ class TapSequencer(cal_model.CalSequencer):
                 coefs_changed.append(False)
                 continue
             ref.overloaded = sum(window.ovr) > config.qual_ovr
-            done = ref.verdict == 0 and not ref.window_reasons
+            done = ref.verdict == 0 and not ref.window_reasons and not late[index] and self.ready(index)
             before = list(ref.tap)
             if done:
+                self.rule_ran = True
                 signs = self.decide(index, lag, before)
                 self.runs.append((index, lag, before, signs))
                 if signs is not None and ref.step_taps(signs, config):
@@ -183,5 +196,5 @@ class TapSequencer(cal_model.CalSequencer):
     def status(self):
         fields = super().status()
         chosen = [ref for ref, run in zip(self.sets, self.running) if run] or self.sets
-        fields["gear_tap"] = min(ref.tap_gear for ref in chosen)
+        fields["gear_tap"] = 0 if self.pair or not self.config.tap_en else min(ref.tap_gear for ref in chosen)
         return fields

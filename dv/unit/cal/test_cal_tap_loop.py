@@ -105,8 +105,8 @@ async def rotation_before_the_last_gears(dut):
 
 @cocotb.test()
 async def steps_recentre_clamp_and_gears(dut):
-    """Scripted signs: the taps step, re-centre and hit a narrow clamp with CAL_IRQ_TAP_RANGE, the tap
-    gear shifts in ACQUIRE, and the set converges only once its taps are at gear 3."""
+    """Scripted signs: the taps step, re-centre and hit a narrow clamp with CAL_IRQ_TAP_RANGE, and the
+    tap gear shifts through every gear, in TRACK as well, while the sets converge without the taps."""
     bench = Bench(dut, pair=False, config=offsets_only(tap_clamp=40, gear_tap=(16, 8, 4, 2)), seed=43)
     lanes = bench.lanes
     turn = {0: 0, 1: 0}
@@ -123,25 +123,25 @@ async def steps_recentre_clamp_and_gears(dut):
     bench.decide = scripted
     await bench.start()
     bench.taps = [[0] * lanes for _ in range(2)]
-    bench.active_taps = [[0] * lanes for _ in range(2)]
     dut.preset_tap.value = 0
     await bench.pulse(dut.tap_load)
     await bench.enable()
 
-    clamped = tracked = False
+    clamped = shifted_in_track = False
     gears = set()
     for _ in range(240):
+        before = [(ref.tracking, ref.tap_gear) for ref in bench.model.sets]
         result = await bench.window()
         clamped |= cal_tap_model.IRQ_TAP_RANGE in result.events
-        gears.add(min(ref.tap_gear for ref in bench.model.sets))
-        if all(ref.tracking for ref in bench.model.sets):
-            tracked = True
+        for (tracking, gear), ref in zip(before, bench.model.sets):
+            gears.add(ref.tap_gear)
+            shifted_in_track |= tracking and ref.tap_gear > gear
+        if clamped and gears >= {0, 1, 2, 3} and shifted_in_track:
             break
     assert clamped, "no tap reached the clamp"
     assert gears >= {0, 1, 2, 3}, f"tap gears seen {sorted(gears)}"
-    assert tracked, "the sets did not converge"
-    for ref in bench.model.sets:
-        assert ref.tap_gear == 3 and min(ref.tap_settles) >= bench.config.rev_converge
+    assert shifted_in_track, "no tap gear shift in TRACK"
+    assert all(ref.tracking for ref in bench.model.sets)
 
 
 @cocotb.test()
@@ -245,13 +245,14 @@ async def enable_falls_during_the_rule(dut):
 
 @cocotb.test()
 async def hold_discards_a_bandwidth_window(dut):
-    """HOLD while a bandwidth window runs discards it. Back from HOLD the rotation starts with a
-    qualifier window, and the next bandwidth window takes the lag that was lost."""
+    """HOLD while a bandwidth window runs discards it. Leaving HOLD clears the rule, the rotation starts
+    with a qualifier window, and the lag schedule starts afresh."""
     bench = Bench(dut, pair=False, config=offsets_only(), seed=47)
     await bench.start()
     await bench.enable()
     await run_windows(bench, 10)
-    lag, _ = await bandwidth_results(bench)
+    await bandwidth_results(bench)
+    clears = bench.rule_clears
     await ClockCycles(dut.clk, 3)
     await bench.set_hold(True)
     await ClockCycles(dut.clk, 20)
@@ -261,7 +262,21 @@ async def hold_discards_a_bandwidth_window(dut):
     kinds = await run_windows(bench, 8)
     assert kinds[0] == cal_model.QUAL
     assert BANDWIDTH in kinds
-    assert bench.model.lags[-kinds.count(BANDWIDTH)] == lag
+    assert bench.rule_clears > clears, "no clear of the rule when HOLD cleared"
+    assert bench.model.lags[-kinds.count(BANDWIDTH)] == cal_tap_model.bandwidth_plan.lag_schedule(bench.lanes, 1)[0]
+
+
+@cocotb.test()
+async def frozen_partner_leaves_the_loop_due(dut):
+    """A set that is overloaded in every adjacent and bandwidth window is frozen there, so it neither
+    keeps the loop from being due nor runs the rule, while its partner runs the loop alone."""
+    bench = Bench(dut, pair=False, config=offsets_only(), seed=50)
+    await bench.start()
+    await bench.enable()
+    bench.sources[1].overrange = 64
+    kinds = await run_windows(bench, 24)
+    assert kinds.count(BANDWIDTH) >= 4
+    assert bench.rule_starts and all(start[0] == 0 for start in bench.rule_starts), f"rule starts {bench.rule_starts[:6]}"
 
 
 @cocotb.test()
