@@ -390,10 +390,20 @@ module rsl_top
     assign csr.evt_cal[g][CAL_IRQ_TAP_RANGE] = seq_evt_cal[CAL_IRQ_TAP_RANGE];
 
     // The rule engine is not instantiated yet. Until it is, every start is answered
-    // at once with no step, so a set TAP_EN runs bandwidth windows that leave the
-    // taps alone.
+    // in the next cycle with no step, so a set TAP_EN runs bandwidth windows that
+    // leave the taps alone.
+    logic rule_answer_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rule_answer_q <= 1'b0;
+      end else begin
+        rule_answer_q <= rule_bus.start;
+      end
+    end
+
     assign rule_bus.busy = 1'b0;
-    assign rule_bus.done = rule_bus.start;
+    assign rule_bus.done = rule_answer_q;
     assign rule_bus.step_valid = 1'b0;
     assign rule_bus.step = '0;
     assign rule_bus.gated = 1'b0;
