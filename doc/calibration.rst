@@ -2480,6 +2480,38 @@ Tracking rate
    gap, so the skew loop tracks drift as fast as before apart from the
    fourth window in the rotation.
 
+Timing
+   The rule engine runs inside the processing of a window, so ENABLE
+   falling or a pair-mode change drops the window while the rule runs, as
+   it does during an update, and HOLD lets it finish. After an adjacent
+   window the share is started in the cycle after the update datapath
+   reports the last set done, first for set 0 and then for set 1, each in
+   the cycle after the engine reports the one before it done. A set that
+   takes no part is passed over in one cycle. In a bandwidth window the rule
+   is started for set 0 in the cycle after the qualifier reports done. When
+   it reports done, the tap pass of the update datapath starts in the next
+   cycle, and set 1 follows in the cycle after the update datapath reports
+   set 0 done. Either window is counted two cycles after the last report
+   of the rule engine or the update datapath, and in that count cycle the
+   new taps are offered and CAL_IRQ_TAP_RANGE fires with the window's other
+   events. No window is requested while the engine is busy, which matters
+   only after a dropped window, since the engine finishes its run and its
+   result is ignored.
+
+   Readiness is judged with the verdicts, overload flags and late counts as
+   they stand after the window's updates, so a set that becomes late in the
+   count cycle still counts as not late for that window. The long tracking
+   gap follows a window in which the rule was started at least once, so a
+   bandwidth window in which no set was ready keeps the short gap. The clear
+   of the rule that a window start makes when it reads TAP_EN clear is made
+   at every such start, in the cycle before the request. The clear when HOLD
+   clears is made together with the other clears of leaving HOLD, at the
+   end of a count cycle when a window is processed. CAL_STATUS.GEAR_TAP
+   reads 0 while the TAP_EN that the sequencer sees is clear, which is the
+   committed value rather than the copy of the last window. A bandwidth
+   window in which no set takes part in the rule is counted and advances the
+   lag schedule.
+
 Known limits
    The spread gate reads the stored rho_2, which only a lag-2 window
    refreshes. When the input changes from many tones to one tone just after

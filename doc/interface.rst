@@ -959,6 +959,17 @@ window is counted                         together, or neither (see Window
 manual COEF or TAP write and commit while the manual active set is updated but
 the group's calibration runs              not offered to the correction; the
                                           calibration owns it until IDLE
+manual TAP commit while the bandwidth     not offered, and the loop goes on
+loop runs (ENABLE set)                    from its own taps. The calibrated set
+                                          wins, as for COEF, and the loops load
+                                          the committed TAP when ENABLE rises or
+                                          the pair mode changes
+commit writing TAP_EN, CAL_GEAR_TAP or    the window finishes with the values
+CAL_TAP_CTRL while a bandwidth window is  read at its own start, and the next
+processed                                 window start reads the new ones. A
+                                          start that reads TAP_EN clear clears
+                                          the rule, and a bandwidth window due
+                                          then runs as a qualifier window
 commit that clears CAL_CTRL.ENABLE        the group counts as IDLE for this
                                           commit's coefficient (COEF and TAP)
                                           and trim offer
