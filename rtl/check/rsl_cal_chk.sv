@@ -73,7 +73,6 @@ module rsl_cal_chk
   localparam int unsigned UPDATE_BUDGET = 496;
   localparam int unsigned RULE_BUDGET = 1024;
   localparam int unsigned NUM_WINDOW_STATES = 12;
-  localparam logic [1:0] KIND_BANDWIDTH = 2'd3;
   localparam logic [3:0] LAST_PRODUCT_LAG = NUM_LANES == 4 ? 4'd4 : 4'd3;
 
   // Checks start one edge after a reset at a real clock edge

@@ -1,7 +1,8 @@
 // Partner lag of the next bandwidth window
-module rsl_cal_lags #(
-    parameter  int unsigned NUM_LANES = 8,
-    localparam int unsigned LAG_W     = 4
+module rsl_cal_lags
+  import rsl_pkg::*;
+#(
+    parameter int unsigned NUM_LANES = 8
 ) (
     input logic clk,
     input logic rst_n,

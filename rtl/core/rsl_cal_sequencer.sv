@@ -85,8 +85,6 @@ module rsl_cal_sequencer
   localparam logic [1:0] KIND_QUAL = 2'd0;
   localparam logic [1:0] KIND_SQUARES = 2'd1;
   localparam logic [1:0] KIND_ADJACENT = 2'd2;
-  localparam logic [1:0] KIND_BANDWIDTH = 2'd3;
-  localparam int unsigned LAG_W = 4;
   localparam logic [LAG_W-1:0] ADJACENT_LAG = LAG_W'(1);
 
   localparam logic [2:0] REASON_OVERLOAD = 3'b001;
@@ -392,7 +390,7 @@ module rsl_cal_sequencer
   assign stats.enable = running;
   assign stats.request = window_q == W_REQUEST;
   assign stats.kind = kind_q;
-  assign stats.lag = '0;
+  assign stats.lag = lag;
   assign stats.window_log2_m10 = window_cfg_q.window_log2_m10;
   assign stats.pair_mode = window_pair_q;
   assign stats.take = taking_q & set_running;

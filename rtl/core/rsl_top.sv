@@ -352,6 +352,14 @@ module rsl_top
       .evt_window(csr.evt_cal_window[g])
     );
 
+    rsl_cal_bandwidth #(
+      .NUM_LANES(NUM_LANES)
+    ) u_cal_bandwidth (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tap(rule_bus.rule)
+    );
+
     rsl_trim_ctrl #(
       .NUM_LANES(NUM_LANES),
       .GROUP(g)
@@ -389,27 +397,6 @@ module rsl_top
     assign csr.evt_cal[g][CAL_IRQ_FREEZE_OFF] = seq_evt_cal[CAL_IRQ_FREEZE_OFF];
     assign csr.evt_cal[g][CAL_IRQ_TAP_RANGE] = seq_evt_cal[CAL_IRQ_TAP_RANGE];
 
-    // The rule engine is not instantiated yet. Until it is, every start is answered
-    // in the next cycle with no step, so a set TAP_EN runs bandwidth windows that
-    // leave the taps alone.
-    logic rule_answer_q;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        rule_answer_q <= 1'b0;
-      end else begin
-        rule_answer_q <= rule_bus.start;
-      end
-    end
-
-    assign rule_bus.busy = 1'b0;
-    assign rule_bus.done = rule_answer_q;
-    assign rule_bus.step_valid = 1'b0;
-    assign rule_bus.step = '0;
-    assign rule_bus.gated = 1'b0;
-    assign rule_bus.read_en = 1'b0;
-    assign rule_bus.read_subadc = '0;
-    assign rule_bus.read_quantity = '0;
   end
 
 endmodule

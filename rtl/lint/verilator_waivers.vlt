@@ -15,11 +15,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_align_if.sv" -match "*'wr_writing
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'first'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'ramp'*"
 
-
-// The top level ties the sequencer's rule port off until the bandwidth rule engine is instantiated, so the request side is not read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_cal_tap_if.sv" -match "*'set'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_cal_tap_if.sv" -match "*'lag'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_cal_tap_if.sv" -match "*'taps'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_cal_tap_if.sv" -match "*'spread'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_cal_tap_if.sv" -match "*'clear'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_cal_tap_if.sv" -match "*'read_data'*"

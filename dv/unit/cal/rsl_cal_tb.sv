@@ -179,7 +179,7 @@ module rsl_cal_tb
 
   assign request = stats.request;
   assign kind = stats.kind;
-  assign lag = u_sequencer.lag;
+  assign lag = stats.lag;
 
   assign rule_clear = rule.clear;
   assign rule_start = rule.start;
