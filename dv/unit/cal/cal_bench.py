@@ -11,8 +11,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "bandwidth"))
 
 import analog  # noqa: E402
+import bw_rule_model  # noqa: E402
 import cal_model  # noqa: E402
 import cal_tap_model  # noqa: E402
 
@@ -213,7 +216,30 @@ class Bench:
         self.decide = self.random_steps
         self.bank = {}
 
-    def random_steps(self, index, lag, taps):
+        # With the real rule engine the bit-exact rule of each set gives the expected steps, and the
+        # adjacent and bandwidth windows carry the products of a multi-tone spectrum
+        self.real_rule = int(dut.REAL_RULE.value) == 1
+        self.spectra = None
+        self.rules = None
+        if self.real_rule:
+            spectrum_rng = np.random.default_rng([seed, 7])
+            tones = bw_rule_model.random_tones(spectrum_rng, self.lanes, count=5)
+            self.spectra = [bw_rule_model.Spectrum(self.lanes, tones, spectrum_rng) for _ in range(self.set_count)]
+            self.decide = self.rule_steps
+            self.rule_cleared()
+
+    def rule_cleared(self):
+        self.rules = [bw_rule_model.GatedRule(self.lanes, threshold=self.config.tap_spread) for _ in range(self.set_count)]
+
+    def rule_share(self, index, window):
+        self.rules[index].adjacent(window.square, window.product)
+
+    def rule_steps(self, index, lag, taps, window):
+        signs = self.rules[index].window(lag, window.square, window.product, taps)
+        steps, stepped = bw_rule_model.step_of(signs, self.lanes)
+        return steps if stepped else None
+
+    def random_steps(self, index, lag, taps, window=None):
         model = self.model
         if lag not in range(2, 5 if self.lanes == 4 else 4) or model.bandwidth_windows < 10:
             return None
@@ -313,7 +339,8 @@ class Bench:
         if not self.collecting:
             self.collecting = True
             cocotb.start_soon(self._collect_events())
-            cocotb.start_soon(self._rule_engine())
+            if not self.real_rule:
+                cocotb.start_soon(self._rule_engine())
 
     async def _rule_engine(self):
         """Answers each rule start after rule_cycles busy cycles, reading the set's SQ_k through the
@@ -382,7 +409,9 @@ class Bench:
                 self.set_lanes,
                 sets=self.set_count,
                 taps=self.set_arrays(self.taps),
-                decide=lambda index, lag, taps: self.decide(index, lag, taps),
+                decide=lambda index, lag, taps, window: self.decide(index, lag, taps, window),
+                share=self.rule_share if self.real_rule else None,
+                cleared=self.rule_cleared if self.real_rule else None,
                 offsets=self.set_arrays(offsets),
                 gains=self.set_arrays(gains),
                 trims=self.set_arrays(trims),
@@ -443,7 +472,13 @@ class Bench:
             else None
             for s in range(self.set_count)
         ]
-        return [None if window is None else dataclasses.replace(window, kind=kind) for window in stats]
+        stats = [None if window is None else dataclasses.replace(window, kind=kind) for window in stats]
+        if self.spectra and kind in (cal_model.ADJACENT, cal_tap_model.BANDWIDTH):
+            lag = 1 if kind == cal_model.ADJACENT else self.model.next_lag()
+            for s, window in enumerate(stats):
+                if window is not None:
+                    window.square, window.product = self.spectra[s].stats(lag)
+        return stats
 
     async def write_bank(self, stats):
         dut = self.dut
@@ -538,6 +573,8 @@ class Bench:
         budget = UPDATE_BUDGET + (RULE_BUDGET if self.config.tap_en and not self.pair else 0)
         assert busy <= budget, f"update enable high for {busy} cycles"
         assert not self.rule_errors, "; ".join(self.rule_errors)
+        if self.real_rule:
+            model.runs.clear()
         assert not model.runs, f"window {self.windows}: rule runs {model.runs} not started"
 
         # Events and status

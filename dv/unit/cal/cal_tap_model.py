@@ -61,13 +61,14 @@ class TapSet(cal_model.ReferenceSet):
 class TapSequencer(cal_model.CalSequencer):
     """The group's sequencer with the bandwidth loop.
 
-    decide(set, lag, taps) plays the rule engine. It returns the sign of every tap's step, or None
-    when the rule makes no step. Each rule run is queued in runs as (set, lag, taps, signs), in the
-    order in which the sequencer must start them, so the testbench's rule engine can check and answer
-    them. The adjacent window's share always answers None.
+    decide(set, lag, taps, window) plays the rule engine. It returns the sign of every tap's step, or
+    None when the rule makes no step. share(set, window) runs the adjacent window's share, and
+    cleared() follows each clear of the rule. Each rule run is queued in runs as (set, lag, taps,
+    signs), in the order in which the sequencer must start them, so the testbench's rule engine can
+    check and answer them. The adjacent window's share always answers None.
     """
 
-    def __init__(self, config, lanes, sets, taps, decide, **kwargs):
+    def __init__(self, config, lanes, sets, taps, decide, share=None, cleared=None, **kwargs):
         super().__init__(config, lanes, sets=sets, **kwargs)
         for ref, set_taps in zip(self.sets, taps):
             ref.__class__ = TapSet
@@ -75,6 +76,8 @@ class TapSequencer(cal_model.CalSequencer):
             ref.restart()
         self.pair = sets == 1
         self.decide = decide
+        self.share = share or (lambda index, window: None)
+        self.cleared = cleared or (lambda: None)
         self.runs = []
         self.bandwidth_next = False
         self.bandwidth_windows = 0
@@ -86,6 +89,7 @@ class TapSequencer(cal_model.CalSequencer):
         self.bandwidth_windows = 0
         for ref in self.sets:
             ref.clear_taps()
+        self.cleared()
 
     def load_taps(self, taps):
         for ref, set_taps in zip(self.sets, taps):
@@ -144,6 +148,7 @@ class TapSequencer(cal_model.CalSequencer):
             for index, ref in enumerate(self.sets):
                 if result.updated[index] and index in candidates and self.ready(index):
                     self.runs.append((index, ADJACENT_LAG, list(ref.tap), None))
+                    self.share(index, stats[index])
                     self.rule_ran = True
             self.bandwidth_next = True
         return result
@@ -167,7 +172,7 @@ class TapSequencer(cal_model.CalSequencer):
             before = list(ref.tap)
             if done:
                 self.rule_ran = True
-                signs = self.decide(index, lag, before)
+                signs = self.decide(index, lag, before, window)
                 self.runs.append((index, lag, before, signs))
                 if signs is not None and ref.step_taps(signs, config):
                     events.add(IRQ_TAP_RANGE)

@@ -1,11 +1,12 @@
-// Sequencer and qualifier of one group with a result bank, corrections and a bandwidth rule
-// engine played by the testbench, and either a trim controller played by it or the real one
-// with a trim DAC
+// Sequencer and qualifier of one group with a result bank and corrections played by the
+// testbench, a bandwidth rule engine played by it or the real one, and a trim controller
+// played by it or the real one with a trim DAC
 module rsl_cal_tb
   import rsl_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 8,
-    parameter bit          REAL_TRIM = 1'b0
+    parameter bit          REAL_TRIM = 1'b0,
+    parameter bit          REAL_RULE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,6 +50,10 @@ module rsl_cal_tb
     input  logic        [$clog2(2*NUM_LANES)-1:0] rule_read_subadc,
     input  logic        [        2:0]             rule_read_quantity,
     output logic signed [       53:0]             rule_read_data,
+    output logic                                  engine_busy,
+    output logic                                  engine_done,
+    output logic                                  engine_step_valid,
+    output logic                                  engine_gated,
 
     // Starting coefficients and trims
     input logic                                    preset,
@@ -187,15 +192,30 @@ module rsl_cal_tb
   assign rule_lag = rule.lag;
   assign rule_taps = rule.taps;
   assign rule_spread = rule.spread;
-  assign rule.busy = rule_busy;
-  assign rule.done = rule_done;
-  assign rule.step_valid = rule_step_valid;
-  assign rule.step = rule_step;
-  assign rule.gated = 1'b0;
-  assign rule.read_en = rule_read_en;
-  assign rule.read_subadc = rule_read_subadc;
-  assign rule.read_quantity = rule_read_quantity;
   assign rule_read_data = rule.read_data;
+  assign engine_busy = rule.busy;
+  assign engine_done = rule.done;
+  assign engine_step_valid = rule.step_valid;
+  assign engine_gated = rule.gated;
+
+  if (REAL_RULE) begin : g_rule
+    rsl_cal_bandwidth #(
+        .NUM_LANES(NUM_LANES)
+    ) u_rule (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .tap  (rule.rule)
+    );
+  end else begin : g_rule_model
+    assign rule.busy = rule_busy;
+    assign rule.done = rule_done;
+    assign rule.step_valid = rule_step_valid;
+    assign rule.step = rule_step;
+    assign rule.gated = 1'b0;
+    assign rule.read_en = rule_read_en;
+    assign rule.read_subadc = rule_read_subadc;
+    assign rule.read_quantity = rule_read_quantity;
+  end
   assign window_log2_m10 = stats.window_log2_m10;
   assign stats_enable = stats.enable;
   assign stats_pair_mode = stats.pair_mode;

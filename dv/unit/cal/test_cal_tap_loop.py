@@ -111,7 +111,7 @@ async def steps_recentre_clamp_and_gears(dut):
     lanes = bench.lanes
     turn = {0: 0, 1: 0}
 
-    def scripted(index, lag, taps):
+    def scripted(index, lag, taps, window):
         # Push sub-ADC 0 up while the others go down, then dither every tap once in a while
         turn[index] += 1
         if turn[index] % 3 == 0:
