@@ -540,6 +540,14 @@ Corner cases of the requirements
      - ``test_cal_corners.test_states_and_trim_limits``,
        ``test_corners.test_trim_ack_timeout``, and the trim controller's unit
        test ``step_and_clamp``
+   * - Bandwidth loop with the spread gate open and shut, a tap held by the
+       clamp, a tap gear shift, and a bandwidth window dropped by ENABLE
+       falling
+     - ``c_spread_gate_open``, ``c_spread_gate_shut``, ``c_tap_clamp_hit``,
+       ``c_tap_gear_shift``, ``c_bandwidth_window_dropped``
+     - the sequencer's unit tests ``test_cal_tap_rule`` (the gate with the
+       real rule engine), ``test_cal_tap_loop.steps_recentre_clamp_and_gears``
+       and ``test_cal_tap_loop.enable_falls_during_the_rule``
 
 The cover points of ``rsl_top_chk`` sit in a checker bound to ``rsl_top``,
 because most of them need signals of several units. The alignment causes are

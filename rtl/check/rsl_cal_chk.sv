@@ -306,8 +306,10 @@ module rsl_cal_chk
   c_tap_clamp_hit :
   cover property (@(posedge clk) disable iff (!rst_n || !past_valid) tap_range);
 
+  // Only the tap pass moves a gear in a bandwidth window
   c_tap_gear_shift :
-  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) tap_pass && $changed(
+  cover property (@(posedge clk) disable iff (!rst_n || !past_valid) processing && kind == KIND_BANDWIDTH &&
+      $changed(
       gears[GEARS_W-1-:16]
   ));
 

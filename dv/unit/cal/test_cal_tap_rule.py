@@ -1,8 +1,10 @@
 """Bandwidth loop of the sequencer with the real rule engine, against the bit-exact rule of each set."""
 
 import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
 
-from cal_bench import Bench, cal_tap_model, unpack_status
+from cal_bench import Bench, bw_rule_model, cal_tap_model, unpack_status
 
 TOPLEVEL = "rsl_cal_tb"
 SOURCES = [
@@ -75,3 +77,28 @@ async def rule_engine_in_the_loop(dut):
     dut._log.info(f"{bench.model.bandwidth_windows} bandwidth windows, {steps} tap changes, tap gear {unpack_status(int(dut.cal_status.value))['gear_tap']}")
     assert bench.model.bandwidth_windows >= 30
     assert steps > 0, "the rule never stepped"
+
+
+@cocotb.test()
+async def one_tone_shuts_the_gate(dut):
+    """With one tone the spread gate shuts every product-lag window, so the taps never move."""
+    bench = Bench(dut, pair=False, config=loop_config(), seed=62)
+    rng = np.random.default_rng(62)
+    bench.spectra = [bw_rule_model.Spectrum(bench.lanes, [(1500.0, 0.2087)], rng) for _ in range(bench.set_count)]
+    gated = 0
+
+    async def count_gated():
+        nonlocal gated
+        while True:
+            await RisingEdge(dut.clk)
+            gated += int(dut.engine_done.value) and int(dut.engine_gated.value)
+
+    await bench.start()
+    cocotb.start_soon(count_gated())
+    await bench.enable()
+    taps = [list(ref.tap) for ref in bench.model.sets]
+    for _ in range(80):
+        await bench.window()
+    assert bench.model.bandwidth_windows >= 16
+    assert [list(ref.tap) for ref in bench.model.sets] == taps, "the taps moved on one tone"
+    assert gated > 0, "the gate never reported shut"
