@@ -2531,9 +2531,7 @@ Timing
 
    Readiness is judged with the verdicts, overload flags and late counts as
    they stand after the window's updates, so a set that becomes late in the
-   count cycle still counts as not late for that window. The long tracking
-   gap follows a window in which the rule was started at least once, so a
-   bandwidth window in which no set was ready keeps the short gap. The clear
+   count cycle still counts as not late for that window. The clear
    of the rule that a window start makes when it reads TAP_EN clear is made
    at every such start, in the cycle before the request. The clear when HOLD
    clears is made together with the other clears of leaving HOLD, at the

@@ -81,7 +81,8 @@ module rsl_cal_gears
         end
       end
 
-      if (check && (shifting || quantity == Q_TAP) && gear_q[set][quantity] != LAST_GEAR && all_shift) begin
+      if (check && (shifting || quantity == Q_TAP) && gear_q[set][quantity] != LAST_GEAR &&
+          all_shift) begin
         gear_q[set][quantity] <= gear_q[set][quantity] + 1'b1;
         for (int i = 0; i < NUM_SUBADC; i++) begin
           if (in_set[i]) begin

@@ -228,7 +228,7 @@ module rsl_cal_sequencer
   logic loop_on, loop_due;
   logic [1:0] set_frozen, set_ready, rule_take;
   logic bandwidth_next_q;
-  logic rule_ran_q;
+  logic long_gap, long_gap_q;
   logic step_valid_q;
   logic [NUM_LANES-1:0][1:0] step_q;
   logic [LAG_W-1:0] lag;
@@ -238,7 +238,8 @@ module rsl_cal_sequencer
   always_comb begin
     loop_due = 1'b0;
     for (int s = 0; s < 2; s++) begin
-      set_frozen[s] = (verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] || band_failed_q[s];
+      set_frozen[s] = (verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] ||
+          band_failed_q[s];
       set_ready[s] = set_used[s] && set_running[s] && !set_frozen[s] && !set_late[s] &&
           (!window_cfg_q.gain_en || gear[s][1] == LAST_GEAR) &&
           (!window_cfg_q.skew_en || gear[s][2] == LAST_GEAR);
@@ -452,7 +453,13 @@ module rsl_cal_sequencer
   assign interval = window_cfg_q.track_interval < 8'(MIN_INTERVAL) ? 8'(MIN_INTERVAL) :
       window_cfg_q.track_interval;
   assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) +
-      (loop_on && rule_ran_q ? GAP_W'(GAP_EXTRA_TAP) : GAP_W'(GAP_EXTRA));
+      (long_gap ? GAP_W'(GAP_EXTRA_TAP) : GAP_W'(GAP_EXTRA));
+
+  // The rule engine may keep the update enable high for longer in an adjacent
+  // window that makes the loop due and in a bandwidth window, so their gap is
+  // longer. The count cycle loads the gap before the flag is registered.
+  assign long_gap = window_q == W_FINISH ? kind_q == KIND_BANDWIDTH || bandwidth_next_q :
+      long_gap_q;
 
   // Rule engine. Its state and the tap gears restart with the other gears, when
   // HOLD clears and whenever a window start reads TAP_EN clear.
@@ -547,7 +554,7 @@ module rsl_cal_sequencer
       load_due_q      <= '0;
       requalify_q     <= 1'b0;
       bandwidth_next_q <= 1'b0;
-      rule_ran_q      <= 1'b0;
+      long_gap_q      <= 1'b0;
       step_valid_q    <= 1'b0;
       step_q          <= '0;
     end else begin
@@ -606,7 +613,6 @@ module rsl_cal_sequencer
             window_q <= W_OFF;
           end else if (may_start) begin
             window_cfg_q <= cal_cfg;
-            rule_ran_q   <= 1'b0;
             if (kind_q == KIND_BANDWIDTH && !cal_cfg.tap_en) begin
               kind_q <= KIND_QUAL;
             end
@@ -693,8 +699,7 @@ module rsl_cal_sequencer
               window_q <= W_FINISH;
             end
           end else if (!rule.busy) begin
-            rule_ran_q <= 1'b1;
-            window_q   <= W_RULE_WAIT;
+            window_q <= W_RULE_WAIT;
           end
         end
 
@@ -737,6 +742,7 @@ module rsl_cal_sequencer
               end
             end
 
+            long_gap_q       <= long_gap;
             bandwidth_next_q <= 1'b0;
             if (kind_q == KIND_ADJACENT && bandwidth_next_q) begin
               kind_q <= KIND_BANDWIDTH;
