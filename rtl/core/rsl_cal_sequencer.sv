@@ -222,11 +222,12 @@ module rsl_cal_sequencer
   // Bandwidth loop of the window in hand. A set is ready when it runs, is neither
   // frozen nor late and has its gain and skew loops at the last gear. The loop is
   // due when every running set that is neither frozen nor late is ready, and
-  // there is at least one.
+  // there is at least one. After an adjacent window lateness is judged as the
+  // count cycle will leave it, in a bandwidth window as it stands.
   localparam logic [1:0] LAST_GEAR = 2'd3;
 
   logic loop_on, loop_due;
-  logic [1:0] set_frozen, set_ready, rule_take;
+  logic [1:0] set_frozen, set_ready, rule_take, late_judged;
   logic bandwidth_next_q;
   logic long_gap, long_gap_q;
   logic step_valid_q;
@@ -240,7 +241,7 @@ module rsl_cal_sequencer
     for (int s = 0; s < 2; s++) begin
       set_frozen[s] = (verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] ||
           band_failed_q[s];
-      set_ready[s] = set_used[s] && set_running[s] && !set_frozen[s] && !set_late[s] &&
+      set_ready[s] = set_used[s] && set_running[s] && !set_frozen[s] && !late_judged[s] &&
           (!window_cfg_q.gain_en || gear[s][1] == LAST_GEAR) &&
           (!window_cfg_q.skew_en || gear[s][2] == LAST_GEAR);
       rule_take[s] = set_pass[s] && set_ready[s];
@@ -249,7 +250,7 @@ module rsl_cal_sequencer
       end
     end
     for (int s = 0; s < 2; s++) begin
-      if (set_used[s] && set_running[s] && !set_frozen[s] && !set_late[s] && !set_ready[s]) begin
+      if (set_used[s] && set_running[s] && !set_frozen[s] && !late_judged[s] && !set_ready[s]) begin
         loop_due = 1'b0;
       end
     end
@@ -501,6 +502,13 @@ module rsl_cal_sequencer
                              band_failed_q[s])) begin
         tracking_rate = 1'b0;
       end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      late_judged[s] = kind_q == KIND_ADJACENT ? (set_late[s] || late_now[s]) && !converge_now[s] :
+          set_late[s];
     end
   end
 

@@ -30,7 +30,7 @@ SETTLE_CYCLES = 256
 TRIM_DELAY = 20
 
 QUANTITY = {"sum": 0, "sq": 1, "adj": 2, "dsq": 3, "ssq": 4, "ps": 5, "ovr": 6, "alt": 7}
-KINDS = (cal_model.QUAL, cal_model.SQUARES, cal_model.ADJACENT, cal_tap_model.BANDWIDTH)
+KINDS = (cal_model.QUAL, cal_model.SQUARES, cal_model.ADJACENT, cal_model.BANDWIDTH)
 
 # cal_cfg_t fields, most significant first
 CFG_FIELDS = (
@@ -159,24 +159,19 @@ class Source:
         self.word = 0
         self.overrange = 0
 
-    def window(self, ref, log2n, kind, center):
+    def window(self, ref, log2n, kind, center, lag=0):
         count = 1 << log2n
+        # A bandwidth window reads lag samples past its end, up to three words on four lanes
+        words = count + 1 + (lag // self.lanes if kind == cal_model.BANDWIDTH else 0)
         self.adc.trims = (np.array(ref.trim, dtype=float) - center) * self.trim_scale / analog.TRIM_STEP
         self.adc.next_word = self.word
-        codes, over = self.adc.words(count + 1)
-        self.word += count + 1
-        y = cal_model.correct(codes.reshape(-1), np.tile(ref.offset, count + 1), np.tile(ref.gain, count + 1))
+        codes, over = self.adc.words(words)
+        self.word += words
+        y = cal_model.correct(codes.reshape(-1), np.tile(ref.offset, words), np.tile(ref.gain, words))
         over = over.reshape(-1).astype(np.int64)
         if self.overrange:
             over[: self.overrange] = 1
-        return cal_model.window_stats(y, over, 0, log2n, self.lanes, kind)
-
-
-def tap_config(config):
-    """The configuration with the bandwidth loop's registers, at their reset values unless given."""
-    if isinstance(config, cal_tap_model.TapConfig):
-        return config
-    return cal_tap_model.TapConfig(**dataclasses.asdict(config))
+        return cal_model.window_stats(y, over, 0, log2n, self.lanes, kind, lag)
 
 
 class Bench:
@@ -184,7 +179,7 @@ class Bench:
         self.dut = dut
         self.lanes = int(dut.NUM_LANES.value)
         self.pair = pair
-        self.config = tap_config(config or cal_model.CalConfig())
+        self.config = config or cal_model.CalConfig()
         self.rng = np.random.default_rng(seed)
         # Taps use a stream of their own and leave the rest of the stimulus as the seed gives it
         self.tap_rng = np.random.default_rng([seed, TAP_W])
@@ -220,24 +215,11 @@ class Bench:
         # adjacent and bandwidth windows carry the products of a multi-tone spectrum
         self.real_rule = int(dut.REAL_RULE.value) == 1
         self.spectra = None
-        self.rules = None
         if self.real_rule:
             spectrum_rng = np.random.default_rng([seed, 7])
             tones = bw_rule_model.random_tones(spectrum_rng, self.lanes, count=5)
             self.spectra = [bw_rule_model.Spectrum(self.lanes, tones, spectrum_rng) for _ in range(self.set_count)]
-            self.decide = self.rule_steps
-            self.rule_cleared()
-
-    def rule_cleared(self):
-        self.rules = [bw_rule_model.GatedRule(self.lanes, threshold=self.config.tap_spread) for _ in range(self.set_count)]
-
-    def rule_share(self, index, window):
-        self.rules[index].adjacent(window.square, window.product)
-
-    def rule_steps(self, index, lag, taps, window):
-        signs = self.rules[index].window(lag, window.square, window.product, taps)
-        steps, stepped = bw_rule_model.step_of(signs, self.lanes)
-        return steps if stepped else None
+            self.decide = None
 
     def random_steps(self, index, lag, taps, window=None):
         model = self.model
@@ -404,22 +386,21 @@ class Bench:
     async def enable(self):
         offsets, gains, trims = self.initial
         if self.model is None:
-            self.model = cal_tap_model.TapSequencer(
+            # With the real rule engine the model's bit-exact rule gives the steps
+            decide = None if self.real_rule else lambda index, lag, taps, window: self.decide(index, lag, taps, window)
+            self.model = cal_tap_model.BenchSequencer(
                 dataclasses.replace(self.config),
                 self.set_lanes,
+                decide=decide,
                 sets=self.set_count,
-                taps=self.set_arrays(self.taps),
-                decide=lambda index, lag, taps, window: self.decide(index, lag, taps, window),
-                share=self.rule_share if self.real_rule else None,
-                cleared=self.rule_cleared if self.real_rule else None,
+                pair=self.pair,
                 offsets=self.set_arrays(offsets),
                 gains=self.set_arrays(gains),
                 trims=self.set_arrays(trims),
             )
-        self.model.enable()
         # The loops load the committed manual taps with the coefficients
         self.loaded_taps = self.taps
-        self.model.load_taps(self.set_arrays(self.loaded_taps))
+        self.model.enable(taps=self.set_arrays(self.loaded_taps))
         self.enabled = True
         self.drive_config()
         await RisingEdge(self.dut.clk)
@@ -464,17 +445,16 @@ class Bench:
 
     def make_stats(self, kind):
         log2n = self.config.log2n
-        # A bandwidth window gives SQ_k and R_k(m), which the adjacent window's products stand in for
-        source_kind = cal_model.ADJACENT if kind == cal_tap_model.BANDWIDTH else kind
+        lag = self.model.next_lag() if kind == cal_model.BANDWIDTH else 0
         stats = [
-            self.sources[s].window(self.model.sets[s], log2n, source_kind, self.config.trim_center)
+            self.sources[s].window(self.model.sets[s], log2n, kind, self.config.trim_center, lag)
             if self.model.running[s]
             else None
             for s in range(self.set_count)
         ]
-        stats = [None if window is None else dataclasses.replace(window, kind=kind) for window in stats]
-        if self.spectra and kind in (cal_model.ADJACENT, cal_tap_model.BANDWIDTH):
-            lag = 1 if kind == cal_model.ADJACENT else self.model.next_lag()
+        # With the real rule engine both product windows carry a multi-tone spectrum's products
+        if self.spectra and kind in (cal_model.ADJACENT, cal_model.BANDWIDTH):
+            lag = max(lag, 1)
             for s, window in enumerate(stats):
                 if window is not None:
                     window.square, window.product = self.spectra[s].stats(lag)
@@ -528,7 +508,7 @@ class Bench:
         await self.wait_request()
         kind = KINDS[int(dut.kind.value)]
         assert kind == model.next_kind(), f"window {self.windows}: kind {kind}, model {model.next_kind()}"
-        if kind == cal_tap_model.BANDWIDTH:
+        if kind == cal_model.BANDWIDTH:
             assert int(dut.lag.value) == model.next_lag(), f"window {self.windows}: lag {int(dut.lag.value)}, model {model.next_lag()}"
         assert int(dut.window_log2_m10.value) == self.config.log2n - 10
         assert int(dut.stats_pair_mode.value) == int(self.pair)
@@ -582,7 +562,7 @@ class Bench:
         for value in self.events:
             events |= value
         expected = 0
-        watched = (cal_model.IRQ_CONVERGED, cal_model.IRQ_FREEZE_ON, cal_model.IRQ_FREEZE_OFF, cal_tap_model.IRQ_TAP_RANGE)
+        watched = (cal_model.IRQ_CONVERGED, cal_model.IRQ_FREEZE_ON, cal_model.IRQ_FREEZE_OFF, cal_model.IRQ_TAP_RANGE)
         for bit in watched:
             if bit in result.events:
                 expected |= 1 << bit

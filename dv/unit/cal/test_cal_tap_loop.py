@@ -40,11 +40,11 @@ SOURCES = [
 ]
 PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
 
-BANDWIDTH = cal_tap_model.BANDWIDTH
+BANDWIDTH = cal_model.BANDWIDTH
 
 
 def tap_config(**changes):
-    config = cal_tap_model.TapConfig(rev_shift=2, rev_converge=3, skew_average=2, tap_en=True)
+    config = cal_model.CalConfig(rev_shift=2, rev_converge=3, skew_average=2, tap_en=True)
     for name, value in changes.items():
         setattr(config, name, value)
     return config
@@ -130,12 +130,12 @@ async def steps_recentre_clamp_and_gears(dut):
     clamped = shifted_in_track = False
     gears = set()
     for _ in range(240):
-        before = [(ref.tracking, ref.tap_gear) for ref in bench.model.sets]
+        before = [(ref.tracking, ref.gear[cal_model.TAP]) for ref in bench.model.sets]
         result = await bench.window()
-        clamped |= cal_tap_model.IRQ_TAP_RANGE in result.events
+        clamped |= cal_model.IRQ_TAP_RANGE in result.events
         for (tracking, gear), ref in zip(before, bench.model.sets):
-            gears.add(ref.tap_gear)
-            shifted_in_track |= tracking and ref.tap_gear > gear
+            gears.add(ref.gear[cal_model.TAP])
+            shifted_in_track |= tracking and ref.gear[cal_model.TAP] > gear
         if clamped and gears >= {0, 1, 2, 3} and shifted_in_track:
             break
     assert clamped, "no tap reached the clamp"

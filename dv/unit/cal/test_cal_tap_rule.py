@@ -4,7 +4,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge
 
-from cal_bench import Bench, bw_rule_model, cal_tap_model, unpack_status
+from cal_bench import Bench, bw_rule_model, cal_model, unpack_status
 
 TOPLEVEL = "rsl_cal_tb"
 SOURCES = [
@@ -52,11 +52,11 @@ SOURCES = [
 PARAMETERS = [{"NUM_LANES": 4, "REAL_RULE": 1}, {"NUM_LANES": 8, "REAL_RULE": 1}]
 TIMEOUT = 1800
 
-BANDWIDTH = cal_tap_model.BANDWIDTH
+BANDWIDTH = cal_model.BANDWIDTH
 
 
 def loop_config(**changes):
-    config = cal_tap_model.TapConfig(rev_shift=2, rev_converge=3, skew_average=2, tap_en=True, gain_en=False, skew_en=False)
+    config = cal_model.CalConfig(rev_shift=2, rev_converge=3, skew_average=2, tap_en=True, gain_en=False, skew_en=False)
     for name, value in changes.items():
         setattr(config, name, value)
     return config
