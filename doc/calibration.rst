@@ -2530,9 +2530,11 @@ Timing
    only after a dropped window, since the engine finishes its run and its
    result is ignored.
 
-   Readiness is judged with the verdicts, overload flags and late counts as
-   they stand after the window's updates, so a set that becomes late in the
-   count cycle still counts as not late for that window. The clear
+   Readiness is judged with the verdicts and overload flags as they stand
+   after the window's updates. After an adjacent window the set states and
+   late counts are taken as the count cycle will leave them, so a set that
+   becomes late in that window no longer holds the loop back, while a
+   bandwidth window takes them as they stand before its own count. The clear
    of the rule that a window start makes when it reads TAP_EN clear is made
    at every such start, in the cycle before the request. The clear when HOLD
    clears is made together with the other clears of leaving HOLD, at the
