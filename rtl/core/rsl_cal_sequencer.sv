@@ -463,10 +463,12 @@ module rsl_cal_sequencer
       long_gap_q;
 
   // Rule engine. Its state and the tap gears restart with the other gears, when
-  // HOLD clears and whenever a window start reads TAP_EN clear.
+  // HOLD clears and whenever a window start reads TAP_EN clear. A start in the
+  // cycle of a pair-mode change leaves the clear to the restart that follows,
+  // so the loop state stays put in that cycle.
   logic window_start;
 
-  assign window_start = window_q == W_WAIT && may_start;
+  assign window_start = window_q == W_WAIT && may_start && !pair_change;
 
   assign rule.clear = update_restart || update_drop_average || (window_start && !cal_cfg.tap_en);
   assign rule.start = window_q == W_RULE && rule_take[set_q] && !rule.busy && !dropping;
