@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-from cal_bench import GAIN_W, OFFSET_W, TAP_W, TRIM_W, Bench, Source, analog, cal_model, pack, unpack, unpack_status
+from cal_bench import GAIN_W, OFFSET_W, TAP_W, TRIM_W, Bench, Source, analog, cal_model, cal_tap_model, pack, unpack, unpack_status
 
 TOPLEVEL = "rsl_cal_tb"
 SOURCES = [
@@ -760,15 +760,17 @@ async def pair_change_during_update(dut):
     bench.set_lanes = 2 * lanes
     bench.set_count = 1
     bench.sources = [Source(bench.set_lanes, 0.1234, seed=220)]
-    bench.model = cal_model.CalSequencer(
+    bench.model = cal_tap_model.BenchSequencer(
         bench.config,
         bench.set_lanes,
+        decide=bench.decide,
         sets=1,
+        pair=True,
         offsets=bench.set_arrays(offsets),
         gains=bench.set_arrays(gains),
         trims=bench.set_arrays([codes[:lanes], codes[lanes:]]),
     )
-    bench.model.enable()
+    bench.model.enable(taps=bench.set_arrays(bench.taps))
     for _ in range(8):
         await bench.window()
 
