@@ -2520,7 +2520,8 @@ Timing
    reports the last set done, first for set 0 and then for set 1, each in
    the cycle after the engine reports the one before it done. A set that
    takes no part is passed over in one cycle. In a bandwidth window the rule
-   is started for set 0 in the cycle after the qualifier reports done. When
+   is started for the first set that finished the window in the cycle after
+   the qualifier reports done. When
    it reports done, the tap pass of the update datapath starts in the next
    cycle, and set 1 follows in the cycle after the update datapath reports
    set 0 done. Either window is counted two cycles after the last report
@@ -2536,7 +2537,8 @@ Timing
    becomes late in that window no longer holds the loop back, while a
    bandwidth window takes them as they stand before its own count. The clear
    of the rule that a window start makes when it reads TAP_EN clear is made
-   at every such start, in the cycle before the request. The clear when HOLD
+   at every such start, in the cycle before the request, unless the pair
+   mode changes in that cycle and the restart clears it. The clear when HOLD
    clears is made together with the other clears of leaving HOLD, at the
    end of a count cycle when a window is processed. CAL_STATUS.GEAR_TAP
    reads 0 while the TAP_EN that the sequencer sees is clear, which is the
