@@ -249,6 +249,10 @@ module rsl_top
       .NUM_LANES(NUM_LANES)
     ) seq_coef[2] ();
 
+    rsl_cal_tap_if #(
+      .NUM_LANES(NUM_LANES)
+    ) rule_bus ();
+
     logic                                      qual_start;
     logic                                      qual_full;
     logic                                      qual_band;
@@ -320,6 +324,7 @@ module rsl_top
       .coef_a(seq_coef[0].src),
       .coef_b(seq_coef[1].src),
       .trim(trim_bus.seq),
+      .rule(rule_bus.seq),
       .pair_mode(pair_mode[g]),
       .cal_cfg(csr.cal_cfg[g]),
       .trim_code(group_trim_code),
@@ -345,6 +350,14 @@ module rsl_top
       .cal_status(csr.cal_status[g]),
       .evt_cal(seq_evt_cal),
       .evt_window(csr.evt_cal_window[g])
+    );
+
+    rsl_cal_bandwidth #(
+      .NUM_LANES(NUM_LANES)
+    ) u_cal_bandwidth (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tap(rule_bus.rule)
     );
 
     rsl_trim_ctrl #(
@@ -383,6 +396,7 @@ module rsl_top
     assign csr.evt_cal[g][CAL_IRQ_FREEZE_ON] = seq_evt_cal[CAL_IRQ_FREEZE_ON];
     assign csr.evt_cal[g][CAL_IRQ_FREEZE_OFF] = seq_evt_cal[CAL_IRQ_FREEZE_OFF];
     assign csr.evt_cal[g][CAL_IRQ_TAP_RANGE] = seq_evt_cal[CAL_IRQ_TAP_RANGE];
+
   end
 
 endmodule
