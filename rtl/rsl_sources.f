@@ -44,7 +44,10 @@ rtl/core/rsl_cal_skew.sv
 rtl/core/rsl_cal_stop.sv
 rtl/core/rsl_cal_update.sv
 rtl/core/rsl_cal_apply.sv
+rtl/pkg/rsl_bw_back_pkg.sv
 rtl/core/rsl_cal_bw_direction.sv
+rtl/core/rsl_cal_bw_prep.sv
+rtl/core/rsl_cal_bw_jobs.sv
 rtl/core/rsl_cal_bw_back.sv
 rtl/core/rsl_cal_bandwidth.sv
 rtl/core/rsl_cal_sequencer.sv

@@ -15,7 +15,7 @@ bind rsl_cal_bandwidth rsl_cal_bandwidth_chk #(
     .back_busy    (back_busy),
     .front_request(front_arith.request),
     .back_request (back_arith.request),
-    .back_issue   (u_back.job_valid_q),
+    .back_issue   (u_back.issue_valid),
     .back_wide    (u_back.wide_operate),
     .state_write  (state_write),
     .gate_open    (gate_open),

@@ -8,14 +8,12 @@
 module rsl_cal_bw_back
   import rsl_pkg::TAP_W;
   import rsl_bw_pkg::*;
+  import rsl_bw_back_pkg::*;
 #(
     parameter  int unsigned NUM_LANES     = 8,
     localparam int unsigned NUM_MODES     = NUM_LANES / 2,
     localparam int unsigned NUM_ROWS      = num_rows(NUM_LANES),
-    localparam int unsigned NUM_GATE_LAGS = NUM_LANES == 4 ? 3 : 2,
-    localparam int unsigned GATE_W        = 41,
-    localparam int unsigned GAIN_W        = 42,
-    localparam int unsigned SUM_W         = 64
+    localparam int unsigned NUM_GATE_LAGS = num_gate_lags(NUM_LANES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -59,8 +57,6 @@ module rsl_cal_bw_back
   end
 
   // Formats
-  localparam int unsigned HELD_W = MULT_B_W;
-  localparam int unsigned WORK_W = 32;
   localparam int unsigned TERM_FRAC = 23;
   localparam int unsigned WEIGHT_FRAC = 17;
   localparam int unsigned TURN_SHIFT = 19;
@@ -68,7 +64,6 @@ module rsl_cal_bw_back
   localparam int unsigned RESIDUAL_SHIFT = 19;
   localparam int unsigned TAP_SHIFT = 2 * RHO_FRAC - TERM_FRAC;
   localparam int unsigned GATE_SHIFT = 7;
-  localparam int unsigned TAP_DFT_FRAC = 4;
   localparam int unsigned SPREAD_SHIFT = 9;
   localparam int unsigned GATE_BITS = 12;
   localparam int unsigned STEP_BITS = 16;
@@ -77,29 +72,8 @@ module rsl_cal_bw_back
   localparam logic signed [MULT_A_W-1:0] INVERSE_KAPPA = 20'sd346368;
   localparam logic signed [MULT_A_W-1:0] RHO_UNITY = 20'sd131072;
 
-  // Jobs on the multiplier, sixteen slots per mode
-  localparam int unsigned SLOT_W = 4;
   localparam int unsigned MODE_W = $clog2(NUM_MODES);
   localparam int unsigned JOB_W = MODE_W + SLOT_W;
-  localparam int unsigned NUM_JOBS = NUM_MODES << SLOT_W;
-
-  typedef logic signed [HELD_W-1:0] held_t;
-  typedef logic signed [WORK_W-1:0] work_t;
-  typedef logic signed [63:0] long_t;
-  typedef logic [JOB_W-1:0] job_t;
-
-  typedef enum logic [3:0] {
-    B_IDLE,
-    B_PREP,
-    B_LAG,
-    B_TURN_FIRST,
-    B_TURN_SECOND,
-    B_SCALE,
-    B_GATE,
-    B_TERMS,
-    B_PARTS,
-    B_STEP
-  } phase_e;
 
   typedef enum logic [2:0] {
     W_GATE,
@@ -111,129 +85,38 @@ module rsl_cal_bw_back
     W_SUM_IM
   } wide_e;
 
-  // Rows of c_m, d_m and w_m
-  function automatic int unsigned row_c(int unsigned lag_value);
-    return 3 * lag_value - 2;
-  endfunction
-
-  function automatic int unsigned row_d(int unsigned lag_value);
-    return 3 * lag_value - 1;
-  endfunction
-
-  function automatic int unsigned row_w(int unsigned lag_value);
-    return 3 * lag_value;
-  endfunction
-
-  // Arithmetic helpers
-
-  function automatic held_t hold_held(long_t value);
-    if (value > long_t'(2 ** (HELD_W - 1) - 1)) return held_t'(2 ** (HELD_W - 1) - 1);
-    if (value < -long_t'(2 ** (HELD_W - 1))) return held_t'(-(2 ** (HELD_W - 1)));
-    return held_t'(value);
-  endfunction
-
-  function automatic logic signed [MULT_A_W-1:0] hold_port(long_t value);
-    if (value > long_t'(2 ** (MULT_A_W - 1) - 1)) return MULT_A_W'(2 ** (MULT_A_W - 1) - 1);
-    if (value < -long_t'(2 ** (MULT_A_W - 1))) return MULT_A_W'(-(2 ** (MULT_A_W - 1)));
-    return MULT_A_W'(value);
-  endfunction
-
-  function automatic long_t round_shift(long_t value, int unsigned shift);
-    return (value + (long_t'(1) <<< (shift - 1))) >>> shift;
-  endfunction
-
-  function automatic logic signed [SUM_W-1:0] hold_sum(logic [WIDE_W-1:0] value);
-    if (value[WIDE_W-1:SUM_W-1] == '0 || value[WIDE_W-1:SUM_W-1] == '1)
-      return $signed(value[SUM_W-1:0]);
-    return value[WIDE_W-1] ? {1'b1, {(SUM_W - 1) {1'b0}}} : {1'b0, {(SUM_W - 1) {1'b1}}};
-  endfunction
-
-  // Angle of z^power for mode v in eighths of a turn. Even eighths turn exactly.
-  function automatic logic [2:0] angle(int unsigned v, int power);
-    int turn;
-    turn = (int'(v) * power) % int'(NUM_LANES);
-    if (turn < 0) turn += int'(NUM_LANES);
-    return 3'(turn * (8 / NUM_LANES));
-  endfunction
-
-  function automatic logic cos_negative(logic [2:0] eighth);
-    return eighth inside {3'd3, 3'd5};
-  endfunction
-
-  function automatic logic sin_negative(logic [2:0] eighth);
-    return eighth inside {3'd5, 3'd7};
-  endfunction
-
-  // The exact turn by a quarter-turn multiple
-  function automatic long_t exact_turn(long_t re, long_t im, logic [2:0] eighth, logic part);
-    case (eighth)
-      3'd0, 3'd1: return part ? im : re;
-      3'd2, 3'd3: return part ? re : -im;
-      3'd4, 3'd5: return part ? -im : -re;
-      default: return part ? -re : im;
-    endcase
-  endfunction
-
-  // 2 cos and 2 sin are +-1 at odd eighths, and the multiplier takes 1/sqrt(2)
-  function automatic held_t odd_turn_operand(long_t re, long_t im, logic [2:0] eighth, logic part);
-    long_t c, s;
-    c = cos_negative(eighth) ? -re : re;
-    s = sin_negative(eighth) ? -im : im;
-    if (part) begin
-      c = cos_negative(eighth) ? -im : im;
-      s = sin_negative(eighth) ? -re : re;
-      return hold_held(s + c);
-    end
-    return hold_held(c - s);
-  endfunction
-
-  function automatic logic odd(int unsigned v, int power);
-    return (angle(v, power) & 3'd1) != 3'd0;
-  endfunction
-
   // Control
   phase_e phase_q;
   logic [LAG_W-1:0] lag_q;
-  logic [NUM_JOBS-1:0] need, issued_q, remaining;
-  logic pick_valid;
-  job_t pick;
-  logic job_valid_q;
-  job_t job_q;
-  phase_e job_phase_q;
-  logic [MULT_LATENCY-1:0] mult_valid_q;
-  job_t [MULT_LATENCY-1:0] mult_job_q;
-  phase_e mult_phase_q[MULT_LATENCY];
-  logic back_valid_q;
-  job_t back_job_q;
-  phase_e back_phase_q;
+  logic issue_valid, return_valid, store_valid, phase_end;
+  logic [JOB_W-1:0] issue_job, return_job, store_job;
+  phase_e issue_phase, return_phase, store_phase;
   long_t rounded_q;
   logic [WIDE_LATENCY-1:0] wide_valid_q;
   wide_e wide_kind_q[WIDE_LATENCY];
   logic [WIDE_LATENCY-1:0][MODE_W-1:0] wide_mode_q;
-  logic in_flight, phase_end;
 
   assign busy = phase_q != B_IDLE;
-  assign remaining = need & ~issued_q;
-  assign in_flight = job_valid_q || (|mult_valid_q) || back_valid_q || (|wide_valid_q);
-  assign phase_end = remaining == '0 && !in_flight && !pick_valid;
 
   // Set values of this window
   held_t c0_q, c_one_q, c_lag_q, d_one_q, d_lag_q;
   logic signed [MULT_A_W-1:0] a_one_q, a_lag_q;
-  logic signed [RHO_BITS-1:0] rho_one_q, rho_two_q, rho_lag_q;
+  logic signed [RHO_BITS-1:0] rho_one_q, rho_lag_q;
   logic signed [RHO_BITS+2:0] bend_one_q, bend_lag_q;
   logic [GATE_W:0] other_parts_q[NUM_MODES];
 
   // Lag terms
   held_t gain_one_q, gain_lag_q, tap_one_q, tap_lag_q;
-  logic  spread_pass_q;
+  logic spread_pass_q;
+  long_t spread_limit_q, inner_one_q, inner_lag_q;
+  long_t one_sum_q, one_difference_q, own_sum_q, own_difference_q;
   work_t own_tap_q;
 
   // Per mode values, complex as [re, im]
   held_t dft_x_q[NUM_MODES][2], dft_one_q[NUM_MODES][2], dft_tap_q[NUM_MODES][2];
   held_t odd_x_q[NUM_MODES][2], odd_one_q[NUM_MODES][2], odd_tap_q[NUM_MODES][2];
   held_t one_q[NUM_MODES][2], own_q[NUM_MODES][2], one_tap_turn_q[NUM_MODES][2];
-  held_t chain_gain_q[NUM_MODES][2], chain_x_q[NUM_MODES][2], chain_tap_q[NUM_MODES][2];
+  work_t chain_gain_q[NUM_MODES][2], chain_x_q[NUM_MODES][2], chain_tap_q[NUM_MODES][2];
   held_t own_tap_turn_q[NUM_MODES][2];
   work_t left_gain_q[NUM_MODES][2], left_x_q[NUM_MODES][2];
   held_t width_q[NUM_MODES][2];
@@ -248,52 +131,66 @@ module rsl_cal_bw_back
   logic [NUM_MODES-1:0][1:0][1:0] numerator_sign;
   logic [NUM_LANES-1:0][1:0] direction;
 
-  // Job masks
+  rsl_cal_bw_jobs #(
+      .NUM_LANES(NUM_LANES)
+  ) u_jobs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phase       (phase_q),
+      .lag         (lag_q),
+      .passed      (passed_q),
+      .wide_busy   (wide_valid_q != '0),
+      .issue_valid (issue_valid),
+      .issue_job   (issue_job),
+      .issue_phase (issue_phase),
+      .return_valid(return_valid),
+      .return_job  (return_job),
+      .return_phase(return_phase),
+      .store_valid (store_valid),
+      .store_job   (store_job),
+      .store_phase (store_phase),
+      .phase_end   (phase_end)
+  );
 
-  function automatic logic slot_needed(phase_e phase, int unsigned v, int unsigned slot,
-                                       int lag_value, logic passed);
-    case (phase)
-      B_LAG: return v == 1 && slot < 5;
-      B_TURN_FIRST: begin
-        if (slot == 12) return v == 1;
-        if (slot >= 12) return 1'b0;
-        case (slot / 2)
-          0, 2: return odd(v, 1);
-          1: return odd(v, lag_value);
-          default: return odd(v, -1);
-        endcase
-      end
-      B_TURN_SECOND: begin
-        if (slot < 6) return odd(v, 1);
-        if (slot < 8) return odd(v, lag_value);
-        return slot < 12;
-      end
-      B_SCALE: return slot < 6;
-      B_GATE, B_TERMS: return slot < 4;
-      B_PARTS: return slot < 4 && passed;
-      default: return 1'b0;
-    endcase
-  endfunction
+  // Values loaded at the start
+  held_t c0, c_one, c_lag, d_one, d_lag;
+  logic signed [MULT_A_W-1:0] a_one, a_lag;
+  rho_t rho_one, rho_two, rho_lag;
+  logic signed [RHO_BITS+2:0] bend_one, bend_lag;
+  logic [GATE_W:0] other_parts[NUM_MODES];
+  held_t dft_x[NUM_MODES][2], dft_one[NUM_MODES][2], dft_tap[NUM_MODES][2];
+  held_t odd_x[NUM_MODES][2], odd_one[NUM_MODES][2], odd_tap[NUM_MODES][2];
 
-  always_comb begin
-    need = '0;
-    for (int m = 0; m < NUM_MODES; m++) begin
-      for (int slot = 0; slot < 16; slot++) begin
-        need[m*16+slot] = slot_needed(phase_q, m + 1, slot, int'(lag_q), passed_q[m]);
-      end
-    end
-  end
-
-  always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
-    for (int j = NUM_JOBS - 1; j >= 0; j--) begin
-      if (remaining[j]) begin
-        pick_valid = 1'b1;
-        pick = job_t'(j);
-      end
-    end
-  end
+  rsl_cal_bw_prep #(
+      .NUM_LANES(NUM_LANES)
+  ) u_prep (
+      .lag        (lag_q),
+      .rho        (rho),
+      .means      (means),
+      .x_now      (x_now),
+      .x_one      (x_one),
+      .taps       (taps),
+      .gate_parts (gate_parts),
+      .c0         (c0),
+      .c_one      (c_one),
+      .c_lag      (c_lag),
+      .d_one      (d_one),
+      .d_lag      (d_lag),
+      .a_one      (a_one),
+      .a_lag      (a_lag),
+      .rho_one    (rho_one),
+      .rho_two    (rho_two),
+      .rho_lag    (rho_lag),
+      .bend_one   (bend_one),
+      .bend_lag   (bend_lag),
+      .other_parts(other_parts),
+      .dft_x      (dft_x),
+      .odd_x      (odd_x),
+      .dft_one    (dft_one),
+      .odd_one    (odd_one),
+      .dft_tap    (dft_tap),
+      .odd_tap    (odd_tap)
+  );
 
   // Operands of the registered job
 
@@ -304,8 +201,8 @@ module rsl_cal_bw_back
   logic signed [MULT_A_W-1:0] operand_a;
   held_t operand_b;
 
-  assign job_mode = job_q[JOB_W-1:SLOT_W];
-  assign job_slot = job_q[SLOT_W-1:0];
+  assign job_mode = issue_job[JOB_W-1:SLOT_W];
+  assign job_slot = issue_job[SLOT_W-1:0];
   assign job_part = job_slot[0];
 
   always_comb begin
@@ -314,7 +211,7 @@ module rsl_cal_bw_back
     operand_a = HALF_ROOT;
     operand_b = '0;
     job_eighth = '0;
-    case (job_phase_q)
+    case (issue_phase)
       B_LAG: begin
         case (job_slot)
           4'd0: begin
@@ -342,31 +239,29 @@ module rsl_cal_bw_back
       B_TURN_FIRST: begin
         case (job_slot[3:1])
           3'd0: begin
-            job_eighth = angle(v, 1);
-            operand_b =
-                odd_turn_operand(long_t'(gain_one_q) - long_t'(d_one_q), 0, job_eighth, job_part);
+            job_eighth = angle(NUM_LANES, v, 1);
+            operand_b  = odd_turn_operand(one_difference_q, 0, job_eighth, job_part);
           end
           3'd1: begin
-            job_eighth = angle(v, int'(lag_q));
-            operand_b =
-                odd_turn_operand(long_t'(gain_lag_q) - long_t'(d_lag_q), 0, job_eighth, job_part);
+            job_eighth = angle(NUM_LANES, v, int'(lag_q));
+            operand_b  = odd_turn_operand(own_difference_q, 0, job_eighth, job_part);
           end
           3'd2: begin
-            job_eighth = angle(v, 1);
+            job_eighth = angle(NUM_LANES, v, 1);
             operand_b  = odd_turn_operand(long_t'(tap_one_q), 0, job_eighth, job_part);
           end
           3'd3: begin
-            job_eighth = angle(v, -1);
+            job_eighth = angle(NUM_LANES, v, -1);
             operand_b = odd_turn_operand(long_t'(odd_x_q[job_mode][0]),
                                          long_t'(odd_x_q[job_mode][1]), job_eighth, job_part);
           end
           3'd4: begin
-            job_eighth = angle(v, -1);
+            job_eighth = angle(NUM_LANES, v, -1);
             operand_b = odd_turn_operand(long_t'(odd_one_q[job_mode][0]),
                                          long_t'(odd_one_q[job_mode][1]), job_eighth, job_part);
           end
           3'd5: begin
-            job_eighth = angle(v, -1);
+            job_eighth = angle(NUM_LANES, v, -1);
             operand_b = odd_turn_operand(long_t'(odd_tap_q[job_mode][0]),
                                          long_t'(odd_tap_q[job_mode][1]), job_eighth, job_part);
           end
@@ -377,7 +272,7 @@ module rsl_cal_bw_back
         endcase
       end
       B_TURN_SECOND: begin
-        job_eighth = angle(v, 1);
+        job_eighth = angle(NUM_LANES, v, 1);
         case (job_slot[3:1])
           3'd0:
           operand_b = odd_turn_operand(long_t'(one_q[job_mode][0]), long_t'(one_q[job_mode][1]),
@@ -393,7 +288,7 @@ module rsl_cal_bw_back
             job_part
           );
           3'd3: begin
-            job_eighth = angle(v, int'(lag_q));
+            job_eighth = angle(NUM_LANES, v, int'(lag_q));
             operand_b  = odd_turn_operand(long_t'(own_tap_q), 0, job_eighth, job_part);
           end
           3'd4: begin
@@ -409,9 +304,9 @@ module rsl_cal_bw_back
       B_SCALE: begin
         operand_a = a_lag_q;
         case (job_slot[2:1])
-          2'd0: operand_b = chain_gain_q[job_mode][job_part];
-          2'd1: operand_b = chain_x_q[job_mode][job_part];
-          default: operand_b = chain_tap_q[job_mode][job_part];
+          2'd0: operand_b = HELD_W'(chain_gain_q[job_mode][job_part]);
+          2'd1: operand_b = HELD_W'(chain_x_q[job_mode][job_part]);
+          default: operand_b = HELD_W'(chain_tap_q[job_mode][job_part]);
         endcase
       end
       B_GATE: begin
@@ -463,9 +358,9 @@ module rsl_cal_bw_back
   logic [SLOT_W-1:0] mult_slot;
   phase_e mult_phase;
 
-  assign mult_mode  = mult_job_q[MULT_LATENCY-1][JOB_W-1:SLOT_W];
-  assign mult_slot  = mult_job_q[MULT_LATENCY-1][SLOT_W-1:0];
-  assign mult_phase = mult_phase_q[MULT_LATENCY-1];
+  assign mult_mode  = return_job[JOB_W-1:SLOT_W];
+  assign mult_slot  = return_job[SLOT_W-1:0];
+  assign mult_phase = return_phase;
 
   always_comb begin
     wide_operate = 1'b0;
@@ -475,7 +370,7 @@ module rsl_cal_bw_back
     wide_negate_y = 1'b0;
     wide_kind = W_GATE;
     wide_mode = mult_mode;
-    if (mult_valid_q[MULT_LATENCY-1]) begin
+    if (return_valid) begin
       case (mult_phase)
         B_GATE: begin
           if (mult_slot == 4'd1) begin
@@ -543,39 +438,21 @@ module rsl_cal_bw_back
     rounded = shift == 0 ? long_t'(product) : round_shift(long_t'(product), shift);
   end
 
-  // Exact parts of the turns, taken for every job that did not need the multiplier
-  function automatic long_t chain_rest(held_t re, held_t im, int unsigned v, int lag_value,
-                                       logic part, logic with_first);
-    long_t sum;
-    sum = 0;
-    for (int i = 0; i < 4; i++) begin
-      if (i < lag_value && (i != 1 || with_first)) begin
-        sum += exact_turn(long_t'(re), long_t'(im), angle(v, i), part);
-      end
-    end
-    return sum;
+  // tap_m = -((inner + 2^10) >> 11) with inner = (bend << 17) - 2 curve, taken as (~inner + 2^10) >> 11
+  function automatic held_t tap_term(long_t inner);
+    return hold_held(((~inner) + (long_t'(1) <<< (TAP_SHIFT - 1))) >>> TAP_SHIFT);
   endfunction
 
-  // Spread gate
-  long_t sigma;
+  // Spread part: (sum + a, b) for the turn (a, b) of the difference
+  function automatic held_t spread_part(long_t sum, long_t turned, logic part);
+    return hold_held(part ? turned : sum + turned);
+  endfunction
 
-  assign sigma = long_t'(rho_two_q) - ((rounded_q <<< 1) + (long_t'(1) <<< (RHO_FRAC - 1)) >>> RHO_FRAC) +
-      (long_t'(1) <<< RHO_FRAC);
-
-  // Datapath
+  // Control and the exact turns at the end of each phase
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_q       <= B_IDLE;
       lag_q         <= '0;
-      issued_q      <= '0;
-      job_valid_q   <= 1'b0;
-      job_q         <= '0;
-      job_phase_q   <= B_IDLE;
-      mult_valid_q  <= '0;
-      mult_job_q    <= '0;
-      back_valid_q  <= 1'b0;
-      back_job_q    <= '0;
-      back_phase_q  <= B_IDLE;
       rounded_q     <= '0;
       wide_valid_q  <= '0;
       wide_mode_q   <= '0;
@@ -588,9 +465,6 @@ module rsl_cal_bw_back
       state_write   <= 1'b0;
       mode_step     <= '0;
       gate_open     <= '0;
-      for (int i = 0; i < MULT_LATENCY; i++) begin
-        mult_phase_q[i] <= B_IDLE;
-      end
       for (int i = 0; i < WIDE_LATENCY; i++) begin
         wide_kind_q[i] <= W_GATE;
       end
@@ -598,26 +472,9 @@ module rsl_cal_bw_back
       done        <= 1'b0;
       state_write <= 1'b0;
 
-      // Issue one job per cycle
-      job_valid_q <= pick_valid && busy;
-      job_q       <= pick;
-      job_phase_q <= phase_q;
-      if (pick_valid) begin
-        issued_q[pick] <= 1'b1;
-      end
-
       // Products and wide results in flight
-      mult_valid_q    <= {mult_valid_q[MULT_LATENCY-2:0], job_valid_q};
-      mult_job_q      <= {mult_job_q[MULT_LATENCY-2:0], job_q};
-      mult_phase_q[0] <= job_phase_q;
-      for (int i = 1; i < MULT_LATENCY; i++) begin
-        mult_phase_q[i] <= mult_phase_q[i-1];
-      end
-      back_valid_q <= mult_valid_q[MULT_LATENCY-1];
-      back_job_q   <= mult_job_q[MULT_LATENCY-1];
-      back_phase_q <= mult_phase;
-      rounded_q    <= rounded;
-      if (mult_valid_q[MULT_LATENCY-1]) begin
+      rounded_q   <= rounded;
+      if (return_valid) begin
         previous_q <= product;
         if (mult_slot == 4'd0 || mult_slot == 4'd2 && mult_phase != B_GATE) begin
           first_q <= product;
@@ -643,88 +500,45 @@ module rsl_cal_bw_back
           end
         end
 
-        // Set values, DFT halves and the stored sums of this set
         B_PREP: begin
-          c0_q <= hold_held(round_shift(long_t'($signed(means[0])), MEAN_FRAC - TERM_FRAC));
-          c_one_q <= hold_held(
-              round_shift(long_t'($signed(means[row_c(1)])), MEAN_FRAC - TERM_FRAC)
-          );
-          c_lag_q <= hold_held(
-              round_shift(long_t'($signed(means[row_c(int'(lag_q))])), MEAN_FRAC - TERM_FRAC)
-          );
-          d_one_q <= hold_held(
-              round_shift(long_t'($signed(means[row_d(1)])), MEAN_FRAC - TERM_FRAC)
-          );
-          d_lag_q <= hold_held(
-              round_shift(long_t'($signed(means[row_d(int'(lag_q))])), MEAN_FRAC - TERM_FRAC)
-          );
-          a_one_q <= hold_port(
-              round_shift(long_t'($signed(means[row_w(1)])), MEAN_FRAC - WEIGHT_FRAC)
-          );
-          a_lag_q <= hold_port(
-              round_shift(long_t'($signed(means[row_w(int'(lag_q))])), MEAN_FRAC - WEIGHT_FRAC)
-          );
-          rho_one_q <= $signed(rho[1]);
-          rho_two_q <= $signed(rho[2]);
-          rho_lag_q <= $signed(rho[lag_q]);
-          bend_one_q <= (RHO_BITS + 3)'(2 * long_t'($signed(
-              rho[1]
-          )) - long_t'($signed(
-              rho[2]
-          )) - long_t'($signed(
-              rho[0]
-          )));
-          bend_lag_q <= (RHO_BITS + 3)'(2 * long_t'($signed(
-              rho[lag_q]
-          )) - long_t'($signed(
-              rho[lag_q+1]
-          )) - long_t'($signed(
-              rho[lag_q-1]
-          )));
+          c0_q <= c0;
+          c_one_q <= c_one;
+          c_lag_q <= c_lag;
+          d_one_q <= d_one;
+          d_lag_q <= d_lag;
+          a_one_q <= a_one;
+          a_lag_q <= a_lag;
+          rho_one_q <= rho_one;
+          rho_lag_q <= rho_lag;
+          bend_one_q <= bend_one;
+          bend_lag_q <= bend_lag;
+          spread_limit_q <= long_t'(rho_two) + (long_t'(1) <<< RHO_FRAC) -
+              (long_t'(spread_threshold) <<< SPREAD_SHIFT);
           passed_q <= '0;
           for (int m = 0; m < NUM_MODES; m++) begin
-            long_t half[3][2][2];
-            logic [GATE_W:0] others;
-            others = '0;
-            for (int l = 0; l < NUM_GATE_LAGS; l++) begin
-              if (l + 2 != int'(lag_q)) begin
-                others += (GATE_W + 1)'(gate_parts[l][m]);
-              end
-            end
-            other_parts_q[m] <= others;
-            half = '{default: 0};
-            for (int k = 0; k < NUM_LANES; k++) begin
-              logic [2:0] eighth;
-              eighth = angle(m + 1, -2 * (k / 2));
-              half[0][k%2][0] += exact_turn(long_t'($signed(x_now[k])), 0, eighth, 1'b0);
-              half[0][k%2][1] += exact_turn(long_t'($signed(x_now[k])), 0, eighth, 1'b1);
-              half[1][k%2][0] += exact_turn(long_t'($signed(x_one[k])), 0, eighth, 1'b0);
-              half[1][k%2][1] += exact_turn(long_t'($signed(x_one[k])), 0, eighth, 1'b1);
-              half[2][k%2][0] += exact_turn(
-                  long_t'($signed(taps[k])) <<< TAP_DFT_FRAC, 0, eighth, 1'b0
-              );
-              half[2][k%2][1] += exact_turn(
-                  long_t'($signed(taps[k])) <<< TAP_DFT_FRAC, 0, eighth, 1'b1
-              );
-            end
+            other_parts_q[m] <= other_parts[m];
+            gain_sum_q[m]    <= summed_gain[m];
             for (int p = 0; p < 2; p++) begin
-              dft_x_q[m][p] <= hold_held(half[0][0][p]);
-              odd_x_q[m][p] <= hold_held(half[0][1][p]);
-              dft_one_q[m][p] <= hold_held(half[1][0][p]);
-              odd_one_q[m][p] <= hold_held(half[1][1][p]);
-              dft_tap_q[m][p] <= hold_held(half[2][0][p]);
-              odd_tap_q[m][p] <= hold_held(half[2][1][p]);
+              dft_x_q[m][p]     <= dft_x[m][p];
+              odd_x_q[m][p]     <= odd_x[m][p];
+              dft_one_q[m][p]   <= dft_one[m][p];
+              odd_one_q[m][p]   <= odd_one[m][p];
+              dft_tap_q[m][p]   <= dft_tap[m][p];
+              odd_tap_q[m][p]   <= odd_tap[m][p];
               numerator_q[m][p] <= $signed(summed_numerator[m][p]);
             end
-            gain_sum_q[m] <= summed_gain[m];
           end
-          issued_q <= '0;
-          phase_q  <= B_LAG;
+          phase_q <= B_LAG;
         end
 
         B_LAG: begin
           if (phase_end) begin
-            issued_q <= '0;
+            tap_one_q        <= tap_term(inner_one_q);
+            tap_lag_q        <= tap_term(inner_lag_q);
+            one_sum_q        <= long_t'(gain_one_q) + long_t'(d_one_q);
+            one_difference_q <= long_t'(gain_one_q) - long_t'(d_one_q);
+            own_sum_q        <= long_t'(gain_lag_q) + long_t'(d_lag_q);
+            own_difference_q <= long_t'(gain_lag_q) - long_t'(d_lag_q);
             if (spread_pass_q) begin
               phase_q <= B_TURN_FIRST;
             end else begin
@@ -739,139 +553,109 @@ module rsl_cal_bw_back
         B_TURN_FIRST: begin
           if (phase_end) begin
             for (int m = 0; m < NUM_MODES; m++) begin
-              if (!odd(m + 1, 1)) begin
-                one_q[m][0] <= hold_held(
-                    long_t'(gain_one_q) + long_t'(d_one_q) + exact_turn(
-                        long_t'(gain_one_q) - long_t'(d_one_q), 0, angle(m + 1, 1), 1'b0)
-                );
-                one_q[m][1] <= hold_held(
-                    exact_turn(long_t'(gain_one_q) - long_t'(d_one_q), 0, angle(m + 1, 1), 1'b1)
-                );
-                one_tap_turn_q[m][0] <= hold_held(
-                    long_t'(tap_one_q) + exact_turn(long_t'(tap_one_q), 0, angle(m + 1, 1), 1'b0)
-                );
-                one_tap_turn_q[m][1] <= hold_held(
-                    exact_turn(long_t'(tap_one_q), 0, angle(m + 1, 1), 1'b1)
-                );
-              end
-              if (!odd(m + 1, int'(lag_q))) begin
-                own_q[m][0] <= hold_held(
-                    long_t'(gain_lag_q) + long_t'(d_lag_q) + exact_turn(
-                        long_t'(gain_lag_q) - long_t'(d_lag_q), 0, angle(m + 1, int'(lag_q)), 1'b0)
-                );
-                own_q[m][1] <= hold_held(
-                    exact_turn(
-                        long_t'(gain_lag_q) - long_t'(d_lag_q), 0, angle(m + 1, int'(lag_q)), 1'b1)
-                );
-              end
-              if (!odd(m + 1, -1)) begin
-                for (int p = 0; p < 2; p++) begin
+              automatic logic [2:0] first = angle(NUM_LANES, m + 1, 1);
+              automatic logic [2:0] own = angle(NUM_LANES, m + 1, int'(lag_q));
+              automatic logic [2:0] back = angle(NUM_LANES, m + 1, -1);
+              for (int p = 0; p < 2; p++) begin
+                if (!odd(NUM_LANES, m + 1, 1)) begin
+                  one_q[m][p] <= spread_part(
+                      one_sum_q, exact_turn(one_difference_q, 0, first, p[0]), p[0]
+                  );
+                  one_tap_turn_q[m][p] <= spread_part(
+                      long_t'(tap_one_q), exact_turn(long_t'(tap_one_q), 0, first, p[0]), p[0]
+                  );
+                end
+                if (!odd(NUM_LANES, m + 1, int'(lag_q))) begin
+                  own_q[m][p] <=
+                      spread_part(own_sum_q, exact_turn(own_difference_q, 0, own, p[0]), p[0]);
+                end
+                if (!odd(NUM_LANES, m + 1, -1)) begin
                   dft_x_q[m][p] <= hold_held(
                       long_t'(dft_x_q[m][p]) + exact_turn(
-                          long_t'(odd_x_q[m][0]), long_t'(odd_x_q[m][1]), angle(m + 1, -1), p[0])
+                          long_t'(odd_x_q[m][0]), long_t'(odd_x_q[m][1]), back, p[0])
                   );
                   dft_one_q[m][p] <= hold_held(
                       long_t'(dft_one_q[m][p]) + exact_turn(
-                          long_t'(odd_one_q[m][0]),
-                          long_t'(odd_one_q[m][1]),
-                          angle(
-                              m + 1, -1
-                          ),
-                          p[0])
+                          long_t'(odd_one_q[m][0]), long_t'(odd_one_q[m][1]), back, p[0])
                   );
                   dft_tap_q[m][p] <= hold_held(
                       long_t'(dft_tap_q[m][p]) + exact_turn(
-                          long_t'(odd_tap_q[m][0]),
-                          long_t'(odd_tap_q[m][1]),
-                          angle(
-                              m + 1, -1
-                          ),
-                          p[0])
+                          long_t'(odd_tap_q[m][0]), long_t'(odd_tap_q[m][1]), back, p[0])
                   );
                 end
               end
             end
-            issued_q <= '0;
-            phase_q  <= B_TURN_SECOND;
+            phase_q <= B_CHAIN;
           end
+        end
+
+        // Exact terms of the chains, leaving out i = 1
+        B_CHAIN: begin
+          for (int m = 0; m < NUM_MODES; m++) begin
+            for (int p = 0; p < 2; p++) begin
+              chain_gain_q[m][p] <= work_t'(chain_rest(
+                  NUM_LANES, one_q[m][0], one_q[m][1], m + 1, int'(lag_q), p[0], 1'b0
+              ));
+              chain_x_q[m][p] <= work_t'(chain_rest(
+                  NUM_LANES, dft_one_q[m][0], dft_one_q[m][1], m + 1, int'(lag_q), p[0], 1'b0
+              ));
+              chain_tap_q[m][p] <= work_t'(chain_rest(
+                  NUM_LANES,
+                  one_tap_turn_q[m][0],
+                  one_tap_turn_q[m][1],
+                  m + 1,
+                  int'(lag_q),
+                  p[0],
+                  1'b0
+              ));
+            end
+          end
+          phase_q <= B_TURN_SECOND;
         end
 
         // Chains over i < m and the turn of the own tap term
         B_TURN_SECOND: begin
           if (phase_end) begin
             for (int m = 0; m < NUM_MODES; m++) begin
-              if (!odd(m + 1, 1)) begin
-                for (int p = 0; p < 2; p++) begin
-                  chain_gain_q[m][p] <= hold_held(
-                      chain_rest(one_q[m][0], one_q[m][1], m + 1, int'(lag_q), p[0], 1'b1)
-                  );
-                  chain_x_q[m][p] <= hold_held(
-                      chain_rest(dft_one_q[m][0], dft_one_q[m][1], m + 1, int'(lag_q), p[0], 1'b1)
-                  );
-                  chain_tap_q[m][p] <= hold_held(
-                      chain_rest(
-                          one_tap_turn_q[m][0],
-                          one_tap_turn_q[m][1],
-                          m + 1,
-                          int'(lag_q),
-                          p[0],
-                          1'b1)
-                  );
+              automatic logic [2:0] first = angle(NUM_LANES, m + 1, 1);
+              automatic logic [2:0] own = angle(NUM_LANES, m + 1, int'(lag_q));
+              for (int p = 0; p < 2; p++) begin
+                if (!odd(NUM_LANES, m + 1, 1)) begin
+                  chain_gain_q[m][p] <= work_t'(hold_held(
+                      long_t'(chain_gain_q[m][p]) + exact_turn(
+                          long_t'(one_q[m][0]), long_t'(one_q[m][1]), first, p[0])
+                  ));
+                  chain_x_q[m][p] <= work_t'(hold_held(
+                      long_t'(chain_x_q[m][p]) + exact_turn(
+                          long_t'(dft_one_q[m][0]), long_t'(dft_one_q[m][1]), first, p[0])
+                  ));
+                  chain_tap_q[m][p] <= work_t'(hold_held(
+                      long_t'(chain_tap_q[m][p]) + exact_turn(
+                          long_t'(one_tap_turn_q[m][0]), long_t'(one_tap_turn_q[m][1]), first, p[0])
+                  ));
+                end
+                if (!odd(NUM_LANES, m + 1, int'(lag_q))) begin
+                  own_tap_turn_q[m][p] <= spread_part(
+                      long_t'(own_tap_q), exact_turn(long_t'(own_tap_q), 0, own, p[0]), p[0]);
                 end
               end
-              if (!odd(m + 1, int'(lag_q))) begin
-                own_tap_turn_q[m][0] <= hold_held(
-                    long_t'(own_tap_q) + exact_turn(
-                        long_t'(own_tap_q), 0, angle(m + 1, int'(lag_q)), 1'b0)
-                );
-                own_tap_turn_q[m][1] <= hold_held(
-                    exact_turn(long_t'(own_tap_q), 0, angle(m + 1, int'(lag_q)), 1'b1)
-                );
-              end
             end
-            issued_q <= '0;
-            phase_q  <= B_SCALE;
+            phase_q <= B_SCALE;
           end
         end
 
-        B_SCALE: begin
-          if (phase_end) begin
-            issued_q <= '0;
-            phase_q  <= B_GATE;
-          end
-        end
-
-        B_GATE: begin
-          if (phase_end) begin
-            issued_q <= '0;
-            phase_q  <= B_TERMS;
-          end
-        end
-
-        B_TERMS: begin
-          if (phase_end) begin
-            issued_q <= '0;
-            phase_q  <= B_PARTS;
-          end
-        end
-
-        B_PARTS: begin
-          if (phase_end) begin
-            phase_q <= B_STEP;
-          end
-        end
+        B_SCALE: if (phase_end) phase_q <= B_GATE;
+        B_GATE:  if (phase_end) phase_q <= B_TERMS;
+        B_TERMS: if (phase_end) phase_q <= B_PARTS;
+        B_PARTS: if (phase_end) phase_q <= B_STEP;
 
         // Signs of every mode that reached the step bound
         default: begin
           for (int m = 0; m < NUM_MODES; m++) begin
-            gate_part_next[m] <= total_q[m];
-            summed_gain_next[m] <= gain_sum_q[m];
-            summed_numerator_next[m][0] <= numerator_q[m][0];
-            summed_numerator_next[m][1] <= numerator_q[m][1];
-            if (gain_sum_q[m] >= GAIN_W'(1) << STEP_BITS) begin
-              summed_gain_next[m] <= '0;
-              summed_numerator_next[m] <= '0;
-            end
+            gate_part_next[m]           <= total_q[m];
+            summed_gain_next[m]         <= mode_due[m] ? '0 : gain_sum_q[m];
+            summed_numerator_next[m][0] <= mode_due[m] ? '0 : numerator_q[m][0];
+            summed_numerator_next[m][1] <= mode_due[m] ? '0 : numerator_q[m][1];
           end
           gate_open   <= passed_q;
           mode_step   <= mode_due;
@@ -883,40 +667,28 @@ module rsl_cal_bw_back
         end
       endcase
 
-      // Products back from the multiplier
-      if (back_valid_q) begin
-        automatic logic [MODE_W-1:0] m = back_job_q[JOB_W-1:SLOT_W];
-        automatic logic [SLOT_W-1:0] slot = back_job_q[SLOT_W-1:0];
+      // Rounded products
+      if (store_valid) begin
+        automatic logic [MODE_W-1:0] m = store_job[JOB_W-1:SLOT_W];
+        automatic logic [SLOT_W-1:0] slot = store_job[SLOT_W-1:0];
         automatic logic part = slot[0];
-        automatic int v = int'(m) + 1;
-        case (back_phase_q)
+        case (store_phase)
           B_LAG: begin
             case (slot)
               4'd0: gain_one_q <= hold_held(long_t'(c_one_q) - rounded_q);
               4'd1: gain_lag_q <= hold_held(long_t'(c_lag_q) - rounded_q);
-              4'd2:
-              tap_one_q <= hold_held(
-                  -round_shift((long_t'(bend_one_q) <<< RHO_FRAC) - (rounded_q <<< 1), TAP_SHIFT)
-              );
-              4'd3:
-              tap_lag_q <= hold_held(
-                  -round_shift((long_t'(bend_lag_q) <<< RHO_FRAC) - (rounded_q <<< 1), TAP_SHIFT)
-              );
-              default: spread_pass_q <= sigma > (long_t'(spread_threshold) <<< SPREAD_SHIFT);
+              4'd2: inner_one_q <= (long_t'(bend_one_q) <<< RHO_FRAC) - (rounded_q <<< 1);
+              4'd3: inner_lag_q <= (long_t'(bend_lag_q) <<< RHO_FRAC) - (rounded_q <<< 1);
+              default:
+              spread_pass_q <= ((rounded_q <<< 1) + (long_t'(1) <<< (RHO_FRAC - 1)) >>> RHO_FRAC) <
+                  spread_limit_q;
             endcase
           end
           B_TURN_FIRST: begin
             case (slot[3:1])
-              3'd0:
-              one_q[m][part] <= hold_held(
-                  (part ? 0 : long_t'(gain_one_q) + long_t'(d_one_q)) + rounded_q
-              );
-              3'd1:
-              own_q[m][part] <= hold_held(
-                  (part ? 0 : long_t'(gain_lag_q) + long_t'(d_lag_q)) + rounded_q
-              );
-              3'd2:
-              one_tap_turn_q[m][part] <= hold_held((part ? 0 : long_t'(tap_one_q)) + rounded_q);
+              3'd0: one_q[m][part] <= spread_part(one_sum_q, rounded_q, part);
+              3'd1: own_q[m][part] <= spread_part(own_sum_q, rounded_q, part);
+              3'd2: one_tap_turn_q[m][part] <= spread_part(long_t'(tap_one_q), rounded_q, part);
               3'd3: dft_x_q[m][part] <= hold_held(long_t'(dft_x_q[m][part]) + rounded_q);
               3'd4: dft_one_q[m][part] <= hold_held(long_t'(dft_one_q[m][part]) + rounded_q);
               3'd5: dft_tap_q[m][part] <= hold_held(long_t'(dft_tap_q[m][part]) + rounded_q);
@@ -926,26 +698,14 @@ module rsl_cal_bw_back
           B_TURN_SECOND: begin
             case (slot[3:1])
               3'd0:
-              chain_gain_q[m][part] <= hold_held(
-                  chain_rest(one_q[m][0], one_q[m][1], v, int'(lag_q), part, 1'b0) + rounded_q
-              );
+              chain_gain_q[m][part] <= work_t'(hold_held(
+                  rounded_q + long_t'(chain_gain_q[m][part])
+              ));
               3'd1:
-              chain_x_q[m][part] <= hold_held(
-                  chain_rest(
-                      dft_one_q[m][0], dft_one_q[m][1], v, int'(lag_q), part, 1'b0) + rounded_q
-              );
+              chain_x_q[m][part] <= work_t'(hold_held(rounded_q + long_t'(chain_x_q[m][part])));
               3'd2:
-              chain_tap_q[m][part] <= hold_held(
-                  chain_rest(
-                      one_tap_turn_q[m][0],
-                      one_tap_turn_q[m][1],
-                      v,
-                      int'(lag_q),
-                      part,
-                      1'b0) + rounded_q
-              );
-              3'd3:
-              own_tap_turn_q[m][part] <= hold_held((part ? 0 : long_t'(own_tap_q)) + rounded_q);
+              chain_tap_q[m][part] <= work_t'(hold_held(rounded_q + long_t'(chain_tap_q[m][part])));
+              3'd3: own_tap_turn_q[m][part] <= spread_part(long_t'(own_tap_q), rounded_q, part);
               3'd4: left_gain_q[m][part] <= work_t'(rounded_q);
               default: left_x_q[m][part] <= work_t'(rounded_q);
             endcase
@@ -967,19 +727,18 @@ module rsl_cal_bw_back
         endcase
       end
 
-      // Results back from the adder
+      // Wide results
       if (wide_valid_q[WIDE_LATENCY-1]) begin
         automatic logic [MODE_W-1:0] m = wide_mode_q[WIDE_LATENCY-1];
+        automatic long_t residual_term = long_t'(wide_result >>> RESIDUAL_SHIFT);
         case (wide_kind_q[WIDE_LATENCY-1])
-          W_GATE:   passed_q[m] <= !wide_result[WIDE_W-1] && (|wide_result[WIDE_W-2:GATE_BITS]);
-          W_TOTAL:  total_q[m] <= wide_result[GATE_W-1:0];
-          W_RESIDUAL_RE, W_RESIDUAL_IM: begin
-            residual_q[m][wide_kind_q[WIDE_LATENCY-1]==W_RESIDUAL_IM] <= hold_held(long_t'(measured_q[m][wide_kind_q[WIDE_LATENCY-1] == W_RESIDUAL_IM]) -
-                          long_t'(wide_result >>> RESIDUAL_SHIFT));
-          end
-          W_GAIN:   gain_sum_q[m] <= wide_result[GAIN_W-1:0];
+          W_GATE: passed_q[m] <= !wide_result[WIDE_W-1] && (|wide_result[WIDE_W-2:GATE_BITS]);
+          W_TOTAL: total_q[m] <= wide_result[GATE_W-1:0];
+          W_RESIDUAL_RE: residual_q[m][0] <= hold_held(long_t'(measured_q[m][0]) - residual_term);
+          W_RESIDUAL_IM: residual_q[m][1] <= hold_held(long_t'(measured_q[m][1]) - residual_term);
+          W_GAIN: gain_sum_q[m] <= wide_result[GAIN_W-1:0];
           W_SUM_RE: numerator_q[m][0] <= hold_sum(wide_result);
-          default:  numerator_q[m][1] <= hold_sum(wide_result);
+          default: numerator_q[m][1] <= hold_sum(wide_result);
         endcase
       end
     end

@@ -13,10 +13,13 @@ TOPLEVEL = "rsl_bw_back_tb"
 SOURCES = [
     "rtl/pkg/rsl_pkg.sv",
     "rtl/pkg/rsl_bw_pkg.sv",
+    "rtl/pkg/rsl_bw_back_pkg.sv",
     "rtl/if/rsl_cal_arith_if.sv",
     "rtl/core/rsl_cal_mult.sv",
     "rtl/core/rsl_cal_wide.sv",
     "rtl/core/rsl_cal_bw_direction.sv",
+    "rtl/core/rsl_cal_bw_prep.sv",
+    "rtl/core/rsl_cal_bw_jobs.sv",
     "rtl/core/rsl_cal_bw_back.sv",
     "dv/unit/bandwidth/rsl_bw_back_tb.sv",
 ]

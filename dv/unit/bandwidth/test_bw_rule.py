@@ -13,6 +13,7 @@ TOPLEVEL = "rsl_bw_tb"
 SOURCES = [
     "rtl/pkg/rsl_pkg.sv",
     "rtl/pkg/rsl_bw_pkg.sv",
+    "rtl/pkg/rsl_bw_back_pkg.sv",
     "rtl/core/rsl_bw_tables.sv",
     "rtl/if/rsl_cal_arith_if.sv",
     "rtl/if/rsl_cal_tap_if.sv",
@@ -20,6 +21,8 @@ SOURCES = [
     "rtl/core/rsl_cal_wide.sv",
     "rtl/core/rsl_cal_bw_front.sv",
     "rtl/core/rsl_cal_bw_direction.sv",
+    "rtl/core/rsl_cal_bw_prep.sv",
+    "rtl/core/rsl_cal_bw_jobs.sv",
     "rtl/core/rsl_cal_bw_back.sv",
     "rtl/core/rsl_cal_bandwidth.sv",
     "rtl/check/rsl_chk_start.sv",
