@@ -1,10 +1,10 @@
-// Back half of the bandwidth rule: after the front half has refreshed rho, the
-// means and x_k(m) of one set, we form the lag terms, the mode gains of this
-// lag, the residual against the present taps and the sign products, and add
-// them to the set's summed sums. A mode whose summed gain reaches the step
-// bound steps on the signs of its summed numerator, and the taps step on the
-// sign of D_k. All products run one per cycle on the shared multiplier in
-// phases over the modes, and the wide sums run on the shared adder.
+// Back half of the bandwidth rule. After the front half has refreshed rho, the
+// means and x_k(m) of one set, we form the lag terms, this lag's mode gains,
+// the residual against the present taps and the sign products, and add them
+// to the set's summed sums. A mode whose summed gain reaches the step bound
+// gives the signs that step the taps. Products run one per cycle on the shared
+// multiplier in phases over the modes, the wide sums run on the shared adder,
+// and every local sum is a single adder of at most 36 bits.
 module rsl_cal_bw_back
   import rsl_pkg::TAP_W;
   import rsl_bw_pkg::*;
@@ -57,25 +57,36 @@ module rsl_cal_bw_back
   end
 
   // Formats
-  localparam int unsigned TERM_FRAC = 23;
-  localparam int unsigned WEIGHT_FRAC = 17;
   localparam int unsigned TURN_SHIFT = 19;
+  localparam int unsigned WEIGHT_SHIFT = 17;
   localparam int unsigned KAPPA_SHIFT = 12;
+  localparam int unsigned SPREAD_SQUARE_SHIFT = 16;
   localparam int unsigned RESIDUAL_SHIFT = 19;
-  localparam int unsigned TAP_SHIFT = 2 * RHO_FRAC - TERM_FRAC;
+  localparam int unsigned TAP_SHIFT = 11;
   localparam int unsigned GATE_SHIFT = 7;
   localparam int unsigned SPREAD_SHIFT = 9;
   localparam int unsigned GATE_BITS = 12;
   localparam int unsigned STEP_BITS = 16;
+  localparam int unsigned TAP_DFT_FRAC = 4;
+  localparam int unsigned BEND_W = RHO_BITS + 3;
+  localparam int unsigned PREP_STEPS = NUM_LANES / 2;
 
   localparam logic signed [MULT_A_W-1:0] HALF_ROOT = 20'sd370728;
   localparam logic signed [MULT_A_W-1:0] INVERSE_KAPPA = 20'sd346368;
   localparam logic signed [MULT_A_W-1:0] RHO_UNITY = 20'sd131072;
+  localparam held_t HELD_MAX = {1'b0, {(HELD_W - 1) {1'b1}}};
+  localparam held_t HELD_MIN = {1'b1, {(HELD_W - 1) {1'b0}}};
+
+  // The low bits of the tap term's base, 2^10 - 1 below the bend's place
+  localparam logic [RHO_FRAC-1:0] TAP_ROUND = RHO_FRAC'((1 << (TAP_SHIFT - 1)) - 1);
 
   localparam int unsigned MODE_W = $clog2(NUM_MODES);
   localparam int unsigned JOB_W = MODE_W + SLOT_W;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
+    W_OTHERS,
+    W_TAP_ONE,
+    W_TAP_LAG,
     W_GATE,
     W_TOTAL,
     W_RESIDUAL_RE,
@@ -88,45 +99,47 @@ module rsl_cal_bw_back
   // Control
   phase_e phase_q;
   logic [LAG_W-1:0] lag_q;
+  logic [MODE_W-1:0] prep_step_q;
+  logic chain_step_q;
   logic issue_valid, return_valid, store_valid, phase_end;
   logic [JOB_W-1:0] issue_job, return_job, store_job;
   phase_e issue_phase, return_phase, store_phase;
-  long_t rounded_q;
   logic [WIDE_LATENCY-1:0] wide_valid_q;
   wide_e wide_kind_q[WIDE_LATENCY];
   logic [WIDE_LATENCY-1:0][MODE_W-1:0] wide_mode_q;
+  logic prep_last;
 
   assign busy = phase_q != B_IDLE;
+  assign prep_last = prep_step_q == MODE_W'(PREP_STEPS - 1);
 
   // Set values of this window
   held_t c0_q, c_one_q, c_lag_q, d_one_q, d_lag_q;
-  logic signed [MULT_A_W-1:0] a_one_q, a_lag_q;
-  logic signed [RHO_BITS-1:0] rho_one_q, rho_lag_q;
-  logic signed [RHO_BITS+2:0] bend_one_q, bend_lag_q;
+  logic signed [MULT_A_W-1:0] a_one_q, a_lag_q, one_minus_rho_q;
+  rho_t rho_zero_q, rho_one_q, rho_two_q, rho_lag_q, rho_after_q, rho_before_q;
+  logic signed [BEND_W-1:0] negative_bend_one_q, negative_bend_lag_q;
+  total_t spread_limit_q;
   logic [GATE_W:0] other_parts_q[NUM_MODES];
 
   // Lag terms
   held_t gain_one_q, gain_lag_q, tap_one_q, tap_lag_q;
   logic spread_pass_q;
-  long_t spread_limit_q, inner_one_q, inner_lag_q;
-  long_t one_sum_q, one_difference_q, own_sum_q, own_difference_q;
+  total_t one_sum_q, one_difference_q, own_sum_q, own_difference_q;
   work_t own_tap_q;
 
   // Per mode values, complex as [re, im]
-  held_t dft_x_q[NUM_MODES][2], dft_one_q[NUM_MODES][2], dft_tap_q[NUM_MODES][2];
-  held_t odd_x_q[NUM_MODES][2], odd_one_q[NUM_MODES][2], odd_tap_q[NUM_MODES][2];
+  work_t dft_x_q[NUM_MODES][2], dft_one_q[NUM_MODES][2], dft_tap_q[NUM_MODES][2];
+  work_t odd_x_q[NUM_MODES][2], odd_one_q[NUM_MODES][2], odd_tap_q[NUM_MODES][2];
   held_t one_q[NUM_MODES][2], own_q[NUM_MODES][2], one_tap_turn_q[NUM_MODES][2];
   work_t chain_gain_q[NUM_MODES][2], chain_x_q[NUM_MODES][2], chain_tap_q[NUM_MODES][2];
   held_t own_tap_turn_q[NUM_MODES][2];
   work_t left_gain_q[NUM_MODES][2], left_x_q[NUM_MODES][2];
   held_t width_q[NUM_MODES][2];
-  work_t measured_q[NUM_MODES][2], one_tap_q[NUM_MODES][2];
+  work_t measured_q[NUM_MODES][2], tap_difference_q[NUM_MODES][2];
   held_t combined_q[NUM_MODES][2], residual_q[NUM_MODES][2];
   logic [GATE_W-1:0] total_q[NUM_MODES];
   logic [NUM_MODES-1:0] passed_q;
   logic [GAIN_W-1:0] gain_sum_q[NUM_MODES];
   logic signed [SUM_W-1:0] numerator_q[NUM_MODES][2];
-  logic signed [PRODUCT_W-1:0] first_q, previous_q;
   logic [NUM_MODES-1:0] mode_due;
   logic [NUM_MODES-1:0][1:0][1:0] numerator_sign;
   logic [NUM_LANES-1:0][1:0] direction;
@@ -152,54 +165,52 @@ module rsl_cal_bw_back
       .phase_end   (phase_end)
   );
 
-  // Values loaded at the start
+  // Means and correlations loaded at the start
   held_t c0, c_one, c_lag, d_one, d_lag;
   logic signed [MULT_A_W-1:0] a_one, a_lag;
-  rho_t rho_one, rho_two, rho_lag;
-  logic signed [RHO_BITS+2:0] bend_one, bend_lag;
-  logic [GATE_W:0] other_parts[NUM_MODES];
-  held_t dft_x[NUM_MODES][2], dft_one[NUM_MODES][2], dft_tap[NUM_MODES][2];
-  held_t odd_x[NUM_MODES][2], odd_one[NUM_MODES][2], odd_tap[NUM_MODES][2];
+  rho_t rho_zero, rho_one, rho_two, rho_lag, rho_after, rho_before;
 
   rsl_cal_bw_prep #(
       .NUM_LANES(NUM_LANES)
   ) u_prep (
-      .lag        (lag_q),
-      .rho        (rho),
-      .means      (means),
-      .x_now      (x_now),
-      .x_one      (x_one),
-      .taps       (taps),
-      .gate_parts (gate_parts),
-      .c0         (c0),
-      .c_one      (c_one),
-      .c_lag      (c_lag),
-      .d_one      (d_one),
-      .d_lag      (d_lag),
-      .a_one      (a_one),
-      .a_lag      (a_lag),
-      .rho_one    (rho_one),
-      .rho_two    (rho_two),
-      .rho_lag    (rho_lag),
-      .bend_one   (bend_one),
-      .bend_lag   (bend_lag),
-      .other_parts(other_parts),
-      .dft_x      (dft_x),
-      .odd_x      (odd_x),
-      .dft_one    (dft_one),
-      .odd_one    (odd_one),
-      .dft_tap    (dft_tap),
-      .odd_tap    (odd_tap)
+      .lag       (lag_q),
+      .rho       (rho),
+      .means     (means),
+      .c0        (c0),
+      .c_one     (c_one),
+      .c_lag     (c_lag),
+      .d_one     (d_one),
+      .d_lag     (d_lag),
+      .a_one     (a_one),
+      .a_lag     (a_lag),
+      .rho_zero  (rho_zero),
+      .rho_one   (rho_one),
+      .rho_two   (rho_two),
+      .rho_lag   (rho_lag),
+      .rho_after (rho_after),
+      .rho_before(rho_before)
   );
 
-  // Operands of the registered job
+  // Operands of the issued job
+
+  // hold(y) or hold(-y) times 1/sqrt(2), with the sign of -y taken by the A port
+  function automatic logic signed [MULT_A_W-1:0] odd_a(total_t y, logic negative);
+    if (negative && fits_held(y) && y[HELD_W-1:0] != HELD_MIN) return -HALF_ROOT;
+    return HALF_ROOT;
+  endfunction
+
+  function automatic held_t odd_b(total_t y, logic negative);
+    if (!negative) return hold_held(y);
+    if (!fits_held(y)) return y[TOTAL_W-1] ? HELD_MAX : HELD_MIN;
+    if (y[HELD_W-1:0] == HELD_MIN) return HELD_MAX;
+    return y[HELD_W-1:0];
+  endfunction
 
   logic [MODE_W-1:0] job_mode;
   logic [SLOT_W-1:0] job_slot;
-  logic [2:0] job_eighth;
   logic job_part;
-  logic signed [MULT_A_W-1:0] operand_a;
-  held_t operand_b;
+  logic signed [MULT_A_W-1:0] operand_a, operand_a_q;
+  held_t operand_b, operand_b_q;
 
   assign job_mode = issue_job[JOB_W-1:SLOT_W];
   assign job_slot = issue_job[SLOT_W-1:0];
@@ -207,10 +218,16 @@ module rsl_cal_bw_back
 
   always_comb begin
     int v;
+    logic [2:0] eighth;
+    total_t re, im, y;
+    logic odd_turn;
     v = int'(job_mode) + 1;
+    eighth = '0;
+    re = '0;
+    im = '0;
+    odd_turn = 1'b0;
     operand_a = HALF_ROOT;
     operand_b = '0;
-    job_eighth = '0;
     case (issue_phase)
       B_LAG: begin
         case (job_slot)
@@ -223,11 +240,11 @@ module rsl_cal_bw_back
             operand_b = c0_q;
           end
           4'd2: begin
-            operand_a = RHO_UNITY - MULT_A_W'(rho_one_q);
+            operand_a = one_minus_rho_q;
             operand_b = HELD_W'(rho_one_q);
           end
           4'd3: begin
-            operand_a = RHO_UNITY - MULT_A_W'(rho_one_q);
+            operand_a = one_minus_rho_q;
             operand_b = HELD_W'(rho_lag_q);
           end
           default: begin
@@ -237,33 +254,34 @@ module rsl_cal_bw_back
         endcase
       end
       B_TURN_FIRST: begin
+        odd_turn = job_slot != 4'd12;
         case (job_slot[3:1])
           3'd0: begin
-            job_eighth = angle(NUM_LANES, v, 1);
-            operand_b  = odd_turn_operand(one_difference_q, 0, job_eighth, job_part);
+            eighth = angle(NUM_LANES, v, 1);
+            re = one_difference_q;
           end
           3'd1: begin
-            job_eighth = angle(NUM_LANES, v, int'(lag_q));
-            operand_b  = odd_turn_operand(own_difference_q, 0, job_eighth, job_part);
+            eighth = angle(NUM_LANES, v, int'(lag_q));
+            re = own_difference_q;
           end
           3'd2: begin
-            job_eighth = angle(NUM_LANES, v, 1);
-            operand_b  = odd_turn_operand(long_t'(tap_one_q), 0, job_eighth, job_part);
+            eighth = angle(NUM_LANES, v, 1);
+            re = total_t'(tap_one_q);
           end
           3'd3: begin
-            job_eighth = angle(NUM_LANES, v, -1);
-            operand_b = odd_turn_operand(long_t'(odd_x_q[job_mode][0]),
-                                         long_t'(odd_x_q[job_mode][1]), job_eighth, job_part);
+            eighth = angle(NUM_LANES, v, -1);
+            re = total_t'(odd_x_q[job_mode][0]);
+            im = total_t'(odd_x_q[job_mode][1]);
           end
           3'd4: begin
-            job_eighth = angle(NUM_LANES, v, -1);
-            operand_b = odd_turn_operand(long_t'(odd_one_q[job_mode][0]),
-                                         long_t'(odd_one_q[job_mode][1]), job_eighth, job_part);
+            eighth = angle(NUM_LANES, v, -1);
+            re = total_t'(odd_one_q[job_mode][0]);
+            im = total_t'(odd_one_q[job_mode][1]);
           end
           3'd5: begin
-            job_eighth = angle(NUM_LANES, v, -1);
-            operand_b = odd_turn_operand(long_t'(odd_tap_q[job_mode][0]),
-                                         long_t'(odd_tap_q[job_mode][1]), job_eighth, job_part);
+            eighth = angle(NUM_LANES, v, -1);
+            re = total_t'(odd_tap_q[job_mode][0]);
+            im = total_t'(odd_tap_q[job_mode][1]);
           end
           default: begin
             operand_a = a_one_q;
@@ -272,24 +290,24 @@ module rsl_cal_bw_back
         endcase
       end
       B_TURN_SECOND: begin
-        job_eighth = angle(NUM_LANES, v, 1);
+        odd_turn = job_slot < 4'd8;
+        eighth   = angle(NUM_LANES, v, 1);
         case (job_slot[3:1])
-          3'd0:
-          operand_b = odd_turn_operand(long_t'(one_q[job_mode][0]), long_t'(one_q[job_mode][1]),
-                                       job_eighth, job_part);
-          3'd1:
-          operand_b = odd_turn_operand(long_t'(dft_one_q[job_mode][0]),
-                                       long_t'(dft_one_q[job_mode][1]), job_eighth, job_part);
-          3'd2:
-          operand_b = odd_turn_operand(
-            long_t'(one_tap_turn_q[job_mode][0]),
-            long_t'(one_tap_turn_q[job_mode][1]),
-            job_eighth,
-            job_part
-          );
+          3'd0: begin
+            re = total_t'(one_q[job_mode][0]);
+            im = total_t'(one_q[job_mode][1]);
+          end
+          3'd1: begin
+            re = total_t'(dft_one_q[job_mode][0]);
+            im = total_t'(dft_one_q[job_mode][1]);
+          end
+          3'd2: begin
+            re = total_t'(one_tap_turn_q[job_mode][0]);
+            im = total_t'(one_tap_turn_q[job_mode][1]);
+          end
           3'd3: begin
-            job_eighth = angle(NUM_LANES, v, int'(lag_q));
-            operand_b  = odd_turn_operand(long_t'(own_tap_q), 0, job_eighth, job_part);
+            eighth = angle(NUM_LANES, v, int'(lag_q));
+            re = total_t'(own_tap_q);
           end
           3'd4: begin
             operand_a = a_one_q;
@@ -297,7 +315,7 @@ module rsl_cal_bw_back
           end
           default: begin
             operand_a = a_one_q;
-            operand_b = dft_x_q[job_mode][job_part];
+            operand_b = HELD_W'(dft_x_q[job_mode][job_part]);
           end
         endcase
       end
@@ -314,21 +332,26 @@ module rsl_cal_bw_back
           operand_a = INVERSE_KAPPA;
           operand_b = width_q[job_mode][job_part];
         end else begin
-          operand_a = hold_port(long_t'(width_q[job_mode][job_part]) >>> GATE_SHIFT);
+          operand_a = width_q[job_mode][job_part][HELD_W-1:GATE_SHIFT];
           operand_b = HELD_W'(operand_a);
         end
       end
       B_TERMS: begin
         // s0 c0, s1 c1, s1 c0, s0 c1
-        operand_a = hold_port(long_t'(dft_tap_q[job_mode][job_slot[0]^job_slot[1]]));
+        operand_a = hold_port(total_t'(dft_tap_q[job_mode][job_slot[0]^job_slot[1]]));
         operand_b = combined_q[job_mode][job_slot[0]];
       end
       default: begin
         // g0 r0, g1 r1, g0 r1, g1 r0
-        operand_a = hold_port(long_t'(width_q[job_mode][job_slot[0]]) >>> GATE_SHIFT);
+        operand_a = width_q[job_mode][job_slot[0]][HELD_W-1:GATE_SHIFT];
         operand_b = residual_q[job_mode][job_slot[0]^job_slot[1]];
       end
     endcase
+    if (odd_turn) begin
+      y = odd_sum(re, im, eighth, job_part);
+      operand_a = odd_a(y, odd_negative(eighth, job_part));
+      operand_b = odd_b(y, odd_negative(eighth, job_part));
+    end
   end
 
   // Shared units
@@ -337,7 +360,7 @@ module rsl_cal_bw_back
   logic wide_negate_y;
   wide_e wide_kind;
   logic [MODE_W-1:0] wide_mode;
-  logic signed [PRODUCT_W-1:0] product;
+  logic signed [PRODUCT_W-1:0] product, first_q, previous_q;
   logic signed [WIDE_W-1:0] wide_result;
 
   assign arith.request = busy;
@@ -348,19 +371,38 @@ module rsl_cal_bw_back
   assign arith.negate_x = 1'b0;
   assign arith.y = wide_y;
   assign arith.negate_y = wide_negate_y;
-  assign arith.mult_a = operand_a;
-  assign arith.mult_b = operand_b;
+  assign arith.mult_a = operand_a_q;
+  assign arith.mult_b = operand_b_q;
   assign product = arith.product;
   assign wide_result = $signed(arith.result);
 
-  // Wide operations start when the second product of a pair returns
-  logic [MODE_W-1:0] mult_mode;
-  logic [SLOT_W-1:0] mult_slot;
-  phase_e mult_phase;
+  // Wide operations: the other lags' gate parts while loading, then on returning products
+  logic [MODE_W-1:0] return_mode;
+  logic [SLOT_W-1:0] return_slot;
 
-  assign mult_mode  = return_job[JOB_W-1:SLOT_W];
-  assign mult_slot  = return_job[SLOT_W-1:0];
-  assign mult_phase = return_phase;
+  assign return_mode = return_job[JOB_W-1:SLOT_W];
+  assign return_slot = return_job[SLOT_W-1:0];
+
+  // The other lags' parts of a mode, the second being zero on the large build
+  function automatic logic [GATE_W-1:0] other_part(
+      logic [NUM_GATE_LAGS-1:0][NUM_MODES-1:0][GATE_W-1:0] parts, logic [LAG_W-1:0] lag_value,
+      logic [MODE_W-1:0] mode, int unsigned which);
+    int unsigned found;
+    found = 0;
+    for (int l = 0; l < NUM_GATE_LAGS; l++) begin
+      if (l + 2 != int'(lag_value)) begin
+        if (found == which) return parts[l][mode];
+        found++;
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [WIDE_W-1:0] tap_base(logic signed [BEND_W-1:0] negative_bend);
+    logic signed [BEND_W+RHO_FRAC-1:0] base;
+    base = {negative_bend, TAP_ROUND};
+    return WIDE_W'(base);
+  endfunction
 
   always_comb begin
     wide_operate = 1'b0;
@@ -368,15 +410,29 @@ module rsl_cal_bw_back
     wide_x = WIDE_W'(first_q);
     wide_y = WIDE_W'(product);
     wide_negate_y = 1'b0;
-    wide_kind = W_GATE;
-    wide_mode = mult_mode;
-    if (return_valid) begin
-      case (mult_phase)
+    wide_kind = W_OTHERS;
+    wide_mode = return_mode;
+    if (phase_q == B_PREP) begin
+      wide_operate = 1'b1;
+      wide_mode = prep_step_q;
+      wide_base = WIDE_W'(other_part(gate_parts, lag_q, prep_step_q, 0));
+      wide_x = WIDE_W'(other_part(gate_parts, lag_q, prep_step_q, 1));
+      wide_y = '0;
+    end else if (return_valid) begin
+      case (return_phase)
+        B_LAG: begin
+          wide_operate = return_slot == 4'd2 || return_slot == 4'd3;
+          wide_base = tap_base(return_slot[0] ? negative_bend_lag_q : negative_bend_one_q);
+          wide_x = WIDE_W'(product) << 1;
+          wide_y = '0;
+          wide_kind = return_slot[0] ? W_TAP_LAG : W_TAP_ONE;
+        end
         B_GATE: begin
-          if (mult_slot == 4'd1) begin
+          if (return_slot == 4'd1) begin
             wide_operate = 1'b1;
-            wide_base = WIDE_W'(other_parts_q[mult_mode]);
-          end else if (mult_slot == 4'd2) begin
+            wide_base = WIDE_W'(other_parts_q[return_mode]);
+            wide_kind = W_GATE;
+          end else if (return_slot == 4'd2) begin
             wide_operate = 1'b1;
             wide_y = WIDE_W'(previous_q);
             wide_kind = W_TOTAL;
@@ -384,30 +440,30 @@ module rsl_cal_bw_back
         end
         B_TERMS: begin
           wide_base = WIDE_W'(1) << (RESIDUAL_SHIFT - 1);
-          if (mult_slot == 4'd1) begin
+          if (return_slot == 4'd1) begin
             wide_operate = 1'b1;
             wide_negate_y = 1'b1;
             wide_kind = W_RESIDUAL_RE;
-          end else if (mult_slot == 4'd3) begin
+          end else if (return_slot == 4'd3) begin
             wide_operate = 1'b1;
             wide_x = WIDE_W'(previous_q);
             wide_kind = W_RESIDUAL_IM;
           end
         end
         B_PARTS: begin
-          if (mult_slot == 4'd0) begin
+          if (return_slot == 4'd0) begin
             wide_operate = 1'b1;
-            wide_base = WIDE_W'(gain_sum_q[mult_mode]);
-            wide_x = WIDE_W'(total_q[mult_mode]);
+            wide_base = WIDE_W'(gain_sum_q[return_mode]);
+            wide_x = WIDE_W'(total_q[return_mode]);
             wide_y = '0;
             wide_kind = W_GAIN;
-          end else if (mult_slot == 4'd1) begin
+          end else if (return_slot == 4'd1) begin
             wide_operate = 1'b1;
-            wide_base = WIDE_W'(numerator_q[mult_mode][0]);
+            wide_base = WIDE_W'(numerator_q[return_mode][0]);
             wide_kind = W_SUM_RE;
-          end else if (mult_slot == 4'd3) begin
+          end else if (return_slot == 4'd3) begin
             wide_operate = 1'b1;
-            wide_base = WIDE_W'(numerator_q[mult_mode][1]);
+            wide_base = WIDE_W'(numerator_q[return_mode][1]);
             wide_x = WIDE_W'(previous_q);
             wide_negate_y = 1'b1;
             wide_kind = W_SUM_IM;
@@ -418,42 +474,76 @@ module rsl_cal_bw_back
     end
   end
 
-  // Rounding of each returning product
-  function automatic int unsigned product_shift(phase_e phase, logic [SLOT_W-1:0] slot);
-    case (phase)
-      B_LAG: return slot < 2 ? RHO_FRAC : 0;
-      B_TURN_FIRST: return slot == 12 ? WEIGHT_FRAC : TURN_SHIFT;
-      B_TURN_SECOND: return slot >= 8 ? WEIGHT_FRAC : TURN_SHIFT;
-      B_SCALE: return WEIGHT_FRAC;
-      B_GATE: return slot[1] ? KAPPA_SHIFT : 0;
-      default: return 0;
-    endcase
+  // Returning products are rounded and paired with what they are added to
+  function automatic total_t round_product(logic signed [PRODUCT_W-1:0] value, int unsigned shift);
+    return (total_t'(value >>> (shift - 1)) + total_t'(1)) >>> 1;
   endfunction
 
-  long_t rounded;
-  int unsigned shift;
+  total_t rounded, addend, rounded_q, addend_q;
+  logic subtract, subtract_q;
 
   always_comb begin
-    shift   = product_shift(mult_phase, mult_slot);
-    rounded = shift == 0 ? long_t'(product) : round_shift(long_t'(product), shift);
+    logic part;
+    part = return_slot[0];
+    rounded = round_product(product, TURN_SHIFT);
+    addend = '0;
+    subtract = 1'b0;
+    case (return_phase)
+      B_LAG: begin
+        rounded  = round_product(product, return_slot == 4'd4 ? SPREAD_SQUARE_SHIFT : RHO_FRAC);
+        addend   = return_slot[0] ? total_t'(c_lag_q) : total_t'(c_one_q);
+        subtract = 1'b1;
+      end
+      B_TURN_FIRST: begin
+        case (return_slot[3:1])
+          3'd0: addend = part ? '0 : one_sum_q;
+          3'd1: addend = part ? '0 : own_sum_q;
+          3'd2: addend = part ? '0 : total_t'(tap_one_q);
+          3'd3: addend = total_t'(dft_x_q[return_mode][part]);
+          3'd4: addend = total_t'(dft_one_q[return_mode][part]);
+          3'd5: addend = total_t'(dft_tap_q[return_mode][part]);
+          default: rounded = round_product(product, WEIGHT_SHIFT);
+        endcase
+      end
+      B_TURN_SECOND: begin
+        case (return_slot[3:1])
+          3'd0: addend = total_t'(chain_gain_q[return_mode][part]);
+          3'd1: addend = total_t'(chain_x_q[return_mode][part]);
+          3'd2: addend = total_t'(chain_tap_q[return_mode][part]);
+          3'd3: addend = part ? '0 : total_t'(own_tap_q);
+          default: rounded = round_product(product, WEIGHT_SHIFT);
+        endcase
+      end
+      B_SCALE: begin
+        rounded  = round_product(product, WEIGHT_SHIFT);
+        subtract = 1'b1;
+        case (return_slot[2:1])
+          2'd0: addend = total_t'(left_gain_q[return_mode][part]);
+          2'd1: addend = total_t'(left_x_q[return_mode][part]);
+          default: addend = total_t'(own_tap_turn_q[return_mode][part]);
+        endcase
+      end
+      B_GATE: begin
+        rounded = round_product(product, KAPPA_SHIFT);
+        addend  = total_t'(tap_difference_q[return_mode][part]);
+      end
+      default: ;
+    endcase
   end
 
-  // tap_m = -((inner + 2^10) >> 11) with inner = (bend << 17) - 2 curve, taken as (~inner + 2^10) >> 11
-  function automatic held_t tap_term(long_t inner);
-    return hold_held(((~inner) + (long_t'(1) <<< (TAP_SHIFT - 1))) >>> TAP_SHIFT);
-  endfunction
+  total_t store_sum;
+  held_t  held;
 
-  // Spread part: (sum + a, b) for the turn (a, b) of the difference
-  function automatic held_t spread_part(long_t sum, long_t turned, logic part);
-    return hold_held(part ? turned : sum + turned);
-  endfunction
+  assign store_sum = subtract_q ? addend_q - rounded_q : addend_q + rounded_q;
+  assign held = hold_held(store_sum);
 
-  // Control and the exact turns at the end of each phase
+  // Sequencing, loads and the exact turns at the end of each phase
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_q       <= B_IDLE;
       lag_q         <= '0;
-      rounded_q     <= '0;
+      prep_step_q   <= '0;
+      chain_step_q  <= 1'b0;
       wide_valid_q  <= '0;
       wide_mode_q   <= '0;
       spread_pass_q <= 1'b0;
@@ -466,17 +556,21 @@ module rsl_cal_bw_back
       mode_step     <= '0;
       gate_open     <= '0;
       for (int i = 0; i < WIDE_LATENCY; i++) begin
-        wide_kind_q[i] <= W_GATE;
+        wide_kind_q[i] <= W_OTHERS;
       end
     end else begin
       done        <= 1'b0;
       state_write <= 1'b0;
 
-      // Products and wide results in flight
+      // Pipelines
+      operand_a_q <= operand_a;
+      operand_b_q <= operand_b;
       rounded_q   <= rounded;
+      addend_q    <= addend;
+      subtract_q  <= subtract;
       if (return_valid) begin
         previous_q <= product;
-        if (mult_slot == 4'd0 || mult_slot == 4'd2 && mult_phase != B_GATE) begin
+        if (return_slot == 4'd0 || return_slot == 4'd2 && return_phase != B_GATE) begin
           first_q <= product;
         end
       end
@@ -489,6 +583,8 @@ module rsl_cal_bw_back
 
       case (phase_q)
         B_IDLE: begin
+          prep_step_q  <= '0;
+          chain_step_q <= 1'b0;
           if (start) begin
             phase_q    <= B_PREP;
             lag_q      <= lag;
@@ -500,45 +596,87 @@ module rsl_cal_bw_back
           end
         end
 
+        // Means, sums and DFT half-sums, two sub-ADCs per cycle
         B_PREP: begin
-          c0_q <= c0;
-          c_one_q <= c_one;
-          c_lag_q <= c_lag;
-          d_one_q <= d_one;
-          d_lag_q <= d_lag;
-          a_one_q <= a_one;
-          a_lag_q <= a_lag;
-          rho_one_q <= rho_one;
-          rho_lag_q <= rho_lag;
-          bend_one_q <= bend_one;
-          bend_lag_q <= bend_lag;
-          spread_limit_q <= long_t'(rho_two) + (long_t'(1) <<< RHO_FRAC) -
-              (long_t'(spread_threshold) <<< SPREAD_SHIFT);
-          passed_q <= '0;
-          for (int m = 0; m < NUM_MODES; m++) begin
-            other_parts_q[m] <= other_parts[m];
-            gain_sum_q[m]    <= summed_gain[m];
-            for (int p = 0; p < 2; p++) begin
-              dft_x_q[m][p]     <= dft_x[m][p];
-              odd_x_q[m][p]     <= odd_x[m][p];
-              dft_one_q[m][p]   <= dft_one[m][p];
-              odd_one_q[m][p]   <= odd_one[m][p];
-              dft_tap_q[m][p]   <= dft_tap[m][p];
-              odd_tap_q[m][p]   <= odd_tap[m][p];
-              numerator_q[m][p] <= $signed(summed_numerator[m][p]);
+          if (prep_step_q == '0) begin
+            c0_q         <= c0;
+            c_one_q      <= c_one;
+            c_lag_q      <= c_lag;
+            d_one_q      <= d_one;
+            d_lag_q      <= d_lag;
+            a_one_q      <= a_one;
+            a_lag_q      <= a_lag;
+            rho_zero_q   <= rho_zero;
+            rho_one_q    <= rho_one;
+            rho_two_q    <= rho_two;
+            rho_lag_q    <= rho_lag;
+            rho_after_q  <= rho_after;
+            rho_before_q <= rho_before;
+            passed_q     <= '0;
+            for (int m = 0; m < NUM_MODES; m++) begin
+              gain_sum_q[m] <= summed_gain[m];
+              for (int p = 0; p < 2; p++) begin
+                numerator_q[m][p] <= $signed(summed_numerator[m][p]);
+              end
             end
           end
-          phase_q <= B_LAG;
+          if (prep_step_q == MODE_W'(1)) begin
+            negative_bend_one_q <= BEND_W'(int'(rho_two_q) + int'(rho_zero_q) - 2 * int'(rho_one_q));
+            negative_bend_lag_q <= BEND_W'(int'(rho_after_q) + int'(rho_before_q) -
+                                           2 * int'(rho_lag_q));
+            one_minus_rho_q <= RHO_UNITY - MULT_A_W'(rho_one_q);
+            spread_limit_q <= total_t'(rho_two_q) + (total_t'(1) <<< RHO_FRAC) -
+                (total_t'(spread_threshold) <<< SPREAD_SHIFT);
+          end
+          for (int m = 0; m < NUM_MODES; m++) begin
+            automatic logic [2:0] eighth = angle(NUM_LANES, m + 1, -2 * int'(prep_step_q));
+            for (int h = 0; h < 2; h++) begin
+              automatic int k = 2 * int'(prep_step_q) + h;
+              automatic total_t tap = total_t'($signed(taps[k])) <<< TAP_DFT_FRAC;
+              for (int p = 0; p < 2; p++) begin
+                automatic
+                total_t
+                x_sum = prep_step_q == '0 ? '0 : h == 0 ? total_t'(dft_x_q[m][p]) : total_t'(odd_x_q[m][p]);
+                automatic
+                total_t
+                one_sum = prep_step_q == '0 ? '0 :
+                    h == 0 ? total_t'(dft_one_q[m][p]) : total_t'(odd_one_q[m][p]);
+                automatic
+                total_t
+                tap_sum = prep_step_q == '0 ? '0 :
+                    h == 0 ? total_t'(dft_tap_q[m][p]) : total_t'(odd_tap_q[m][p]);
+                x_sum   = turn_add(x_sum, total_t'($signed(x_now[k])), '0, eighth, p[0]);
+                one_sum = turn_add(one_sum, total_t'($signed(x_one[k])), '0, eighth, p[0]);
+                tap_sum = turn_add(tap_sum, tap, '0, eighth, p[0]);
+                if (prep_last) begin
+                  x_sum   = total_t'(hold_held(x_sum));
+                  one_sum = total_t'(hold_held(one_sum));
+                  tap_sum = total_t'(hold_held(tap_sum));
+                end
+                if (h == 0) begin
+                  dft_x_q[m][p]   <= work_t'(x_sum);
+                  dft_one_q[m][p] <= work_t'(one_sum);
+                  dft_tap_q[m][p] <= work_t'(tap_sum);
+                end else begin
+                  odd_x_q[m][p]   <= work_t'(x_sum);
+                  odd_one_q[m][p] <= work_t'(one_sum);
+                  odd_tap_q[m][p] <= work_t'(tap_sum);
+                end
+              end
+            end
+          end
+          prep_step_q <= prep_step_q + MODE_W'(1);
+          if (prep_last) begin
+            phase_q <= B_LAG;
+          end
         end
 
         B_LAG: begin
           if (phase_end) begin
-            tap_one_q        <= tap_term(inner_one_q);
-            tap_lag_q        <= tap_term(inner_lag_q);
-            one_sum_q        <= long_t'(gain_one_q) + long_t'(d_one_q);
-            one_difference_q <= long_t'(gain_one_q) - long_t'(d_one_q);
-            own_sum_q        <= long_t'(gain_lag_q) + long_t'(d_lag_q);
-            own_difference_q <= long_t'(gain_lag_q) - long_t'(d_lag_q);
+            one_sum_q        <= total_t'(gain_one_q) + total_t'(d_one_q);
+            one_difference_q <= total_t'(gain_one_q) - total_t'(d_one_q);
+            own_sum_q        <= total_t'(gain_lag_q) + total_t'(d_lag_q);
+            own_difference_q <= total_t'(gain_lag_q) - total_t'(d_lag_q);
             if (spread_pass_q) begin
               phase_q <= B_TURN_FIRST;
             end else begin
@@ -558,30 +696,43 @@ module rsl_cal_bw_back
               automatic logic [2:0] back = angle(NUM_LANES, m + 1, -1);
               for (int p = 0; p < 2; p++) begin
                 if (!odd(NUM_LANES, m + 1, 1)) begin
-                  one_q[m][p] <= spread_part(
-                      one_sum_q, exact_turn(one_difference_q, 0, first, p[0]), p[0]
+                  one_q[m][p] <= hold_held(
+                      turn_add(p == 0 ? one_sum_q : '0, one_difference_q, '0, first, p[0])
                   );
-                  one_tap_turn_q[m][p] <= spread_part(
-                      long_t'(tap_one_q), exact_turn(long_t'(tap_one_q), 0, first, p[0]), p[0]
+                  one_tap_turn_q[m][p] <= hold_held(
+                      turn_add(
+                          p == 0 ? total_t'(tap_one_q) : '0, total_t'(tap_one_q), '0, first, p[0])
                   );
                 end
                 if (!odd(NUM_LANES, m + 1, int'(lag_q))) begin
                   own_q[m][p] <=
-                      spread_part(own_sum_q, exact_turn(own_difference_q, 0, own, p[0]), p[0]);
+                      hold_held(turn_add(p == 0 ? own_sum_q : '0, own_difference_q, '0, own, p[0]));
                 end
                 if (!odd(NUM_LANES, m + 1, -1)) begin
-                  dft_x_q[m][p] <= hold_held(
-                      long_t'(dft_x_q[m][p]) + exact_turn(
-                          long_t'(odd_x_q[m][0]), long_t'(odd_x_q[m][1]), back, p[0])
-                  );
-                  dft_one_q[m][p] <= hold_held(
-                      long_t'(dft_one_q[m][p]) + exact_turn(
-                          long_t'(odd_one_q[m][0]), long_t'(odd_one_q[m][1]), back, p[0])
-                  );
-                  dft_tap_q[m][p] <= hold_held(
-                      long_t'(dft_tap_q[m][p]) + exact_turn(
-                          long_t'(odd_tap_q[m][0]), long_t'(odd_tap_q[m][1]), back, p[0])
-                  );
+                  dft_x_q[m][p] <= work_t'(hold_held(
+                      turn_add(
+                          total_t'(dft_x_q[m][p]),
+                          total_t'(odd_x_q[m][0]),
+                          total_t'(odd_x_q[m][1]),
+                          back,
+                          p[0])
+                  ));
+                  dft_one_q[m][p] <= work_t'(hold_held(
+                      turn_add(
+                          total_t'(dft_one_q[m][p]),
+                          total_t'(odd_one_q[m][0]),
+                          total_t'(odd_one_q[m][1]),
+                          back,
+                          p[0])
+                  ));
+                  dft_tap_q[m][p] <= work_t'(hold_held(
+                      turn_add(
+                          total_t'(dft_tap_q[m][p]),
+                          total_t'(odd_tap_q[m][0]),
+                          total_t'(odd_tap_q[m][1]),
+                          back,
+                          p[0])
+                  ));
                 end
               end
             end
@@ -589,31 +740,45 @@ module rsl_cal_bw_back
           end
         end
 
-        // Exact terms of the chains, leaving out i = 1
+        // Exact terms of the chains, i = 0 and 2 and then 3, leaving i = 1 to the next phase
         B_CHAIN: begin
+          automatic int power = chain_step_q ? 3 : 2;
           for (int m = 0; m < NUM_MODES; m++) begin
+            automatic logic [2:0] eighth = angle(NUM_LANES, m + 1, power);
+            automatic logic wanted = int'(lag_q) > power;
             for (int p = 0; p < 2; p++) begin
-              chain_gain_q[m][p] <= work_t'(chain_rest(
-                  NUM_LANES, one_q[m][0], one_q[m][1], m + 1, int'(lag_q), p[0], 1'b0
-              ));
-              chain_x_q[m][p] <= work_t'(chain_rest(
-                  NUM_LANES, dft_one_q[m][0], dft_one_q[m][1], m + 1, int'(lag_q), p[0], 1'b0
-              ));
-              chain_tap_q[m][p] <= work_t'(chain_rest(
-                  NUM_LANES,
-                  one_tap_turn_q[m][0],
-                  one_tap_turn_q[m][1],
-                  m + 1,
-                  int'(lag_q),
-                  p[0],
-                  1'b0
-              ));
+              automatic
+              total_t
+              gain_start = chain_step_q ? total_t'(chain_gain_q[m][p]) : total_t'(one_q[m][p]);
+              automatic
+              total_t
+              x_start = chain_step_q ? total_t'(chain_x_q[m][p]) : total_t'(dft_one_q[m][p]);
+              automatic
+              total_t
+              tap_start = chain_step_q ? total_t'(chain_tap_q[m][p]) :
+                  total_t'(one_tap_turn_q[m][p]);
+              chain_gain_q[m][p] <= work_t'(wanted ? turn_add(
+                  gain_start, total_t'(one_q[m][0]), total_t'(one_q[m][1]), eighth, p[0]
+              ) : gain_start);
+              chain_x_q[m][p] <= work_t'(wanted ? turn_add(
+                  x_start, total_t'(dft_one_q[m][0]), total_t'(dft_one_q[m][1]), eighth, p[0]
+              ) : x_start);
+              chain_tap_q[m][p] <= work_t'(wanted ? turn_add(
+                  tap_start,
+                  total_t'(one_tap_turn_q[m][0]),
+                  total_t'(one_tap_turn_q[m][1]),
+                  eighth,
+                  p[0]
+              ) : tap_start);
             end
           end
-          phase_q <= B_TURN_SECOND;
+          chain_step_q <= !chain_step_q;
+          if (chain_step_q) begin
+            phase_q <= B_TURN_SECOND;
+          end
         end
 
-        // Chains over i < m and the turn of the own tap term
+        // Chain terms at i = 1 and the turn of the own tap term
         B_TURN_SECOND: begin
           if (phase_end) begin
             for (int m = 0; m < NUM_MODES; m++) begin
@@ -622,21 +787,35 @@ module rsl_cal_bw_back
               for (int p = 0; p < 2; p++) begin
                 if (!odd(NUM_LANES, m + 1, 1)) begin
                   chain_gain_q[m][p] <= work_t'(hold_held(
-                      long_t'(chain_gain_q[m][p]) + exact_turn(
-                          long_t'(one_q[m][0]), long_t'(one_q[m][1]), first, p[0])
+                      turn_add(
+                          total_t'(chain_gain_q[m][p]),
+                          total_t'(one_q[m][0]),
+                          total_t'(one_q[m][1]),
+                          first,
+                          p[0])
                   ));
                   chain_x_q[m][p] <= work_t'(hold_held(
-                      long_t'(chain_x_q[m][p]) + exact_turn(
-                          long_t'(dft_one_q[m][0]), long_t'(dft_one_q[m][1]), first, p[0])
+                      turn_add(
+                          total_t'(chain_x_q[m][p]),
+                          total_t'(dft_one_q[m][0]),
+                          total_t'(dft_one_q[m][1]),
+                          first,
+                          p[0])
                   ));
                   chain_tap_q[m][p] <= work_t'(hold_held(
-                      long_t'(chain_tap_q[m][p]) + exact_turn(
-                          long_t'(one_tap_turn_q[m][0]), long_t'(one_tap_turn_q[m][1]), first, p[0])
+                      turn_add(
+                          total_t'(chain_tap_q[m][p]),
+                          total_t'(one_tap_turn_q[m][0]),
+                          total_t'(one_tap_turn_q[m][1]),
+                          first,
+                          p[0])
                   ));
                 end
                 if (!odd(NUM_LANES, m + 1, int'(lag_q))) begin
-                  own_tap_turn_q[m][p] <= spread_part(
-                      long_t'(own_tap_q), exact_turn(long_t'(own_tap_q), 0, own, p[0]), p[0]);
+                  own_tap_turn_q[m][p] <= hold_held(
+                      turn_add(
+                          p == 0 ? total_t'(own_tap_q) : '0, total_t'(own_tap_q), '0, own, p[0])
+                  );
                 end
               end
             end
@@ -667,7 +846,7 @@ module rsl_cal_bw_back
         end
       endcase
 
-      // Rounded products
+      // Rounded products with their addends
       if (store_valid) begin
         automatic logic [MODE_W-1:0] m = store_job[JOB_W-1:SLOT_W];
         automatic logic [SLOT_W-1:0] slot = store_job[SLOT_W-1:0];
@@ -675,52 +854,43 @@ module rsl_cal_bw_back
         case (store_phase)
           B_LAG: begin
             case (slot)
-              4'd0: gain_one_q <= hold_held(long_t'(c_one_q) - rounded_q);
-              4'd1: gain_lag_q <= hold_held(long_t'(c_lag_q) - rounded_q);
-              4'd2: inner_one_q <= (long_t'(bend_one_q) <<< RHO_FRAC) - (rounded_q <<< 1);
-              4'd3: inner_lag_q <= (long_t'(bend_lag_q) <<< RHO_FRAC) - (rounded_q <<< 1);
-              default:
-              spread_pass_q <= ((rounded_q <<< 1) + (long_t'(1) <<< (RHO_FRAC - 1)) >>> RHO_FRAC) <
-                  spread_limit_q;
+              4'd0: gain_one_q <= held;
+              4'd1: gain_lag_q <= held;
+              4'd4: spread_pass_q <= rounded_q < spread_limit_q;
+              default: ;
             endcase
           end
           B_TURN_FIRST: begin
             case (slot[3:1])
-              3'd0: one_q[m][part] <= spread_part(one_sum_q, rounded_q, part);
-              3'd1: own_q[m][part] <= spread_part(own_sum_q, rounded_q, part);
-              3'd2: one_tap_turn_q[m][part] <= spread_part(long_t'(tap_one_q), rounded_q, part);
-              3'd3: dft_x_q[m][part] <= hold_held(long_t'(dft_x_q[m][part]) + rounded_q);
-              3'd4: dft_one_q[m][part] <= hold_held(long_t'(dft_one_q[m][part]) + rounded_q);
-              3'd5: dft_tap_q[m][part] <= hold_held(long_t'(dft_tap_q[m][part]) + rounded_q);
-              default: own_tap_q <= work_t'(rounded_q);
+              3'd0: one_q[m][part] <= held;
+              3'd1: own_q[m][part] <= held;
+              3'd2: one_tap_turn_q[m][part] <= held;
+              3'd3: dft_x_q[m][part] <= work_t'(held);
+              3'd4: dft_one_q[m][part] <= work_t'(held);
+              3'd5: dft_tap_q[m][part] <= work_t'(held);
+              default: own_tap_q <= work_t'(store_sum);
             endcase
           end
           B_TURN_SECOND: begin
             case (slot[3:1])
-              3'd0:
-              chain_gain_q[m][part] <= work_t'(hold_held(
-                  rounded_q + long_t'(chain_gain_q[m][part])
-              ));
-              3'd1:
-              chain_x_q[m][part] <= work_t'(hold_held(rounded_q + long_t'(chain_x_q[m][part])));
-              3'd2:
-              chain_tap_q[m][part] <= work_t'(hold_held(rounded_q + long_t'(chain_tap_q[m][part])));
-              3'd3: own_tap_turn_q[m][part] <= spread_part(long_t'(own_tap_q), rounded_q, part);
-              3'd4: left_gain_q[m][part] <= work_t'(rounded_q);
-              default: left_x_q[m][part] <= work_t'(rounded_q);
+              3'd0: chain_gain_q[m][part] <= work_t'(held);
+              3'd1: chain_x_q[m][part] <= work_t'(held);
+              3'd2: chain_tap_q[m][part] <= work_t'(held);
+              3'd3: own_tap_turn_q[m][part] <= held;
+              3'd4: left_gain_q[m][part] <= work_t'(store_sum);
+              default: left_x_q[m][part] <= work_t'(store_sum);
             endcase
           end
           B_SCALE: begin
             case (slot[2:1])
-              2'd0: width_q[m][part] <= hold_held(long_t'(left_gain_q[m][part]) - rounded_q);
-              2'd1: measured_q[m][part] <= work_t'(long_t'(left_x_q[m][part]) - rounded_q);
-              default: one_tap_q[m][part] <= work_t'(rounded_q);
+              2'd0: width_q[m][part] <= held;
+              2'd1: measured_q[m][part] <= work_t'(store_sum);
+              default: tap_difference_q[m][part] <= work_t'(store_sum);
             endcase
           end
           B_GATE: begin
             if (slot[1]) begin
-              combined_q[m][part] <= hold_held(
-                  rounded_q + long_t'(own_tap_turn_q[m][part]) - long_t'(one_tap_q[m][part]));
+              combined_q[m][part] <= held;
             end
           end
           default: ;
@@ -730,12 +900,16 @@ module rsl_cal_bw_back
       // Wide results
       if (wide_valid_q[WIDE_LATENCY-1]) begin
         automatic logic [MODE_W-1:0] m = wide_mode_q[WIDE_LATENCY-1];
-        automatic long_t residual_term = long_t'(wide_result >>> RESIDUAL_SHIFT);
+        automatic total_t shifted = total_t'(wide_result >>> RESIDUAL_SHIFT);
+        automatic held_t tap_term = hold_held(total_t'(wide_result >>> TAP_SHIFT));
         case (wide_kind_q[WIDE_LATENCY-1])
+          W_OTHERS: other_parts_q[m] <= wide_result[GATE_W:0];
+          W_TAP_ONE: tap_one_q <= tap_term;
+          W_TAP_LAG: tap_lag_q <= tap_term;
           W_GATE: passed_q[m] <= !wide_result[WIDE_W-1] && (|wide_result[WIDE_W-2:GATE_BITS]);
           W_TOTAL: total_q[m] <= wide_result[GATE_W-1:0];
-          W_RESIDUAL_RE: residual_q[m][0] <= hold_held(long_t'(measured_q[m][0]) - residual_term);
-          W_RESIDUAL_IM: residual_q[m][1] <= hold_held(long_t'(measured_q[m][1]) - residual_term);
+          W_RESIDUAL_RE: residual_q[m][0] <= hold_held(total_t'(measured_q[m][0]) - shifted);
+          W_RESIDUAL_IM: residual_q[m][1] <= hold_held(total_t'(measured_q[m][1]) - shifted);
           W_GAIN: gain_sum_q[m] <= wide_result[GAIN_W-1:0];
           W_SUM_RE: numerator_q[m][0] <= hold_sum(wide_result);
           default: numerator_q[m][1] <= hold_sum(wide_result);
@@ -745,10 +919,12 @@ module rsl_cal_bw_back
   end
 
   // Step direction
-
   always_comb begin
     for (int m = 0; m < NUM_MODES; m++) begin
-      mode_due[m] = gain_sum_q[m] >= GAIN_W'(1) << STEP_BITS;
+      mode_due[m] = gain_sum_q[m][GAIN_W-1:STEP_BITS] != '0;
+      for (int p = 0; p < 2; p++) begin
+        numerator_sign[m][p] = {numerator_q[m][p] < 0, numerator_q[m][p] != 0};
+      end
     end
   end
 
@@ -759,13 +935,5 @@ module rsl_cal_bw_back
       .numerator(numerator_sign),
       .direction(direction)
   );
-
-  always_comb begin
-    for (int m = 0; m < NUM_MODES; m++) begin
-      for (int p = 0; p < 2; p++) begin
-        numerator_sign[m][p] = numerator_q[m][p] < 0 ? 2'b11 : (numerator_q[m][p] != 0 ? 2'b01 : 2'b00);
-      end
-    end
-  end
 
 endmodule

@@ -1,7 +1,8 @@
 // Job issue of the bandwidth rule's back half. Each phase has a mask of the
 // multiplier jobs it needs (sixteen slots per mode), and we issue the lowest
-// one left in every cycle. Each job's tag travels with it to the cycle its
-// product returns and one cycle further, when the rounded product is stored.
+// one left in every cycle. The job's operands are registered one cycle after
+// the issue, and its tag travels with it to the cycle its product returns and
+// one cycle further, when the rounded product is stored.
 module rsl_cal_bw_jobs
   import rsl_bw_pkg::*;
   import rsl_bw_back_pkg::*;
@@ -34,6 +35,7 @@ module rsl_cal_bw_jobs
 );
 
   localparam int unsigned NUM_JOBS = NUM_MODES << SLOT_W;
+  localparam int unsigned RETURN_STAGES = MULT_LATENCY + 1;
 
   function automatic logic slot_needed(phase_e phase_value, int unsigned v, int unsigned slot,
                                        int lag_value, logic passed_mode);
@@ -87,13 +89,13 @@ module rsl_cal_bw_jobs
   end
 
   // Tags in flight
-  logic [MULT_LATENCY-1:0] mult_valid_q;
-  logic [MULT_LATENCY-1:0][JOB_W-1:0] mult_job_q;
-  phase_e mult_phase_q[MULT_LATENCY];
+  logic [RETURN_STAGES-1:0] mult_valid_q;
+  logic [RETURN_STAGES-1:0][JOB_W-1:0] mult_job_q;
+  phase_e mult_phase_q[RETURN_STAGES];
 
-  assign return_valid = mult_valid_q[MULT_LATENCY-1];
-  assign return_job = mult_job_q[MULT_LATENCY-1];
-  assign return_phase = mult_phase_q[MULT_LATENCY-1];
+  assign return_valid = mult_valid_q[RETURN_STAGES-1];
+  assign return_job = mult_job_q[RETURN_STAGES-1];
+  assign return_phase = mult_phase_q[RETURN_STAGES-1];
   assign phase_end = !pick_valid && !issue_valid && mult_valid_q == '0 && !store_valid &&
       !wide_busy;
 
@@ -108,7 +110,7 @@ module rsl_cal_bw_jobs
       store_valid  <= 1'b0;
       store_job    <= '0;
       store_phase  <= B_IDLE;
-      for (int i = 0; i < MULT_LATENCY; i++) begin
+      for (int i = 0; i < RETURN_STAGES; i++) begin
         mult_phase_q[i] <= B_IDLE;
       end
     end else begin
@@ -120,10 +122,10 @@ module rsl_cal_bw_jobs
       issue_valid     <= pick_valid;
       issue_job       <= pick;
       issue_phase     <= phase;
-      mult_valid_q    <= {mult_valid_q[MULT_LATENCY-2:0], issue_valid};
-      mult_job_q      <= {mult_job_q[MULT_LATENCY-2:0], issue_job};
+      mult_valid_q    <= {mult_valid_q[RETURN_STAGES-2:0], issue_valid};
+      mult_job_q      <= {mult_job_q[RETURN_STAGES-2:0], issue_job};
       mult_phase_q[0] <= issue_phase;
-      for (int i = 1; i < MULT_LATENCY; i++) begin
+      for (int i = 1; i < RETURN_STAGES; i++) begin
         mult_phase_q[i] <= mult_phase_q[i-1];
       end
       store_valid <= return_valid;

@@ -15,11 +15,11 @@ package rsl_bw_back_pkg;
 
   localparam int unsigned HELD_W = MULT_B_W;
   localparam int unsigned WORK_W = 32;
+  localparam int unsigned TOTAL_W = 36;
 
   typedef logic signed [HELD_W-1:0] held_t;
   typedef logic signed [WORK_W-1:0] work_t;
-  // Wide enough for every product and sum of the back half before its hold
-  typedef logic signed [49:0] long_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
 
   typedef enum logic [3:0] {
     B_IDLE,
@@ -52,21 +52,23 @@ package rsl_bw_back_pkg;
     return 3 * lag;
   endfunction
 
-  // Holds and rounding
-  function automatic held_t hold_held(long_t value);
-    if (value > long_t'(2 ** (HELD_W - 1) - 1)) return held_t'(2 ** (HELD_W - 1) - 1);
-    if (value < -long_t'(2 ** (HELD_W - 1))) return held_t'(-(2 ** (HELD_W - 1)));
-    return held_t'(value);
+  // Each helper below reads only the bits that its test, pick or sign depends on
+  // verilator lint_off UNUSEDSIGNAL
+
+  // Holds by the bits above the target width, so no compare chain is built
+  function automatic logic fits_held(total_t value);
+    return value[TOTAL_W-1:HELD_W-1] == '0 || value[TOTAL_W-1:HELD_W-1] == '1;
   endfunction
 
-  function automatic logic signed [MULT_A_W-1:0] hold_port(long_t value);
-    if (value > long_t'(2 ** (MULT_A_W - 1) - 1)) return MULT_A_W'(2 ** (MULT_A_W - 1) - 1);
-    if (value < -long_t'(2 ** (MULT_A_W - 1))) return MULT_A_W'(-(2 ** (MULT_A_W - 1)));
-    return MULT_A_W'(value);
+  function automatic held_t hold_held(total_t value);
+    if (fits_held(value)) return value[HELD_W-1:0];
+    return value[TOTAL_W-1] ? {1'b1, {(HELD_W - 1) {1'b0}}} : {1'b0, {(HELD_W - 1) {1'b1}}};
   endfunction
 
-  function automatic long_t round_shift(long_t value, int unsigned shift);
-    return (value + (long_t'(1) <<< (shift - 1))) >>> shift;
+  function automatic logic signed [MULT_A_W-1:0] hold_port(total_t value);
+    if (value[TOTAL_W-1:MULT_A_W-1] == '0 || value[TOTAL_W-1:MULT_A_W-1] == '1)
+      return value[MULT_A_W-1:0];
+    return value[TOTAL_W-1] ? {1'b1, {(MULT_A_W - 1) {1'b0}}} : {1'b0, {(MULT_A_W - 1) {1'b1}}};
   endfunction
 
   function automatic logic signed [SUM_W-1:0] hold_sum(logic [WIDE_W-1:0] value);
@@ -87,49 +89,39 @@ package rsl_bw_back_pkg;
     return (angle(lanes, v, power) & 3'd1) != 3'd0;
   endfunction
 
-  function automatic logic cos_negative(logic [2:0] eighth);
-    return eighth inside {3'd3, 3'd5};
+  // An exact turn takes re or im with a sign: (re, im), (-im, re), (-re, -im), (im, -re)
+  function automatic logic pick_im(logic [2:0] eighth, logic part);
+    return eighth[1] ^ part;
   endfunction
 
-  function automatic logic sin_negative(logic [2:0] eighth);
-    return eighth inside {3'd5, 3'd7};
+  function automatic logic pick_negative(logic [2:0] eighth, logic part);
+    return part ? eighth[2] : eighth[2] ^ eighth[1];
   endfunction
 
-  // The exact turn by a quarter-turn multiple
-  function automatic long_t exact_turn(long_t re, long_t im, logic [2:0] eighth, logic part);
-    case (eighth)
-      3'd0, 3'd1: return part ? im : re;
-      3'd2, 3'd3: return part ? re : -im;
-      3'd4, 3'd5: return part ? -im : -re;
-      default: return part ? -re : im;
-    endcase
+  // base plus part of value z^eighth for an even eighth, one adder
+  function automatic total_t turn_add(total_t base, total_t re, total_t im, logic [2:0] eighth,
+                                      logic part);
+    total_t picked;
+    picked = pick_im(eighth, part) ? im : re;
+    return pick_negative(eighth, part) ? base - picked : base + picked;
   endfunction
 
-  // 2 cos and 2 sin are +-1 at odd eighths, and the multiplier takes 1/sqrt(2)
-  function automatic held_t odd_turn_operand(long_t re, long_t im, logic [2:0] eighth, logic part);
-    long_t c, s;
-    c = cos_negative(eighth) ? -re : re;
-    s = sin_negative(eighth) ? -im : im;
-    if (part) begin
-      c = cos_negative(eighth) ? -im : im;
-      s = sin_negative(eighth) ? -re : re;
-      return hold_held(s + c);
-    end
-    return hold_held(c - s);
+  // At an odd eighth, 2 cos and 2 sin are +-1 and the part is +-(re +- im). The
+  // multiplier takes hold(part) times 1/sqrt(2). A negative part goes to the
+  // multiplier as y times -1/sqrt(2) instead of being negated, except where
+  // the hold of -y saturates.
+  function automatic logic odd_negative(logic [2:0] eighth, logic part);
+    return part ? eighth[2] : eighth[2] ^ eighth[1];
   endfunction
 
-  // Sum over i < lag of value z^i, leaving out i = 1 unless with_first is set.
-  // Only i = 1 can fall on an odd eighth for the product lags of either build.
-  function automatic long_t chain_rest(int unsigned lanes, held_t re, held_t im, int unsigned v,
-                                       int lag, logic part, logic with_first);
-    long_t sum;
-    sum = 0;
-    for (int i = 0; i < 4; i++) begin
-      if (i < lag && (i != 1 || with_first)) begin
-        sum += exact_turn(long_t'(re), long_t'(im), angle(lanes, v, i), part);
-      end
-    end
-    return sum;
+  function automatic logic odd_minus(logic [2:0] eighth, logic part);
+    return part ? eighth[1] : !eighth[1];
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic total_t odd_sum(total_t re, total_t im, logic [2:0] eighth, logic part);
+    return odd_minus(eighth, part) ? re - im : re + im;
   endfunction
 
 endpackage
