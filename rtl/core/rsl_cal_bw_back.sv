@@ -225,6 +225,7 @@ module rsl_cal_bw_back
     eighth = '0;
     re = '0;
     im = '0;
+    y = '0;
     odd_turn = 1'b0;
     operand_a = HALF_ROOT;
     operand_b = '0;

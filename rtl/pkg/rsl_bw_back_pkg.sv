@@ -78,11 +78,11 @@ package rsl_bw_back_pkg;
   endfunction
 
   // Angle of z^power for mode v in eighths of a turn. Even eighths turn exactly.
+  // The lane count is a power of two, so the low bits of v power are the angle.
   function automatic logic [2:0] angle(int unsigned lanes, int unsigned v, int power);
-    int turn;
-    turn = (int'(v) * power) % int'(lanes);
-    if (turn < 0) turn += int'(lanes);
-    return 3'(turn * (8 / lanes));
+    logic [2:0] turn;
+    turn = 3'(int'(v) * power);
+    return lanes == 4 ? {turn[1:0], 1'b0} : turn;
   endfunction
 
   function automatic logic odd(int unsigned lanes, int unsigned v, int power);
