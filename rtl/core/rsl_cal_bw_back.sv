@@ -70,6 +70,7 @@ module rsl_cal_bw_back
   localparam int unsigned TAP_DFT_FRAC = 4;
   localparam int unsigned BEND_W = RHO_BITS + 3;
   localparam int unsigned PREP_STEPS = NUM_LANES / 2;
+  localparam int unsigned PREP_W = $clog2(PREP_STEPS + 1);
 
   localparam logic signed [MULT_A_W-1:0] HALF_ROOT = 20'sd370728;
   localparam logic signed [MULT_A_W-1:0] INVERSE_KAPPA = 20'sd346368;
@@ -99,18 +100,19 @@ module rsl_cal_bw_back
   // Control
   phase_e phase_q;
   logic [LAG_W-1:0] lag_q;
-  logic [MODE_W-1:0] prep_step_q;
+  logic [PREP_W-1:0] prep_step_q;
+  total_t x_pick_q[2], one_pick_q[2], tap_pick_q[2];
   logic chain_step_q;
-  logic issue_valid, return_valid, store_valid, phase_end;
-  logic [JOB_W-1:0] issue_job, return_job, store_job;
-  phase_e issue_phase, return_phase, store_phase;
+  logic issue_valid, return_valid, sum_valid, store_valid, phase_end;
+  logic [JOB_W-1:0] issue_job, return_job, sum_job, store_job;
+  phase_e issue_phase, return_phase, sum_phase, store_phase;
   logic [WIDE_LATENCY-1:0] wide_valid_q;
   wide_e wide_kind_q[WIDE_LATENCY];
   logic [WIDE_LATENCY-1:0][MODE_W-1:0] wide_mode_q;
   logic prep_last;
 
   assign busy = phase_q != B_IDLE;
-  assign prep_last = prep_step_q == MODE_W'(PREP_STEPS - 1);
+  assign prep_last = prep_step_q == PREP_W'(PREP_STEPS);
 
   // Set values of this window
   held_t c0_q, c_one_q, c_lag_q, d_one_q, d_lag_q;
@@ -159,6 +161,9 @@ module rsl_cal_bw_back
       .return_valid(return_valid),
       .return_job  (return_job),
       .return_phase(return_phase),
+      .sum_valid   (sum_valid),
+      .sum_job     (sum_job),
+      .sum_phase   (sum_phase),
       .store_valid (store_valid),
       .store_job   (store_job),
       .store_phase (store_phase),
@@ -209,48 +214,50 @@ module rsl_cal_bw_back
   logic [MODE_W-1:0] job_mode;
   logic [SLOT_W-1:0] job_slot;
   logic job_part;
-  logic signed [MULT_A_W-1:0] operand_a, operand_a_q;
-  held_t operand_b, operand_b_q;
+  logic signed [MULT_A_W-1:0] direct_a, direct_a_q, operand_a_q;
+  held_t direct_b, direct_b_q, operand_b_q;
+  total_t odd_re, odd_im, odd_re_q, odd_im_q;
+  logic [2:0] odd_eighth, odd_eighth_q;
+  logic odd_turn, odd_turn_q, odd_part_q;
 
   assign job_mode = issue_job[JOB_W-1:SLOT_W];
   assign job_slot = issue_job[SLOT_W-1:0];
   assign job_part = job_slot[0];
 
+  // Sources of the issued job, then its operands a cycle later
   always_comb begin
     int v;
     logic [2:0] eighth;
-    total_t re, im, y;
-    logic odd_turn;
+    total_t re, im;
     v = int'(job_mode) + 1;
     eighth = '0;
     re = '0;
     im = '0;
-    y = '0;
     odd_turn = 1'b0;
-    operand_a = HALF_ROOT;
-    operand_b = '0;
+    direct_a = HALF_ROOT;
+    direct_b = '0;
     case (issue_phase)
       B_LAG: begin
         case (job_slot)
           4'd0: begin
-            operand_a = MULT_A_W'(rho_one_q);
-            operand_b = c0_q;
+            direct_a = MULT_A_W'(rho_one_q);
+            direct_b = c0_q;
           end
           4'd1: begin
-            operand_a = MULT_A_W'(rho_lag_q);
-            operand_b = c0_q;
+            direct_a = MULT_A_W'(rho_lag_q);
+            direct_b = c0_q;
           end
           4'd2: begin
-            operand_a = one_minus_rho_q;
-            operand_b = HELD_W'(rho_one_q);
+            direct_a = one_minus_rho_q;
+            direct_b = HELD_W'(rho_one_q);
           end
           4'd3: begin
-            operand_a = one_minus_rho_q;
-            operand_b = HELD_W'(rho_lag_q);
+            direct_a = one_minus_rho_q;
+            direct_b = HELD_W'(rho_lag_q);
           end
           default: begin
-            operand_a = MULT_A_W'(rho_one_q);
-            operand_b = HELD_W'(rho_one_q);
+            direct_a = MULT_A_W'(rho_one_q);
+            direct_b = HELD_W'(rho_one_q);
           end
         endcase
       end
@@ -285,8 +292,8 @@ module rsl_cal_bw_back
             im = total_t'(odd_tap_q[job_mode][1]);
           end
           default: begin
-            operand_a = a_one_q;
-            operand_b = tap_lag_q;
+            direct_a = a_one_q;
+            direct_b = tap_lag_q;
           end
         endcase
       end
@@ -311,54 +318,72 @@ module rsl_cal_bw_back
             re = total_t'(own_tap_q);
           end
           3'd4: begin
-            operand_a = a_one_q;
-            operand_b = own_q[job_mode][job_part];
+            direct_a = a_one_q;
+            direct_b = own_q[job_mode][job_part];
           end
           default: begin
-            operand_a = a_one_q;
-            operand_b = HELD_W'(dft_x_q[job_mode][job_part]);
+            direct_a = a_one_q;
+            direct_b = HELD_W'(dft_x_q[job_mode][job_part]);
           end
         endcase
       end
       B_SCALE: begin
-        operand_a = a_lag_q;
+        direct_a = a_lag_q;
         case (job_slot[2:1])
-          2'd0: operand_b = HELD_W'(chain_gain_q[job_mode][job_part]);
-          2'd1: operand_b = HELD_W'(chain_x_q[job_mode][job_part]);
-          default: operand_b = HELD_W'(chain_tap_q[job_mode][job_part]);
+          2'd0: direct_b = HELD_W'(chain_gain_q[job_mode][job_part]);
+          2'd1: direct_b = HELD_W'(chain_x_q[job_mode][job_part]);
+          default: direct_b = HELD_W'(chain_tap_q[job_mode][job_part]);
         endcase
       end
       B_GATE: begin
         if (job_slot[1]) begin
-          operand_a = INVERSE_KAPPA;
-          operand_b = width_q[job_mode][job_part];
+          direct_a = INVERSE_KAPPA;
+          direct_b = width_q[job_mode][job_part];
         end else begin
-          operand_a = width_q[job_mode][job_part][HELD_W-1:GATE_SHIFT];
-          operand_b = HELD_W'(operand_a);
+          direct_a = width_q[job_mode][job_part][HELD_W-1:GATE_SHIFT];
+          direct_b = HELD_W'(direct_a);
         end
       end
       B_TERMS: begin
         // s0 c0, s1 c1, s1 c0, s0 c1
-        operand_a = hold_port(total_t'(dft_tap_q[job_mode][job_slot[0]^job_slot[1]]));
-        operand_b = combined_q[job_mode][job_slot[0]];
+        direct_a = hold_port(total_t'(dft_tap_q[job_mode][job_slot[0]^job_slot[1]]));
+        direct_b = combined_q[job_mode][job_slot[0]];
       end
       default: begin
         // g0 r0, g1 r1, g0 r1, g1 r0
-        operand_a = width_q[job_mode][job_slot[0]][HELD_W-1:GATE_SHIFT];
-        operand_b = residual_q[job_mode][job_slot[0]^job_slot[1]];
+        direct_a = width_q[job_mode][job_slot[0]][HELD_W-1:GATE_SHIFT];
+        direct_b = residual_q[job_mode][job_slot[0]^job_slot[1]];
       end
     endcase
-    if (odd_turn) begin
-      y = odd_sum(re, im, eighth, job_part);
-      operand_a = odd_a(y, odd_negative(eighth, job_part));
-      operand_b = odd_b(y, odd_negative(eighth, job_part));
-    end
+    odd_re = re;
+    odd_im = im;
+    odd_eighth = eighth;
+  end
+
+  total_t odd_value;
+
+  assign odd_value = odd_sum(odd_re_q, odd_im_q, odd_eighth_q, odd_part_q);
+
+  always_ff @(posedge clk) begin
+    direct_a_q <= direct_a;
+    direct_b_q <= direct_b;
+    odd_re_q <= odd_re;
+    odd_im_q <= odd_im;
+    odd_eighth_q <= odd_eighth;
+    odd_turn_q <= odd_turn;
+    odd_part_q <= job_part;
+    operand_a_q <= odd_turn_q ? odd_a(
+        odd_value, odd_negative(odd_eighth_q, odd_part_q)
+    ) : direct_a_q;
+    operand_b_q <= odd_turn_q ? odd_b(
+        odd_value, odd_negative(odd_eighth_q, odd_part_q)
+    ) : direct_b_q;
   end
 
   // Shared units
   logic wide_operate;
   logic [WIDE_W-1:0] wide_base, wide_x, wide_y;
-  logic wide_negate_y;
+  logic wide_negate_x, wide_negate_y;
   wide_e wide_kind;
   logic [MODE_W-1:0] wide_mode;
   logic signed [PRODUCT_W-1:0] product, first_q, previous_q;
@@ -369,7 +394,7 @@ module rsl_cal_bw_back
   assign arith.load = 1'b1;
   assign arith.base = wide_base;
   assign arith.x = wide_x;
-  assign arith.negate_x = 1'b0;
+  assign arith.negate_x = wide_negate_x;
   assign arith.y = wide_y;
   assign arith.negate_y = wide_negate_y;
   assign arith.mult_a = operand_a_q;
@@ -399,6 +424,14 @@ module rsl_cal_bw_back
     return '0;
   endfunction
 
+  // measured - round(t, 19) = floor((measured 2^19 + 2^18 - 1 - t) / 2^19), so the
+  // residual comes out of the adder with the terms taken negative
+  function automatic logic [WIDE_W-1:0] residual_base(work_t measured);
+    logic signed [WORK_W+RESIDUAL_SHIFT-1:0] base;
+    base = {measured, RESIDUAL_SHIFT'((1 << (RESIDUAL_SHIFT - 1)) - 1)};
+    return WIDE_W'(base);
+  endfunction
+
   function automatic logic [WIDE_W-1:0] tap_base(logic signed [BEND_W-1:0] negative_bend);
     logic signed [BEND_W+RHO_FRAC-1:0] base;
     base = {negative_bend, TAP_ROUND};
@@ -410,14 +443,15 @@ module rsl_cal_bw_back
     wide_base = '0;
     wide_x = WIDE_W'(first_q);
     wide_y = WIDE_W'(product);
+    wide_negate_x = 1'b0;
     wide_negate_y = 1'b0;
     wide_kind = W_OTHERS;
     wide_mode = return_mode;
     if (phase_q == B_PREP) begin
-      wide_operate = 1'b1;
-      wide_mode = prep_step_q;
-      wide_base = WIDE_W'(other_part(gate_parts, lag_q, prep_step_q, 0));
-      wide_x = WIDE_W'(other_part(gate_parts, lag_q, prep_step_q, 1));
+      wide_operate = prep_step_q < PREP_W'(NUM_MODES);
+      wide_mode = MODE_W'(prep_step_q);
+      wide_base = WIDE_W'(other_part(gate_parts, lag_q, MODE_W'(prep_step_q), 0));
+      wide_x = WIDE_W'(other_part(gate_parts, lag_q, MODE_W'(prep_step_q), 1));
       wide_y = '0;
     end else if (return_valid) begin
       case (return_phase)
@@ -440,14 +474,15 @@ module rsl_cal_bw_back
           end
         end
         B_TERMS: begin
-          wide_base = WIDE_W'(1) << (RESIDUAL_SHIFT - 1);
+          wide_base = residual_base(measured_q[return_mode][return_slot[1]]);
+          wide_negate_x = 1'b1;
           if (return_slot == 4'd1) begin
             wide_operate = 1'b1;
-            wide_negate_y = 1'b1;
             wide_kind = W_RESIDUAL_RE;
           end else if (return_slot == 4'd3) begin
             wide_operate = 1'b1;
             wide_x = WIDE_W'(previous_q);
+            wide_negate_y = 1'b1;
             wide_kind = W_RESIDUAL_IM;
           end
         end
@@ -532,11 +567,10 @@ module rsl_cal_bw_back
     endcase
   end
 
-  total_t store_sum;
+  total_t store_sum_q;
   held_t  held;
 
-  assign store_sum = subtract_q ? addend_q - rounded_q : addend_q + rounded_q;
-  assign held = hold_held(store_sum);
+  assign held = hold_held(store_sum_q);
 
   // Sequencing, loads and the exact turns at the end of each phase
   always_ff @(posedge clk) begin
@@ -564,11 +598,13 @@ module rsl_cal_bw_back
       state_write <= 1'b0;
 
       // Pipelines
-      operand_a_q <= operand_a;
-      operand_b_q <= operand_b;
       rounded_q   <= rounded;
       addend_q    <= addend;
       subtract_q  <= subtract;
+      store_sum_q <= subtract_q ? addend_q - rounded_q : addend_q + rounded_q;
+      if (sum_valid && sum_phase == B_LAG && sum_job == JOB_W'(4)) begin
+        spread_pass_q <= rounded_q < spread_limit_q;
+      end
       if (return_valid) begin
         previous_q <= product;
         if (return_slot == 4'd0 || return_slot == 4'd2 && return_phase != B_GATE) begin
@@ -597,7 +633,7 @@ module rsl_cal_bw_back
           end
         end
 
-        // Means, sums and DFT half-sums, two sub-ADCs per cycle
+        // Means and sums, then the DFT half-sums over two sub-ADCs a cycle, a cycle after their pick
         B_PREP: begin
           if (prep_step_q == '0) begin
             c0_q         <= c0;
@@ -621,7 +657,7 @@ module rsl_cal_bw_back
               end
             end
           end
-          if (prep_step_q == MODE_W'(1)) begin
+          if (prep_step_q == PREP_W'(1)) begin
             negative_bend_one_q <= BEND_W'(int'(rho_two_q) + int'(rho_zero_q) - 2 * int'(rho_one_q));
             negative_bend_lag_q <= BEND_W'(int'(rho_after_q) + int'(rho_before_q) -
                                            2 * int'(rho_lag_q));
@@ -629,44 +665,53 @@ module rsl_cal_bw_back
             spread_limit_q <= total_t'(rho_two_q) + (total_t'(1) <<< RHO_FRAC) -
                 (total_t'(spread_threshold) <<< SPREAD_SHIFT);
           end
-          for (int m = 0; m < NUM_MODES; m++) begin
-            automatic logic [2:0] eighth = angle(NUM_LANES, m + 1, -2 * int'(prep_step_q));
-            for (int h = 0; h < 2; h++) begin
-              automatic int k = 2 * int'(prep_step_q) + h;
-              automatic total_t tap = total_t'($signed(taps[k])) <<< TAP_DFT_FRAC;
-              for (int p = 0; p < 2; p++) begin
-                automatic
-                total_t
-                x_sum = prep_step_q == '0 ? '0 : h == 0 ? total_t'(dft_x_q[m][p]) : total_t'(odd_x_q[m][p]);
-                automatic
-                total_t
-                one_sum = prep_step_q == '0 ? '0 :
-                    h == 0 ? total_t'(dft_one_q[m][p]) : total_t'(odd_one_q[m][p]);
-                automatic
-                total_t
-                tap_sum = prep_step_q == '0 ? '0 :
-                    h == 0 ? total_t'(dft_tap_q[m][p]) : total_t'(odd_tap_q[m][p]);
-                x_sum   = turn_add(x_sum, total_t'($signed(x_now[k])), '0, eighth, p[0]);
-                one_sum = turn_add(one_sum, total_t'($signed(x_one[k])), '0, eighth, p[0]);
-                tap_sum = turn_add(tap_sum, tap, '0, eighth, p[0]);
-                if (prep_last) begin
-                  x_sum   = total_t'(hold_held(x_sum));
-                  one_sum = total_t'(hold_held(one_sum));
-                  tap_sum = total_t'(hold_held(tap_sum));
-                end
-                if (h == 0) begin
-                  dft_x_q[m][p]   <= work_t'(x_sum);
-                  dft_one_q[m][p] <= work_t'(one_sum);
-                  dft_tap_q[m][p] <= work_t'(tap_sum);
-                end else begin
-                  odd_x_q[m][p]   <= work_t'(x_sum);
-                  odd_one_q[m][p] <= work_t'(one_sum);
-                  odd_tap_q[m][p] <= work_t'(tap_sum);
+          for (int h = 0; h < 2; h++) begin
+            automatic int k = 2 * int'(prep_step_q) + h;
+            if (k < NUM_LANES) begin
+              x_pick_q[h]   <= total_t'($signed(x_now[k]));
+              one_pick_q[h] <= total_t'($signed(x_one[k]));
+              tap_pick_q[h] <= total_t'($signed(taps[k])) <<< TAP_DFT_FRAC;
+            end
+          end
+          if (prep_step_q != '0) begin
+            for (int m = 0; m < NUM_MODES; m++) begin
+              automatic logic [2:0] eighth = angle(NUM_LANES, m + 1, 2 - 2 * int'(prep_step_q));
+              for (int h = 0; h < 2; h++) begin
+                for (int p = 0; p < 2; p++) begin
+                  automatic
+                  total_t
+                  x_sum = prep_step_q == PREP_W'(1) ? '0 :
+                      h == 0 ? total_t'(dft_x_q[m][p]) : total_t'(odd_x_q[m][p]);
+                  automatic
+                  total_t
+                  one_sum = prep_step_q == PREP_W'(1) ? '0 :
+                      h == 0 ? total_t'(dft_one_q[m][p]) : total_t'(odd_one_q[m][p]);
+                  automatic
+                  total_t
+                  tap_sum = prep_step_q == PREP_W'(1) ? '0 :
+                      h == 0 ? total_t'(dft_tap_q[m][p]) : total_t'(odd_tap_q[m][p]);
+                  x_sum   = turn_add(x_sum, x_pick_q[h], '0, eighth, p[0]);
+                  one_sum = turn_add(one_sum, one_pick_q[h], '0, eighth, p[0]);
+                  tap_sum = turn_add(tap_sum, tap_pick_q[h], '0, eighth, p[0]);
+                  if (prep_last) begin
+                    x_sum   = total_t'(hold_held(x_sum));
+                    one_sum = total_t'(hold_held(one_sum));
+                    tap_sum = total_t'(hold_held(tap_sum));
+                  end
+                  if (h == 0) begin
+                    dft_x_q[m][p]   <= work_t'(x_sum);
+                    dft_one_q[m][p] <= work_t'(one_sum);
+                    dft_tap_q[m][p] <= work_t'(tap_sum);
+                  end else begin
+                    odd_x_q[m][p]   <= work_t'(x_sum);
+                    odd_one_q[m][p] <= work_t'(one_sum);
+                    odd_tap_q[m][p] <= work_t'(tap_sum);
+                  end
                 end
               end
             end
           end
-          prep_step_q <= prep_step_q + MODE_W'(1);
+          prep_step_q <= prep_step_q + PREP_W'(1);
           if (prep_last) begin
             phase_q <= B_LAG;
           end
@@ -857,7 +902,6 @@ module rsl_cal_bw_back
             case (slot)
               4'd0: gain_one_q <= held;
               4'd1: gain_lag_q <= held;
-              4'd4: spread_pass_q <= rounded_q < spread_limit_q;
               default: ;
             endcase
           end
@@ -869,7 +913,7 @@ module rsl_cal_bw_back
               3'd3: dft_x_q[m][part] <= work_t'(held);
               3'd4: dft_one_q[m][part] <= work_t'(held);
               3'd5: dft_tap_q[m][part] <= work_t'(held);
-              default: own_tap_q <= work_t'(store_sum);
+              default: own_tap_q <= work_t'(store_sum_q);
             endcase
           end
           B_TURN_SECOND: begin
@@ -878,15 +922,15 @@ module rsl_cal_bw_back
               3'd1: chain_x_q[m][part] <= work_t'(held);
               3'd2: chain_tap_q[m][part] <= work_t'(held);
               3'd3: own_tap_turn_q[m][part] <= held;
-              3'd4: left_gain_q[m][part] <= work_t'(store_sum);
-              default: left_x_q[m][part] <= work_t'(store_sum);
+              3'd4: left_gain_q[m][part] <= work_t'(store_sum_q);
+              default: left_x_q[m][part] <= work_t'(store_sum_q);
             endcase
           end
           B_SCALE: begin
             case (slot[2:1])
               2'd0: width_q[m][part] <= held;
-              2'd1: measured_q[m][part] <= work_t'(store_sum);
-              default: tap_difference_q[m][part] <= work_t'(store_sum);
+              2'd1: measured_q[m][part] <= work_t'(store_sum_q);
+              default: tap_difference_q[m][part] <= work_t'(store_sum_q);
             endcase
           end
           B_GATE: begin
@@ -901,7 +945,7 @@ module rsl_cal_bw_back
       // Wide results
       if (wide_valid_q[WIDE_LATENCY-1]) begin
         automatic logic [MODE_W-1:0] m = wide_mode_q[WIDE_LATENCY-1];
-        automatic total_t shifted = total_t'(wide_result >>> RESIDUAL_SHIFT);
+        automatic held_t residual = hold_held(total_t'(wide_result >>> RESIDUAL_SHIFT));
         automatic held_t tap_term = hold_held(total_t'(wide_result >>> TAP_SHIFT));
         case (wide_kind_q[WIDE_LATENCY-1])
           W_OTHERS: other_parts_q[m] <= wide_result[GATE_W:0];
@@ -909,8 +953,8 @@ module rsl_cal_bw_back
           W_TAP_LAG: tap_lag_q <= tap_term;
           W_GATE: passed_q[m] <= !wide_result[WIDE_W-1] && (|wide_result[WIDE_W-2:GATE_BITS]);
           W_TOTAL: total_q[m] <= wide_result[GATE_W-1:0];
-          W_RESIDUAL_RE: residual_q[m][0] <= hold_held(total_t'(measured_q[m][0]) - shifted);
-          W_RESIDUAL_IM: residual_q[m][1] <= hold_held(total_t'(measured_q[m][1]) - shifted);
+          W_RESIDUAL_RE: residual_q[m][0] <= residual;
+          W_RESIDUAL_IM: residual_q[m][1] <= residual;
           W_GAIN: gain_sum_q[m] <= wide_result[GAIN_W-1:0];
           W_SUM_RE: numerator_q[m][0] <= hold_sum(wide_result);
           default: numerator_q[m][1] <= hold_sum(wide_result);

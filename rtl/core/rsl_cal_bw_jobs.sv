@@ -1,8 +1,8 @@
 // Job issue of the bandwidth rule's back half. Each phase has a mask of the
 // multiplier jobs it needs (sixteen slots per mode), and we issue the lowest
-// one left in every cycle. The job's operands are registered one cycle after
-// the issue, and its tag travels with it to the cycle its product returns and
-// one cycle further, when the rounded product is stored.
+// one left in every cycle. The job's sources are selected and its operands
+// formed in the two cycles after the issue. Its tag travels with it to the
+// cycle its product returns, then to the sum with its addend and to the store.
 module rsl_cal_bw_jobs
   import rsl_bw_pkg::*;
   import rsl_bw_back_pkg::*;
@@ -19,13 +19,16 @@ module rsl_cal_bw_jobs
     input logic   [NUM_MODES-1:0] passed,
     input logic                   wide_busy,
 
-    // Issued job, product returning, product stored
+    // Issued job, product returning, sum with its addend, result stored
     output logic               issue_valid,
     output logic   [JOB_W-1:0] issue_job,
     output phase_e             issue_phase,
     output logic               return_valid,
     output logic   [JOB_W-1:0] return_job,
     output phase_e             return_phase,
+    output logic               sum_valid,
+    output logic   [JOB_W-1:0] sum_job,
+    output phase_e             sum_phase,
     output logic               store_valid,
     output logic   [JOB_W-1:0] store_job,
     output phase_e             store_phase,
@@ -35,7 +38,7 @@ module rsl_cal_bw_jobs
 );
 
   localparam int unsigned NUM_JOBS = NUM_MODES << SLOT_W;
-  localparam int unsigned RETURN_STAGES = MULT_LATENCY + 1;
+  localparam int unsigned RETURN_STAGES = MULT_LATENCY + 2;
 
   function automatic logic slot_needed(phase_e phase_value, int unsigned v, int unsigned slot,
                                        int lag_value, logic passed_mode);
@@ -96,7 +99,7 @@ module rsl_cal_bw_jobs
   assign return_valid = mult_valid_q[RETURN_STAGES-1];
   assign return_job = mult_job_q[RETURN_STAGES-1];
   assign return_phase = mult_phase_q[RETURN_STAGES-1];
-  assign phase_end = !pick_valid && !issue_valid && mult_valid_q == '0 && !store_valid &&
+  assign phase_end = !pick_valid && !issue_valid && mult_valid_q == '0 && !sum_valid && !store_valid &&
       !wide_busy;
 
   always_ff @(posedge clk) begin
@@ -107,6 +110,9 @@ module rsl_cal_bw_jobs
       issue_phase  <= B_IDLE;
       mult_valid_q <= '0;
       mult_job_q   <= '0;
+      sum_valid    <= 1'b0;
+      sum_job      <= '0;
+      sum_phase    <= B_IDLE;
       store_valid  <= 1'b0;
       store_job    <= '0;
       store_phase  <= B_IDLE;
@@ -128,9 +134,12 @@ module rsl_cal_bw_jobs
       for (int i = 1; i < RETURN_STAGES; i++) begin
         mult_phase_q[i] <= mult_phase_q[i-1];
       end
-      store_valid <= return_valid;
-      store_job   <= return_job;
-      store_phase <= return_phase;
+      sum_valid   <= return_valid;
+      sum_job     <= return_job;
+      sum_phase   <= return_phase;
+      store_valid <= sum_valid;
+      store_job   <= sum_job;
+      store_phase <= sum_phase;
     end
   end
 
