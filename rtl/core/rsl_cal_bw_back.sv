@@ -102,7 +102,8 @@ module rsl_cal_bw_back
   logic [LAG_W-1:0] lag_q;
   logic [PREP_W-1:0] prep_step_q;
   total_t x_pick_q[2], one_pick_q[2], tap_pick_q[2];
-  logic chain_step_q;
+  logic [1:0] chain_step_q;
+  logic [2:0] prep_eighth_q[NUM_MODES];
   logic issue_valid, return_valid, sum_valid, store_valid, phase_end;
   logic [JOB_W-1:0] issue_job, return_job, sum_job, store_job;
   phase_e issue_phase, return_phase, sum_phase, store_phase;
@@ -578,7 +579,7 @@ module rsl_cal_bw_back
       phase_q       <= B_IDLE;
       lag_q         <= '0;
       prep_step_q   <= '0;
-      chain_step_q  <= 1'b0;
+      chain_step_q  <= '0;
       wide_valid_q  <= '0;
       wide_mode_q   <= '0;
       spread_pass_q <= 1'b0;
@@ -621,7 +622,7 @@ module rsl_cal_bw_back
       case (phase_q)
         B_IDLE: begin
           prep_step_q  <= '0;
-          chain_step_q <= 1'b0;
+          chain_step_q <= '0;
           if (start) begin
             phase_q    <= B_PREP;
             lag_q      <= lag;
@@ -665,6 +666,9 @@ module rsl_cal_bw_back
             spread_limit_q <= total_t'(rho_two_q) + (total_t'(1) <<< RHO_FRAC) -
                 (total_t'(spread_threshold) <<< SPREAD_SHIFT);
           end
+          for (int m = 0; m < NUM_MODES; m++) begin
+            prep_eighth_q[m] <= angle(NUM_LANES, m + 1, -2 * int'(prep_step_q));
+          end
           for (int h = 0; h < 2; h++) begin
             automatic int k = 2 * int'(prep_step_q) + h;
             if (k < NUM_LANES) begin
@@ -675,7 +679,7 @@ module rsl_cal_bw_back
           end
           if (prep_step_q != '0) begin
             for (int m = 0; m < NUM_MODES; m++) begin
-              automatic logic [2:0] eighth = angle(NUM_LANES, m + 1, 2 - 2 * int'(prep_step_q));
+              automatic logic [2:0] eighth = prep_eighth_q[m];
               for (int h = 0; h < 2; h++) begin
                 for (int p = 0; p < 2; p++) begin
                   automatic
@@ -786,40 +790,49 @@ module rsl_cal_bw_back
           end
         end
 
-        // Exact terms of the chains, i = 0 and 2 and then 3, leaving i = 1 to the next phase
+        // Exact terms of the chains: the value, then i = 2 and i = 3, leaving i = 1 to the next phase
         B_CHAIN: begin
-          automatic int power = chain_step_q ? 3 : 2;
           for (int m = 0; m < NUM_MODES; m++) begin
-            automatic logic [2:0] eighth = angle(NUM_LANES, m + 1, power);
-            automatic logic wanted = int'(lag_q) > power;
+            automatic
+            logic [2:0]
+            eighth = chain_step_q[1] ? angle(
+                NUM_LANES, m + 1, 3
+            ) : angle(
+                NUM_LANES, m + 1, 2
+            );
+            automatic logic wanted = int'(lag_q) > int'(chain_step_q) + 1;
             for (int p = 0; p < 2; p++) begin
-              automatic
-              total_t
-              gain_start = chain_step_q ? total_t'(chain_gain_q[m][p]) : total_t'(one_q[m][p]);
-              automatic
-              total_t
-              x_start = chain_step_q ? total_t'(chain_x_q[m][p]) : total_t'(dft_one_q[m][p]);
-              automatic
-              total_t
-              tap_start = chain_step_q ? total_t'(chain_tap_q[m][p]) :
-                  total_t'(one_tap_turn_q[m][p]);
-              chain_gain_q[m][p] <= work_t'(wanted ? turn_add(
-                  gain_start, total_t'(one_q[m][0]), total_t'(one_q[m][1]), eighth, p[0]
-              ) : gain_start);
-              chain_x_q[m][p] <= work_t'(wanted ? turn_add(
-                  x_start, total_t'(dft_one_q[m][0]), total_t'(dft_one_q[m][1]), eighth, p[0]
-              ) : x_start);
-              chain_tap_q[m][p] <= work_t'(wanted ? turn_add(
-                  tap_start,
-                  total_t'(one_tap_turn_q[m][0]),
-                  total_t'(one_tap_turn_q[m][1]),
-                  eighth,
-                  p[0]
-              ) : tap_start);
+              if (chain_step_q == '0) begin
+                chain_gain_q[m][p] <= work_t'(one_q[m][p]);
+                chain_x_q[m][p]    <= work_t'(dft_one_q[m][p]);
+                chain_tap_q[m][p]  <= work_t'(one_tap_turn_q[m][p]);
+              end else if (wanted) begin
+                chain_gain_q[m][p] <= work_t'(turn_add(
+                    total_t'(chain_gain_q[m][p]),
+                    total_t'(one_q[m][0]),
+                    total_t'(one_q[m][1]),
+                    eighth,
+                    p[0]
+                ));
+                chain_x_q[m][p] <= work_t'(turn_add(
+                    total_t'(chain_x_q[m][p]),
+                    total_t'(dft_one_q[m][0]),
+                    total_t'(dft_one_q[m][1]),
+                    eighth,
+                    p[0]
+                ));
+                chain_tap_q[m][p] <= work_t'(turn_add(
+                    total_t'(chain_tap_q[m][p]),
+                    total_t'(one_tap_turn_q[m][0]),
+                    total_t'(one_tap_turn_q[m][1]),
+                    eighth,
+                    p[0]
+                ));
+              end
             end
           end
-          chain_step_q <= !chain_step_q;
-          if (chain_step_q) begin
+          chain_step_q <= chain_step_q + 2'd1;
+          if (chain_step_q == 2'd2) begin
             phase_q <= B_TURN_SECOND;
           end
         end
