@@ -1,0 +1,59 @@
+// Means and correlations of the set that the back half of the bandwidth rule loads when it starts
+module rsl_cal_bw_prep
+  import rsl_bw_pkg::*;
+  import rsl_bw_back_pkg::*;
+#(
+    parameter  int unsigned NUM_LANES = 8,
+    localparam int unsigned NUM_ROWS  = num_rows(NUM_LANES)
+) (
+    input logic [LAG_W-1:0] lag,
+
+    input rho_t  [NUM_LAGS-1:0] rho,
+    input mean_t [NUM_ROWS-1:0] means,
+
+    output held_t                      c0,
+    output held_t                      c_one,
+    output held_t                      c_lag,
+    output held_t                      d_one,
+    output held_t                      d_lag,
+    output logic signed [MULT_A_W-1:0] a_one,
+    output logic signed [MULT_A_W-1:0] a_lag,
+    output rho_t                       rho_zero,
+    output rho_t                       rho_one,
+    output rho_t                       rho_two,
+    output rho_t                       rho_lag,
+    output rho_t                       rho_after,
+    output rho_t                       rho_before
+);
+
+  localparam int unsigned TERM_FRAC = 23;
+  localparam int unsigned WEIGHT_FRAC = 17;
+
+  // Rounding by adding half, taken on the bits above the half so the adder is short
+  function automatic total_t rounded_mean(mean_t mean, int unsigned shift);
+    return (total_t'(mean >>> (shift - 1)) + total_t'(1)) >>> 1;
+  endfunction
+
+  function automatic held_t term(mean_t mean);
+    return hold_held(rounded_mean(mean, MEAN_FRAC - TERM_FRAC));
+  endfunction
+
+  function automatic logic signed [MULT_A_W-1:0] weight(mean_t mean);
+    return hold_port(rounded_mean(mean, MEAN_FRAC - WEIGHT_FRAC));
+  endfunction
+
+  assign c0 = term(means[0]);
+  assign c_one = term(means[row_c(1)]);
+  assign c_lag = term(means[row_c(int'(lag))]);
+  assign d_one = term(means[row_d(1)]);
+  assign d_lag = term(means[row_d(int'(lag))]);
+  assign a_one = weight(means[row_w(1)]);
+  assign a_lag = weight(means[row_w(int'(lag))]);
+  assign rho_zero = rho[0];
+  assign rho_one = rho[1];
+  assign rho_two = rho[2];
+  assign rho_lag = rho[lag];
+  assign rho_after = rho[lag+1];
+  assign rho_before = rho[lag-1];
+
+endmodule

@@ -1,0 +1,127 @@
+// Formats, phases and turn helpers of the bandwidth rule's back half
+package rsl_bw_back_pkg;
+
+  import rsl_bw_pkg::MULT_A_W;
+  import rsl_bw_pkg::MULT_B_W;
+  import rsl_bw_pkg::WIDE_W;
+
+  // Stored sums of a set
+  localparam int unsigned GATE_W = 41;
+  localparam int unsigned GAIN_W = 42;
+  localparam int unsigned SUM_W = 64;
+
+  // Sixteen multiplier slots per mode
+  localparam int unsigned SLOT_W = 4;
+
+  localparam int unsigned HELD_W = MULT_B_W;
+  localparam int unsigned WORK_W = 32;
+  localparam int unsigned TOTAL_W = 36;
+
+  typedef logic signed [HELD_W-1:0] held_t;
+  typedef logic signed [WORK_W-1:0] work_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
+
+  typedef enum logic [3:0] {
+    B_IDLE,
+    B_PREP,
+    B_LAG,
+    B_TURN_FIRST,
+    B_CHAIN,
+    B_TURN_SECOND,
+    B_SCALE,
+    B_GATE,
+    B_TERMS,
+    B_PARTS,
+    B_STEP
+  } phase_e;
+
+  function automatic int unsigned num_gate_lags(int unsigned lanes);
+    return lanes == 4 ? 3 : 2;
+  endfunction
+
+  // Rows of c_m, d_m and w_m
+  function automatic int unsigned row_c(int unsigned lag);
+    return 3 * lag - 2;
+  endfunction
+
+  function automatic int unsigned row_d(int unsigned lag);
+    return 3 * lag - 1;
+  endfunction
+
+  function automatic int unsigned row_w(int unsigned lag);
+    return 3 * lag;
+  endfunction
+
+  // Each helper below reads only the bits that its test, pick or sign depends on
+  // verilator lint_off UNUSEDSIGNAL
+
+  // Holds by the bits above the target width, so no compare chain is built
+  function automatic logic fits_held(total_t value);
+    return value[TOTAL_W-1:HELD_W-1] == '0 || value[TOTAL_W-1:HELD_W-1] == '1;
+  endfunction
+
+  function automatic held_t hold_held(total_t value);
+    if (fits_held(value)) return value[HELD_W-1:0];
+    return value[TOTAL_W-1] ? {1'b1, {(HELD_W - 1) {1'b0}}} : {1'b0, {(HELD_W - 1) {1'b1}}};
+  endfunction
+
+  function automatic logic signed [MULT_A_W-1:0] hold_port(total_t value);
+    if (value[TOTAL_W-1:MULT_A_W-1] == '0 || value[TOTAL_W-1:MULT_A_W-1] == '1)
+      return value[MULT_A_W-1:0];
+    return value[TOTAL_W-1] ? {1'b1, {(MULT_A_W - 1) {1'b0}}} : {1'b0, {(MULT_A_W - 1) {1'b1}}};
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] hold_sum(logic [WIDE_W-1:0] value);
+    if (value[WIDE_W-1:SUM_W-1] == '0 || value[WIDE_W-1:SUM_W-1] == '1)
+      return $signed(value[SUM_W-1:0]);
+    return value[WIDE_W-1] ? {1'b1, {(SUM_W - 1) {1'b0}}} : {1'b0, {(SUM_W - 1) {1'b1}}};
+  endfunction
+
+  // Angle of z^power for mode v in eighths of a turn. Even eighths turn exactly.
+  // The lane count is a power of two, so the low bits of v power are the angle.
+  function automatic logic [2:0] angle(int unsigned lanes, int unsigned v, int power);
+    logic [2:0] turn;
+    turn = 3'(int'(v) * power);
+    return lanes == 4 ? {turn[1:0], 1'b0} : turn;
+  endfunction
+
+  function automatic logic odd(int unsigned lanes, int unsigned v, int power);
+    return (angle(lanes, v, power) & 3'd1) != 3'd0;
+  endfunction
+
+  // An exact turn takes re or im with a sign: (re, im), (-im, re), (-re, -im), (im, -re)
+  function automatic logic pick_im(logic [2:0] eighth, logic part);
+    return eighth[1] ^ part;
+  endfunction
+
+  function automatic logic pick_negative(logic [2:0] eighth, logic part);
+    return part ? eighth[2] : eighth[2] ^ eighth[1];
+  endfunction
+
+  // base plus part of value z^eighth for an even eighth, one adder
+  function automatic total_t turn_add(total_t base, total_t re, total_t im, logic [2:0] eighth,
+                                      logic part);
+    total_t picked;
+    picked = pick_im(eighth, part) ? im : re;
+    return pick_negative(eighth, part) ? base - picked : base + picked;
+  endfunction
+
+  // At an odd eighth, 2 cos and 2 sin are +-1 and the part is +-(re +- im). The
+  // multiplier takes hold(part) times 1/sqrt(2). A negative part goes to the
+  // multiplier as y times -1/sqrt(2) instead of being negated, except where
+  // the hold of -y saturates.
+  function automatic logic odd_negative(logic [2:0] eighth, logic part);
+    return part ? eighth[2] : eighth[2] ^ eighth[1];
+  endfunction
+
+  function automatic logic odd_minus(logic [2:0] eighth, logic part);
+    return part ? eighth[1] : !eighth[1];
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic total_t odd_sum(total_t re, total_t im, logic [2:0] eighth, logic part);
+    return odd_minus(eighth, part) ? re - im : re + im;
+  endfunction
+
+endpackage
