@@ -677,41 +677,34 @@ module rsl_cal_bw_back
               tap_pick_q[h] <= total_t'($signed(taps[k])) <<< TAP_DFT_FRAC;
             end
           end
-          if (prep_step_q != '0) begin
-            for (int m = 0; m < NUM_MODES; m++) begin
-              automatic logic [2:0] eighth = prep_eighth_q[m];
-              for (int h = 0; h < 2; h++) begin
-                for (int p = 0; p < 2; p++) begin
-                  automatic
-                  total_t
-                  x_sum = prep_step_q == PREP_W'(1) ? '0 :
-                      h == 0 ? total_t'(dft_x_q[m][p]) : total_t'(odd_x_q[m][p]);
-                  automatic
-                  total_t
-                  one_sum = prep_step_q == PREP_W'(1) ? '0 :
-                      h == 0 ? total_t'(dft_one_q[m][p]) : total_t'(odd_one_q[m][p]);
-                  automatic
-                  total_t
-                  tap_sum = prep_step_q == PREP_W'(1) ? '0 :
-                      h == 0 ? total_t'(dft_tap_q[m][p]) : total_t'(odd_tap_q[m][p]);
-                  x_sum   = turn_add(x_sum, x_pick_q[h], '0, eighth, p[0]);
-                  one_sum = turn_add(one_sum, one_pick_q[h], '0, eighth, p[0]);
-                  tap_sum = turn_add(tap_sum, tap_pick_q[h], '0, eighth, p[0]);
-                  if (prep_last) begin
-                    x_sum   = total_t'(hold_held(x_sum));
-                    one_sum = total_t'(hold_held(one_sum));
-                    tap_sum = total_t'(hold_held(tap_sum));
-                  end
-                  if (h == 0) begin
-                    dft_x_q[m][p]   <= work_t'(x_sum);
-                    dft_one_q[m][p] <= work_t'(one_sum);
-                    dft_tap_q[m][p] <= work_t'(tap_sum);
-                  end else begin
-                    odd_x_q[m][p]   <= work_t'(x_sum);
-                    odd_one_q[m][p] <= work_t'(one_sum);
-                    odd_tap_q[m][p] <= work_t'(tap_sum);
-                  end
-                end
+          for (int m = 0; m < NUM_MODES; m++) begin
+            for (int p = 0; p < 2; p++) begin
+              if (prep_step_q == '0) begin
+                dft_x_q[m][p]   <= '0;
+                dft_one_q[m][p] <= '0;
+                dft_tap_q[m][p] <= '0;
+                odd_x_q[m][p]   <= '0;
+                odd_one_q[m][p] <= '0;
+                odd_tap_q[m][p] <= '0;
+              end else begin
+                dft_x_q[m][p] <= work_t'(turn_add(
+                    total_t'(dft_x_q[m][p]), x_pick_q[0], '0, prep_eighth_q[m], p[0]
+                ));
+                dft_one_q[m][p] <= work_t'(turn_add(
+                    total_t'(dft_one_q[m][p]), one_pick_q[0], '0, prep_eighth_q[m], p[0]
+                ));
+                dft_tap_q[m][p] <= work_t'(turn_add(
+                    total_t'(dft_tap_q[m][p]), tap_pick_q[0], '0, prep_eighth_q[m], p[0]
+                ));
+                odd_x_q[m][p] <= work_t'(turn_add(
+                    total_t'(odd_x_q[m][p]), x_pick_q[1], '0, prep_eighth_q[m], p[0]
+                ));
+                odd_one_q[m][p] <= work_t'(turn_add(
+                    total_t'(odd_one_q[m][p]), one_pick_q[1], '0, prep_eighth_q[m], p[0]
+                ));
+                odd_tap_q[m][p] <= work_t'(turn_add(
+                    total_t'(odd_tap_q[m][p]), tap_pick_q[1], '0, prep_eighth_q[m], p[0]
+                ));
               end
             end
           end
@@ -721,7 +714,21 @@ module rsl_cal_bw_back
           end
         end
 
+        // The half-sums are held once, in the first cycle of the lag terms
         B_LAG: begin
+          if (prep_step_q != '0) begin
+            prep_step_q <= '0;
+            for (int m = 0; m < NUM_MODES; m++) begin
+              for (int p = 0; p < 2; p++) begin
+                dft_x_q[m][p]   <= work_t'(hold_held(total_t'(dft_x_q[m][p])));
+                dft_one_q[m][p] <= work_t'(hold_held(total_t'(dft_one_q[m][p])));
+                dft_tap_q[m][p] <= work_t'(hold_held(total_t'(dft_tap_q[m][p])));
+                odd_x_q[m][p]   <= work_t'(hold_held(total_t'(odd_x_q[m][p])));
+                odd_one_q[m][p] <= work_t'(hold_held(total_t'(odd_one_q[m][p])));
+                odd_tap_q[m][p] <= work_t'(hold_held(total_t'(odd_tap_q[m][p])));
+              end
+            end
+          end
           if (phase_end) begin
             one_sum_q        <= total_t'(gain_one_q) + total_t'(d_one_q);
             one_difference_q <= total_t'(gain_one_q) - total_t'(d_one_q);
