@@ -30,6 +30,8 @@ rtl/check/rsl_cal_bandwidth_chk.sv
 rtl/check/rsl_cal_bandwidth_bind.sv
 rtl/check/rsl_qualifier_chk.sv
 rtl/check/rsl_qualifier_bind.sv
+rtl/check/rsl_cal_bw_front_chk.sv
+rtl/check/rsl_cal_bw_front_bind.sv
 rtl/check/rsl_top_chk.sv
 rtl/check/rsl_top_bind.sv
 rtl/check/rsl_formal_props.sv
