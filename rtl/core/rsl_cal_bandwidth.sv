@@ -150,13 +150,14 @@ module rsl_cal_bandwidth
   logic ready;
 
   assign ready = product_lag && (&rho_valid[set_q]) && x_one_valid[set_q];
-  assign back_start = engine_q == E_FRONT && front_done && ready;
+  assign back_start = engine_q == E_FRONT && front_done && ready && !tap.clear;
 
   rsl_cal_bw_back #(
       .NUM_LANES(NUM_LANES)
   ) u_back (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .clear                (tap.clear),
       .start                (back_start),
       .lag                  (lag_q),
       .spread_threshold     (tap.spread),
@@ -182,9 +183,9 @@ module rsl_cal_bandwidth
       .mode_step            (mode_step)
   );
 
-  // Sequencing
+  // Sequencing. A clear aborts both halves at any point and offers nothing.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || tap.clear) begin
       engine_q       <= E_IDLE;
       set_q          <= 1'b0;
       lag_q          <= '0;

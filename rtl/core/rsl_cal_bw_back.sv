@@ -18,7 +18,8 @@ module rsl_cal_bw_back
     input logic clk,
     input logic rst_n,
 
-    // Window
+    // Window, and an abort that leaves the stored sums alone
+    input logic             clear,
     input logic             start,
     input logic [LAG_W-1:0] lag,
     input logic [      7:0] spread_threshold,
@@ -152,6 +153,7 @@ module rsl_cal_bw_back
   ) u_jobs (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (clear),
       .phase       (phase_q),
       .lag         (lag_q),
       .passed      (passed_q),
@@ -575,7 +577,7 @@ module rsl_cal_bw_back
 
   // Sequencing, loads and the exact turns at the end of each phase
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       phase_q       <= B_IDLE;
       lag_q         <= '0;
       prep_step_q   <= '0;

@@ -35,7 +35,7 @@ module rsl_cal_bw_direction #(
         re = mode_due[m] ? count_t'($signed(numerator[m][0])) : 6'sd0;
         im = mode_due[m] ? count_t'($signed(numerator[m][1])) : 6'sd0;
         if (eighth % 2 == 0) begin
-          a += (re * cos2 - im * sin2) / 2;
+          a += (re * cos2 - im * sin2) >>> 1;
         end else begin
           b += re * cos2 - im * sin2;
         end

@@ -13,6 +13,7 @@ module rsl_cal_bw_jobs
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     input phase_e                 phase,
     input logic   [    LAG_W-1:0] lag,
@@ -103,7 +104,7 @@ module rsl_cal_bw_jobs
       !wide_busy;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       issued_q     <= '0;
       issue_valid  <= 1'b0;
       issue_job    <= '0;

@@ -80,6 +80,7 @@ module rsl_bw_back_tb
   ) u_back (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .clear                (1'b0),
       .start                (start),
       .lag                  (lag),
       .spread_threshold     (spread_threshold),

@@ -184,3 +184,113 @@ async def test_spread_gate(dut):
     await bench.schedule(new_rules(bench.lanes), spectra, 24, rng)
     assert bench.counts["gated"] == before["gated"], "many tones were stopped at the spread gate"
     assert bench.counts["numerators"] > before["numerators"]
+
+
+async def wait_idle(bench, cycles):
+    """Cycles until busy falls, failing on any done, within the given number of cycles."""
+    dut = bench.dut
+    for count in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.done.value), "done after a clear"
+        if not int(dut.busy.value):
+            break
+    else:
+        raise AssertionError(f"busy still high {cycles} cycles after the clear")
+    for _ in range(300):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.done.value) and not int(dut.busy.value), "the aborted run went on"
+    await FallingEdge(dut.clk)
+    return count
+
+
+def stored_sums(dut):
+    rule = dut.u_rule
+    return int(rule.gate_parts_q.value), int(rule.summed_gain_q.value), int(rule.summed_numerator_q.value)
+
+
+async def restart_check(bench, rng):
+    """After a clear the engine runs a fresh schedule exactly as a fresh model does."""
+    spectra = [rule_model.Spectrum(bench.lanes, rule_model.random_tones(rng, bench.lanes, 6), rng) for _ in (0, 1)]
+    await bench.schedule(new_rules(bench.lanes), spectra, 16, rng)
+
+
+@cocotb.test()
+async def test_clear_during_front(dut):
+    """A clear while the front half runs ends the run at once, with no done."""
+    bench = RuleBench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(31)
+    spectrum = rule_model.Spectrum(bench.lanes, rule_model.random_tones(rng, bench.lanes, 6), rng)
+    await bench.fill(0, *spectrum.stats(1))
+    dut.set.value = 0
+    dut.lag.value = 1
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+    assert int(dut.busy.value), "the front half finished before the clear"
+    await bench.clear()
+    await wait_idle(bench, 4)
+    await restart_check(bench, rng)
+
+
+@cocotb.test()
+async def test_clear_with_start(dut):
+    """A clear in the cycle of a start wins, and the engine stays idle."""
+    bench = RuleBench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(37)
+    spectrum = rule_model.Spectrum(bench.lanes, rule_model.random_tones(rng, bench.lanes, 6), rng)
+    await bench.fill(0, *spectrum.stats(1))
+    dut.set.value = 0
+    dut.lag.value = 1
+    dut.start.value = 1
+    dut.clear.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    dut.clear.value = 0
+    await wait_idle(bench, 4)
+    await restart_check(bench, rng)
+
+
+@cocotb.test()
+async def test_clear_during_back(dut):
+    """A clear while the back half runs leaves the sums cleared and offers no step."""
+    bench = RuleBench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(41)
+    lanes = bench.lanes
+    spectra = [rule_model.Spectrum(lanes, rule_model.random_tones(rng, lanes, 6), rng) for _ in (0, 1)]
+    rules = new_rules(lanes)
+    filled = len(bandwidth_plan.set_lags(lanes)) + len(bandwidth_plan.product_lags(lanes)) + 1
+    await bench.schedule(rules, spectra, filled, rng)
+    assert any(stored_sums(dut)), "no sums stored before the clear"
+
+    # A product-lag window of set 0 that reaches the back half
+    lag = bandwidth_plan.product_lags(lanes)[0]
+    for set_index in (0, 1):
+        await bench.fill(set_index, *spectra[set_index].stats(1))
+        await bench.run(set_index, 1, [0] * lanes)
+    await bench.fill(0, *spectra[0].stats(lag))
+    dut.set.value = 0
+    dut.lag.value = lag
+    dut.taps.value = pack([int(v) for v in rng.integers(-511, 512, lanes)], TAP_W)
+    dut.start.value = 1
+    await FallingEdge(dut.clk)
+    dut.start.value = 0
+    for _ in range(TIME_LIMIT):
+        await FallingEdge(dut.clk)
+        if int(dut.u_rule.back_busy.value):
+            break
+    else:
+        raise AssertionError("the back half never started")
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+    await bench.clear()
+    await wait_idle(bench, 4)
+    assert not any(stored_sums(dut)), f"sums after the clear {stored_sums(dut)}"
+    assert not int(dut.step_valid.value)
+    await restart_check(bench, rng)
