@@ -226,6 +226,7 @@ TAP_DFT_FRAC = 4
 RECIP_SHIFT = 34
 SEED_BITS = 7
 POWER_BITS = 16
+SKIP_BITS = 15  # a set with a smaller power total is left out of the window
 C_BITS = 18
 GATE_SHIFT = 7  # g_m(v) >> 7 on both ports of the gate's squares
 
@@ -295,7 +296,7 @@ class Arith:
         return len(self.nodes)
 
     def multiply(self, a, a_bits, b, b_bits, after=()):
-        assert abs(a) < 1 << (a_bits - 1) and abs(b) < 1 << (b_bits - 1), (a, a_bits, b, b_bits)
+        assert -(1 << (a_bits - 1)) <= a < 1 << (a_bits - 1) and -(1 << (b_bits - 1)) <= b < 1 << (b_bits - 1), (a, a_bits, b, b_bits)
         if a_bits > b_bits:
             a_bits, b_bits = b_bits, a_bits
         count = chunks(a_bits, MULT_A_BITS) * chunks(b_bits, MULT_B_BITS)
@@ -474,7 +475,12 @@ class FixedRule:
         return tuple(nodes)
 
     def adjacent(self, square, product):
-        """The adjacent window's share, run in its own update: rho_1 and x_k(1)."""
+        """The adjacent window's share, run in its own update: rho_1 and x_k(1).
+
+        A set whose power total is below 2^SKIP_BITS gives nothing to the rule in that window.
+        """
+        if sum(square) < 1 << SKIP_BITS:
+            return
         self.arith = Arith()
         rho, self.lag_one, ready = self._normalise(1, square, product, ())
         self._refresh(1, rho, ready)
@@ -484,6 +490,8 @@ class FixedRule:
 
         arith lets two sets share one schedule, as the two sets of a group share the arithmetic.
         """
+        if sum(square) < 1 << SKIP_BITS:
+            return None
         self.arith = Arith() if arith is None else arith
         rho, x, ready = self._normalise(lag, square, product, ())
         means_ready = self._refresh(lag, rho, ready)

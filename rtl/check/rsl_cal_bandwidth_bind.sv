@@ -4,6 +4,7 @@ bind rsl_cal_bandwidth rsl_cal_bandwidth_chk #(
 ) u_bandwidth_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .clear        (tap.clear),
     .start        (tap.start),
     .busy         (tap.busy),
     .done         (tap.done),

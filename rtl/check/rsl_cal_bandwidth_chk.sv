@@ -6,6 +6,7 @@ module rsl_cal_bandwidth_chk #(
     input logic clk,
     input logic rst_n,
 
+    input logic                      clear,
     input logic                      start,
     input logic                      busy,
     input logic                      done,
@@ -59,11 +60,19 @@ module rsl_cal_bandwidth_chk #(
   a_step_held :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !done && !$past(
       start
+  ) && !$past(
+      clear
   ) |-> $stable(
       step
   ) && $stable(
       step_valid
   ));
+
+  // A clear aborts any run at once
+  a_clear_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
+      clear
+  ) |-> !busy && !done && !step_valid);
 
   a_gated_no_step :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) done && gated |-> !step_valid && step == '0);

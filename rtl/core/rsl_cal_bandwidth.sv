@@ -107,7 +107,7 @@ module rsl_cal_bandwidth
   logic [1:0] x_one_valid;
   logic product_lag;
 
-  logic front_busy, front_held;
+  logic front_busy, front_held, front_skipped;
 
   rsl_cal_bw_front #(
       .NUM_LANES(NUM_LANES)
@@ -126,6 +126,7 @@ module rsl_cal_bandwidth
       .busy         (front_busy),
       .done         (front_done),
       .held         (front_held),
+      .skipped      (front_skipped),
       .rho          (rho),
       .rho_valid    (rho_valid),
       .means        (means),
@@ -150,7 +151,7 @@ module rsl_cal_bandwidth
   logic ready;
 
   assign ready = product_lag && (&rho_valid[set_q]) && x_one_valid[set_q];
-  assign back_start = engine_q == E_FRONT && front_done && ready && !tap.clear;
+  assign back_start = engine_q == E_FRONT && front_done && ready && !front_skipped && !tap.clear;
 
   rsl_cal_bw_back #(
       .NUM_LANES(NUM_LANES)
@@ -208,7 +209,7 @@ module rsl_cal_bandwidth
         end
         E_FRONT: begin
           if (front_done) begin
-            if (ready) begin
+            if (ready && !front_skipped) begin
               engine_q <= E_BACK;
             end else begin
               engine_q <= E_IDLE;

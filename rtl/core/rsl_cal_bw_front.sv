@@ -34,6 +34,7 @@ module rsl_cal_bw_front
     output logic busy,
     output logic done,
     output logic held,
+    output logic skipped,
 
     // Held for the back half from done until the next start
     output rho_t  [1:0][ NUM_LAGS-1:0] rho,
@@ -59,6 +60,7 @@ module rsl_cal_bw_front
   localparam int unsigned LENGTH_W = 7;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned POWER_BITS = 16;
+  localparam int unsigned SKIP_BITS = 15;
   localparam int unsigned C_BITS = 18;
   localparam int unsigned Q_W = MULT_A_W;
   localparam int unsigned RECIP_SHIFT = 34;
@@ -138,12 +140,14 @@ module rsl_cal_bw_front
   logic [LAG_W-1:0] lag_q;
   logic x_needed_q;
   logic held_any_q;
-  logic done_q, held_q;
+  logic done_q, held_q, skipped_q;
+  logic abandon;
 
   assign begin_share = start && phase_q == F_IDLE;
   assign busy = phase_q != F_IDLE;
   assign done = done_q;
   assign held = held_q;
+  assign skipped = skipped_q;
 
   // Held state of both sets
   rho_t [1:0][NUM_LAGS-1:0] rho_q;
@@ -211,7 +215,7 @@ module rsl_cal_bw_front
   assign wide_out = wide_tag_q[WIDE_LATENCY-1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || begin_share) begin
+    if (!rst_n || clear || begin_share || abandon) begin
       mult_tag_q <= '0;
       wide_tag_q <= '0;
     end else if (busy) begin
@@ -244,6 +248,10 @@ module rsl_cal_bw_front
 
   assign norm_valid = power_valid_q && c_valid_q;
 
+  // A set whose power total is below 2^15 gives nothing to the rule in this window.
+  // We stop as soon as the total is known, before anything of the set is refreshed.
+  assign abandon = square_total_valid_q && !shift_valid_q && square_total_q[TOTAL_W-1:SKIP_BITS] == '0;
+
   always_comb begin
     square_length = '0;
     for (int i = 0; i < TOTAL_W; i++) begin
@@ -255,7 +263,7 @@ module rsl_cal_bw_front
   assign c_fits = &lag_shifted[TOTAL_W-1:C_BITS-1] || ~|lag_shifted[TOTAL_W-1:C_BITS-1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || begin_share) begin
+    if (!rst_n || clear || begin_share || abandon) begin
       square_total_valid_q <= 1'b0;
       shift_valid_q        <= 1'b0;
       power_valid_q        <= 1'b0;
@@ -302,7 +310,7 @@ module rsl_cal_bw_front
   assign power_wide = REST_W'(power_q);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || begin_share) begin
+    if (!rst_n || clear || begin_share || abandon) begin
       recip_q <= R_IDLE;
       step_q  <= '0;
       fix_q   <= 1'b0;
@@ -363,7 +371,7 @@ module rsl_cal_bw_front
   assign rho_fits  = &rho_round[ROUND_W-1:RHO_BITS-1] || ~|rho_round[ROUND_W-1:RHO_BITS-1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || begin_share) begin
+    if (!rst_n || clear || begin_share || abandon) begin
       rho_issued_q    <= 1'b0;
       rho_new_valid_q <= 1'b0;
       change_valid_q  <= 1'b0;
@@ -425,7 +433,7 @@ module rsl_cal_bw_front
   assign t_fits = &t_shifted_q[X_SUM_W-1:X_BITS-1] || ~|t_shifted_q[X_SUM_W-1:X_BITS-1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || begin_share) begin
+    if (!rst_n || clear || begin_share || abandon) begin
       x_sum_valid_q   <= 1'b0;
       t_shift_valid_q <= 1'b0;
       t_valid_q       <= '0;
@@ -437,10 +445,14 @@ module rsl_cal_bw_front
   end
 
   always_ff @(posedge clk) begin
-    x_sum_q      <= wide_result[X_SUM_W-1:0];
-    x_sum_lane_q <= wide_out.index[LANE_BITS-1:0];
-    t_shifted_q  <= x_sum_q >>> (shift_q + SHIFT_W'(T_EXTRA_SHIFT));
-    t_lane_q     <= x_sum_lane_q;
+    if (wide_out.valid && wide_out.kind == A_X) begin
+      x_sum_q      <= wide_result[X_SUM_W-1:0];
+      x_sum_lane_q <= wide_out.index[LANE_BITS-1:0];
+    end
+    if (x_sum_valid_q) begin
+      t_shifted_q <= x_sum_q >>> (shift_q + SHIFT_W'(T_EXTRA_SHIFT));
+      t_lane_q    <= x_sum_lane_q;
+    end
     if (t_shift_valid_q) begin
       if (t_fits) begin
         t_q[t_lane_q] <= t_shifted_q[X_BITS-1:0];
@@ -472,7 +484,7 @@ module rsl_cal_bw_front
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || begin_share) begin
+    if (!rst_n || clear || begin_share || abandon) begin
       v_valid_q <= '0;
     end else if (mult_done_v) begin
       v_valid_q[mult_out.index[LANE_BITS-1:0]] <= 1'b1;
@@ -543,7 +555,7 @@ module rsl_cal_bw_front
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || begin_share) begin
+    if (!rst_n || clear || begin_share || abandon) begin
       x_lane_q      <= '0;
       piece_q       <= '0;
       v_lane_q      <= '0;
@@ -622,9 +634,11 @@ module rsl_cal_bw_front
       done_q       <= 1'b0;
       held_q       <= 1'b0;
       held_any_q   <= 1'b0;
+      skipped_q    <= 1'b0;
     end else begin
-      done_q <= 1'b0;
-      held_q <= 1'b0;
+      done_q    <= 1'b0;
+      held_q    <= 1'b0;
+      skipped_q <= abandon;
       unique case (phase_q)
         F_IDLE: begin
           if (start) begin
@@ -645,6 +659,10 @@ module rsl_cal_bw_front
           end
         end
       endcase
+      if (abandon) begin
+        phase_q <= F_IDLE;
+        done_q  <= 1'b1;
+      end
       if ((lag_total_valid_q && shift_valid_q && !c_valid_q && !c_fits) ||
           (mult_done_rho && !rho_fits) || (t_shift_valid_q && !t_fits) ||
           (mult_done_w && !x_fits)) begin
@@ -654,7 +672,12 @@ module rsl_cal_bw_front
   end
 
   always_ff @(posedge clk) begin
-    if (begin_share) begin
+    if (!rst_n) begin
+      set_q       <= 1'b0;
+      lag_q       <= '0;
+      x_needed_q  <= 1'b0;
+      product_lag <= 1'b0;
+    end else if (begin_share) begin
       set_q       <= set;
       lag_q       <= lag;
       x_needed_q  <= lag == LAG_W'(1) || is_product_lag(NUM_LANES, lag);

@@ -124,3 +124,28 @@ def random_tones(rng, lanes, count=None):
     fractions = np.sort(rng.uniform(bandwidth.BAND[0], bandwidth.BAND[1], count))
     amplitudes = rng.uniform(200, 1800, count)
     return list(zip(amplitudes, fractions))
+
+
+class Mixed:
+    """Statistics from one of several sources, chosen at random for every window."""
+
+    def __init__(self, sources, rng, weights=None):
+        self.sources = sources
+        self.rng = rng
+        self.weights = weights
+
+    def stats(self, lag):
+        return self.sources[self.rng.choice(len(self.sources), p=self.weights)].stats(lag)
+
+
+class Adversarial:
+    """SQ_k between 2^30 and 2^40 and R_k up to 6 SQ_k in size, so that many values are held."""
+
+    def __init__(self, lanes, rng):
+        self.lanes = lanes
+        self.rng = rng
+
+    def stats(self, lag):
+        square = [int(v) for v in self.rng.integers(1 << 30, 1 << 40, self.lanes)]
+        product = [int(self.rng.uniform(-6, 6) * v) for v in square]
+        return square, product

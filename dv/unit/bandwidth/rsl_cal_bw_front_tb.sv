@@ -24,6 +24,7 @@ module rsl_cal_bw_front_tb
     output logic busy,
     output logic done,
     output logic held,
+    output logic skipped,
     output logic bad_read,
 
     output rho_t  [1:0][ NUM_LAGS-1:0] rho,
@@ -109,6 +110,7 @@ module rsl_cal_bw_front_tb
       .busy         (busy),
       .done         (done),
       .held         (held),
+      .skipped      (skipped),
       .rho          (rho),
       .rho_valid    (rho_valid),
       .means        (means),

@@ -147,13 +147,6 @@ async def test_random_spectra(dut):
     assert ran > 0
 
 
-class OpenArith(bandwidth_plan.Arith):
-    """Arith without the port check, because a value held to its minimum, -2^(bits-1), fails it."""
-
-    def multiply(self, a, a_bits, b, b_bits, after=()):
-        return a * b, self._node("mult", 1, after)
-
-
 def random_capture(rule, rng, lag, scale):
     """Run the numerator of rule on random front-half values of size 2^scale and random sums."""
     lanes, modes = rule.lanes, rule.lanes // 2
@@ -172,7 +165,7 @@ def random_capture(rule, rng, lag, scale):
     rule.gate_parts = {m: [int(v) for v in rng.integers(0, 1 << int(rng.integers(1, 40)), modes)] for m in rule_model.gate_lags(lanes) if rng.random() < 0.7}
     rule.summed_gain = [int(v) for v in rng.integers(0, 1 << 16, modes)]
     rule.summed_numerator = [[uniform(int(rng.integers(1, 50))) for _ in range(2)] for _ in range(modes)]
-    rule.arith = OpenArith()
+    rule.arith = bandwidth_plan.Arith()
     rule.x_ready = [()] * lanes
     rule._numerator(lag, x, taps, ())
     return rule.captured

@@ -47,7 +47,7 @@ class RuleBench:
         self.dut = dut
         self.lanes = int(dut.NUM_LANES.value)
         self.product_cycles = []
-        self.counts = {"gated": 0, "stepped": 0, "numerators": 0, "windows": 0}
+        self.counts = {"gated": 0, "stepped": 0, "numerators": 0, "windows": 0, "holds": 0}
 
     async def reset(self):
         dut = self.dut
@@ -117,7 +117,7 @@ class RuleBench:
         self.counts["numerators"] += bool(capture) and not gated
         self.counts["stepped"] += expected_valid
 
-    async def schedule(self, rules, spectra, windows, rng, spread=16):
+    async def schedule(self, rules, spectra, windows, rng, spread=16, tap_limit=512):
         """Adjacent shares and bandwidth windows of both sets in turn, following lag_schedule."""
         lanes = self.lanes
         for lag in bandwidth_plan.lag_schedule(lanes, windows):
@@ -129,7 +129,7 @@ class RuleBench:
                 rules[set_index].adjacent(square, product)
 
             stats = [spectra[s].stats(lag) for s in (0, 1)]
-            taps = [[int(v) for v in rng.integers(-511, 512, lanes)] for _ in (0, 1)]
+            taps = [[int(v) for v in rng.integers(1 - tap_limit, tap_limit, lanes)] for _ in (0, 1)]
             for set_index in (0, 1):
                 await self.fill(set_index, *stats[set_index])
             total = 0
@@ -294,3 +294,40 @@ async def test_clear_during_back(dut):
     assert not any(stored_sums(dut)), f"sums after the clear {stored_sums(dut)}"
     assert not int(dut.step_valid.value)
     await restart_check(bench, rng)
+
+
+@cocotb.test()
+async def test_low_power(dut):
+    """A set whose power total is below 2^15 is left out of the window, as the model leaves it out."""
+    bench = RuleBench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(43)
+    lanes = bench.lanes
+    for _ in range(2):
+        await bench.clear()
+        spectra = []
+        for _ in (0, 1):
+            tones = rule_model.random_tones(rng, lanes, 6)
+            normal = rule_model.Spectrum(lanes, tones, rng, power_bits=40)
+            low = rule_model.Spectrum(lanes, tones, rng, power_bits=int(rng.integers(8, 15)))
+            spectra.append(rule_model.Mixed([normal, low], rng, [0.7, 0.3]))
+        await bench.schedule(new_rules(lanes), spectra, 36, rng)
+    bench.report()
+    assert bench.counts["numerators"] > 0
+
+
+@cocotb.test()
+async def test_adversarial(dut):
+    """Statistics far from any spectrum, the spread gate open and taps over their whole range."""
+    bench = RuleBench(dut)
+    await bench.reset()
+    rng = np.random.default_rng(47)
+    lanes = bench.lanes
+    holds = 0
+    for _ in range(6):
+        await bench.clear()
+        rules = new_rules(lanes, threshold=0)
+        await bench.schedule(rules, [rule_model.Adversarial(lanes, rng) for _ in (0, 1)], 40, rng, spread=0, tap_limit=2048)
+        holds += sum(rule.holds for rule in rules)
+    dut._log.info(f"{bench.counts}, {holds} holds in the model")
+    assert holds > 0 and bench.counts["numerators"] > 0
