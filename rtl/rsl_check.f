@@ -28,6 +28,8 @@ rtl/check/rsl_cal_bind.sv
 rtl/check/rsl_cal_stop_bind.sv
 rtl/check/rsl_cal_bandwidth_chk.sv
 rtl/check/rsl_cal_bandwidth_bind.sv
+rtl/check/rsl_cal_bw_back_chk.sv
+rtl/check/rsl_cal_bw_back_bind.sv
 rtl/check/rsl_qualifier_chk.sv
 rtl/check/rsl_qualifier_bind.sv
 rtl/check/rsl_cal_bw_front_chk.sv

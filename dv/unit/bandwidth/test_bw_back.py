@@ -21,6 +21,9 @@ SOURCES = [
     "rtl/core/rsl_cal_bw_prep.sv",
     "rtl/core/rsl_cal_bw_jobs.sv",
     "rtl/core/rsl_cal_bw_back.sv",
+    "rtl/check/rsl_chk_start.sv",
+    "rtl/check/rsl_cal_bw_back_chk.sv",
+    "rtl/check/rsl_cal_bw_back_bind.sv",
     "dv/unit/bandwidth/rsl_bw_back_tb.sv",
 ]
 PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]

@@ -28,6 +28,9 @@ SOURCES = [
     "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_cal_bandwidth_chk.sv",
     "rtl/check/rsl_cal_bandwidth_bind.sv",
+    "rtl/check/rsl_chk_start.sv",
+    "rtl/check/rsl_cal_bw_back_chk.sv",
+    "rtl/check/rsl_cal_bw_back_bind.sv",
     "dv/unit/bandwidth/rsl_bw_tb.sv",
 ]
 PARAMETERS = [{"NUM_LANES": 4}, {"NUM_LANES": 8}]
