@@ -107,7 +107,7 @@ module rsl_cal_bandwidth
   logic [1:0] x_one_valid;
   logic product_lag;
 
-  logic front_busy, front_held;
+  logic front_busy, front_held, front_skipped;
 
   rsl_cal_bw_front #(
       .NUM_LANES(NUM_LANES)
@@ -126,6 +126,7 @@ module rsl_cal_bandwidth
       .busy         (front_busy),
       .done         (front_done),
       .held         (front_held),
+      .skipped      (front_skipped),
       .rho          (rho),
       .rho_valid    (rho_valid),
       .means        (means),
@@ -150,13 +151,14 @@ module rsl_cal_bandwidth
   logic ready;
 
   assign ready = product_lag && (&rho_valid[set_q]) && x_one_valid[set_q];
-  assign back_start = engine_q == E_FRONT && front_done && ready;
+  assign back_start = engine_q == E_FRONT && front_done && ready && !front_skipped && !tap.clear;
 
   rsl_cal_bw_back #(
       .NUM_LANES(NUM_LANES)
   ) u_back (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .clear                (tap.clear),
       .start                (back_start),
       .lag                  (lag_q),
       .spread_threshold     (tap.spread),
@@ -182,9 +184,9 @@ module rsl_cal_bandwidth
       .mode_step            (mode_step)
   );
 
-  // Sequencing
+  // Sequencing. A clear aborts both halves at any point and offers nothing.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || tap.clear) begin
       engine_q       <= E_IDLE;
       set_q          <= 1'b0;
       lag_q          <= '0;
@@ -207,7 +209,7 @@ module rsl_cal_bandwidth
         end
         E_FRONT: begin
           if (front_done) begin
-            if (ready) begin
+            if (ready && !front_skipped) begin
               engine_q <= E_BACK;
             end else begin
               engine_q <= E_IDLE;
