@@ -281,6 +281,24 @@ apart from the correction's (see Correction unit tests).
        ``test_tap.test_tap_committed_with_enable``
      - none, the tests read TAP_ACTIVE and COEF_ACTIVE, and the second
        checks channel 0's output against its active set
+   * - Bandwidth loop: the images of a multi-tone input through mismatched
+       front ends with the loop on and off, single tones with the loop on,
+       TAP_EN clear against the calibration model, the spread gate on one
+       tone near fs/4 in TRACK, CLAMP and CAL_IRQ_TAP_RANGE, pair mode, the
+       cut-offs of HOLD and ENABLE, ramp beats through a relock and an ADC
+       reset while the loop steps, and the enables in TRACK
+     - ``test_cal_tap_loop.test_multi_tone_target``,
+       ``test_cal_tap_loop.test_single_tone_with_the_loop``,
+       ``test_cal_tap_loop.test_loop_off_matches_the_model``,
+       ``test_cal_tap_loop.test_one_tone_holds_the_taps_in_track``,
+       ``test_cal_tap_loop.test_tap_clamp``,
+       ``test_cal_tap_loop.test_pair_mode_ignores_the_loop``,
+       ``test_cal_tap_loop.test_hold_stops_the_taps``,
+       ``test_cal_tap_loop.test_enable_fall_stops_the_taps``,
+       ``test_cal_tap_loop.test_ramp_with_the_loop``,
+       ``test_cal_tap_loop.test_track_power_with_the_loop``
+     - none, the tests read TAP_ACTIVE, CAL_WINDOWS, CAL_STATUS and
+       CAL_IRQ_STATUS, count the enables and measure the images
    * - Output stream: hold and drop, drop counters, TUSER
      - ``test_datapath.test_random_tready_drops``,
        ``test_regs.test_channel_irqs_and_counters``

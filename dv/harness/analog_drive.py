@@ -7,6 +7,7 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from model import analog
+from model import bandwidth
 from model import rsl_model as rm
 
 TRIM_CENTER = 128
@@ -350,8 +351,14 @@ def resolve(dut, path):
     return handle
 
 
-def tone_channels(num_ch, num_lanes, frequency, seed, amplitude=1825.0, noise=0.5, offset_range=32.0, gain_range=0.02, skew_range=2e-12):
-    """Per-channel TiAdc models with random offsets, gains and skews drawn from one seed."""
+def tone_channels(
+    num_ch, num_lanes, frequency, seed, amplitude=1825.0, noise=0.5, offset_range=32.0, gain_range=0.02, skew_range=2e-12, bandwidths=None
+):
+    """Per-channel TiAdc models with random offsets, gains and skews drawn from one seed.
+
+    bandwidths, when given, holds each channel's front-end bandwidths B_k in Hz. The default of none
+    leaves the codes as they were before the front end existed.
+    """
     rng = np.random.default_rng(seed)
     rate = 575e6 * num_lanes
     channels = []
@@ -366,8 +373,32 @@ def tone_channels(num_ch, num_lanes, frequency, seed, amplitude=1825.0, noise=0.
                 skews=rng.uniform(-skew_range, skew_range, num_lanes),
                 noise=noise,
                 seed=seed * 10 + c,
+                bandwidths=None if bandwidths is None else bandwidths[c],
             )
         )
+    return channels
+
+
+def front_ends(num_ch, num_lanes, pattern, seed=1, corner=bandwidth.TARGET_CORNER):
+    """Front-end bandwidths of every channel, in Hz, as the bandwidth study draws them.
+
+    pattern is "alternating" (odd sub-ADCs wide) or "random", uniform in +-mismatch on the seed
+    10 * seed + c for channel c.
+    """
+    rate = 575e6 * num_lanes
+    return [bandwidth.bandwidth_pattern(pattern, num_lanes, rate, corner, seed * 10 + c) for c in range(num_ch)]
+
+
+def multi_tone_channels(num_ch, num_lanes, fractions, seed, peak=bandwidth.PEAK, **kwargs):
+    """tone_channels with equal tones at the given fractions of the rate, adding up to the peak.
+
+    The starting errors are drawn exactly as for one tone on the same seed.
+    """
+    rate = 575e6 * num_lanes
+    amplitude = peak / len(fractions)
+    channels = tone_channels(num_ch, num_lanes, fractions[0] * rate, seed, amplitude=amplitude, **kwargs)
+    for c, adc in enumerate(channels):
+        adc.tones = [analog.Tone(amplitude, f * rate, 0.3 + c + 0.7 * index) for index, f in enumerate(fractions)]
     return channels
 
 
@@ -381,17 +412,32 @@ CAL_REVERSALS = 0x10
 CAL_TRIM_CTRL = 0x20
 CAL_STATUS = 0x24
 CAL_WINDOWS = 0x28
+CAL_GEAR_TAP = 0x2C
+CAL_TAP_CTRL = 0x30
 
 CTRL_ENABLE = 1 << 0
 CTRL_HOLD = 1 << 1
-CTRL_QUANTITIES = 7 << 16
+CTRL_OFFSET_EN = 1 << 16
+CTRL_GAIN_EN = 1 << 17
+CTRL_SKEW_EN = 1 << 18
+CTRL_QUANTITIES = CTRL_OFFSET_EN | CTRL_GAIN_EN | CTRL_SKEW_EN
+CTRL_TAP_EN = 1 << 19
+STATE_ACQUIRE = 1
 STATE_TRACK = 2
 STATE_HOLD = 3
 
+# CAL_IRQ_STATUS bits of a group, at 8g + i
+CAL_IRQ_TRIM_RANGE = 3
+CAL_IRQ_TAP_RANGE = 5
 
-def cal_ctrl(enable=True, hold=False, window_log2=10, track_interval=16):
-    bits = (CTRL_ENABLE if enable else 0) | (CTRL_HOLD if hold else 0)
-    return bits | ((window_log2 - 10) << 4) | (track_interval << 8) | CTRL_QUANTITIES
+
+def cal_ctrl(enable=True, hold=False, window_log2=10, track_interval=16, quantities=CTRL_QUANTITIES, tap=False):
+    bits = (CTRL_ENABLE if enable else 0) | (CTRL_HOLD if hold else 0) | (CTRL_TAP_EN if tap else 0)
+    return bits | ((window_log2 - 10) << 4) | (track_interval << 8) | quantities
+
+
+def tap_ctrl(clamp=512, spread=16):
+    return (clamp & 0x7FF) | ((spread & 0xFF) << 16)
 
 
 def cal_status_fields(word):
@@ -403,6 +449,7 @@ def cal_status_fields(word):
         "frozen": (word >> 8) & 1,
         "freeze_reason": (word >> 9) & 7,
         "converged": (word >> 12) & 1,
+        "gear_tap": (word >> 22) & 3,
     }
 
 

@@ -223,7 +223,7 @@ class LoopReplay:
         self.bench = bench
         self.enable_cycle = enable_cycle
         self.hold_cycle = hold_cycle
-        self.traces = [ChannelTrace(drive, c) for c in bench.channels]
+        self.traces = [self.trace(drive, c) for c in bench.channels]
         self.frame_samples = int(np.median(np.diff(self.traces[0].markers)))
         self.window_samples = (1 << WINDOW_LOG2) * LANES
         self.config = cm.CalConfig(log2n=WINDOW_LOG2)
@@ -244,6 +244,9 @@ class LoopReplay:
         self.path = []
 
     # Observations
+
+    def trace(self, drive, channel):
+        return ChannelTrace(drive, channel)
 
     def initial(self, trace, index):
         found = trace.sets[index]
