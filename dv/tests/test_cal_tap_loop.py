@@ -13,7 +13,6 @@ from harness.analog_drive import (
     CAL_TAP_CTRL,
     CAL_WINDOWS,
     CTRL_OFFSET_EN,
-    CTRL_QUANTITIES,
     STATE_HOLD,
     STATE_TRACK,
     AnalogDrive,
@@ -53,16 +52,13 @@ CAPTURE_SAMPLES = 1 << 16
 LARGE_TONES = (0.0891, 0.1945, 0.2914, 0.2983, 0.3955, 0.4702)
 TARGET_TONES = bandwidth.MULTI_TONES if SMALL else LARGE_TONES
 SINGLE_TONES = (0.02, 5 / 24, 0.48)
+SPREAD_TONES = (0.2475, 0.26)
 
 # A run of 256 windows takes about two minutes on the small build. CI leaves the random pattern of
 # the large build and most loop-off runs to RSL_LONG=1.
 PATTERNS = {"alternate": "alternating", "random": "random"}
 TARGET_PATTERNS = ("alternate", "random") if SMALL or LONG else ("alternate",)
 OFF_PATTERNS = ("alternate", "random") if LONG else ("alternate",)
-SPREAD_TONES = (0.2475, 0.26)
-
-# Qualifier bands are +-1% of fs/(2L) around every multiple of fs/(2L)
-BAND = 0.01 / (2 * LANES)
 
 # A window turn takes about 1650 cycles at F = 1024
 WINDOW_CYCLES = 2600
@@ -85,6 +81,7 @@ TAKE_MARGIN = 64
 
 
 def outside_bands(tone, lanes=LANES, margin=2.0):
+    """Clear of the qualifier bands, +-1% of fs/(2L) around every multiple of fs/(2L), by margin band widths."""
     spacing = 1 / (2 * lanes)
     return abs(tone - round(tone / spacing) * spacing) > margin * 0.01 * spacing
 
@@ -427,28 +424,41 @@ def fast_bench(dut, seed):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms", skip=not SMALL)
 async def test_tap_clamp(dut):
-    """CLAMP = 4: TAP_ACTIVE never leaves -4..4, a tap reaches the clamp and CAL_IRQ_TAP_RANGE rises."""
-    clamp = 4
+    """CLAMP = 4: TAP_ACTIVE never leaves -4..4, a tap reaches the clamp and CAL_IRQ_TAP_RANGE rises. CLAMP lowered to 2 then pulls every tap in."""
+    clamp, lowered = 4, 2
     bench = fast_bench(dut, 7)
+    errors = []
     try:
         await bench.start(reversals=NO_CONVERGENCE)
         await bench.env.write(bench.addr(CAL_TAP_CTRL), tap_ctrl(clamp=clamp))
         await bench.bench.commit(FAST_LOOP)
         await bench.run(120)
         raised = await bench.tap_range()
+        first_phase = len(bench.tap_reads)
+
+        # A lowered clamp takes effect at the next window start and pulls the taps in at the next step
+        await bench.env.write(rm.REG_CAL_IRQ_STATUS, 1 << (8 * GROUP + CAL_IRQ_TAP_RANGE))
+        await bench.env.write(bench.addr(CAL_TAP_CTRL), tap_ctrl(clamp=lowered))
+        await bench.bench.commit(FAST_LOOP)
+        await bench.run(bench.bench.windows + 40)
+        raised_again = await bench.tap_range()
     finally:
         bench.stop()
 
-    reads = [taps for _, _, taps in bench.tap_reads]
-    outside = [(w, taps) for _, w, taps in bench.tap_reads if max(map(abs, taps)) > clamp]
-    errors = []
+    reads = [taps for _, _, taps in bench.tap_reads[:first_phase]]
+    outside = [(w, taps) for _, w, taps in bench.tap_reads[:first_phase] if max(map(abs, taps)) > clamp]
     if outside:
         errors.append(f"TAP_ACTIVE outside +-{clamp}: {outside[:3]} (windows, taps)")
     if not any(abs(t) == clamp for taps in reads for t in taps):
         errors.append(f"no tap reached the clamp in 120 windows, last TAP_ACTIVE {reads[-1] if reads else None}")
     if not raised:
         errors.append("CAL_IRQ_TAP_RANGE not raised")
-    dut._log.info(f"RESULT cal_tap_loop clamp {clamp}: last TAP_ACTIVE {reads[-1] if reads else None}, TAP_RANGE {raised}")
+    last = bench.tap_reads[-1][2]
+    if max(map(abs, last)) > lowered:
+        errors.append(f"TAP_ACTIVE {last} 40 windows after CLAMP was lowered to {lowered}")
+    if reads and max(map(abs, reads[-1])) > lowered and not raised_again:
+        errors.append(f"CAL_IRQ_TAP_RANGE not raised when CLAMP {lowered} pulled in the taps {reads[-1]}")
+    dut._log.info(f"RESULT cal_tap_loop clamp {clamp}: TAP_ACTIVE {reads[-1] if reads else None}, TAP_RANGE {raised}; clamp {lowered}: TAP_ACTIVE {last}, TAP_RANGE {raised_again}")
     assert not errors, "\n".join(errors)
 
 
