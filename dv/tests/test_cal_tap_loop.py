@@ -1,5 +1,6 @@
 """Bandwidth loop at the top level, against the requirement's targets and the calibration specification."""
 
+import copy
 import os
 import time
 
@@ -31,7 +32,7 @@ from model import bandwidth
 from model import cal_model as cm
 from model import cal_study as cs
 from model import rsl_model as rm
-from test_cal_spurs import LOOP_FRAME, NEIGHBOURS, ChannelTrace, LoopReplay, hold_and_settle
+from test_cal_spurs import LOOP_FRAME, NEIGHBOURS, WINDOW_LOG2, ChannelTrace, LoopReplay, dedupe, hold_and_settle, ordered_pairs
 from test_cal_track import enable_handles, wait_for_track
 from test_pair_cal import lock as pair_lock
 from test_tap import SYSREF_PERIOD, align_config, lock, ramp_runs, wait_locked_again
@@ -224,10 +225,15 @@ async def acquire(dut, tones, loop, windows, pattern="alternating", pattern_seed
 
 
 class TapTrace(ChannelTrace):
-    """ChannelTrace whose frames may carry a known tap as well, found together with the offsets and gains."""
+    """ChannelTrace whose frames may carry taps as well, found among candidates together with the offsets and gains.
 
-    def __init__(self, drive, channel, manual):
-        self.manual = [int(t) for t in manual]
+    With with_taps set, every frame's set is (offsets, gains, taps), otherwise (offsets, gains) and
+    the taps go to frame_taps.
+    """
+
+    def __init__(self, drive, channel, candidates, with_taps=False):
+        self.candidates = [list(dict.fromkeys(int(t) for t in lane)) for lane in candidates]
+        self.with_taps = with_taps
         self.differences = None
         self.frame_taps = []
         super().__init__(drive, channel)
@@ -240,34 +246,37 @@ class TapTrace(ChannelTrace):
         for k in range(LANES):
             position = np.arange(first, last)
             position = position[position % LANES == k]
-            x, y, d = self.x[position], self.y[position], self.differences[position]
-            inside = np.abs(y) < 32000
-            found = None
-            for tap in dict.fromkeys((self.manual[k], 0)):
-                if inside.sum() < 8:
-                    break
-                slope, intercept = np.polyfit(4 * x[inside] + tap * d[inside] / (1 << 16), y[inside], 1)
-                g0 = int(round(slope * 4096))
-                o0 = int(round(-intercept * 4096 / g0)) if g0 else 0
-                for dg, do in NEIGHBOURS:
-                    g, o = g0 + dg, o0 + do
-                    if not (-512 <= o <= 511 and 0 <= g <= 65535):
-                        continue
-                    h = int(bandwidth.folded_tap(g, tap))
-                    z = np.clip(((((4 * x - o) * g) << 2) + h * d + (1 << 13)) >> 14, cm.OUT_MIN, cm.OUT_MAX)
-                    if np.array_equal(z, y):
-                        found = (o, g, tap)
-                        break
-                if found is not None:
-                    break
+            found = self.fit(self.x[position], self.y[position], self.differences[position], k)
             if found is None:
                 self.frame_taps.append(None)
                 return None
             offsets.append(found[0])
             gains.append(found[1])
             taps.append(found[2])
+
+            # The tap found last is the likeliest for the next frame
+            self.candidates[k].remove(found[2])
+            self.candidates[k].insert(0, found[2])
         self.frame_taps.append(tuple(taps))
-        return tuple(offsets), tuple(gains)
+        return (tuple(offsets), tuple(gains)) + ((tuple(taps),) if self.with_taps else ())
+
+    def fit(self, x, y, d, lane):
+        inside = np.abs(y) < 32000
+        if inside.sum() < 8:
+            return None
+        for tap in self.candidates[lane]:
+            slope, intercept = np.polyfit(4 * x[inside] + tap * d[inside] / (1 << 16), y[inside], 1)
+            g0 = int(round(slope * 4096))
+            o0 = int(round(-intercept * 4096 / g0)) if g0 else 0
+            for dg, do in NEIGHBOURS:
+                g, o = g0 + dg, o0 + do
+                if not (-512 <= o <= 511 and 0 <= g <= 65535):
+                    continue
+                h = int(bandwidth.folded_tap(g, tap))
+                z = np.clip(((((4 * x - o) * g) << 2) + h * d + (1 << 13)) >> 14, cm.OUT_MIN, cm.OUT_MAX)
+                if np.array_equal(z, y):
+                    return o, g, tap
+        return None
 
 
 class TapLoopReplay(LoopReplay):
@@ -276,7 +285,7 @@ class TapLoopReplay(LoopReplay):
         super().__init__(drive, bench, enable_cycle, hold_cycle)
 
     def trace(self, drive, channel):
-        return TapTrace(drive, channel, self.manual[self.bench.channels.index(channel)])
+        return TapTrace(drive, channel, [[t, 0] for t in self.manual[self.bench.channels.index(channel)]])
 
     def tap_errors(self):
         """Frames up to the hold carry zero taps until the first calibrated set and the manual taps from then on."""
@@ -285,7 +294,7 @@ class TapLoopReplay(LoopReplay):
         for trace in self.traces:
             last = int(np.searchsorted(trace.marker_cycles, self.hold_cycle - frame_cycles))
             seen = [t for t in trace.frame_taps[:last] if t is not None]
-            manual = tuple(trace.manual)
+            manual = tuple(self.manual[self.bench.channels.index(trace.channel)])
             zero = (0,) * LANES
             switched = [i for i, t in enumerate(seen) if t == manual]
             if not switched:
@@ -294,6 +303,173 @@ class TapLoopReplay(LoopReplay):
             wrong = [t for t in seen[: switched[0]] if t != zero] + [t for t in seen[switched[0] :] if t != manual]
             if wrong:
                 errors.append(f"channel {trace.channel}: frames carry taps {wrong[:3]}, expected zero and then {manual}")
+        return errors
+
+
+class LoopOnReplay(LoopReplay):
+    """LoopReplay with the bandwidth loop on, its windows, lags and taps against cal_model.
+
+    The taps of each frame are looked for among the values that TAP_ACTIVE read. Every trial
+    sequencer is a deep copy, because the bandwidth rule keeps state of its own.
+    """
+
+    # A bandwidth window's processing may run up to 1,024 cycles longer
+    LATENCY = 1200 + 1024
+
+    def __init__(self, drive, bench, enable_cycle, hold_cycle, config, manual, reads):
+        self.manual = manual
+        self.reads = reads
+        super().__init__(drive, bench, enable_cycle, hold_cycle)
+        self.config = config
+
+    def trace(self, drive, channel):
+        index = self.bench.channels.index(channel)
+        seen = [[taps[index * LANES + k] for _, _, taps in self.reads] for k in range(LANES)]
+        return TapTrace(drive, channel, [[self.manual[index][k], 0] + seen[k] for k in range(LANES)], with_taps=True)
+
+    @staticmethod
+    def model_set(ref):
+        return tuple(ref.offset), tuple(ref.gain), tuple(ref.tap)
+
+    def run(self):
+        starts, first = [], []
+        for r, trace in enumerate(self.traces):
+            enable_frame = int(np.searchsorted(trace.marker_cycles, self.enable_cycle - 2))
+            found = trace.sets[enable_frame] if enable_frame < len(trace.sets) else None
+            if found is None:
+                raise AssertionError(f"channel {trace.channel}: the frame at ENABLE matches no offset, gain and tap")
+            starts.append(found)
+            first.append(self.settled(trace, enable_frame, self.enable_cycle))
+        seq = cm.CalSequencer(self.config, LANES, sets=2, offsets=[s[0] for s in starts], gains=[s[1] for s in starts])
+        seq.enable(taps=self.manual)
+        self.windows = 0
+        if not self.search(seq, first, [0, 0], 0):
+            depth, reasons = self.best
+            message = f"loop replay: no window sequence matches the RTL beyond window {depth}: " + "; ".join(reasons)
+            if self.content[1]:
+                message += f" (deepest mismatch of a set or trim: {self.content[1]})"
+            raise AssertionError(message)
+        if self.windows < self.bench.windows - 1:
+            raise AssertionError(f"loop replay covered {self.windows} windows, CAL_WINDOWS read {self.bench.windows}")
+        self.check_frames(first)
+        self.check_snapshots()
+
+    def search(self, seq, earliest, load_index, depth):
+        return self.explore(seq, earliest, load_index, depth)
+
+    def counted(self, depth, end):
+        before = [cycle for cycle, value in self.bench.polls if value <= depth]
+        after = [cycle for cycle, value in self.bench.polls if value > depth]
+        if after and end > after[0] + 2:
+            return f"window {depth} would end in cycle {end}, after CAL_WINDOWS read {depth + 1} in cycle {after[0]}"
+        if after and before and end < before[-1] - self.LATENCY:
+            return f"window {depth} would end in cycle {end}, more than {self.LATENCY} cycles before CAL_WINDOWS read {depth} in cycle {before[-1]}"
+        return ""
+
+    def explore(self, seq, earliest, load_index, depth):
+        self.evaluations += 1
+        if self.evaluations > self.BUDGET:
+            raise AssertionError(f"loop replay: search budget exhausted at window {depth}; deepest failures {self.best}")
+        kind = seq.next_kind()
+        lag = seq.next_lag() if kind == cm.BANDWIDTH else 0
+        reach = max(LANES, lag)
+
+        candidates, truncated = [], False
+        for trace, start in zip(self.traces, earliest):
+            options = []
+            for index in range(start, min(start + self.SPAN, len(trace.markers))):
+                end_cycle = trace.marker_cycles[index] + (self.window_samples + reach + LANES - 1) // LANES
+                if end_cycle >= self.hold_cycle or trace.markers[index] + self.window_samples + reach > trace.markers[-1]:
+                    truncated = True
+                    break
+                options.append(index)
+            if not options:
+                self.windows = max(self.windows, depth)
+                return True
+            candidates.append(options)
+
+        for pair in ordered_pairs(candidates):
+            ends = [trace.marker_cycles[index] + (self.window_samples + reach + LANES - 1) // LANES for trace, index in zip(self.traces, pair)]
+            reason = self.counted(depth, max(ends))
+            if reason:
+                self.fail(depth, reason, timing=True)
+                continue
+            stats = []
+            for r, (trace, index) in enumerate(zip(self.traces, pair)):
+                sets = self.window_sets(trace, index)
+                expected = self.model_set(seq.sets[r])
+                if sets is None or any(s != expected for s in sets):
+                    reason = f"window {depth} ({kind}{f' lag {lag}' if lag else ''}) channel {trace.channel} at marker {index}: frames carry {sets and sets[0]}, model {expected}"
+                    break
+                stats.append(cm.window_stats(trace.y, trace.ovr, int(trace.markers[index]), WINDOW_LOG2, LANES, kind, lag))
+            if reason:
+                self.fail(depth, reason)
+                continue
+
+            trial = copy.deepcopy(seq)
+            before_trims = [list(ref.trim) for ref in seq.sets]
+            trial.step(stats)
+            outcome = self.follow(trial, pair, before_trims, load_index, depth)
+            if not outcome:
+                continue
+            following, loads = outcome
+            late = pair[0] > earliest[0] or pair[1] > earliest[1]
+            self.late_starts += late
+            self.path.append((depth, kind, pair, [self.model_set(ref) for ref in trial.sets]))
+            if self.search(trial, following, loads, depth + 1):
+                return True
+            self.path.pop()
+            self.late_starts -= late
+
+        if truncated and depth >= self.bench.windows - 1:
+            self.windows = max(self.windows, depth)
+            return True
+        return False
+
+    def follow(self, trial, pair, before_trims, load_index, depth):
+        following, loads = [], list(load_index)
+        for r, (trace, index) in enumerate(zip(self.traces, pair)):
+            ref = trial.sets[r]
+            end = int(trace.markers[index]) + self.window_samples + LANES
+            next_index = int(np.searchsorted(trace.markers, end))
+            model_set = self.model_set(ref)
+            if trace.sets[index] != model_set:
+                change = next_index
+                while change < len(trace.sets) and trace.sets[change] == trace.sets[index]:
+                    change += 1
+                if change < len(trace.sets) and trace.marker_cycles[change] < self.hold_cycle:
+                    if trace.sets[change] != model_set:
+                        return self.fail(depth, f"window {depth} channel {trace.channel}: RTL set {trace.sets[change]}, model {model_set}")
+                    next_index = change
+            end_cycle = trace.marker_cycles[index] + (self.window_samples + LANES) // LANES
+            if ref.trim != before_trims[r]:
+                pending = [(i, rec) for i, rec in enumerate(self.loads[r]) if i >= loads[r] and rec["codes"] != before_trims[r]]
+                if pending:
+                    i, record = pending[0]
+                    if record["codes"] != ref.trim:
+                        return self.fail(depth, f"window {depth} channel {trace.channel}: trims loaded {record['codes']}, model {ref.trim}")
+                    loads[r] = i + 1
+                elif end_cycle < self.hold_cycle - 1500:
+                    return self.fail(depth, f"window {depth} channel {trace.channel}: model trims {ref.trim} were never loaded")
+            next_index = self.settled(trace, next_index, trace.marker_cycles[index])
+            gap = trial.tracking_gap()
+            while gap and next_index < len(trace.markers) and trace.marker_cycles[next_index] < trace.marker_cycles[index] + 1024 + gap:
+                next_index += 1
+            following.append(next_index)
+        return following, loads
+
+    def tap_read_errors(self):
+        """TAP_ACTIVE reads against the taps of the frame that was active when each read started."""
+        errors = []
+        for cycle, _, taps in self.reads:
+            for r, trace in enumerate(self.traces):
+                index = int(np.searchsorted(trace.marker_cycles, cycle + 5, side="right")) - 1
+                if index < 0 or index >= len(trace.frame_taps) or np.min(np.abs(trace.marker_cycles - (cycle + 5))) <= 4:
+                    continue
+                frame = trace.frame_taps[index]
+                read = tuple(taps[r * LANES : (r + 1) * LANES])
+                if frame is not None and frame != read:
+                    errors.append(f"TAP_ACTIVE of channel {trace.channel} read {read} in cycle {cycle}, frame carries {frame}")
         return errors
 
 
@@ -337,6 +513,34 @@ async def test_loop_off_matches_the_model(dut):
     errors += replay.tap_errors()
     dut._log.info(f"RESULT cal_tap_loop loop off against cal_model, {bench.label(False)}: {replay.summary()}")
     assert not errors, "\n".join(errors)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms", skip=not SMALL)
+async def test_loop_on_matches_the_model(dut):
+    """The loop on with the offsets alone: every window, lag, set, trim and TAP_ACTIVE read against cal_model bit for bit."""
+    bench = fast_bench(dut, 3)
+    config = cm.CalConfig(log2n=WINDOW_LOG2, gain_en=False, skew_en=False, rev_converge=255, tap_en=True)
+
+    # The capture is found by its unity-corrected head, so the run starts from zero taps
+    manual = [[0] * LANES for _ in range(2)]
+    try:
+        await bench.start(frame=LOOP_FRAME, reversals=NO_CONVERGENCE)
+        bench.drive.start_capture()
+        enabled = await bench.bench.commit(FAST_LOOP)
+        await bench.run(128, frame=LOOP_FRAME, snapshots=True)
+        hold_cycle = await hold_and_settle(bench.bench, LOOP_FRAME)
+        bench.drive.stop_capture()
+    finally:
+        bench.stop()
+
+    replay = LoopOnReplay(bench.drive, bench.bench, enabled, hold_cycle, config, manual, bench.tap_reads)
+    replay.run()
+    errors = replay.tap_read_errors()
+    changes = [len(dedupe([t for t in trace.frame_taps if t is not None])) - 1 for trace in replay.traces]
+    if not any(changes):
+        errors.append("test setup: the taps never moved in 128 windows")
+    dut._log.info(f"RESULT cal_tap_loop loop on against cal_model, {bench.label(True)}: {replay.summary()}, tap changes per channel {changes}")
+    assert not errors, "\n".join(errors[:12])
 
 
 # Targets
