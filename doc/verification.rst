@@ -283,13 +283,16 @@ apart from the correction's (see Correction unit tests).
        checks channel 0's output against its active set
    * - Bandwidth loop: the images of a multi-tone input through mismatched
        front ends with the loop on and off, single tones with the loop on,
-       TAP_EN clear against the calibration model, the spread gate on one
-       tone near fs/4 in TRACK, CLAMP and CAL_IRQ_TAP_RANGE, pair mode, the
-       cut-offs of HOLD and ENABLE, ramp beats through a relock and an ADC
-       reset while the loop steps, and the enables in TRACK
+       TAP_EN clear and the loop on against the calibration model window by
+       window, the spread gate on one tone near fs/4 in TRACK, CLAMP and
+       CAL_IRQ_TAP_RANGE, pair mode, the cut-offs of HOLD and ENABLE, ramp
+       beats through a relock and an ADC reset while the loop steps, and the
+       enables in TRACK
      - ``test_cal_tap_loop.test_multi_tone_target``,
        ``test_cal_tap_loop.test_single_tone_with_the_loop``,
+       ``test_cal_tap_loop.test_multi_tone_loop_off``,
        ``test_cal_tap_loop.test_loop_off_matches_the_model``,
+       ``test_cal_tap_loop.test_loop_on_matches_the_model``,
        ``test_cal_tap_loop.test_one_tone_holds_the_taps_in_track``,
        ``test_cal_tap_loop.test_tap_clamp``,
        ``test_cal_tap_loop.test_pair_mode_ignores_the_loop``,
