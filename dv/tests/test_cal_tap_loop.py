@@ -355,6 +355,7 @@ class LoopOnReplay(LoopReplay):
         self.check_snapshots()
 
     def search(self, seq, earliest, load_index, depth):
+        # No memo of failed states here, because state_key() does not cover the rule's state
         return self.explore(seq, earliest, load_index, depth)
 
     def counted(self, depth, end):
