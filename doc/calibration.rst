@@ -43,6 +43,16 @@ sample n = 0 of the window is its first sample at or after the marker. The
 products also read the one sample of every sub-ADC that follows the window,
 so the engine finishes one beat after the last window sample.
 
+A bandwidth window reads further, up to the third beat after the beat that
+holds its last sample on the small build and up to the second on the large
+build. It does so at every lag, because these are the beats that lag 12
+needs. A missing beat among them drops the channel from the window like any
+other missing beat. For example, a window of w = 10 on the small build that
+starts on lane 0 of beat b has its last sample in beat b + 1023 and reads
+beat b + 1026 last. Its results are in nine cycles after beat b + 1026 has
+been at the tap. When the marker is on another lane, the last sample is in
+beat b + 1024 and the last beat read is b + 1027.
+
 Only running reference sets take part in a window. A channel is enabled
 while its bit is set in the CH_ENABLE that the ingress has applied, and it
 runs while it is enabled and its write side runs (STATUS.CH_RUNNING). Without
@@ -57,7 +67,8 @@ no window is requested until one does.
 
 The next window starts at the first marker at which all of these hold:
 
-1. The previous window, including its following beat, has passed the tap.
+1. The previous window, including the beats it reads after its last sample,
+   has passed the tap.
 2. Any coefficient set offered after the previous window to a taking channel
    has been taken by its correction. The window starts at the very marker
    where the set is taken, so every sample of a window is corrected with one
@@ -105,7 +116,8 @@ Statistics
 
 Let y_k[n] be the n-th corrected 16-bit sample of sub-ADC k in the window and
 z_k[n] the channel sample that directly follows it, which is a sample of the
-next sub-ADC (in the next beat for the last sub-ADC). Every window accumulates the overrange bits of each sub-ADC with
+next sub-ADC (in the next beat for the last sub-ADC). In a bandwidth window of
+lag m, v_k[n] is the channel sample m places after y_k[n]. Every window accumulates the overrange bits of each sub-ADC with
 adders. The rest depends on the window kind.
 
 =========== ============ ==========================================================
@@ -119,6 +131,9 @@ squares     RAMP_k       u_k[0] + ... + u_k[n] at the last n of each taper step
 adjacent    SUM_k        u_k[n]
 adjacent    SQ_k         u_k[n] * y_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
+bandwidth   SUM_k        u_k[n]
+bandwidth   SQ_k         u_k[n] * y_k[n]
+bandwidth   R_k(m)       u_k[n] * v_k[n]
 qualifier   DSQ_k        (y_k[n+1] - y_k[n])^2
 qualifier   SSQ_k        (y_k[n+1] + y_k[n])^2
 qualifier   PS_k         y_k[n+1] + y_k[n]
@@ -145,6 +160,21 @@ and ADJ_k come from the same samples. The qualifier window uses the first two
 multipliers for its two squares. All multipliers are 17 x 17 bits signed.
 Every window clears the accumulators it uses when it starts, so the SQ_k that
 an update reads always belongs to the window just finished.
+
+The bandwidth window is an adjacent window whose second product takes v_k[n]
+in place of z_k[n]. The sequencer gives the lag m (2 to 12) with the request.
+Pair mode never requests this kind, and the engine would run such a request
+as an adjacent window. The window uses the same three multipliers, keeps
+R_k(m) in the accumulator of ADJ_k and reports it as ADJ. SUM_k, SQ_k and the
+overrange counts are those of an adjacent window on the same samples, and
+the drift test does not run after it. Each lane picks v_k[n] from the next 12
+channel samples with a multiplexer. Its inputs are the beat at the tap, the
+held beat and the beats before it (two on the small build, one on the large
+build), which are kept in registers that load in bandwidth windows only. The
+multiplexer select is zero outside a bandwidth window, so the partner path
+does not follow the stream between windows. ``lag_window()`` in
+``dv/model/bandwidth_plan.py`` is the bit-exact definition of SQ_k and
+R_k(m).
 
 Taper
 ~~~~~
@@ -949,10 +979,11 @@ sees the new values. A window is in progress from its request until its
 results are in, and it is then being processed until it is counted.
 
 The results of a window are in when the statistics engine reports it done.
-That is nine cycles after the beat that follows the window of the last
-taking channel to finish has been at the tap. Without pair mode the two
-channels start at their own markers, so one channel can finish well before
-the other. The channel that finished first waits and can no longer be
+That is nine cycles after the last beat that the window reads of the last
+taking channel to finish has been at the tap. This is the beat that follows
+the window, or for a bandwidth window the beat given in Windows. Without
+pair mode the two channels start at their own markers, so one channel can
+finish well before the other. The channel that finished first waits and can no longer be
 dropped from the window. A dropped channel is not waited for. The qualifier
 then
 runs, followed by the update of set 0 and then of set 1, for the sets that
@@ -1133,7 +1164,7 @@ quantity                        bits    largest value and reason
 SUM_k, ALT_k                    36 s    2^w * 32767 < 2^35
 SQ_k                            50 u    2^w * 32767 * 32768 < 2^50, never negative
                                         because u_k[n] has the sign of y_k[n]
-ADJ_k                           51 s    as SQ_k
+ADJ_k, R_k(m)                   51 s    as SQ_k
 DSQ_k                           52 u    2^w * 65535^2 < 2^52
 SSQ_k                           53 u    2^w * 2^32 = 2^52, reached when every sample
                                         is -32768
@@ -2391,30 +2422,37 @@ one per group) runs between windows, as the gain and skew updates do, so no
 step is left pending across a window boundary.
 
 Enable and scope
-   CAL_CTRL.TAP_EN turns the loop on for the group. It is read at each
-   window start like the other quantity enables, and it is 0 after reset, so
+   CAL_CTRL.TAP_EN turns the loop on for the group. It is 0 after reset, so
    the calibration then behaves as in the first release. The loop never runs
    in pair mode. There the taps keep the values that the sets loaded, and
-   TAP_EN is ignored. A window start that reads TAP_EN clear also clears the
-   rule's state, so a loop that is turned on again starts afresh.
+   TAP_EN is ignored. TAP_EN, CAL_GEAR_TAP and CAL_TAP_CTRL are read at each
+   window start with the other quantity enables, and the processing of a
+   window uses the values read at its own start, including the choice of the
+   tracking gap that follows it.
 
 Rotation
-   The loop is due when TAP_EN is set, the group is not in pair mode, and
-   every running set has its gain and skew loops at gear 3 (a disabled
-   quantity counts as at gear 3). When the loop is due after the updates of
-   an adjacent window, the rule engine first runs the adjacent window's
-   share for every set that updated from that window, and the next window is
-   a bandwidth window. The rotation is then qualifier, squares, adjacent,
-   bandwidth. The partner lag of each bandwidth window follows the lag
-   schedule of the Hardware plan, counted from the last restart of the rule.
+   A set is ready when it runs, is not frozen (see Freeze), is not late and
+   has its gain and skew loops at gear 3 (a disabled quantity counts as at
+   gear 3). The loop is due when TAP_EN is set, the group is not in pair mode
+   and at least one running set that is neither frozen nor late is ready,
+   while every such set is ready. When the loop is due after the updates of
+   an adjacent window, the rule engine runs the adjacent window's share for
+   every ready set that updated from that window, and the next window is a
+   bandwidth window. The rotation is then qualifier, squares, adjacent,
+   bandwidth. When the start of a bandwidth window reads TAP_EN clear, or
+   HOLD has cleared since the adjacent window, the window is a qualifier
+   window instead. The partner lag of each bandwidth window follows the lag
+   schedule of the Hardware plan. The schedule belongs to the group and
+   restarts with the rule's state. A bandwidth window that is counted
+   advances it, while one that is discarded or dropped does not.
 
 Bandwidth window
-   Every set that finished the window, runs, holds a passing verdict and
-   was not overloaded in it gives its SQ_k and R_k(m) to the rule. The rule
-   refreshes rho_m and the means. For a product lag with every rho_j and
-   x_k(1) valid, it then applies the spread gate and forms the numerators
-   as in Step rule. The spread gate uses the stored rho_1 and rho_2 of the
-   set::
+   Every ready set that finished the window and is not frozen or overloaded
+   in it gives its SQ_k and R_k(m) to the rule. The rule refreshes rho_m and
+   the means. For a product lag with every rho_j valid and an x_k(1) from an
+   adjacent share since the rule's last clear, it then applies the spread
+   gate and forms the numerators as in Step rule. The spread gate uses the
+   stored rho_1 and rho_2 of the set::
 
        sigma = rho_2 - ((2 rho_1^2 + 2^16) >> 17) + 2^17     (Q1.17)
 
@@ -2429,38 +2467,86 @@ Step
    sin(2 pi k v / L). The D_k of a set sum to zero exactly, so each tap steps
    by the sign of its own D_k, which is decided exactly (for L = 8 the
    values are a + b/sqrt(2) with integers a and b). With the step of the
-   present tap gear::
+   present tap gear, and the sums formed at 14 bits::
 
        s_k += step * sign(D_k)            for every k of the set
        if |sum s_k| >= L * step:  s_k -= step * sign(sum s_k)
        s_k held within -CLAMP to +CLAMP
 
-   A tap that the clamp holds raises CAL_IRQ_TAP_RANGE. The new taps are
+   A tap that the clamp holds raises CAL_IRQ_TAP_RANGE in the window's count
+   cycle. This includes a tap that was already beyond CLAMP (a manual TAP or
+   a lowered CLAMP), which the clamp pulls in at once. The new taps are
    offered with the set's present offsets and gains in the window's count
-   cycle, to the channel of the set.
+   cycle, to the channel of the set, when at least one tap changed.
 
-Gears and convergence
-   The tap gear of a set starts at 0 and takes its steps from
-   CAL_GEAR_TAP. Settle events count as for the other quantities, but only
-   in a window that steps (a window whose modes did not reach the bound
-   leaves the counters alone). The gear shifts under CAL_REVERSALS.SHIFT in
-   ACQUIRE. While the loop is enabled and not in pair mode, a set converges
-   only when its taps are also at gear 3 with CAL_REVERSALS.CONVERGE settle
-   events each. CAL_STATUS.GEAR_TAP reads the lowest tap gear over the
-   running sets.
+Gears
+   The tap gear of a set starts at 0 and takes its steps from CAL_GEAR_TAP.
+   Settle events count on sign(D_k) as for the other quantities, but only in
+   a window that steps (a window whose modes did not reach the bound leaves
+   the counters alone). The tap gear shifts under CAL_REVERSALS.SHIFT in
+   ACQUIRE and in TRACK alike, because the loop may start only after the set
+   has converged, and a single tone holds it for long stretches. The taps
+   take no part in convergence. CAL_STATUS.GEAR_TAP follows the rule of the
+   other gear fields and reads 0 in pair mode and while TAP_EN is clear.
 
 Restarts and discards
    The rule's state (every rho_j, the means, x_k(1), the gate parts, the
-   summed sums and the lag schedule) clears where the gears restart (the
-   results of the first window after ENABLE rises or after a pair-mode
-   change), and when a window start reads TAP_EN clear. A bandwidth window
-   that is discarded or dropped makes no step. Leaving HOLD keeps the
-   rule's state. Each set's loop starts from the taps that its correction
-   holds active, as it does for offsets and gains.
+   summed sums and the lag schedule) and the tap gears and settle counters
+   clear where the gears restart (the results of the first window after
+   ENABLE rises or after a pair-mode change), when a window start reads
+   TAP_EN clear, and when HOLD clears. A bandwidth window that is discarded
+   or dropped makes no step. Each set's loop starts from the taps that the
+   loops load with the offsets and gains, which are the committed manual
+   TAP values (see Manual and calibrated taps in the interface
+   specification). A pair-mode change therefore also returns the taps to
+   the manual values.
 
 Tracking rate
-   While the loop is enabled and not in pair mode, the tracking gap after
-   every window is (I - 1) * (2^w + 1536) cycles instead of
+   While the loop is enabled and not in pair mode, the tracking gap after a
+   window whose processing ran the rule (an adjacent window with its share,
+   or a bandwidth window) is (I - 1) * (2^w + 1536) cycles instead of
    (I - 1) * (2^w + 512), because the rule engine may keep the update
-   enable high for up to 1,024 cycles more per window. The enables therefore
-   stay high at most one cycle in I.
+   enable high for up to 1,024 cycles more in that window. The enables
+   therefore stay high at most one cycle in I. Other windows keep the old
+   gap, so the skew loop tracks drift as fast as before apart from the
+   fourth window in the rotation.
+
+Timing
+   The rule engine runs inside the processing of a window, so ENABLE
+   falling or a pair-mode change drops the window while the rule runs, as
+   it does during an update, and HOLD lets it finish. After an adjacent
+   window the share is started in the cycle after the update datapath
+   reports the last set done, first for set 0 and then for set 1, each in
+   the cycle after the engine reports the one before it done. A set that
+   takes no part is passed over in one cycle. In a bandwidth window the rule
+   is started for set 0 in the cycle after the qualifier reports done. When
+   it reports done, the tap pass of the update datapath starts in the next
+   cycle, and set 1 follows in the cycle after the update datapath reports
+   set 0 done. Either window is counted two cycles after the last report
+   of the rule engine or the update datapath, and in that count cycle the
+   new taps are offered and CAL_IRQ_TAP_RANGE fires with the window's other
+   events. No window is requested while the engine is busy, which matters
+   only after a dropped window, since the engine finishes its run and its
+   result is ignored.
+
+   Readiness is judged with the verdicts, overload flags and late counts as
+   they stand after the window's updates, so a set that becomes late in the
+   count cycle still counts as not late for that window. The long tracking
+   gap follows a window in which the rule was started at least once, so a
+   bandwidth window in which no set was ready keeps the short gap. The clear
+   of the rule that a window start makes when it reads TAP_EN clear is made
+   at every such start, in the cycle before the request. The clear when HOLD
+   clears is made together with the other clears of leaving HOLD, at the
+   end of a count cycle when a window is processed. CAL_STATUS.GEAR_TAP
+   reads 0 while the TAP_EN that the sequencer sees is clear, which is the
+   committed value rather than the copy of the last window. A bandwidth
+   window in which no set takes part in the rule is counted and advances the
+   lag schedule.
+
+Known limits
+   The spread gate reads the stored rho_2, which only a lag-2 window
+   refreshes. When the input changes from many tones to one tone just after
+   a lag-2 window, the next product-lag windows can still pass the gate and
+   step up to twice with old sums. A set that stops (ADC reset or relock)
+   keeps its part of the rule's state, so its first product-lag window after
+   it runs again can step on sums from before the stop.

@@ -641,12 +641,14 @@ Manual and calibrated taps
    moment the loops load the coefficients after ENABLE rises or the pair
    mode changes, so a TAP committed together with ENABLE is kept although
    the correction has not yet taken it.
-   The bandwidth loop is not built yet, so this tap does not change while the
-   calibration runs. A TAP committed meanwhile is not offered (as for COEF).
+   With CAL_CTRL.TAP_EN set outside pair mode, the bandwidth loop then moves
+   the taps, and each bandwidth window that changes a tap offers the new
+   taps with the set's present offsets and gains in its count cycle. A TAP
+   committed while ENABLE is set is not offered (as for COEF).
 
    TAP_ACTIVE[c][k] always reads the correction's active s_k. While the
-   calibration runs, that is the tap the loops loaded, and a TAP committed
-   in the meantime leaves TAP_ACTIVE unchanged.
+   calibration runs, that is the tap the loops loaded or last offered, and a
+   TAP committed in the meantime leaves TAP_ACTIVE unchanged.
 
 Skew monitor
 ------------
@@ -957,6 +959,17 @@ window is counted                         together, or neither (see Window
 manual COEF or TAP write and commit while the manual active set is updated but
 the group's calibration runs              not offered to the correction; the
                                           calibration owns it until IDLE
+manual TAP commit while the bandwidth     not offered, and the loop goes on
+loop runs (ENABLE set)                    from its own taps. The calibrated set
+                                          wins, as for COEF, and the loops load
+                                          the committed TAP when ENABLE rises or
+                                          the pair mode changes
+commit writing TAP_EN, CAL_GEAR_TAP or    the window finishes with the values
+CAL_TAP_CTRL while a bandwidth window is  read at its own start, and the next
+processed                                 window start reads the new ones. A
+                                          start that reads TAP_EN clear clears
+                                          the rule, and a bandwidth window due
+                                          then runs as a qualifier window
 commit that clears CAL_CTRL.ENABLE        the group counts as IDLE for this
                                           commit's coefficient (COEF and TAP)
                                           and trim offer

@@ -44,6 +44,13 @@ package rsl_pkg;
   localparam int unsigned MAX_SUBADC = 2 * MAX_LANES;
   localparam int unsigned MAX_SUBADC_W = $clog2(MAX_SUBADC);
 
+  // Bandwidth window, the statistics window kind after qualifier, squares and
+  // adjacent (0 to 2), and its partner lag in channel samples
+  localparam logic [1:0] KIND_BANDWIDTH = 2'd3;
+  localparam int unsigned LAG_W = 4;
+  localparam int unsigned MIN_LAG = 2;
+  localparam int unsigned MAX_LAG = 12;
+
   // Bank index of member k of a reference set. In pair mode the members run in
   // sample order, so member k is lane k/2 of channel k%2. The lane count is a
   // power of two, and callers pass their constant NUM_LANES so the masks fold.
@@ -169,6 +176,8 @@ package rsl_pkg;
   localparam logic [5:0] CAL_TRIM_CTRL = 6'h20;
   localparam logic [5:0] CAL_STATUS = 6'h24;
   localparam logic [5:0] CAL_WINDOWS = 6'h28;
+  localparam logic [5:0] CAL_GEAR_TAP = 6'h2C;
+  localparam logic [5:0] CAL_TAP_CTRL = 6'h30;
 
   // Command bits in CMD
   localparam int unsigned CMD_COMMIT = 0;
@@ -204,7 +213,8 @@ package rsl_pkg;
   localparam int unsigned CAL_IRQ_FREEZE_OFF = 2;
   localparam int unsigned CAL_IRQ_TRIM_RANGE = 3;
   localparam int unsigned CAL_IRQ_TRIM_TIMEOUT = 4;
-  localparam int unsigned CAL_IRQ_W = 5;
+  localparam int unsigned CAL_IRQ_TAP_RANGE = 5;
+  localparam int unsigned CAL_IRQ_W = 6;
 
   // Alignment configuration, taken by the FSM at an alignment start
   typedef struct packed {
@@ -271,6 +281,7 @@ package rsl_pkg;
     logic        offset_en;
     logic        gain_en;
     logic        skew_en;
+    logic        tap_en;
     logic [31:0] gear_offset;
     logic [31:0] gear_gain;
     logic [31:0] gear_skew;
@@ -284,6 +295,9 @@ package rsl_pkg;
     logic [7:0]  trim_min;
     logic [7:0]  trim_max;
     logic [7:0]  trim_ack_timeout;
+    logic [31:0] gear_tap;
+    logic [10:0] tap_clamp;
+    logic [7:0]  tap_spread;
   } cal_cfg_t;
 
   // Calibration group status
@@ -298,6 +312,7 @@ package rsl_pkg;
     logic [1:0]  set_track;
     logic [1:0]  set_running;
     logic [1:0]  set_late;
+    logic [1:0]  gear_tap;
     logic [31:0] windows;
   } cal_status_t;
 

@@ -8,12 +8,16 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "bandwidth"))
 
 import analog  # noqa: E402
+import bw_rule_model  # noqa: E402
 import cal_model  # noqa: E402
+import cal_tap_model  # noqa: E402
 
 OFFSET_W = 10
 GAIN_W = 16
@@ -21,11 +25,12 @@ TRIM_W = 8
 TAP_W = 12
 RESULT_W = 54
 UPDATE_BUDGET = 496
+RULE_BUDGET = 1024
 SETTLE_CYCLES = 256
 TRIM_DELAY = 20
 
 QUANTITY = {"sum": 0, "sq": 1, "adj": 2, "dsq": 3, "ssq": 4, "ps": 5, "ovr": 6, "alt": 7}
-KINDS = (cal_model.QUAL, cal_model.SQUARES, cal_model.ADJACENT)
+KINDS = (cal_model.QUAL, cal_model.SQUARES, cal_model.ADJACENT, cal_tap_model.BANDWIDTH)
 
 # cal_cfg_t fields, most significant first
 CFG_FIELDS = (
@@ -36,6 +41,7 @@ CFG_FIELDS = (
     ("offset_en", 1),
     ("gain_en", 1),
     ("skew_en", 1),
+    ("tap_en", 1),
     ("gear_offset", 32),
     ("gear_gain", 32),
     ("gear_skew", 32),
@@ -49,6 +55,9 @@ CFG_FIELDS = (
     ("trim_min", 8),
     ("trim_max", 8),
     ("trim_ack_timeout", 8),
+    ("gear_tap", 32),
+    ("tap_clamp", 11),
+    ("tap_spread", 8),
 )
 
 STATUS_FIELDS = (
@@ -62,6 +71,7 @@ STATUS_FIELDS = (
     ("set_track", 2),
     ("set_running", 2),
     ("set_late", 2),
+    ("gear_tap", 2),
     ("windows", 32),
 )
 
@@ -109,6 +119,10 @@ def pack_config(config, enable=True, hold=False, log2_field=None):
         "trim_min": config.trim_min,
         "trim_max": config.trim_max,
         "trim_ack_timeout": 16,
+        "tap_en": int(config.tap_en),
+        "gear_tap": gear_word(config.gear_tap),
+        "tap_clamp": config.tap_clamp,
+        "tap_spread": config.tap_spread,
     }
     word = 0
     for name, width in CFG_FIELDS:
@@ -158,12 +172,19 @@ class Source:
         return cal_model.window_stats(y, over, 0, log2n, self.lanes, kind)
 
 
+def tap_config(config):
+    """The configuration with the bandwidth loop's registers, at their reset values unless given."""
+    if isinstance(config, cal_tap_model.TapConfig):
+        return config
+    return cal_tap_model.TapConfig(**dataclasses.asdict(config))
+
+
 class Bench:
     def __init__(self, dut, pair=False, config=None, frequency=0.1234, seed=1):
         self.dut = dut
         self.lanes = int(dut.NUM_LANES.value)
         self.pair = pair
-        self.config = config or cal_model.CalConfig()
+        self.config = tap_config(config or cal_model.CalConfig())
         self.rng = np.random.default_rng(seed)
         # Taps use a stream of their own and leave the rest of the stimulus as the seed gives it
         self.tap_rng = np.random.default_rng([seed, TAP_W])
@@ -184,6 +205,45 @@ class Bench:
         self.log2_field = None
         self.collecting = False
 
+        # Rule engine played by the bench. By default every product-lag window from the 11th on
+        # steps on signs drawn from a stream of its own.
+        self.rule_rng = np.random.default_rng([seed, 5])
+        self.rule_cycles = 40
+        self.rule_starts = []
+        self.rule_clears = 0
+        self.rule_errors = []
+        self.rule_reads = 0
+        self.decide = self.random_steps
+        self.bank = {}
+
+        # With the real rule engine the bit-exact rule of each set gives the expected steps, and the
+        # adjacent and bandwidth windows carry the products of a multi-tone spectrum
+        self.real_rule = int(dut.REAL_RULE.value) == 1
+        self.spectra = None
+        self.rules = None
+        if self.real_rule:
+            spectrum_rng = np.random.default_rng([seed, 7])
+            tones = bw_rule_model.random_tones(spectrum_rng, self.lanes, count=5)
+            self.spectra = [bw_rule_model.Spectrum(self.lanes, tones, spectrum_rng) for _ in range(self.set_count)]
+            self.decide = self.rule_steps
+            self.rule_cleared()
+
+    def rule_cleared(self):
+        self.rules = [bw_rule_model.GatedRule(self.lanes, threshold=self.config.tap_spread) for _ in range(self.set_count)]
+
+    def rule_share(self, index, window):
+        self.rules[index].adjacent(window.square, window.product)
+
+    def rule_steps(self, index, lag, taps, window):
+        signs = self.rules[index].window(lag, window.square, window.product, taps)
+        steps, stepped = bw_rule_model.step_of(signs, self.lanes)
+        return steps if stepped else None
+
+    def random_steps(self, index, lag, taps, window=None):
+        model = self.model
+        if lag not in range(2, 5 if self.lanes == 4 else 4) or model.bandwidth_windows < 10:
+            return None
+        return [int(v) for v in self.rule_rng.integers(-1, 2, len(taps))]
     def change_config(self, **changes):
         """Register changes that take effect from the next window on."""
         self.changes.update(changes)
@@ -253,6 +313,13 @@ class Bench:
         dut.stats_started.value = 0
         dut.stats_done.value = 0
         dut.stats_discarded.value = 0
+        dut.rule_busy.value = 0
+        dut.rule_done.value = 0
+        dut.rule_step_valid.value = 0
+        dut.rule_step.value = 0
+        dut.rule_read_en.value = 0
+        dut.rule_read_subadc.value = 0
+        dut.rule_read_quantity.value = 0
         dut.preset.value = 0
         dut.commit_applied.value = 0
         dut.manual_offer.value = 0
@@ -272,6 +339,57 @@ class Bench:
         if not self.collecting:
             self.collecting = True
             cocotb.start_soon(self._collect_events())
+            if not self.real_rule:
+                cocotb.start_soon(self._rule_engine())
+
+    async def _rule_engine(self):
+        """Answers each rule start after rule_cycles busy cycles, reading the set's SQ_k through the
+        sequencer's result port on the way, with the run that the model queued for it."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.rule_clear.value):
+                self.rule_clears += 1
+            if not int(dut.rule_start.value):
+                continue
+            index = int(dut.rule_set.value)
+            lag = int(dut.rule_lag.value)
+            taps = unpack(int(dut.rule_taps.value), self.lanes, TAP_W, signed=True)
+            spread = int(dut.rule_spread.value)
+            self.rule_starts.append((index, lag, taps))
+            expected = self.model.runs.pop(0) if self.model is not None and self.model.runs else None
+            signs = None
+            if expected is None:
+                self.rule_errors.append(f"window {self.windows}: rule started for set {index} lag {lag} with no run queued")
+            else:
+                signs = expected[3]
+                if (index, lag, taps) != tuple(expected[:3]):
+                    self.rule_errors.append(f"window {self.windows}: rule started with set {index} lag {lag} taps {taps}, model {expected[:3]}")
+                if spread != self.config.tap_spread:
+                    self.rule_errors.append(f"window {self.windows}: spread {spread}, register {self.config.tap_spread}")
+            dut.rule_busy.value = 1
+            cycles = 1
+            for k in range(min(self.lanes, self.rule_cycles // 2)):
+                address = (index * self.lanes + k) * 8 + QUANTITY["sq"]
+                dut.rule_read_en.value = 1
+                dut.rule_read_subadc.value = address >> 3
+                dut.rule_read_quantity.value = QUANTITY["sq"]
+                await RisingEdge(dut.clk)
+                dut.rule_read_en.value = 0
+                await FallingEdge(dut.clk)
+                value = int(dut.rule_read_data.value) & ((1 << RESULT_W) - 1)
+                if address in self.bank and value != self.bank[address]:
+                    self.rule_errors.append(f"window {self.windows}: rule read {value:#x} at {address}, bank {self.bank[address]:#x}")
+                self.rule_reads += 1
+                cycles += 1
+            await ClockCycles(dut.clk, max(self.rule_cycles - cycles, 1))
+            dut.rule_done.value = 1
+            dut.rule_busy.value = 0
+            dut.rule_step_valid.value = int(signs is not None)
+            dut.rule_step.value = pack(signs or [0] * self.lanes, 2)
+            await RisingEdge(dut.clk)
+            dut.rule_done.value = 0
+            dut.rule_step_valid.value = 0
 
     async def _collect_events(self):
         while True:
@@ -286,16 +404,22 @@ class Bench:
     async def enable(self):
         offsets, gains, trims = self.initial
         if self.model is None:
-            self.model = cal_model.CalSequencer(
+            self.model = cal_tap_model.TapSequencer(
                 dataclasses.replace(self.config),
                 self.set_lanes,
                 sets=self.set_count,
+                taps=self.set_arrays(self.taps),
+                decide=lambda index, lag, taps, window: self.decide(index, lag, taps, window),
+                share=self.rule_share if self.real_rule else None,
+                cleared=self.rule_cleared if self.real_rule else None,
                 offsets=self.set_arrays(offsets),
                 gains=self.set_arrays(gains),
                 trims=self.set_arrays(trims),
             )
         self.model.enable()
+        # The loops load the committed manual taps with the coefficients
         self.loaded_taps = self.taps
+        self.model.load_taps(self.set_arrays(self.loaded_taps))
         self.enabled = True
         self.drive_config()
         await RisingEdge(self.dut.clk)
@@ -320,7 +444,8 @@ class Bench:
     def request_limit(self):
         # Longest wait the spec allows before a request: the tracking gap plus trim settling
         interval = max(self.config.track_interval, 16)
-        return (interval - 1) * ((1 << self.config.log2n) + 512) + 4096
+        extra = 1536 if self.config.tap_en and not self.pair else 512
+        return (interval - 1) * ((1 << self.config.log2n) + extra) + 4096
 
     async def wait_request(self, limit=None):
         dut = self.dut
@@ -339,12 +464,21 @@ class Bench:
 
     def make_stats(self, kind):
         log2n = self.config.log2n
-        return [
-            self.sources[s].window(self.model.sets[s], log2n, kind, self.config.trim_center)
+        # A bandwidth window gives SQ_k and R_k(m), which the adjacent window's products stand in for
+        source_kind = cal_model.ADJACENT if kind == cal_tap_model.BANDWIDTH else kind
+        stats = [
+            self.sources[s].window(self.model.sets[s], log2n, source_kind, self.config.trim_center)
             if self.model.running[s]
             else None
             for s in range(self.set_count)
         ]
+        stats = [None if window is None else dataclasses.replace(window, kind=kind) for window in stats]
+        if self.spectra and kind in (cal_model.ADJACENT, cal_tap_model.BANDWIDTH):
+            lag = 1 if kind == cal_model.ADJACENT else self.model.next_lag()
+            for s, window in enumerate(stats):
+                if window is not None:
+                    window.square, window.product = self.spectra[s].stats(lag)
+        return stats
 
     async def write_bank(self, stats):
         dut = self.dut
@@ -370,6 +504,7 @@ class Bench:
                     dut.bank_write.value = 1
                     dut.bank_address.value = index * 8 + QUANTITY[name]
                     dut.bank_data.value = int(value) & mask
+                    self.bank[index * 8 + QUANTITY[name]] = int(value) & mask
                     await RisingEdge(dut.clk)
         dut.bank_write.value = 0
 
@@ -393,6 +528,8 @@ class Bench:
         await self.wait_request()
         kind = KINDS[int(dut.kind.value)]
         assert kind == model.next_kind(), f"window {self.windows}: kind {kind}, model {model.next_kind()}"
+        if kind == cal_tap_model.BANDWIDTH:
+            assert int(dut.lag.value) == model.next_lag(), f"window {self.windows}: lag {int(dut.lag.value)}, model {model.next_lag()}"
         assert int(dut.window_log2_m10.value) == self.config.log2n - 10
         assert int(dut.stats_pair_mode.value) == int(self.pair)
         if stats is None:
@@ -415,7 +552,11 @@ class Bench:
 
         offers_before = unpack(int(dut.offer_count.value), 2, 16)
         trims_before = int(dut.trim_update_count.value)
-        coefs_before = (self.channel_arrays([r.offset for r in model.sets]), self.channel_arrays([r.gain for r in model.sets]))
+        coefs_before = (
+            self.channel_arrays([r.offset for r in model.sets]),
+            self.channel_arrays([r.gain for r in model.sets]),
+            self.channel_arrays([r.tap for r in model.sets]),
+        )
         self.events = []
         await self.pulse(dut.stats_done)
         result = model.step(stats)
@@ -429,28 +570,36 @@ class Bench:
         busy = int(dut.busy_cycles.value)
         self.busy_max = max(self.busy_max, busy)
         self.busy_by_kind[kind] = max(self.busy_by_kind.get(kind, 0), busy)
-        assert busy <= UPDATE_BUDGET, f"update enable high for {busy} cycles"
+        budget = UPDATE_BUDGET + (RULE_BUDGET if self.config.tap_en and not self.pair else 0)
+        assert busy <= budget, f"update enable high for {busy} cycles"
+        assert not self.rule_errors, "; ".join(self.rule_errors)
+        if self.real_rule:
+            model.runs.clear()
+        assert not model.runs, f"window {self.windows}: rule runs {model.runs} not started"
 
         # Events and status
         events = 0
         for value in self.events:
             events |= value
         expected = 0
-        for bit in (cal_model.IRQ_CONVERGED, cal_model.IRQ_FREEZE_ON, cal_model.IRQ_FREEZE_OFF):
+        watched = (cal_model.IRQ_CONVERGED, cal_model.IRQ_FREEZE_ON, cal_model.IRQ_FREEZE_OFF, cal_tap_model.IRQ_TAP_RANGE)
+        for bit in watched:
             if bit in result.events:
                 expected |= 1 << bit
-        assert events & 0x7 == expected, f"window {self.windows}: events {events:#x}, model {expected:#x}"
+        mask = sum(1 << bit for bit in watched)
+        assert events & mask == expected, f"window {self.windows}: events {events:#x}, model {expected:#x}"
         self.check_status()
 
         # Offers
         offsets = self.channel_arrays([r.offset for r in model.sets])
         gains = self.channel_arrays([r.gain for r in model.sets])
+        taps = self.channel_arrays([r.tap for r in model.sets])
         offers = unpack(int(dut.offer_count.value), 2, 16)
         offered_offset = unpack(int(dut.offered_offset.value), 2 * self.lanes, OFFSET_W, signed=True)
         offered_gain = unpack(int(dut.offered_gain.value), 2 * self.lanes, GAIN_W)
         offered_tap = unpack(int(dut.offered_tap.value), 2 * self.lanes, TAP_W, signed=True)
         for ch in range(2):
-            changed = offsets[ch] != coefs_before[0][ch] or gains[ch] != coefs_before[1][ch]
+            changed = offsets[ch] != coefs_before[0][ch] or gains[ch] != coefs_before[1][ch] or taps[ch] != coefs_before[2][ch]
             assert offers[ch] - offers_before[ch] == int(changed), (
                 f"window {self.windows}: channel {ch} offers {offers[ch] - offers_before[ch]}, model change {changed}"
             )
@@ -461,8 +610,8 @@ class Bench:
                 assert offered_gain[ch * self.lanes : (ch + 1) * self.lanes] == gains[ch], (
                     f"window {self.windows}: channel {ch} gains {offered_gain[ch * self.lanes:(ch + 1) * self.lanes]}, model {gains[ch]}"
                 )
-                assert offered_tap[ch * self.lanes : (ch + 1) * self.lanes] == self.loaded_taps[ch], (
-                    f"window {self.windows}: channel {ch} taps {offered_tap[ch * self.lanes:(ch + 1) * self.lanes]}, loaded {self.loaded_taps[ch]}"
+                assert offered_tap[ch * self.lanes : (ch + 1) * self.lanes] == taps[ch], (
+                    f"window {self.windows}: channel {ch} taps {offered_tap[ch * self.lanes:(ch + 1) * self.lanes]}, model {taps[ch]}"
                 )
 
         # Trim moves
@@ -479,7 +628,7 @@ class Bench:
     def check_status(self):
         status = unpack_status(int(self.dut.cal_status.value))
         expected = self.model.status()
-        for name in ("state", "gear_offset", "gear_gain", "gear_skew", "frozen", "freeze_reason", "converged", "set_track", "set_running", "set_late"):
+        for name in ("state", "gear_offset", "gear_gain", "gear_skew", "gear_tap", "frozen", "freeze_reason", "converged", "set_track", "set_running", "set_late"):
             assert status[name] == expected[name], f"window {self.windows}: status {name} {status[name]}, model {expected[name]}"
 
     def check_trims(self):
