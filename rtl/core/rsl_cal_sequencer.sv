@@ -222,13 +222,14 @@ module rsl_cal_sequencer
   // Bandwidth loop of the window in hand. A set is ready when it runs, is neither
   // frozen nor late and has its gain and skew loops at the last gear. The loop is
   // due when every running set that is neither frozen nor late is ready, and
-  // there is at least one.
+  // there is at least one. After an adjacent window lateness is judged as the
+  // count cycle will leave it, in a bandwidth window as it stands.
   localparam logic [1:0] LAST_GEAR = 2'd3;
 
   logic loop_on, loop_due;
-  logic [1:0] set_frozen, set_ready, rule_take;
+  logic [1:0] set_frozen, set_ready, rule_take, late_judged;
   logic bandwidth_next_q;
-  logic rule_ran_q;
+  logic long_gap, long_gap_q;
   logic step_valid_q;
   logic [NUM_LANES-1:0][1:0] step_q;
   logic [LAG_W-1:0] lag;
@@ -238,8 +239,9 @@ module rsl_cal_sequencer
   always_comb begin
     loop_due = 1'b0;
     for (int s = 0; s < 2; s++) begin
-      set_frozen[s] = (verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] || band_failed_q[s];
-      set_ready[s] = set_used[s] && set_running[s] && !set_frozen[s] && !set_late[s] &&
+      set_frozen[s] = (verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] ||
+          band_failed_q[s];
+      set_ready[s] = set_used[s] && set_running[s] && !set_frozen[s] && !late_judged[s] &&
           (!window_cfg_q.gain_en || gear[s][1] == LAST_GEAR) &&
           (!window_cfg_q.skew_en || gear[s][2] == LAST_GEAR);
       rule_take[s] = set_pass[s] && set_ready[s];
@@ -248,7 +250,7 @@ module rsl_cal_sequencer
       end
     end
     for (int s = 0; s < 2; s++) begin
-      if (set_used[s] && set_running[s] && !set_frozen[s] && !set_late[s] && !set_ready[s]) begin
+      if (set_used[s] && set_running[s] && !set_frozen[s] && !late_judged[s] && !set_ready[s]) begin
         loop_due = 1'b0;
       end
     end
@@ -452,13 +454,21 @@ module rsl_cal_sequencer
   assign interval = window_cfg_q.track_interval < 8'(MIN_INTERVAL) ? 8'(MIN_INTERVAL) :
       window_cfg_q.track_interval;
   assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) +
-      (loop_on && rule_ran_q ? GAP_W'(GAP_EXTRA_TAP) : GAP_W'(GAP_EXTRA));
+      (long_gap ? GAP_W'(GAP_EXTRA_TAP) : GAP_W'(GAP_EXTRA));
+
+  // The rule engine may keep the update enable high for longer in an adjacent
+  // window that makes the loop due and in a bandwidth window, so their gap is
+  // longer. The count cycle loads the gap before the flag is registered.
+  assign long_gap = window_q == W_FINISH ? kind_q == KIND_BANDWIDTH || bandwidth_next_q :
+      long_gap_q;
 
   // Rule engine. Its state and the tap gears restart with the other gears, when
-  // HOLD clears and whenever a window start reads TAP_EN clear.
+  // HOLD clears and whenever a window start reads TAP_EN clear. A start in the
+  // cycle of a pair-mode change leaves the clear to the restart that follows,
+  // so the loop state stays put in that cycle.
   logic window_start;
 
-  assign window_start = window_q == W_WAIT && may_start;
+  assign window_start = window_q == W_WAIT && may_start && !pair_change;
 
   assign rule.clear = update_restart || update_drop_average || (window_start && !cal_cfg.tap_en);
   assign rule.start = window_q == W_RULE && rule_take[set_q] && !rule.busy && !dropping;
@@ -494,6 +504,13 @@ module rsl_cal_sequencer
                              band_failed_q[s])) begin
         tracking_rate = 1'b0;
       end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      late_judged[s] = kind_q == KIND_ADJACENT ? (set_late[s] || late_now[s]) && !converge_now[s] :
+          set_late[s];
     end
   end
 
@@ -547,7 +564,7 @@ module rsl_cal_sequencer
       load_due_q      <= '0;
       requalify_q     <= 1'b0;
       bandwidth_next_q <= 1'b0;
-      rule_ran_q      <= 1'b0;
+      long_gap_q      <= 1'b0;
       step_valid_q    <= 1'b0;
       step_q          <= '0;
     end else begin
@@ -606,7 +623,6 @@ module rsl_cal_sequencer
             window_q <= W_OFF;
           end else if (may_start) begin
             window_cfg_q <= cal_cfg;
-            rule_ran_q   <= 1'b0;
             if (kind_q == KIND_BANDWIDTH && !cal_cfg.tap_en) begin
               kind_q <= KIND_QUAL;
             end
@@ -693,8 +709,7 @@ module rsl_cal_sequencer
               window_q <= W_FINISH;
             end
           end else if (!rule.busy) begin
-            rule_ran_q <= 1'b1;
-            window_q   <= W_RULE_WAIT;
+            window_q <= W_RULE_WAIT;
           end
         end
 
@@ -737,6 +752,7 @@ module rsl_cal_sequencer
               end
             end
 
+            long_gap_q       <= long_gap;
             bandwidth_next_q <= 1'b0;
             if (kind_q == KIND_ADJACENT && bandwidth_next_q) begin
               kind_q <= KIND_BANDWIDTH;
