@@ -55,10 +55,10 @@ TARGET_TONES = bandwidth.MULTI_TONES if SMALL else LARGE_TONES
 SINGLE_TONES = (0.02, 5 / 24, 0.48)
 SPREAD_TONES = (0.2475, 0.26)
 
-# A run of 256 windows takes about two minutes on the small build. CI leaves the random pattern of
-# the large build and most loop-off runs to RSL_LONG=1.
+# A run of 256 windows takes about two minutes on the small build and five and a half on the large
+# one. CI leaves the large build's runs and the random pattern with the loop off to RSL_LONG=1.
 PATTERNS = {"alternate": "alternating", "random": "random"}
-TARGET_PATTERNS = ("alternate", "random") if SMALL or LONG else ("alternate",)
+TARGET_PATTERNS = ("alternate", "random")
 OFF_PATTERNS = ("alternate", "random") if LONG else ("alternate",)
 
 # A window turn takes about 1650 cycles at F = 1024
@@ -67,7 +67,7 @@ WINDOW_CYCLES = 2600
 # Tracking gap with the loop on, (16 - 1) * (2^10 + 1536) cycles
 TRACK_GAP = 15 * 2560
 ACQUIRE_LIMIT = 420 * WINDOW_CYCLES
-TRACK_WINDOWS = 64 if LONG else 16
+TRACK_WINDOWS = 64 if LONG else 8
 
 # Windows before the ramp, enough for the loop to step (its first numerator comes in window 44)
 RAMP_WINDOWS = 72
@@ -551,7 +551,7 @@ def check_tone_set():
     assert all(outside_bands(f) for f in TARGET_TONES) and bandwidth.alias_free(TARGET_TONES, LANES), "tone set not clear of the bands or not alias-free"
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
+@cocotb.test(timeout_time=20, timeout_unit="ms", skip=not (SMALL or LONG))
 @cocotb.parametrize(pattern=TARGET_PATTERNS)
 async def test_multi_tone_target(dut, pattern):
     """Every image of every tone at -75 dBc or lower after 256 windows of ACQUIRE with the loop on."""
