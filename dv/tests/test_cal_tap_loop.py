@@ -221,7 +221,7 @@ async def acquire(dut, tones, loop, windows, pattern="alternating", pattern_seed
     return images, taps, label
 
 
-# Loop off against the model
+# Replays against the model
 
 
 class TapTrace(ChannelTrace):
