@@ -55,11 +55,10 @@ TARGET_TONES = bandwidth.MULTI_TONES if SMALL else LARGE_TONES
 SINGLE_TONES = (0.02, 5 / 24, 0.48)
 SPREAD_TONES = (0.2475, 0.26)
 
-# A run of 256 windows takes about two minutes on the small build and five and a half on the large
-# one. CI leaves the large build's runs and the random pattern with the loop off to RSL_LONG=1.
+# A run of 256 windows takes about two minutes on the small build and five on the large one. CI
+# leaves the large build's runs and the loop-off figures to RSL_LONG=1.
 PATTERNS = {"alternate": "alternating", "random": "random"}
 TARGET_PATTERNS = ("alternate", "random")
-OFF_PATTERNS = ("alternate", "random") if LONG else ("alternate",)
 
 # A window turn takes about 1650 cycles at F = 1024
 WINDOW_CYCLES = 2600
@@ -560,8 +559,8 @@ async def test_multi_tone_target(dut, pattern):
     assert images.max() <= IMAGE_TARGET, f"{label}: worst image {images.max():.1f} dBc, target {IMAGE_TARGET} dBc, taps {taps}"
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms", skip=not (SMALL or LONG))
-@cocotb.parametrize(pattern=OFF_PATTERNS)
+@cocotb.test(timeout_time=20, timeout_unit="ms", skip=not LONG)
+@cocotb.parametrize(pattern=TARGET_PATTERNS)
 async def test_multi_tone_loop_off(dut, pattern):
     """The same runs with the loop off, for the figures beside the target. Only a run that does not complete fails."""
     check_tone_set()
