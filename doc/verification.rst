@@ -567,8 +567,8 @@ Corner cases of the requirements
      - ``c_spread_gate_open``, ``c_spread_gate_shut``, ``c_tap_clamp_hit``,
        ``c_tap_gear_shift``, ``c_bandwidth_window_dropped``
      - the sequencer's unit tests ``test_cal_tap_rule`` (the gate with the
-       real rule engine), ``test_cal_tap_loop.steps_recentre_clamp_and_gears``
-       and ``test_cal_tap_loop.enable_falls_during_the_rule``
+       real rule engine), ``test_cal_tap_steps.steps_recentre_clamp_and_gears``
+       and ``test_cal_tap_steps.enable_falls_during_the_rule``
 
 The cover points of ``rsl_top_chk`` sit in a checker bound to ``rsl_top``,
 because most of them need signals of several units. The alignment causes are
