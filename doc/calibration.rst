@@ -2556,3 +2556,53 @@ Known limits
    step up to twice with old sums. A set that stops (ADC reset or relock)
    keeps its part of the rule's state, so its first product-lag window after
    it runs again can step on sums from before the stop.
+
+Results of the loop
+~~~~~~~~~~~~~~~~~~~
+
+The loop is built as specified above, and the figures below are its
+closed-loop results. The model runs use the calibration model with the loop
+(``test_cal_tap_loop_model``) and the RTL runs the top-level testbench
+(``test_cal_tap_loop``). Both run 256 windows of 1,024 samples per sub-ADC
+from ENABLE, with the requirements' starting errors and front ends at 2 fs
+with 1% mismatch. The RTL runs hold the sets in ACQUIRE with
+CAL_REVERSALS.CONVERGE at 255, and the model and the testbench draw their
+analog noise apart, so the two differ by about 1 dB. The ideal fit of gain,
+delay and one tap leaves -78.1 dBc (alternating) and -81.4 dBc (random).
+
+===== ============ ========================= ========================= ==========
+build pattern      model, loop on (off), dBc RTL, loop on (off), dBc   target
+===== ============ ========================= ========================= ==========
+small alternating  -72.8 (-68.7)             -71.6 (-68.8)             -75 dBc
+small random, 1    -74.3 (-70.0)             -72.7                     -75 dBc
+small random, 2    -77.4 (-74.2)                                       -75 dBc
+small random, 3    -76.6 (-73.7)                                       -75 dBc
+large alternating  -75.6 (-70.0)             -73.7 (-70.5)             -75 dBc
+large random, 1    -78.5 (-73.1)             -76.7                     -75 dBc
+large random, 2    -76.9 (-70.7)                                       -75 dBc
+large random, 3    -76.8 (-71.1)                                       -75 dBc
+===== ============ ========================= ========================= ==========
+
+The RTL's large-build runs and the loop-off runs of the multi-tone input run
+only with ``RSL_LONG=1``. The loop becomes due at about window 69, once the
+gain and skew loops reach gear 3, so a run has only 43 to 47 bandwidth
+windows and the taps are still moving at window 256 (gears 1 and 2). The
+multi-tone target is therefore missed on the small build with both patterns
+and on the large build with the alternating pattern. These are the third
+and fourth attempts at the target after the two of the plan, and the misses
+are listed in ``dv/known_issues.txt``.
+
+The other targets hold. Single tones at 0.02, 5/24 and 0.48 fs with the loop
+on leave every spur at -84.4, -85.1 and -85.2 dBc after 128 windows in the
+RTL (model -83.4, -85.6 and -85.4 dBc), and the taps stay at zero. One tone
+at 0.2475 or 0.26 fs reaches TRACK with the loop on, and no tap moves over
+1,000 TRACK windows in the model and over 8 in the RTL (64 with
+``RSL_LONG=1``). With the loop on in TRACK on the target input, the
+sequencer's five enables are high 3.82% of the cycles (one in 16 is 6.25%).
+That count leaves out the rule engine's own arithmetic, whose busy time the
+sequencer's checker bounds at 1,024 cycles per window. The skew-drift target
+(-72 dBc under a slow programmed drift) was not run with the loop on. On the
+target input the sets reach TRACK at window 164 with the loop and at 134
+without it in the model. The rule engine takes 158 and 226 cycles for the
+front half of a product-lag window for both sets, and 436 and 676 cycles with
+the back half, on the small and large build (``dv/unit/bandwidth``).

@@ -37,10 +37,15 @@ reading. The rows for the rule and its plan changed the model and the
 calibration specification (Bandwidth mismatch) only.
 
 Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
-corrector before any of its design. The tap of the corrector is now in the
-RTL, and rows 19 and 20 name its top-level tests. The bandwidth loop is not
-built yet, so the fixes of rows 16 to 18 stand in the calibration
-specification (Bandwidth mismatch) and the reference model.
+corrector before any of its design. The tap of the corrector and its loop
+are now in the RTL, and rows 17, 19 and 20 name their top-level tests.
+
+A fresh reading of the bandwidth loop's control (the Bandwidth loop part of
+the calibration specification, with the registers) before its RTL gave the
+rows marked R11. R11-10 to R11-17 are cases the reading found
+underspecified, and R11-18 to R11-21 came up while the reference model was
+written from the same text. A code review of the rule engine, the lag window
+and the loop's registers gave the rows marked R12.
 
 .. list-table::
    :header-rows: 1
@@ -1035,3 +1040,196 @@ specification (Bandwidth mismatch) and the reference model.
        spectrum). No alias-free example was found.
      - ``test_cal_bandwidth.test_image_side_is_not_identifiable`` keeps the
        image-pair example. None for the alias-free limit.
+   * - R11-1
+     - With channel 2g+1 frozen on low power from its first window, its gain
+       and skew stay at gear 0, so a loop due only when every running set is at
+       gear 3 never runs, and set 0 cannot converge and runs back to back until
+       it is late.
+     - high
+     - The loop is due over the running sets that are neither frozen nor late,
+       and only ready sets feed the rule.
+     - ``test_cal_tap_steps.frozen_partner_leaves_the_loop_due`` (sequencer
+       unit bench), model test ``test_cal_tap_loop_model.test_loop_due_over_the
+       _sets_neither_frozen_nor_late``
+   * - R11-2
+     - With one tone the spread gate stops every bandwidth window, the tap gear
+       never shifts, and a convergence that needs the taps at gear 3 never
+       comes.
+     - high
+     - The taps take no part in convergence.
+     - ``test_cal_tap_loop.test_one_tone_holds_the_taps_in_track`` (TRACK
+       reached with the loop on), ``test_cal_tap_rule.one_tone_shuts_the_gate``
+   * - R11-3
+     - A weak second tone needs about 440 windows of tap steps before the tap
+       gear reaches 3, so a set with nothing stuck turned late at 512 windows.
+     - medium
+     - As R11-2.
+     - model test ``test_cal_tap_loop_model`` (the target input reaches TRACK
+       at window 164)
+   * - R11-4
+     - TAP_EN set after both sets reached TRACK left the taps at gear 0 for
+       good, since gears shift only in ACQUIRE.
+     - medium
+     - The tap gear shifts under SHIFT in TRACK as well, and clears when a
+       window start reads TAP_EN clear.
+     - ``test_cal_tap_steps.steps_recentre_clamp_and_gears`` and
+       ``tap_en_falls_and_rises``
+   * - R11-5
+     - A set frozen by the band test of its squares window, with a passing
+       verdict, still fed the rule.
+     - medium
+     - A set feeds the rule only when it is not frozen in the sense of Freeze
+       (verdict, band test, overload).
+     - model test ``test_loop_due_over_the_sets_neither_frozen_nor_late``
+   * - R11-6
+     - The long tracking gap after every window while TAP_EN is set slowed the
+       skew loop's drift tracking by about 2.2 at w = 10.
+     - medium
+     - The long gap follows only an adjacent window that makes the loop due and
+       a bandwidth window. The drift target was not run with the loop on.
+     - ``test_cal_tap_loop.test_track_power_with_the_loop`` (enables only)
+   * - R11-7
+     - The interface specification still said that the loop was not built and
+       that taps do not change while the calibration runs.
+     - medium
+     - Manual and calibrated taps rewritten: bandwidth windows offer the new
+       taps, TAP_ACTIVE follows them.
+     - ``test_cal_tap_loop.test_loop_on_matches_the_model``
+   * - R11-8
+     - The spread gate reads the stored rho_2, so after a change from many
+       tones to one tone just after a lag-2 window the next product-lag windows
+       can step up to twice with old sums.
+     - low
+     - None. Listed under Known limits in the calibration specification.
+     - none
+   * - R11-9
+     - A set that stops keeps its rule state, so its first product-lag window
+       after it runs again can step on sums from before the stop. The same held
+       for HOLD.
+     - low
+     - Leaving HOLD clears the rule's state. A set's stop does not, and that is
+       listed under Known limits.
+     - ``test_cal_tap_steps.hold_discards_a_bandwidth_window``
+   * - R11-10
+     - Which values of CLAMP, SPREAD, CAL_GEAR_TAP and TAP_EN a window's
+       processing uses, and which gap follows, when a commit lands during it.
+     - low
+     - The values read at the window's own start. Collisions in the interface
+       specification.
+     - ``test_cal_tap_steps.tap_en_falls_and_rises``
+   * - R11-11
+     - Whether a discarded or dropped bandwidth window advances the lag
+       schedule, and whose schedule it is.
+     - low
+     - One schedule per group, advanced by a counted bandwidth window only.
+     - ``test_cal_tap_steps.rotation_when_the_loop_is_due``
+   * - R11-12
+     - When x_k(1) counts as valid.
+     - low
+     - An adjacent share since the rule's last clear.
+     - unit bench ``test_bw_rule`` against FixedRule
+   * - R11-13
+     - The window kind when a bandwidth window's start reads TAP_EN clear, or
+       after HOLD clears.
+     - low
+     - A qualifier window.
+     - ``test_cal_tap_steps.tap_en_falls_and_rises`` and
+       ``hold_discards_a_bandwidth_window``
+   * - R11-14
+     - GEAR_TAP with no set running, in pair mode and with TAP_EN clear.
+     - low
+     - As the other gear fields, and 0 in pair mode and with TAP_EN clear.
+     - ``test_cal_tap_loop.test_pair_mode_ignores_the_loop`` and
+       ``test_loop_off_matches_the_model``
+   * - R11-15
+     - Whether settle events count on sign(D_k) or on the net move, and whether
+       a step that changes no tap makes an offer.
+     - low
+     - On sign(D_k). Only a change is offered.
+     - ``test_cal_tap_steps.steps_recentre_clamp_and_gears``
+   * - R11-16
+     - The cycle of CAL_IRQ_TAP_RANGE, a tap already beyond CLAMP, and the
+       width of s_k + step.
+     - low
+     - The count cycle. Such a tap is pulled in at once and raises the
+       interrupt. s_k + step at 13 bits, the total at 16.
+     - ``test_cal_tap_loop.test_tap_clamp``, model test
+       ``test_tap_sums_fit_their_widths``
+   * - R11-17
+     - The length and results-in cycle of a bandwidth window, which reads beats
+       past its end, and a stop inside those beats.
+     - low
+     - Given in Windows and States. A missing beat there drops the channel.
+     - stats_engine unit tests of the bandwidth window
+   * - R11-18
+     - A set that stops and runs again between the adjacent and the bandwidth
+       window has no verdict, so it was not frozen and fed the rule.
+     - low
+     - A set also needs a passing verdict.
+     - model test ``test_cal_tap_loop_model``
+   * - R11-19
+     - The step's sums at 14 bits could not hold the set's total (down to
+       -17,404 on eight sub-ADCs).
+     - low
+     - s_k + step at 13 bits, the total at 16.
+     - model test ``test_tap_sums_fit_their_widths``
+   * - R11-20
+     - The long gap after an adjacent window in which no share ran was not
+       defined.
+     - low
+     - The long gap follows every adjacent window that makes the loop due.
+     - ``test_cal_tap_steps.long_rule_within_the_budget``
+   * - R11-21
+     - A clear that kept the taps' last nonzero signs could count the first
+       step after it as a reversal.
+     - low
+     - The clear also clears the last signs.
+     - model tests of ``test_cal_tap_loop_model``
+   * - R12-1
+     - A clear during the rule engine's front half, or with its start, left
+       busy high for good.
+     - high
+     - A clear aborts the engine at any point with no done or step.
+     - ``test_bw_rule`` clear cases, both builds
+   * - R12-2
+     - A clear during the back half was undone: the back half wrote back sums
+       copied before the clear and could offer a step.
+     - high
+     - The back half takes the clear, and its writes, done and step are
+       blocked.
+     - ``test_bw_rule`` clear cases and the rule engine's checker
+   * - R12-3
+     - A set power total below 2^15 gave a wrong reciprocal without a flag.
+     - medium
+     - Such a set is skipped in the window (specification, Bandwidth window),
+       in the RTL and in FixedRule.
+     - ``test_bw_rule`` low-power case
+   * - R12-4
+     - The model's operand check rejected -2^(b-1), the value its own hold
+       returns, so saturated windows stopped the model.
+     - low
+     - Check relaxed. An adversarial case with full-range taps was added.
+     - ``test_bw_rule`` adversarial case
+   * - R12-5
+     - Five one-cycle paths in the back half took 1.9 to 6.6 ns.
+     - medium
+     - Sums registered before their holds and compares. The make synth figure
+       is in the synthesis document.
+     - ``make synth``
+   * - R12-6
+     - A divide by two on a signal in the direction logic.
+     - low
+     - A shift.
+     - lint and ``test_bw_rule``
+   * - R12-7
+     - Two front-half registers had no enable and four control registers no
+       reset.
+     - low
+     - Enables and resets added.
+     - ``test_bw_front``
+   * - R12-8
+     - The back half is past the file-length guide and had no checker.
+     - low
+     - A bound checker with the pairing assertion was added. The file is not
+       split yet (known issues).
+     - ``test_bw_back`` with the checker bound
