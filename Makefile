@@ -99,7 +99,7 @@ clean:
 	rm -rf build
 
 # Layout unit by unit, and the gate-level checks, outside CI
-PNR_UNITS := channel regs align stats qual seq
+PNR_UNITS := channel regs align stats qual seq rule
 UNIT ?= $(PNR_UNITS)
 NUM_CORES ?= 3
 
