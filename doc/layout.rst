@@ -83,8 +83,14 @@ Constraints
 
 Every unit is timed at 1739 ps on ``clk`` and, where it has one, on
 ``adc_clk``. Every input has a maximum delay of a quarter period and a minimum
-delay of 20 ps against the clock of its domain, and every output the same
-against ``clk``. Unlike the synthesis constraints, the resets are timed,
+delay of 170 ps against the clock of its domain, and every output a maximum
+of a quarter period and a minimum of 20 ps against ``clk``. The input minimum
+is 20 ps plus 150 ps of clock insertion delay, because every core input is
+launched by a flop of a neighbouring unit on the same clock tree. With 20 ps
+alone the sequencer unit, which latches its whole configuration straight
+from its ports, asked for about 7,000 hold buffers at clock tree synthesis
+and stopped at the flow's buffer limit. The layouts of the channel, register
+block, alignment and qualifier units below were made with the 20 ps minimum. Unlike the synthesis constraints, the resets are timed,
 because the flow buffers their trees before the final timing.
 
 The ADC clock is mesochronous to ``clk`` with an unknown phase. Each crossing
