@@ -6,8 +6,9 @@ core clock, corrects offset, gain and bandwidth mismatch per sub-ADC, and
 sends every channel out as a non-stalling AXI4-Stream. A SYSREF-driven alignment unit resets the analog
 clock dividers and releases every channel at a programmed latency, so that
 every chip of a panel gives the same sample index to the same analog instant.
-Background calibration of offset, gain and sampling skew closes sign-sign LMS
-loops through the correction coefficients and the analog delay trims.
+Background calibration of offset, gain, sampling skew and bandwidth mismatch
+closes sign-sign LMS loops through the correction coefficients, the tap of
+each sub-ADC and the analog delay trims.
 
 ```
              adc_clk[c]                     clk (575 MHz)
@@ -28,9 +29,11 @@ loops through the correction coefficients and the analog delay trims.
 This is release 1.0 with its follow-up work: the calibration arithmetic at
 the widths its ranges need, one adder and multiplier per group shared by the
 qualifier and the update, a drift test for weak tones near even multiples of
-fs/(2M), the fixes listed in the design review table, and the first part of
-the bandwidth-mismatch corrector: a symmetric three-tap filter in every lane,
-set through the TAP registers. Every feature of the first release is in both
+fs/(2M), the fixes listed in the design review table, and the
+bandwidth-mismatch corrector: a symmetric three-tap filter in every lane and
+its background loop, which sets the taps from bandwidth windows of the
+statistics engine through a rule engine per group. The loop misses its
+multi-tone target (see the known issues). Every feature of the first release is in both
 builds (pair mode in the large build only), and the
 three requirement targets are met in simulation. Both full-size builds meet
 575 MHz before placement. The channel (with the tap), register block,
@@ -39,8 +42,7 @@ channel and register block one small change older) and meet setup
 and hold at both corners with every net routed and no DRC violation. The
 statistics engine and sequencer units changed after their last layout (see
 the known issues). Each figure below names the make target that measured it, and the
-known issues at the end list what was not run. The corrector's background
-loop, which would set the taps from the live signal, is not built yet.
+known issues at the end list what was not run.
 
 ## Builds
 
@@ -124,6 +126,14 @@ Everything below is in both builds unless marked, and is exercised by
   timeouts, a watch for late acknowledges and a stuck acknowledge blocking
   only its own channel. A dropped window stops its update at once, so no
   loop state moves after ENABLE falls.
+- Bandwidth loop per group (CAL_CTRL.TAP_EN, off after reset): once the gain
+  and skew loops of the ready sets are at their last gear, every adjacent
+  window is followed by a bandwidth window with one partner lag from a fixed
+  schedule, read on the existing lane multipliers. A rule engine with its own
+  20 x 27 multiplier and 84-bit adder turns the windows into exact sign-sign
+  steps of the taps (spread gate against single tones, summed numerators,
+  tap gears, re-centering, clamp with an interrupt). Pair mode holds the
+  taps.
 
 ## Measured results
 
@@ -190,31 +200,34 @@ The test plan and its cover points are in `doc/verification.rst`.
 Open items, each with its reason. Tests that fail and may land are listed in
 `dv/known_issues.txt`.
 
-- The background loop of the bandwidth-mismatch corrector, the first of the
-  later features, is not built, so the taps come from the TAP registers
-  only (the calibrated sets carry the committed manual taps). Neither are its
-  lag windows, registers or the multi-tone, tracking and single-tone targets
-  with the loop on. No second-order statistic blind to the front end works on every
-  input. Where the input has power at both f and fs/2 - f the windows cannot
-  tell an error at one from the same error at the other, and on alias-free
-  inputs the few lags of a window see only a few moments of the error over
-  the spectrum. The model rule,
-  which reads the bandwidth errors through a single-pole front-end model,
-  meets -75 dBc in the closed-loop model prototype on the target input
-  (-77.9 dBc) and on four of six other runs, but misses with the random
-  pattern on two seeds and on the large build's tone set (-73.2 to
-  -74.6 dBc) and on 3 of 16 random tone sets (-74.7 to -74.9 dBc), all
-  listed in `dv/known_issues.txt`. Its runs are chaotic in the small, and
-  a plain float sum in place of an exactly rounded one moves single readings by about 3 dB. Its hardware plan takes one
-  partner lag per bandwidth window on the existing lane multipliers and has a
-  bit-exact form that fits the shared arithmetic (221 cycles for a group on
-  the small build, 412 on the large one, which runs on into the following
-  window). With the bandwidth windows held until the gain and skew loops
-  reach their last gear and the numerators summed before a step (design
-  review R10-6 and R10-7), the loop gets too few steps and misses -75 dBc on
-  the target input after 256 windows (-70.9 dBc, -71.5 dBc on average over
-  four seeds) and on 5 of 16 random tone sets. Pair mode holds the taps and has no bandwidth target. The
-  calibration document (Bandwidth mismatch) records the study.
+- The bandwidth loop misses its multi-tone target. With the loop on, the
+  target input (five to seven tones, front ends at 2 fs with 1% mismatch)
+  reads -71.6 dBc (alternating) and -72.7 dBc (random) on the small build and
+  -73.7 dBc on the large build (alternating) after 256 windows, against
+  -75 dBc, and the loop-off figures are -68.8 and -70.5 dBc
+  (`test_cal_tap_loop.test_multi_tone_target`, listed in
+  `dv/known_issues.txt`). The large build's random run meets it (-76.7 dBc).
+  The loop becomes due only once the gain and skew loops reach gear 3 (about
+  window 69), and one partner lag per bandwidth window then leaves 43 to 47
+  bandwidth windows in a run, so the taps are still moving at window 256.
+  These are the third and fourth attempts at the target after the two of the
+  hardware plan, so the miss is recorded with these figures. The model rule
+  with every product in every window did better in the closed-loop
+  prototype (-77.9 dBc on the target input) but still missed on three of
+  seven runs and on 3 of 16 random tone sets. No second-order statistic blind
+  to the front end works on every input (calibration specification,
+  Bandwidth mismatch). Pair mode holds the taps and has no bandwidth target.
+- With the loop on, the tracking spur under the slow skew drift (-72 dBc) was
+  not measured, and the tracking power figure (3.82%) counts the sequencer's
+  five enables but not the rule engine's own arithmetic, whose busy time the
+  sequencer's checker bounds at 1,024 cycles a window. The spread gate reads
+  the stored rho_2, so a change from many tones to one just after a lag-2
+  window can still step the taps up to twice, and a set that stops keeps
+  its part of the rule's state (calibration specification, Bandwidth loop,
+  Known limits).
+- `rsl_cal_sequencer.sv` (about 930 lines) and `rsl_cal_bw_back.sv` (about
+  1,000 lines) are past the file-length guide of about 600 lines of logic
+  and have not been split.
 - The statistics engine and sequencer units have not been laid out on the
   present sources. The statistics engine gained the drift test and the
   window's longer arming, and the sequencer unit the shared calibration
