@@ -104,6 +104,9 @@ module rsl_cal_bw_back
   logic [PREP_W-1:0] prep_step_q;
   total_t x_pick_q[2], one_pick_q[2], tap_pick_q[2];
   logic [1:0] chain_step_q;
+  logic [NUM_MODES-1:0] chain_load_q, chain_add_q;
+  logic [NUM_MODES-1:0][1:0] chain_im_q, chain_negative_q;
+  logic chain_hold_q;
   logic [2:0] prep_eighth_q[NUM_MODES];
   logic issue_valid, return_valid, sum_valid, store_valid, phase_end;
   logic [JOB_W-1:0] issue_job, return_job, sum_job, store_job;
@@ -181,6 +184,8 @@ module rsl_cal_bw_back
   rsl_cal_bw_prep #(
       .NUM_LANES(NUM_LANES)
   ) u_prep (
+      .clk       (clk),
+      .pick      (phase_q == B_PREP && prep_step_q == '0),
       .lag       (lag_q),
       .rho       (rho),
       .means     (means),
@@ -198,6 +203,14 @@ module rsl_cal_bw_back
       .rho_after (rho_after),
       .rho_before(rho_before)
   );
+
+  // base plus re or im, with the pick and sign registered ahead
+  function automatic total_t turn_pick(total_t base, total_t re, total_t im, logic take_im,
+                                       logic negative);
+    total_t picked;
+    picked = take_im ? im : re;
+    return negative ? base - picked : base + picked;
+  endfunction
 
   // Operands of the issued job
 
@@ -582,6 +595,9 @@ module rsl_cal_bw_back
       lag_q         <= '0;
       prep_step_q   <= '0;
       chain_step_q  <= '0;
+      chain_load_q  <= '0;
+      chain_add_q   <= '0;
+      chain_hold_q  <= 1'b0;
       wide_valid_q  <= '0;
       wide_mode_q   <= '0;
       spread_pass_q <= 1'b0;
@@ -597,8 +613,11 @@ module rsl_cal_bw_back
         wide_kind_q[i] <= W_OTHERS;
       end
     end else begin
-      done        <= 1'b0;
-      state_write <= 1'b0;
+      done         <= 1'b0;
+      state_write  <= 1'b0;
+      chain_load_q <= '0;
+      chain_add_q  <= '0;
+      chain_hold_q <= 1'b0;
 
       // Pipelines
       rounded_q   <= rounded;
@@ -639,13 +658,6 @@ module rsl_cal_bw_back
         // Means and sums, then the DFT half-sums over two sub-ADCs a cycle, a cycle after their pick
         B_PREP: begin
           if (prep_step_q == '0) begin
-            c0_q         <= c0;
-            c_one_q      <= c_one;
-            c_lag_q      <= c_lag;
-            d_one_q      <= d_one;
-            d_lag_q      <= d_lag;
-            a_one_q      <= a_one;
-            a_lag_q      <= a_lag;
             rho_zero_q   <= rho_zero;
             rho_one_q    <= rho_one;
             rho_two_q    <= rho_two;
@@ -661,6 +673,13 @@ module rsl_cal_bw_back
             end
           end
           if (prep_step_q == PREP_W'(1)) begin
+            c0_q    <= c0;
+            c_one_q <= c_one;
+            c_lag_q <= c_lag;
+            d_one_q <= d_one;
+            d_lag_q <= d_lag;
+            a_one_q <= a_one;
+            a_lag_q <= a_lag;
             negative_bend_one_q <= BEND_W'(int'(rho_two_q) + int'(rho_zero_q) - 2 * int'(rho_one_q));
             negative_bend_lag_q <= BEND_W'(int'(rho_after_q) + int'(rho_before_q) -
                                            2 * int'(rho_lag_q));
@@ -795,47 +814,50 @@ module rsl_cal_bw_back
                 end
               end
             end
-            phase_q <= B_CHAIN;
+            chain_load_q <= '1;
+            phase_q      <= B_CHAIN;
           end
         end
 
-        // Exact terms of the chains: the value, then i = 2 and i = 3, leaving i = 1 to the next phase
+        // Exact terms of the chains: the value, then i = 2 and i = 3, leaving i = 1 to the next phase.
+        // The step counter would fan out to every chain bit, so its decode is registered a cycle
+        // ahead as the load and add enables and the turn picks of each mode.
         B_CHAIN: begin
           for (int m = 0; m < NUM_MODES; m++) begin
-            automatic
-            logic [2:0]
-            eighth = chain_step_q[1] ? angle(
-                NUM_LANES, m + 1, 3
-            ) : angle(
+            automatic logic [2:0] next_eighth = chain_step_q == '0 ? angle(
                 NUM_LANES, m + 1, 2
+            ) : angle(
+                NUM_LANES, m + 1, 3
             );
-            automatic logic wanted = int'(lag_q) > int'(chain_step_q) + 1;
+            chain_add_q[m] <= chain_step_q != 2'd2 && int'(lag_q) > int'(chain_step_q) + 2;
             for (int p = 0; p < 2; p++) begin
-              if (chain_step_q == '0) begin
+              chain_im_q[m][p]       <= pick_im(next_eighth, p[0]);
+              chain_negative_q[m][p] <= pick_negative(next_eighth, p[0]);
+              if (chain_load_q[m]) begin
                 chain_gain_q[m][p] <= work_t'(one_q[m][p]);
                 chain_x_q[m][p]    <= work_t'(dft_one_q[m][p]);
                 chain_tap_q[m][p]  <= work_t'(one_tap_turn_q[m][p]);
-              end else if (wanted) begin
-                chain_gain_q[m][p] <= work_t'(turn_add(
+              end else if (chain_add_q[m]) begin
+                chain_gain_q[m][p] <= work_t'(turn_pick(
                     total_t'(chain_gain_q[m][p]),
                     total_t'(one_q[m][0]),
                     total_t'(one_q[m][1]),
-                    eighth,
-                    p[0]
+                    chain_im_q[m][p],
+                    chain_negative_q[m][p]
                 ));
-                chain_x_q[m][p] <= work_t'(turn_add(
+                chain_x_q[m][p] <= work_t'(turn_pick(
                     total_t'(chain_x_q[m][p]),
                     total_t'(dft_one_q[m][0]),
                     total_t'(dft_one_q[m][1]),
-                    eighth,
-                    p[0]
+                    chain_im_q[m][p],
+                    chain_negative_q[m][p]
                 ));
-                chain_tap_q[m][p] <= work_t'(turn_add(
+                chain_tap_q[m][p] <= work_t'(turn_pick(
                     total_t'(chain_tap_q[m][p]),
                     total_t'(one_tap_turn_q[m][0]),
                     total_t'(one_tap_turn_q[m][1]),
-                    eighth,
-                    p[0]
+                    chain_im_q[m][p],
+                    chain_negative_q[m][p]
                 ));
               end
             end
@@ -854,29 +876,26 @@ module rsl_cal_bw_back
               automatic logic [2:0] own = angle(NUM_LANES, m + 1, int'(lag_q));
               for (int p = 0; p < 2; p++) begin
                 if (!odd(NUM_LANES, m + 1, 1)) begin
-                  chain_gain_q[m][p] <= work_t'(hold_held(
-                      turn_add(
-                          total_t'(chain_gain_q[m][p]),
-                          total_t'(one_q[m][0]),
-                          total_t'(one_q[m][1]),
-                          first,
-                          p[0])
+                  chain_gain_q[m][p] <= work_t'(turn_add(
+                      total_t'(chain_gain_q[m][p]),
+                      total_t'(one_q[m][0]),
+                      total_t'(one_q[m][1]),
+                      first,
+                      p[0]
                   ));
-                  chain_x_q[m][p] <= work_t'(hold_held(
-                      turn_add(
-                          total_t'(chain_x_q[m][p]),
-                          total_t'(dft_one_q[m][0]),
-                          total_t'(dft_one_q[m][1]),
-                          first,
-                          p[0])
+                  chain_x_q[m][p] <= work_t'(turn_add(
+                      total_t'(chain_x_q[m][p]),
+                      total_t'(dft_one_q[m][0]),
+                      total_t'(dft_one_q[m][1]),
+                      first,
+                      p[0]
                   ));
-                  chain_tap_q[m][p] <= work_t'(hold_held(
-                      turn_add(
-                          total_t'(chain_tap_q[m][p]),
-                          total_t'(one_tap_turn_q[m][0]),
-                          total_t'(one_tap_turn_q[m][1]),
-                          first,
-                          p[0])
+                  chain_tap_q[m][p] <= work_t'(turn_add(
+                      total_t'(chain_tap_q[m][p]),
+                      total_t'(one_tap_turn_q[m][0]),
+                      total_t'(one_tap_turn_q[m][1]),
+                      first,
+                      p[0]
                   ));
                 end
                 if (!odd(NUM_LANES, m + 1, int'(lag_q))) begin
@@ -887,11 +906,26 @@ module rsl_cal_bw_back
                 end
               end
             end
-            phase_q <= B_SCALE;
+            chain_hold_q <= 1'b1;
+            phase_q      <= B_SCALE;
           end
         end
 
-        B_SCALE: if (phase_end) phase_q <= B_GATE;
+        // The chain sums of the exact turn above are held here rather than with their adder, to
+        // keep the hold's compare off that path. Its first jobs read them a cycle later. Holding a
+        // sum that a product stored is a no-op.
+        B_SCALE: begin
+          if (chain_hold_q) begin
+            for (int m = 0; m < NUM_MODES; m++) begin
+              for (int p = 0; p < 2; p++) begin
+                chain_gain_q[m][p] <= work_t'(hold_held(total_t'(chain_gain_q[m][p])));
+                chain_x_q[m][p]    <= work_t'(hold_held(total_t'(chain_x_q[m][p])));
+                chain_tap_q[m][p]  <= work_t'(hold_held(total_t'(chain_tap_q[m][p])));
+              end
+            end
+          end
+          if (phase_end) phase_q <= B_GATE;
+        end
         B_GATE:  if (phase_end) phase_q <= B_TERMS;
         B_TERMS: if (phase_end) phase_q <= B_PARTS;
         B_PARTS: if (phase_end) phase_q <= B_STEP;

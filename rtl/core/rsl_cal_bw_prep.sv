@@ -6,6 +6,9 @@ module rsl_cal_bw_prep
     parameter  int unsigned NUM_LANES = 8,
     localparam int unsigned NUM_ROWS  = num_rows(NUM_LANES)
 ) (
+    input logic clk,
+
+    input logic             pick,
     input logic [LAG_W-1:0] lag,
 
     input rho_t  [NUM_LAGS-1:0] rho,
@@ -42,13 +45,31 @@ module rsl_cal_bw_prep
     return hold_port(rounded_mean(mean, MEAN_FRAC - WEIGHT_FRAC));
   endfunction
 
-  assign c0 = term(means[0]);
-  assign c_one = term(means[row_c(1)]);
-  assign c_lag = term(means[row_c(int'(lag))]);
-  assign d_one = term(means[row_d(1)]);
-  assign d_lag = term(means[row_d(int'(lag))]);
-  assign a_one = weight(means[row_w(1)]);
-  assign a_lag = weight(means[row_w(int'(lag))]);
+  // The rows are picked by lag a cycle ahead of the rounding, because the row
+  // mux and the rounding adder together miss the clock. The outputs are valid
+  // from the cycle after pick.
+  mean_t c0_mean_q, c_one_mean_q, c_lag_mean_q, d_one_mean_q, d_lag_mean_q;
+  mean_t w_one_mean_q, w_lag_mean_q;
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      c0_mean_q    <= means[0];
+      c_one_mean_q <= means[row_c(1)];
+      c_lag_mean_q <= means[row_c(int'(lag))];
+      d_one_mean_q <= means[row_d(1)];
+      d_lag_mean_q <= means[row_d(int'(lag))];
+      w_one_mean_q <= means[row_w(1)];
+      w_lag_mean_q <= means[row_w(int'(lag))];
+    end
+  end
+
+  assign c0 = term(c0_mean_q);
+  assign c_one = term(c_one_mean_q);
+  assign c_lag = term(c_lag_mean_q);
+  assign d_one = term(d_one_mean_q);
+  assign d_lag = term(d_lag_mean_q);
+  assign a_one = weight(w_one_mean_q);
+  assign a_lag = weight(w_lag_mean_q);
   assign rho_zero = rho[0];
   assign rho_one = rho[1];
   assign rho_two = rho[2];
