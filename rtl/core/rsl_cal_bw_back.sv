@@ -620,10 +620,10 @@ module rsl_cal_bw_back
       chain_hold_q <= 1'b0;
 
       // Pipelines
-      rounded_q   <= rounded;
-      addend_q    <= addend;
-      subtract_q  <= subtract;
-      store_sum_q <= subtract_q ? addend_q - rounded_q : addend_q + rounded_q;
+      rounded_q    <= rounded;
+      addend_q     <= addend;
+      subtract_q   <= subtract;
+      store_sum_q  <= subtract_q ? addend_q - rounded_q : addend_q + rounded_q;
       if (sum_valid && sum_phase == B_LAG && sum_job == JOB_W'(4)) begin
         spread_pass_q <= rounded_q < spread_limit_q;
       end
@@ -673,7 +673,7 @@ module rsl_cal_bw_back
             end
           end
           if (prep_step_q == PREP_W'(1)) begin
-            c0_q    <= c0;
+            c0_q <= c0;
             c_one_q <= c_one;
             c_lag_q <= c_lag;
             d_one_q <= d_one;
@@ -824,11 +824,7 @@ module rsl_cal_bw_back
         // ahead as the load and add enables and the turn picks of each mode.
         B_CHAIN: begin
           for (int m = 0; m < NUM_MODES; m++) begin
-            automatic logic [2:0] next_eighth = chain_step_q == '0 ? angle(
-                NUM_LANES, m + 1, 2
-            ) : angle(
-                NUM_LANES, m + 1, 3
-            );
+            automatic logic [2:0] next_eighth = angle(NUM_LANES, m + 1, chain_step_q == '0 ? 2 : 3);
             chain_add_q[m] <= chain_step_q != 2'd2 && int'(lag_q) > int'(chain_step_q) + 2;
             for (int p = 0; p < 2; p++) begin
               chain_im_q[m][p]       <= pick_im(next_eighth, p[0]);
