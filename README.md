@@ -169,7 +169,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
 | line / branch coverage of rtl/core and rtl/lib | 90% | small 99.0% / 97.9%, large 99.2% / 98.8% | `make coverage` |
 | test-plan cover points | all hit | small 102 of 102, large 122 of 122 | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names | `make mutants-ci` |
+| mutants killed | 30 of 30 (at most two waived) | 36 of 36, none waived, each by the one test its row names | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
 | divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
