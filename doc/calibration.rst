@@ -43,6 +43,16 @@ sample n = 0 of the window is its first sample at or after the marker. The
 products also read the one sample of every sub-ADC that follows the window,
 so the engine finishes one beat after the last window sample.
 
+A bandwidth window reads further, up to the third beat after the beat that
+holds its last sample on the small build and up to the second on the large
+build. It does so at every lag, because these are the beats that lag 12
+needs. A missing beat among them drops the channel from the window like any
+other missing beat. For example, a window of w = 10 on the small build that
+starts on lane 0 of beat b has its last sample in beat b + 1023 and reads
+beat b + 1026 last. Its results are in nine cycles after beat b + 1026 has
+been at the tap. When the marker is on another lane, the last sample is in
+beat b + 1024 and the last beat read is b + 1027.
+
 Only running reference sets take part in a window. A channel is enabled
 while its bit is set in the CH_ENABLE that the ingress has applied, and it
 runs while it is enabled and its write side runs (STATUS.CH_RUNNING). Without
@@ -57,7 +67,8 @@ no window is requested until one does.
 
 The next window starts at the first marker at which all of these hold:
 
-1. The previous window, including its following beat, has passed the tap.
+1. The previous window, including the beats it reads after its last sample,
+   has passed the tap.
 2. Any coefficient set offered after the previous window to a taking channel
    has been taken by its correction. The window starts at the very marker
    where the set is taken, so every sample of a window is corrected with one
@@ -105,7 +116,8 @@ Statistics
 
 Let y_k[n] be the n-th corrected 16-bit sample of sub-ADC k in the window and
 z_k[n] the channel sample that directly follows it, which is a sample of the
-next sub-ADC (in the next beat for the last sub-ADC). Every window accumulates the overrange bits of each sub-ADC with
+next sub-ADC (in the next beat for the last sub-ADC). In a bandwidth window of
+lag m, v_k[n] is the channel sample m places after y_k[n]. Every window accumulates the overrange bits of each sub-ADC with
 adders. The rest depends on the window kind.
 
 =========== ============ ==========================================================
@@ -119,6 +131,9 @@ squares     RAMP_k       u_k[0] + ... + u_k[n] at the last n of each taper step
 adjacent    SUM_k        u_k[n]
 adjacent    SQ_k         u_k[n] * y_k[n]
 adjacent    ADJ_k        u_k[n] * z_k[n]
+bandwidth   SUM_k        u_k[n]
+bandwidth   SQ_k         u_k[n] * y_k[n]
+bandwidth   R_k(m)       u_k[n] * v_k[n]
 qualifier   DSQ_k        (y_k[n+1] - y_k[n])^2
 qualifier   SSQ_k        (y_k[n+1] + y_k[n])^2
 qualifier   PS_k         y_k[n+1] + y_k[n]
@@ -145,6 +160,21 @@ and ADJ_k come from the same samples. The qualifier window uses the first two
 multipliers for its two squares. All multipliers are 17 x 17 bits signed.
 Every window clears the accumulators it uses when it starts, so the SQ_k that
 an update reads always belongs to the window just finished.
+
+The bandwidth window is an adjacent window whose second product takes v_k[n]
+in place of z_k[n]. The sequencer gives the lag m (2 to 12) with the request.
+Pair mode never requests this kind, and the engine would run such a request
+as an adjacent window. The window uses the same three multipliers, keeps
+R_k(m) in the accumulator of ADJ_k and reports it as ADJ. SUM_k, SQ_k and the
+overrange counts are those of an adjacent window on the same samples, and
+the drift test does not run after it. Each lane picks v_k[n] from the next 12
+channel samples with a multiplexer. Its inputs are the beat at the tap, the
+held beat and the beats before it (two on the small build, one on the large
+build), which are kept in registers that load in bandwidth windows only. The
+multiplexer select is zero outside a bandwidth window, so the partner path
+does not follow the stream between windows. ``lag_window()`` in
+``dv/model/bandwidth_plan.py`` is the bit-exact definition of SQ_k and
+R_k(m).
 
 Taper
 ~~~~~
@@ -949,10 +979,11 @@ sees the new values. A window is in progress from its request until its
 results are in, and it is then being processed until it is counted.
 
 The results of a window are in when the statistics engine reports it done.
-That is nine cycles after the beat that follows the window of the last
-taking channel to finish has been at the tap. Without pair mode the two
-channels start at their own markers, so one channel can finish well before
-the other. The channel that finished first waits and can no longer be
+That is nine cycles after the last beat that the window reads of the last
+taking channel to finish has been at the tap. This is the beat that follows
+the window, or for a bandwidth window the beat given in Windows. Without
+pair mode the two channels start at their own markers, so one channel can
+finish well before the other. The channel that finished first waits and can no longer be
 dropped from the window. A dropped channel is not waited for. The qualifier
 then
 runs, followed by the update of set 0 and then of set 1, for the sets that
@@ -1133,7 +1164,7 @@ quantity                        bits    largest value and reason
 SUM_k, ALT_k                    36 s    2^w * 32767 < 2^35
 SQ_k                            50 u    2^w * 32767 * 32768 < 2^50, never negative
                                         because u_k[n] has the sign of y_k[n]
-ADJ_k                           51 s    as SQ_k
+ADJ_k, R_k(m)                   51 s    as SQ_k
 DSQ_k                           52 u    2^w * 65535^2 < 2^52
 SSQ_k                           53 u    2^w * 2^32 = 2^52, reached when every sample
                                         is -32768
@@ -2484,6 +2515,40 @@ Tracking rate
    gap, so the skew loop tracks drift as fast as before apart from the
    fourth window in the rotation.
 
+Timing
+   The rule engine runs inside the processing of a window, so ENABLE
+   falling or a pair-mode change drops the window while the rule runs, as
+   it does during an update, and HOLD lets it finish. After an adjacent
+   window the share is started in the cycle after the update datapath
+   reports the last set done, first for set 0 and then for set 1, each in
+   the cycle after the engine reports the one before it done. A set that
+   takes no part is passed over in one cycle. In a bandwidth window the rule
+   is started for the first set that finished the window in the cycle after
+   the qualifier reports done. When
+   it reports done, the tap pass of the update datapath starts in the next
+   cycle, and set 1 follows in the cycle after the update datapath reports
+   set 0 done. Either window is counted two cycles after the last report
+   of the rule engine or the update datapath, and in that count cycle the
+   new taps are offered and CAL_IRQ_TAP_RANGE fires with the window's other
+   events. No window is requested while the engine is busy, which matters
+   only after a dropped window, since the engine finishes its run and its
+   result is ignored.
+
+   Readiness is judged with the verdicts and overload flags as they stand
+   after the window's updates. After an adjacent window the set states and
+   late counts are taken as the count cycle will leave them, so a set that
+   becomes late in that window no longer holds the loop back, while a
+   bandwidth window takes them as they stand before its own count. The clear
+   of the rule that a window start makes when it reads TAP_EN clear is made
+   at every such start, in the cycle before the request, unless the pair
+   mode changes in that cycle and the restart clears it. The clear when HOLD
+   clears is made together with the other clears of leaving HOLD, at the
+   end of a count cycle when a window is processed. CAL_STATUS.GEAR_TAP
+   reads 0 while the TAP_EN that the sequencer sees is clear, which is the
+   committed value rather than the copy of the last window. A bandwidth
+   window in which no set takes part in the rule is counted and advances the
+   lag schedule.
+
 Known limits
    The spread gate reads the stored rho_2, which only a lag-2 window
    refreshes. When the input changes from many tones to one tone just after
@@ -2491,3 +2556,53 @@ Known limits
    step up to twice with old sums. A set that stops (ADC reset or relock)
    keeps its part of the rule's state, so its first product-lag window after
    it runs again can step on sums from before the stop.
+
+Results of the loop
+~~~~~~~~~~~~~~~~~~~
+
+The loop is built as specified above, and the figures below are its
+closed-loop results. The model runs use the calibration model with the loop
+(``test_cal_tap_loop_model``) and the RTL runs the top-level testbench
+(``test_cal_tap_loop``). Both run 256 windows of 1,024 samples per sub-ADC
+from ENABLE, with the requirements' starting errors and front ends at 2 fs
+with 1% mismatch. The RTL runs hold the sets in ACQUIRE with
+CAL_REVERSALS.CONVERGE at 255, and the model and the testbench draw their
+analog noise apart, so the two differ by about 1 dB. The ideal fit of gain,
+delay and one tap leaves -78.1 dBc (alternating) and -81.4 dBc (random).
+
+===== ============ ========================= ========================= ==========
+build pattern      model, loop on (off), dBc RTL, loop on (off), dBc   target
+===== ============ ========================= ========================= ==========
+small alternating  -72.8 (-68.7)             -71.6 (-68.8)             -75 dBc
+small random, 1    -74.3 (-70.0)             -72.7                     -75 dBc
+small random, 2    -77.4 (-74.2)                                       -75 dBc
+small random, 3    -76.6 (-73.7)                                       -75 dBc
+large alternating  -75.6 (-70.0)             -73.7 (-70.5)             -75 dBc
+large random, 1    -78.5 (-73.1)             -76.7                     -75 dBc
+large random, 2    -76.9 (-70.7)                                       -75 dBc
+large random, 3    -76.8 (-71.1)                                       -75 dBc
+===== ============ ========================= ========================= ==========
+
+The RTL's large-build runs and the loop-off runs of the multi-tone input run
+only with ``RSL_LONG=1``. The loop becomes due at about window 69, once the
+gain and skew loops reach gear 3, so a run has only 43 to 47 bandwidth
+windows and the taps are still moving at window 256 (gears 1 and 2). The
+multi-tone target is therefore missed on the small build with both patterns
+and on the large build with the alternating pattern. These are the third
+and fourth attempts at the target after the two of the plan, and the misses
+are listed in ``dv/known_issues.txt``.
+
+The other targets hold. Single tones at 0.02, 5/24 and 0.48 fs with the loop
+on leave every spur at -84.4, -85.1 and -85.2 dBc after 128 windows in the
+RTL (model -83.4, -85.6 and -85.4 dBc), and the taps stay at zero. One tone
+at 0.2475 or 0.26 fs reaches TRACK with the loop on, and no tap moves over
+1,000 TRACK windows in the model and over 8 in the RTL (64 with
+``RSL_LONG=1``). With the loop on in TRACK on the target input, the
+sequencer's five enables are high 3.82% of the cycles (one in 16 is 6.25%).
+That count leaves out the rule engine's own arithmetic, whose busy time the
+sequencer's checker bounds at 1,024 cycles per window. The skew-drift target
+(-72 dBc under a slow programmed drift) was not run with the loop on. On the
+target input the sets reach TRACK at window 164 with the loop and at 134
+without it in the model. The rule engine takes 158 and 226 cycles for the
+front half of a product-lag window for both sets, and 436 and 676 cycles with
+the back half, on the small and large build (``dv/unit/bandwidth``).

@@ -281,6 +281,27 @@ apart from the correction's (see Correction unit tests).
        ``test_tap.test_tap_committed_with_enable``
      - none, the tests read TAP_ACTIVE and COEF_ACTIVE, and the second
        checks channel 0's output against its active set
+   * - Bandwidth loop: the images of a multi-tone input through mismatched
+       front ends with the loop on and off, single tones with the loop on,
+       TAP_EN clear and the loop on against the calibration model window by
+       window, the spread gate on one tone near fs/4 in TRACK, CLAMP and
+       CAL_IRQ_TAP_RANGE, pair mode, the cut-offs of HOLD and ENABLE, ramp
+       beats through a relock and an ADC reset while the loop steps, and the
+       enables in TRACK
+     - ``test_cal_tap_loop.test_multi_tone_target``,
+       ``test_cal_tap_loop.test_single_tone_with_the_loop``,
+       ``test_cal_tap_loop.test_multi_tone_loop_off``,
+       ``test_cal_tap_loop.test_loop_off_matches_the_model``,
+       ``test_cal_tap_loop.test_loop_on_matches_the_model``,
+       ``test_cal_tap_loop.test_one_tone_holds_the_taps_in_track``,
+       ``test_cal_tap_loop.test_tap_clamp``,
+       ``test_cal_tap_loop.test_pair_mode_ignores_the_loop``,
+       ``test_cal_tap_loop.test_hold_stops_the_taps``,
+       ``test_cal_tap_loop.test_enable_fall_stops_the_taps``,
+       ``test_cal_tap_loop.test_ramp_with_the_loop``,
+       ``test_cal_tap_loop.test_track_power_with_the_loop``
+     - none, the tests read TAP_ACTIVE, CAL_WINDOWS, CAL_STATUS and
+       CAL_IRQ_STATUS, count the enables and measure the images
    * - Output stream: hold and drop, drop counters, TUSER
      - ``test_datapath.test_random_tready_drops``,
        ``test_regs.test_channel_irqs_and_counters``
@@ -540,6 +561,14 @@ Corner cases of the requirements
      - ``test_cal_corners.test_states_and_trim_limits``,
        ``test_corners.test_trim_ack_timeout``, and the trim controller's unit
        test ``step_and_clamp``
+   * - Bandwidth loop with the spread gate open and shut, a tap held by the
+       clamp, a tap gear shift, and a bandwidth window dropped by ENABLE
+       falling
+     - ``c_spread_gate_open``, ``c_spread_gate_shut``, ``c_tap_clamp_hit``,
+       ``c_tap_gear_shift``, ``c_bandwidth_window_dropped``
+     - the sequencer's unit tests ``test_cal_tap_rule`` (the gate with the
+       real rule engine), ``test_cal_tap_steps.steps_recentre_clamp_and_gears``
+       and ``test_cal_tap_steps.enable_falls_during_the_rule``
 
 The cover points of ``rsl_top_chk`` sit in a checker bound to ``rsl_top``,
 because most of them need signals of several units. The alignment causes are

@@ -1,5 +1,7 @@
 // Design sources shared by both builds
 rtl/pkg/rsl_pkg.sv
+rtl/pkg/rsl_bw_pkg.sv
+rtl/core/rsl_bw_tables.sv
 rtl/if/rsl_beat_if.sv
 rtl/if/rsl_coef_if.sv
 rtl/if/rsl_align_if.sv
@@ -9,6 +11,7 @@ rtl/if/rsl_stats_if.sv
 rtl/if/rsl_sysref_if.sv
 rtl/if/rsl_cal_skew_if.sv
 rtl/if/rsl_cal_arith_if.sv
+rtl/if/rsl_cal_tap_if.sv
 rtl/lib/rsl_sync.sv
 rtl/core/rsl_corr_lane.sv
 rtl/core/rsl_correction.sv
@@ -43,5 +46,13 @@ rtl/core/rsl_cal_skew.sv
 rtl/core/rsl_cal_stop.sv
 rtl/core/rsl_cal_update.sv
 rtl/core/rsl_cal_apply.sv
+rtl/core/rsl_cal_lags.sv
+rtl/pkg/rsl_bw_back_pkg.sv
+rtl/core/rsl_cal_bw_direction.sv
+rtl/core/rsl_cal_bw_prep.sv
+rtl/core/rsl_cal_bw_jobs.sv
+rtl/core/rsl_cal_bw_back.sv
+rtl/core/rsl_cal_bandwidth.sv
 rtl/core/rsl_cal_sequencer.sv
+rtl/core/rsl_cal_bw_front.sv
 rtl/core/rsl_top.sv

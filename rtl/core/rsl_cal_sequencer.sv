@@ -2,8 +2,10 @@
 // runs IDLE, RUN and HOLD, and within RUN each reference set is in ACQUIRE or
 // TRACK on its own. Windows are requested for the running sets in the rotation
 // qualifier, squares, adjacent, and after each window the bank goes to the
-// qualifier and then to the update datapath for the sets that finished it. New
-// offsets and gains are offered to the two corrections and trim moves go to the
+// qualifier and then to the update datapath for the sets that finished it. Once
+// the gain and skew loops are at their last gear, the bandwidth rule engine runs
+// after each adjacent window and a bandwidth window follows it. New offsets,
+// gains and taps are offered to the two corrections and trim moves go to the
 // trim controller before the next window may start.
 module rsl_cal_sequencer
   import rsl_pkg::*;
@@ -24,6 +26,7 @@ module rsl_cal_sequencer
     rsl_coef_if.src  coef_a,
     rsl_coef_if.src  coef_b,
     rsl_trim_if.seq  trim,
+    rsl_cal_tap_if.seq rule,
 
     // Group configuration and the codes the trim controller holds
     input logic                                      pair_mode,
@@ -74,6 +77,7 @@ module rsl_cal_sequencer
   localparam int unsigned GAP_W = 21;
   localparam int unsigned MIN_INTERVAL = 16;
   localparam int unsigned GAP_EXTRA = 512;
+  localparam int unsigned GAP_EXTRA_TAP = 1536;
 
   // Window length codes above 10 run the longest window, 2^20 samples
   localparam logic [3:0] MAX_LOG2_M10 = 4'd10;
@@ -81,6 +85,7 @@ module rsl_cal_sequencer
   localparam logic [1:0] KIND_QUAL = 2'd0;
   localparam logic [1:0] KIND_SQUARES = 2'd1;
   localparam logic [1:0] KIND_ADJACENT = 2'd2;
+  localparam logic [LAG_W-1:0] ADJACENT_LAG = LAG_W'(1);
 
   localparam logic [2:0] REASON_OVERLOAD = 3'b001;
   localparam logic [2:0] REASON_TONE = 3'b100;
@@ -97,6 +102,8 @@ module rsl_cal_sequencer
     W_QUALIFY,
     W_UPDATE_START,
     W_UPDATE_WAIT,
+    W_RULE,
+    W_RULE_WAIT,
     W_FINISH,
     W_TRIM,
     W_TRIM_WAIT
@@ -175,8 +182,9 @@ module rsl_cal_sequencer
   logic [1:0][NUM_LANES-1:0][TAP_W-1:0] tap;
   logic [1:0] update_init, coef_changed, skew_updated;
   logic [1:0][NUM_LANES-1:0][STEP_W-1:0] trim_step;
-  logic [1:0][2:0][1:0] gear;
+  logic [1:0][3:0][1:0] gear;
   logic [1:0] set_converged;
+  logic run_tap, tap_range;
 
   // Sets of the window and their verdicts
   logic last_set;
@@ -204,11 +212,51 @@ module rsl_cal_sequencer
     end
   end
 
-  assign run_offset = kind_q != KIND_QUAL && set_pass[set_q] && window_cfg_q.offset_en;
+  assign run_offset = (kind_q == KIND_SQUARES || kind_q == KIND_ADJACENT) && set_pass[set_q] &&
+      window_cfg_q.offset_en;
   assign run_gain = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
       window_cfg_q.gain_en;
   assign run_skew = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
       window_cfg_q.skew_en;
+
+  // Bandwidth loop of the window in hand. A set is ready when it runs, is neither
+  // frozen nor late and has its gain and skew loops at the last gear. The loop is
+  // due when every running set that is neither frozen nor late is ready, and
+  // there is at least one. After an adjacent window lateness is judged as the
+  // count cycle will leave it, in a bandwidth window as it stands.
+  localparam logic [1:0] LAST_GEAR = 2'd3;
+
+  logic loop_on, loop_due;
+  logic [1:0] set_frozen, set_ready, rule_take, late_judged;
+  logic bandwidth_next_q;
+  logic long_gap, long_gap_q;
+  logic step_valid_q;
+  logic [NUM_LANES-1:0][1:0] step_q;
+  logic [LAG_W-1:0] lag;
+
+  assign loop_on = window_cfg_q.tap_en && !window_pair_q;
+
+  always_comb begin
+    loop_due = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      set_frozen[s] = (verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] ||
+          band_failed_q[s];
+      set_ready[s] = set_used[s] && set_running[s] && !set_frozen[s] && !late_judged[s] &&
+          (!window_cfg_q.gain_en || gear[s][1] == LAST_GEAR) &&
+          (!window_cfg_q.skew_en || gear[s][2] == LAST_GEAR);
+      rule_take[s] = set_pass[s] && set_ready[s];
+      if (set_ready[s]) begin
+        loop_due = loop_on;
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (set_used[s] && set_running[s] && !set_frozen[s] && !late_judged[s] && !set_ready[s]) begin
+        loop_due = 1'b0;
+      end
+    end
+  end
+
+  assign run_tap = kind_q == KIND_BANDWIDTH && rule_take[set_q] && step_valid_q;
 
   rsl_cal_arith_if #(
       .WIDE_W  (ARITH_WIDE_W),
@@ -223,6 +271,7 @@ module rsl_cal_sequencer
       .rst_n        (rst_n),
       .init         (update_init),
       .restart      (update_restart),
+      .clear_taps   (rule.clear),
       .drop_average (update_drop_average),
       .active_offset({coef_b.active_offset, coef_a.active_offset}),
       .active_gain  ({coef_b.active_gain, coef_a.active_gain}),
@@ -235,6 +284,8 @@ module rsl_cal_sequencer
       .run_offset   (run_offset),
       .run_gain     (run_gain),
       .run_skew     (run_skew),
+      .run_tap      (run_tap),
+      .tap_step     (step_q),
       .cfg          (window_cfg_q),
       .clear_changes(clear_changes),
       .trim_code    (trim_code),
@@ -249,22 +300,39 @@ module rsl_cal_sequencer
       .gain         (gain),
       .tap          (tap),
       .coef_changed (coef_changed),
+      .tap_range    (tap_range),
       .trim_step    (trim_step),
       .skew_updated (skew_updated),
       .gear         (gear),
       .converged    (set_converged)
   );
 
-  // Enable of the update logic, qualifier included, for the duty-cycle count
+  // Enable of the update logic, qualifier included, for the duty-cycle count. The
+  // rule engine adds its own busy time.
   logic update_en;
 
   assign update_en = update_active || qual_busy;
 
-  // Result bank, shared with the qualifier
-  assign stats.read_en = qual_busy ? qual_read_en : update_read_en;
-  assign stats.read_subadc = qual_busy ? qual_read_subadc : update_read_subadc;
-  assign stats.read_quantity = qual_busy ? qual_read_quantity : update_read_quantity;
+  // Result bank, shared with the qualifier and the rule engine. The three never
+  // run at once.
+  always_comb begin
+    if (rule.busy) begin
+      stats.read_en = rule.read_en;
+      stats.read_subadc = rule.read_subadc;
+      stats.read_quantity = rule.read_quantity;
+    end else if (qual_busy) begin
+      stats.read_en = qual_read_en;
+      stats.read_subadc = qual_read_subadc;
+      stats.read_quantity = qual_read_quantity;
+    end else begin
+      stats.read_en = update_read_en;
+      stats.read_subadc = update_read_subadc;
+      stats.read_quantity = update_read_quantity;
+    end
+  end
+
   assign qual_read_data = stats.read_data;
+  assign rule.read_data = stats.read_data;
 
   // Shared adder and multiplier. The qualifier owns them while its busy flop is
   // set, and the update only starts after the qualifier's done, so the two
@@ -324,6 +392,7 @@ module rsl_cal_sequencer
   assign stats.enable = running;
   assign stats.request = window_q == W_REQUEST;
   assign stats.kind = kind_q;
+  assign stats.lag = lag;
   assign stats.window_log2_m10 = window_cfg_q.window_log2_m10;
   assign stats.pair_mode = window_pair_q;
   assign stats.take = taking_q & set_running;
@@ -341,15 +410,16 @@ module rsl_cal_sequencer
   // Start conditions of the next window
   logic may_start;
 
-  assign may_start = running && !stats.busy && !trim.busy && settle_q == '0 && gap_done &&
-      set_running != '0;
+  assign may_start = running && !stats.busy && !trim.busy && !rule.busy && settle_q == '0 &&
+      gap_done && set_running != '0;
 
   // Window being processed, and whether ENABLE or the pair mode has dropped it
   logic processing;
   logic drop_q, dropping;
 
   assign processing = window_q == W_QUALIFY || window_q == W_UPDATE_START ||
-      window_q == W_UPDATE_WAIT || window_q == W_FINISH;
+      window_q == W_UPDATE_WAIT || window_q == W_RULE || window_q == W_RULE_WAIT ||
+      window_q == W_FINISH;
   assign dropping = drop_q || !cal_cfg.enable || pair_change;
 
   // Update requests. A dropped window stops the update at once, so that no gear,
@@ -383,7 +453,39 @@ module rsl_cal_sequencer
 
   assign interval = window_cfg_q.track_interval < 8'(MIN_INTERVAL) ? 8'(MIN_INTERVAL) :
       window_cfg_q.track_interval;
-  assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) + GAP_W'(GAP_EXTRA);
+  assign gap_period = (GAP_W'(1) << (5'd10 + 5'(window_cfg_q.window_log2_m10))) +
+      (long_gap ? GAP_W'(GAP_EXTRA_TAP) : GAP_W'(GAP_EXTRA));
+
+  // The rule engine may keep the update enable high for longer in an adjacent
+  // window that makes the loop due and in a bandwidth window, so their gap is
+  // longer. The count cycle loads the gap before the flag is registered.
+  assign long_gap = window_q == W_FINISH ? kind_q == KIND_BANDWIDTH || bandwidth_next_q :
+      long_gap_q;
+
+  // Rule engine. Its state and the tap gears restart with the other gears, when
+  // HOLD clears and whenever a window start reads TAP_EN clear. A start in the
+  // cycle of a pair-mode change leaves the clear to the restart that follows,
+  // so the loop state stays put in that cycle.
+  logic window_start;
+
+  assign window_start = window_q == W_WAIT && may_start && !pair_change;
+
+  assign rule.clear = update_restart || update_drop_average || (window_start && !cal_cfg.tap_en);
+  assign rule.start = window_q == W_RULE && rule_take[set_q] && !rule.busy && !dropping;
+  assign rule.set = set_q;
+  assign rule.lag = kind_q == KIND_BANDWIDTH ? lag : ADJACENT_LAG;
+  assign rule.taps = tap[set_q];
+  assign rule.spread = window_cfg_q.tap_spread;
+
+  rsl_cal_lags #(
+      .NUM_LANES(NUM_LANES)
+  ) u_lags (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (rule.clear),
+      .advance(window_q == W_FINISH && !dropping && kind_q == KIND_BANDWIDTH),
+      .lag    (lag)
+  );
 
   // Finish of a window. The gap follows when every set that finished the window
   // is in TRACK, late, or frozen by its verdict or the band test.
@@ -402,6 +504,13 @@ module rsl_cal_sequencer
                              band_failed_q[s])) begin
         tracking_rate = 1'b0;
       end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      late_judged[s] = kind_q == KIND_ADJACENT ? (set_late[s] || late_now[s]) && !converge_now[s] :
+          set_late[s];
     end
   end
 
@@ -454,6 +563,10 @@ module rsl_cal_sequencer
       restart_due_q   <= 1'b0;
       load_due_q      <= '0;
       requalify_q     <= 1'b0;
+      bandwidth_next_q <= 1'b0;
+      long_gap_q      <= 1'b0;
+      step_valid_q    <= 1'b0;
+      step_q          <= '0;
     end else begin
       enable_q      <= cal_cfg.enable;
       pair_q        <= pair_mode;
@@ -510,6 +623,9 @@ module rsl_cal_sequencer
             window_q <= W_OFF;
           end else if (may_start) begin
             window_cfg_q <= cal_cfg;
+            if (kind_q == KIND_BANDWIDTH && !cal_cfg.tap_en) begin
+              kind_q <= KIND_QUAL;
+            end
             if (cal_cfg.window_log2_m10 > MAX_LOG2_M10) begin
               window_cfg_q.window_log2_m10 <= MAX_LOG2_M10;
             end
@@ -552,7 +668,7 @@ module rsl_cal_sequencer
               end
             end
             set_q    <= !finished_q[0];
-            window_q <= W_UPDATE_START;
+            window_q <= kind_q == KIND_BANDWIDTH ? W_RULE : W_UPDATE_START;
           end
         end
 
@@ -564,11 +680,52 @@ module rsl_cal_sequencer
           if (dropping) begin
             window_q <= W_FINISH;
           end else if (update_done) begin
-            if (last_set) begin
-              window_q <= W_FINISH;
-            end else begin
+            if (!last_set) begin
               set_q    <= 1'b1;
+              window_q <= kind_q == KIND_BANDWIDTH ? W_RULE : W_UPDATE_START;
+            end else if (kind_q == KIND_ADJACENT && loop_due) begin
+              bandwidth_next_q <= 1'b1;
+              set_q            <= !rule_take[0];
+              window_q         <= W_RULE;
+            end else begin
+              window_q <= W_FINISH;
+            end
+          end
+        end
+
+        // The rule runs the adjacent window's share for each ready set that
+        // updated from it, or a bandwidth window for each ready set that may
+        // step. A set that takes no part is passed over.
+        W_RULE: begin
+          if (dropping) begin
+            window_q <= W_FINISH;
+          end else if (!rule_take[set_q]) begin
+            step_valid_q <= 1'b0;
+            if (kind_q == KIND_BANDWIDTH) begin
               window_q <= W_UPDATE_START;
+            end else if (!set_q && rule_take[1]) begin
+              set_q <= 1'b1;
+            end else begin
+              window_q <= W_FINISH;
+            end
+          end else if (!rule.busy) begin
+            window_q <= W_RULE_WAIT;
+          end
+        end
+
+        W_RULE_WAIT: begin
+          if (dropping) begin
+            window_q <= W_FINISH;
+          end else if (rule.done) begin
+            step_valid_q <= rule.step_valid;
+            step_q       <= rule.step;
+            if (kind_q == KIND_BANDWIDTH) begin
+              window_q <= W_UPDATE_START;
+            end else if (!set_q && rule_take[1]) begin
+              set_q    <= 1'b1;
+              window_q <= W_RULE;
+            end else begin
+              window_q <= W_FINISH;
             end
           end
         end
@@ -576,6 +733,7 @@ module rsl_cal_sequencer
         // A window dropped while it was processed leaves no trace
         W_FINISH: begin
           if (dropping) begin
+            bandwidth_next_q <= 1'b0;
             window_q <= running ? W_WAIT : W_OFF;
           end else begin
             evt_window_q <= 1'b1;
@@ -583,6 +741,7 @@ module rsl_cal_sequencer
             evt_q[CAL_IRQ_FREEZE_ON] <= any_frozen && !frozen_q;
             evt_q[CAL_IRQ_FREEZE_OFF] <= !any_frozen && frozen_q;
             evt_q[CAL_IRQ_CONVERGED] <= converge_now != '0;
+            evt_q[CAL_IRQ_TAP_RANGE] <= tap_range;
             for (int s = 0; s < 2; s++) begin
               if (converge_now[s]) begin
                 set_track_q[s] <= 1'b1;
@@ -593,7 +752,12 @@ module rsl_cal_sequencer
               end
             end
 
-            if (kind_q == KIND_ADJACENT || (kind_q == KIND_QUAL && all_verdicts_frozen)) begin
+            long_gap_q       <= long_gap;
+            bandwidth_next_q <= 1'b0;
+            if (kind_q == KIND_ADJACENT && bandwidth_next_q) begin
+              kind_q <= KIND_BANDWIDTH;
+            end else if (kind_q == KIND_ADJACENT || kind_q == KIND_BANDWIDTH ||
+                         (kind_q == KIND_QUAL && all_verdicts_frozen)) begin
               kind_q <= KIND_QUAL;
             end else begin
               kind_q <= kind_q + 1'b1;
@@ -729,8 +893,10 @@ module rsl_cal_sequencer
     cal_status.gear_offset = 2'd3;
     cal_status.gear_gain = 2'd3;
     cal_status.gear_skew = 2'd3;
+    cal_status.gear_tap = 2'd3;
     for (int s = 0; s < 2; s++) begin
       if (gear_sets[s]) begin
+        if (gear[s][3] < cal_status.gear_tap) cal_status.gear_tap = gear[s][3];
         if (gear[s][0] < cal_status.gear_offset) cal_status.gear_offset = gear[s][0];
         if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
@@ -744,6 +910,10 @@ module rsl_cal_sequencer
       cal_status.gear_offset = 2'd0;
       cal_status.gear_gain   = 2'd0;
       cal_status.gear_skew   = 2'd0;
+      cal_status.gear_tap    = 2'd0;
+    end
+    if (pair_q || !cal_cfg.tap_en) begin
+      cal_status.gear_tap = 2'd0;
     end
   end
 
