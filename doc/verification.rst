@@ -302,6 +302,21 @@ apart from the correction's (see Correction unit tests).
        ``test_cal_tap_loop.test_track_power_with_the_loop``
      - none, the tests read TAP_ACTIVE, CAL_WINDOWS, CAL_STATUS and
        CAL_IRQ_STATUS, count the enables and measure the images
+   * - Resets around the bandwidth loop: a core reset while the rule engine
+       runs and in a bandwidth window, with the loop's registers back at
+       reset, an APB access in the first cycle after it and zero tap terms
+       until a commit offers taps. An ADC reset of channel 2g+1 with nonzero
+       taps and the tap gear above 0, with no neighbour at the stop and the
+       restart, the set's gear and coefficients kept and no update before
+       its next qualifier window. TAP_EN clear at the first window start
+       after a core reset, and CAL_TAP_CTRL written in the copy cycle of the
+       first boundary after it
+     - ``test_tap_resets.test_core_reset_in_the_loop``,
+       ``test_tap_resets.test_adc_reset_in_the_loop``,
+       ``test_tap_resets.test_tap_enable_at_the_first_window_after_reset``,
+       ``test_tap_resets.test_tap_ctrl_on_the_boundary_after_reset``
+     - none, the tests read the registers and compare the samples at the
+       resets with the model
    * - Output stream: hold and drop, drop counters, TUSER
      - ``test_datapath.test_random_tready_drops``,
        ``test_regs.test_channel_irqs_and_counters``
