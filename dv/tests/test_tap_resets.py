@@ -183,7 +183,7 @@ def run_after_reset_errors(drive, channel, run, commits, label):
     cycles, samples, user = run
     word = drive.locate(channel, samples)
     if word is None:
-        return [f"{label} channel {channel}: head beat {list(samples[0])} in cycle {cycles[0]} is no presented word at unity and zero taps"]
+        return [f"{label} channel {channel}: head beat {samples[0].tolist()} in cycle {cycles[0]} is no presented word at unity and zero taps"]
     count = len(cycles)
     codes, ovr = drive.played(channel, word, count + 1)
     beats = rm.free_mode_beats(codes, ovr, LANES)
@@ -203,7 +203,7 @@ def run_after_reset_errors(drive, channel, run, commits, label):
         if list(samples[beat]) != list(y[beat]) or got_user != int(tuser[beat]):
             errors.append(
                 f"{label} channel {channel} cycle {cycles[beat]} (beat {beat} of the run, word {word + beat}): "
-                f"TDATA {list(samples[beat])} TUSER 0x{int(user[beat]):08X}, model {list(y[beat])} 0x{int(tuser[beat]):08X}"
+                f"TDATA {samples[beat].tolist()} TUSER 0x{int(user[beat]):08X}, model {y[beat].tolist()} 0x{int(tuser[beat]):08X}"
             )
             if len(errors) >= 4:
                 break
