@@ -22,6 +22,7 @@ from harness.analog_drive import (
     cal_ctrl,
     front_ends,
     multi_tone_channels,
+    resolve,
     tap_ctrl,
     tone_channels,
 )
@@ -33,7 +34,7 @@ from model import cal_model as cm
 from model import cal_study as cs
 from model import rsl_model as rm
 from test_cal_spurs import LOOP_FRAME, NEIGHBOURS, WINDOW_LOG2, ChannelTrace, LoopReplay, dedupe, hold_and_settle, ordered_pairs
-from test_cal_track import enable_handles, wait_for_track
+from test_cal_track import DRIFT, DUTY_LIMIT, TRACK_TARGET, enable_handles, wait_for_track
 from test_pair_cal import lock as pair_lock
 from test_tap import SYSREF_PERIOD, align_config, lock, ramp_runs, wait_locked_again
 
@@ -872,11 +873,45 @@ async def test_ramp_with_the_loop(dut):
     assert not errors, "\n".join(errors[:20])
 
 
-@cocotb.test(timeout_time=60 if LONG else 30, timeout_unit="ms", skip=not SMALL)
-async def test_track_power_with_the_loop(dut):
-    """Loop on from ENABLE on the target input: TRACK is reached, and the enables are high at most one cycle in 16 there."""
-    bench = LoopBench(dut, TARGET_TONES, seed=5)
+TRACK_SOURCES = {"tone": (0.3131,), "target": TARGET_TONES}
+
+# Two turns of the four-window rotation in CI
+DRIFT_WINDOWS = 40 if LONG else 8
+
+# The rule engine's busy span on its bus to the sequencer, or the same net at the engine's port
+RULE_BUSY = ("g_group[0].rule_bus.busy", "g_group[0].u_cal_bandwidth.busy")
+
+
+def loop_enable_handles(dut):
     names, handles = enable_handles(dut)
+    for name in RULE_BUSY:
+        try:
+            handles.append(resolve(dut, name))
+        except (AttributeError, IndexError, KeyError):
+            continue
+        return names + [name], handles
+    raise AssertionError(f"rule engine busy not found below rsl_top as any of {RULE_BUSY}")
+
+
+def start_drift(drive):
+    """Sub-ADC 1 of every channel drifts from the skews that the loops have trimmed out by now."""
+    now = drive.next_word * LANES / FS
+    for c in range(len(drive.channels)):
+        drive.skew_drift[c][1] = DRIFT
+        drive.base_skews[c][1] -= DRIFT * now
+    drive.recompute()
+    return now
+
+
+@cocotb.test(timeout_time=60 if LONG else 30, timeout_unit="ms", skip=not SMALL)
+@cocotb.parametrize(source=tuple(TRACK_SOURCES))
+async def test_track_power_with_the_loop(dut, source):
+    """Loop on from ENABLE: TRACK is reached, the six enables are high at most one cycle in 16 there, and spurs stay at -72 dBc or lower under the slow skew drift."""
+    tones = TRACK_SOURCES[source]
+    assert all(outside_bands(f) for f in tones)
+    bench = LoopBench(dut, tones, seed=5)
+    drive = bench.drive
+    names, handles = loop_enable_handles(dut)
     try:
         await bench.start()
         await bench.bench.commit(cal_ctrl(tap=True))
@@ -884,29 +919,49 @@ async def test_track_power_with_the_loop(dut):
         state = await wait_for_track(bench.bench, 640 * WINDOW_CYCLES)
         track_cycle = bench.env.cycle()
         acquired = await bench.env.read(bench.addr(CAL_WINDOWS))
+        drift_start = start_drift(drive)
+
         counter = EnableCounter(bench.env, handles)
         counter.start()
-        windows = 40 if LONG else 12
         bench.bench.windows = acquired
-        await bench.bench.run_windows(acquired + windows, poll=1024, stall_limit=3 * TRACK_GAP, on_window=bench.record_taps)
+        await bench.bench.run_windows(acquired + DRIFT_WINDOWS, poll=1024, stall_limit=3 * TRACK_GAP, on_window=bench.record_taps)
+        samples = await bench.bench.capture(CAPTURE_SAMPLES // LANES)
         end_cycle = bench.env.cycle()
         final = await bench.bench.status()
     finally:
         bench.stop()
 
+    # Duty over whole tracking intervals, from the first statistics enable rise to the last
     rises = counter.rises(0, track_cycle, end_cycle)
     first, last = (rises[0], rises[-1]) if len(rises) >= 3 else (track_cycle, end_cycle)
     duty = counter.high_cycles(first, last) / (last - first)
     each = [counter.high_cycles(first, last, [i]) / (last - first) for i in range(len(handles))]
+    busy_spans = [span for span in counter.intervals[-1] if first <= span[0] < last]
+
+    # One tone keeps every spur, as test_cal_track does. The target input leaves out the offset spurs
+    # at k fs/L, as test_multi_tone_target does, because they are read against one tone of seven.
+    single = len(tones) == 1
+    images = np.max([tone_images(values, tones, offsets=single) for values in samples.values()], axis=0)
+    worst = images.max()
+    drift_codes = DRIFT * (drive.next_word * LANES / FS - drift_start) / 25e-15
+
     errors = []
-    if duty > 1 / 16:
-        errors.append(f"enables high {100 * duty:.2f}% of cycles in TRACK, limit 6.25%")
+    if duty > DUTY_LIMIT:
+        errors.append(f"enables high {100 * duty:.2f}% of cycles in TRACK, limit {100 * DUTY_LIMIT:.2f}%")
+    if not busy_spans:
+        errors.append(f"{names[-1]} never high over {DRIFT_WINDOWS} windows of TRACK with the loop on")
+    if worst > TRACK_TARGET:
+        errors.append(f"worst spur {worst:.1f} dBc in TRACK under drift, target {TRACK_TARGET} dBc")
     if final["state"] != STATE_TRACK:
-        errors.append(f"left TRACK: CAL_STATUS {final}")
+        errors.append(f"left TRACK under drift: CAL_STATUS {final}")
+    errors += drive.trim_errors()[:4]
     dut._log.info(
-        f"RESULT cal_tap_loop track power: TRACK after {acquired} windows ({track_cycle - enabled} cycles), CAL_STATUS {state}, "
+        f"RESULT cal_tap_loop track power, {bench.label(True)}, {'long' if LONG else 'ci'} run: TRACK after {acquired} windows "
+        f"({track_cycle - enabled} cycles), CAL_STATUS {state}; worst spur {worst:.1f} dBc after {DRIFT_WINDOWS} windows of TRACK "
+        f"(per tone {', '.join(f'{v:.1f}' for v in images)}), drift {drift_codes:.1f} codes; "
         f"duty {100 * duty:.2f}% over {max(len(rises) - 1, 0)} intervals ("
         + ", ".join(f"{name} {100 * value:.2f}%" for name, value in zip(names, each))
-        + f"), TAP_ACTIVE {bench.tap_reads[-1][2] if bench.tap_reads else None}"
+        + f"), rule engine busy {len(busy_spans)} times, longest {max((b - a for a, b in busy_spans), default=0)} cycles; "
+        f"TAP_ACTIVE {bench.tap_reads[-1][2] if bench.tap_reads else None}, CAL_STATUS {final}, {time.monotonic() - bench.started:.0f} s"
     )
     assert not errors, "\n".join(errors)
