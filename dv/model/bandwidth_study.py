@@ -33,6 +33,7 @@ class BandwidthScenario:
     loop: TapLoop = field(default_factory=TapLoop)
     lanes: int = cal_study.SMALL_LANES
     rate: float = cal_study.SMALL_RATE
+    pair: bool = False  # tones are then fractions of the merged rate
 
 
 class BandwidthRun(cal_study.LoopRun):
@@ -44,19 +45,25 @@ class BandwidthRun(cal_study.LoopRun):
 
     def __init__(self, study):
         amplitude = bandwidth.PEAK / len(study.tones)
+        rate = study.rate * (2 if study.pair else 1)
         scenario = cal_study.Scenario(
-            frequency=study.tones[0] * study.rate,
+            frequency=study.tones[0] * rate,
             amplitude=amplitude,
-            extra_tones=tuple((amplitude, f * study.rate, 0.7 * index) for index, f in enumerate(study.tones[1:], 1)),
+            extra_tones=tuple((amplitude, f * rate, 0.7 * index) for index, f in enumerate(study.tones[1:], 1)),
             seed=study.seed,
             windows=study.windows,
             lanes=study.lanes,
             rate=study.rate,
+            pair=study.pair,
         )
         super().__init__(scenario)
         self.study = study
-        for channel, adc in enumerate(self.adcs):
-            adc.bandwidths = bandwidth.bandwidth_pattern(study.pattern, self.lanes, self.rate, study.corner, study.seed * 10 + channel)
+        patterns = [bandwidth.bandwidth_pattern(study.pattern, study.lanes, study.rate, study.corner, study.seed * 10 + channel) for channel in range(2)]
+        if study.pair:
+            # Each channel keeps its own front ends, taken in the merged order A0 B0 A1 B1
+            patterns = [np.stack(patterns, axis=1).reshape(-1)]
+        for adc, bandwidths in zip(self.adcs, patterns):
+            adc.bandwidths = bandwidths
         self.taps = [np.zeros(self.lanes, dtype=np.int64) for _ in self.adcs]
         self.gear = [0] * len(self.adcs)
         self.last_sign = [np.zeros(self.lanes, dtype=np.int64) for _ in self.adcs]
