@@ -2,6 +2,7 @@
 
 import dataclasses
 import itertools
+import os
 
 import numpy as np
 import pytest
@@ -15,6 +16,9 @@ from model import tap_loop as tl
 
 BUILDS = ("small",)
 TIMEOUT = 1800
+
+# RSL_LONG=1 adds drift runs of 1024 TRACK windows and the large build's tone set
+LONG = os.environ.get("RSL_LONG") == "1"
 
 LANES = 4
 SPUR_TARGET = -75.0
@@ -379,3 +383,114 @@ def test_one_tone_in_track_holds_the_taps(fraction):
     assert kinds.count(cm.BANDWIDTH) > 200
     assert drift <= 2 * run.seq.config.gear_tap[cm.LAST_GEAR]
     assert run.images().max() < SPUR_TARGET
+
+
+# Tracking under skew drift
+
+# Sub-ADC 1 of every channel drifts late at 0.05 ps per ms from TRACK entry, as in test_cal_track
+DRIFT = 0.05e-12 / 1e-3
+TRACK_TARGET = -72.0
+LAST_WINDOWS = 16
+
+DRIFT_RUNS = {
+    "single-alternating": ((0.3131,), "alternating", LANES, 1),
+    "single-random-1": ((0.3131,), "random", LANES, 1),
+    "multi-alternating": (bw.MULTI_TONES, "alternating", LANES, 1),
+    "multi-random-1": (bw.MULTI_TONES, "random", LANES, 1),
+}
+DRIFT_CASES = [(name, 256) for name in DRIFT_RUNS]
+if LONG:
+    DRIFT_RUNS["large-alternating"] = (LARGE_TONES, "alternating", 8, 1)
+    DRIFT_RUNS["large-random-1"] = (LARGE_TONES, "random", 8, 1)
+    DRIFT_CASES += [(name, 1024) for name in DRIFT_RUNS]
+
+
+def to_track(run, limit=400):
+    while run.seq.state != cm.TRACK:
+        assert run.total_windows < limit, f"no TRACK after {limit} windows"
+        run.run_window()
+        run.total_windows += 1
+    return run
+
+
+def start_drift(run):
+    """Sub-ADC 1 of each channel drifts from the next window on, starting from its present skew."""
+    now = run.cycle * run.lanes / run.rate
+    run.scenario.drift = DRIFT
+    for skews in run.base_skews:
+        skews[1] -= DRIFT * now
+    return now
+
+
+@pytest.mark.parametrize("name, windows", DRIFT_CASES)
+def test_tracking_under_skew_drift_with_the_loop(name, windows):
+    fractions, pattern, lanes, seed = DRIFT_RUNS[name]
+    run = to_track(loop_run(fractions, pattern, lanes, seed, windows=0))
+    track_from = run.total_windows
+    start = [list(ref.tap) for ref in run.seq.sets]
+    began = start_drift(run)
+
+    run.trace = []
+    worst = []
+    for index in range(windows):
+        run.run_window()
+        run.total_windows += 1
+        if index >= windows - LAST_WINDOWS:
+            worst.append(run.images().max())
+
+    moved = max(abs(a - b) for entry in run.trace for taps, first in zip(entry.taps, start) for a, b in zip(taps, first))
+    bandwidth_windows = sum(entry.kind == cm.BANDWIDTH for entry in run.trace)
+    span = run.cycle * run.lanes / run.rate - began
+    print(
+        f"{name}, {windows} TRACK windows: TRACK from window {track_from}, worst spur {max(worst):.1f} dBc over the last {LAST_WINDOWS} "
+        f"(best {min(worst):.1f}), {bandwidth_windows} bandwidth windows, taps moved {moved} codes at most, "
+        f"drift {DRIFT * span * 1e12:.2f} ps ({DRIFT * span / 25e-15:.0f} trim codes) over {span * 1e3:.1f} ms"
+    )
+    print(f"{name}: taps {start} at TRACK entry, {run.trace[-1].taps} at the end, tap gears {run.trace[-1].gear_tap}")
+    assert all(entry.state == cm.TRACK for entry in run.trace)
+    assert bandwidth_windows >= windows // 4 - 1
+
+    # Taps held on one tone
+    if len(fractions) == 1:
+        assert moved <= 2 * run.seq.config.gear_tap[cm.LAST_GEAR]
+    assert max(worst) <= TRACK_TARGET
+
+
+# Pair mode
+
+PAIR_WINDOWS = 256
+
+
+def pair_run(enabled):
+    study = bs.BandwidthScenario(tones=bw.MULTI_TONES, lanes=8, rate=cs.LARGE_RATE, pair=True, windows=PAIR_WINDOWS, loop=bs.TapLoop(enabled=enabled))
+    return tl.TapLoopRun(study)
+
+
+@pytest.mark.parametrize("loaded", ["zero", "ideal"])
+def test_pair_mode_target_input_holds_the_taps(loaded):
+    # The ideal fit's taps stand in for manual TAP values from a foreground calibration
+    taps = [0] * 16
+    if loaded == "ideal":
+        plain = pair_run(False)
+        fit = bw.ideal_fit(plain.rate, plain.adcs[0].bandwidths, True, quantize=True)
+        taps = [int(v) for v in np.round(fit.taps * (1 << bw.TAP_FRAC))]
+
+    figures = {}
+    for enabled in (True, False):
+        run = pair_run(enabled)
+        run.seq.enable(taps=[taps])
+        run.run()
+        ref = run.seq.sets[0]
+        first_track = next((entry.number for entry in run.trace if entry.state == cm.TRACK), None)
+        figures[enabled] = run.images()
+        print(
+            f"pair mode, {loaded} taps, TAP_EN {int(enabled)}: worst image {figures[enabled].max():.1f} dBc "
+            f"(per tone {np.round(figures[enabled], 1).tolist()}), TRACK from window {first_track}, gears {ref.gear}"
+        )
+        assert all(entry.kind != cm.BANDWIDTH for entry in run.trace)
+        assert all(entry.taps == [taps] and entry.gear_tap == [0] for entry in run.trace)
+        assert not any(cm.IRQ_TAP_RANGE in entry.events for entry in run.trace)
+        assert first_track is not None or ref.gear["gain"] == ref.gear["skew"] == cm.LAST_GEAR
+
+    # TAP_EN ignored
+    assert np.array_equal(figures[True], figures[False])
