@@ -51,6 +51,8 @@ rtl/pkg/rsl_bw_back_pkg.sv
 rtl/core/rsl_cal_bw_direction.sv
 rtl/core/rsl_cal_bw_prep.sv
 rtl/core/rsl_cal_bw_jobs.sv
+rtl/core/rsl_cal_bw_operands.sv
+rtl/core/rsl_cal_bw_turns.sv
 rtl/core/rsl_cal_bw_back.sv
 rtl/core/rsl_cal_bandwidth.sv
 rtl/core/rsl_cal_sequencer.sv

@@ -4,6 +4,7 @@ package rsl_bw_back_pkg;
   import rsl_bw_pkg::MULT_A_W;
   import rsl_bw_pkg::MULT_B_W;
   import rsl_bw_pkg::WIDE_W;
+  import rsl_bw_pkg::RHO_BITS;
 
   // Stored sums of a set
   localparam int unsigned GATE_W = 41;
@@ -21,6 +22,11 @@ package rsl_bw_back_pkg;
   typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
 
+  // Residual and tap term shifts out of the wide adder, and the bend of rho
+  localparam int unsigned RESIDUAL_SHIFT = 19;
+  localparam int unsigned TAP_SHIFT = 11;
+  localparam int unsigned BEND_W = RHO_BITS + 3;
+
   typedef enum logic [3:0] {
     B_IDLE,
     B_PREP,
@@ -34,6 +40,20 @@ package rsl_bw_back_pkg;
     B_PARTS,
     B_STEP
   } phase_e;
+
+  // What a wide result is written to
+  typedef enum logic [3:0] {
+    W_OTHERS,
+    W_TAP_ONE,
+    W_TAP_LAG,
+    W_GATE,
+    W_TOTAL,
+    W_RESIDUAL_RE,
+    W_RESIDUAL_IM,
+    W_GAIN,
+    W_SUM_RE,
+    W_SUM_IM
+  } wide_e;
 
   function automatic int unsigned num_gate_lags(int unsigned lanes);
     return lanes == 4 ? 3 : 2;

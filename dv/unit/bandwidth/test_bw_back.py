@@ -20,6 +20,8 @@ SOURCES = [
     "rtl/core/rsl_cal_bw_direction.sv",
     "rtl/core/rsl_cal_bw_prep.sv",
     "rtl/core/rsl_cal_bw_jobs.sv",
+    "rtl/core/rsl_cal_bw_operands.sv",
+    "rtl/core/rsl_cal_bw_turns.sv",
     "rtl/core/rsl_cal_bw_back.sv",
     "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_cal_bw_back_chk.sv",

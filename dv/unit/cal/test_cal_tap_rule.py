@@ -32,6 +32,8 @@ SOURCES = [
     "rtl/core/rsl_cal_bw_direction.sv",
     "rtl/core/rsl_cal_bw_prep.sv",
     "rtl/core/rsl_cal_bw_jobs.sv",
+    "rtl/core/rsl_cal_bw_operands.sv",
+    "rtl/core/rsl_cal_bw_turns.sv",
     "rtl/core/rsl_cal_bw_back.sv",
     "rtl/core/rsl_cal_bandwidth.sv",
     "rtl/core/rsl_qualifier.sv",

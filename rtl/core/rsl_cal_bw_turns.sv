@@ -1,0 +1,362 @@
+// Per mode registers of the bandwidth rule's back half. While the back half
+// loads, we sum the DFT halves of x, x one window back and the taps over two
+// sub-ADCs a cycle. At the end of the turn phases we apply the exact turns and
+// build the chains, and every product stored by the shared units lands here
+// except the two lag gains.
+module rsl_cal_bw_turns
+  import rsl_pkg::TAP_W;
+  import rsl_bw_pkg::*;
+  import rsl_bw_back_pkg::*;
+#(
+    parameter  int unsigned NUM_LANES = 8,
+    localparam int unsigned NUM_MODES = NUM_LANES / 2,
+    localparam int unsigned MODE_W    = $clog2(NUM_MODES),
+    localparam int unsigned JOB_W     = MODE_W + SLOT_W,
+    localparam int unsigned PREP_W    = $clog2(NUM_LANES / 2 + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Sequencing
+    input phase_e              phase,
+    input logic   [PREP_W-1:0] prep_step,
+    input logic   [       1:0] chain_step,
+    input logic   [ LAG_W-1:0] lag,
+    input logic                phase_end,
+
+    // Sub-ADC values of the set
+    input x_t   [NUM_LANES-1:0]            x_now,
+    input x_t   [NUM_LANES-1:0]            x_one,
+    input logic [NUM_LANES-1:0][TAP_W-1:0] taps,
+
+    // Lag terms
+    input total_t one_sum,
+    input total_t one_difference,
+    input total_t own_sum,
+    input total_t own_difference,
+    input held_t  tap_one,
+
+    // Stored product
+    input logic               store_valid,
+    input logic   [JOB_W-1:0] store_job,
+    input phase_e             store_phase,
+    input work_t              store_sum,
+    input held_t              held,
+
+    // Per mode values, complex as [re, im]
+    output work_t dft_x         [NUM_MODES][2],
+    output work_t dft_one       [NUM_MODES][2],
+    output work_t dft_tap       [NUM_MODES][2],
+    output work_t odd_x         [NUM_MODES][2],
+    output work_t odd_one       [NUM_MODES][2],
+    output work_t odd_tap       [NUM_MODES][2],
+    output held_t one           [NUM_MODES][2],
+    output held_t own           [NUM_MODES][2],
+    output held_t one_tap_turn  [NUM_MODES][2],
+    output work_t own_tap,
+    output work_t chain_gain    [NUM_MODES][2],
+    output work_t chain_x       [NUM_MODES][2],
+    output work_t chain_tap     [NUM_MODES][2],
+    output held_t own_tap_turn  [NUM_MODES][2],
+    output work_t left_gain     [NUM_MODES][2],
+    output work_t left_x        [NUM_MODES][2],
+    output held_t width         [NUM_MODES][2],
+    output work_t measured      [NUM_MODES][2],
+    output work_t tap_difference[NUM_MODES][2],
+    output held_t combined      [NUM_MODES][2]
+);
+
+  localparam int unsigned TAP_DFT_FRAC = 4;
+
+  total_t x_pick_q[2], one_pick_q[2], tap_pick_q[2];
+  logic [2:0] prep_eighth_q[NUM_MODES];
+  logic [NUM_MODES-1:0] chain_load_q, chain_add_q;
+  logic [NUM_MODES-1:0][1:0] chain_im_q, chain_negative_q;
+  logic chain_hold_q;
+
+  // base plus re or im, with the pick and sign registered ahead
+  function automatic total_t turn_pick(total_t base, total_t re, total_t im, logic take_im,
+                                       logic negative);
+    total_t picked;
+    picked = take_im ? im : re;
+    return negative ? base - picked : base + picked;
+  endfunction
+
+  // Half-sums, exact turns and stored products
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      chain_load_q <= '0;
+      chain_add_q  <= '0;
+      chain_hold_q <= 1'b0;
+    end else begin
+      chain_load_q <= '0;
+      chain_add_q  <= '0;
+      chain_hold_q <= 1'b0;
+
+      case (phase)
+        // DFT half-sums over two sub-ADCs a cycle, a cycle after their pick
+        B_PREP: begin
+          for (int m = 0; m < NUM_MODES; m++) begin
+            prep_eighth_q[m] <= angle(NUM_LANES, m + 1, -2 * int'(prep_step));
+          end
+          for (int h = 0; h < 2; h++) begin
+            automatic int k = 2 * int'(prep_step) + h;
+            if (k < NUM_LANES) begin
+              x_pick_q[h]   <= total_t'($signed(x_now[k]));
+              one_pick_q[h] <= total_t'($signed(x_one[k]));
+              tap_pick_q[h] <= total_t'($signed(taps[k])) <<< TAP_DFT_FRAC;
+            end
+          end
+          for (int m = 0; m < NUM_MODES; m++) begin
+            for (int p = 0; p < 2; p++) begin
+              if (prep_step == '0) begin
+                dft_x[m][p]   <= '0;
+                dft_one[m][p] <= '0;
+                dft_tap[m][p] <= '0;
+                odd_x[m][p]   <= '0;
+                odd_one[m][p] <= '0;
+                odd_tap[m][p] <= '0;
+              end else begin
+                dft_x[m][p] <= work_t'(turn_add(
+                    total_t'(dft_x[m][p]), x_pick_q[0], '0, prep_eighth_q[m], p[0]
+                ));
+                dft_one[m][p] <= work_t'(turn_add(
+                    total_t'(dft_one[m][p]), one_pick_q[0], '0, prep_eighth_q[m], p[0]
+                ));
+                dft_tap[m][p] <= work_t'(turn_add(
+                    total_t'(dft_tap[m][p]), tap_pick_q[0], '0, prep_eighth_q[m], p[0]
+                ));
+                odd_x[m][p] <= work_t'(turn_add(
+                    total_t'(odd_x[m][p]), x_pick_q[1], '0, prep_eighth_q[m], p[0]
+                ));
+                odd_one[m][p] <= work_t'(turn_add(
+                    total_t'(odd_one[m][p]), one_pick_q[1], '0, prep_eighth_q[m], p[0]
+                ));
+                odd_tap[m][p] <= work_t'(turn_add(
+                    total_t'(odd_tap[m][p]), tap_pick_q[1], '0, prep_eighth_q[m], p[0]
+                ));
+              end
+            end
+          end
+        end
+
+        // The half-sums are held once, in the first cycle of the lag terms
+        B_LAG: begin
+          if (prep_step != '0) begin
+            for (int m = 0; m < NUM_MODES; m++) begin
+              for (int p = 0; p < 2; p++) begin
+                dft_x[m][p]   <= work_t'(hold_held(total_t'(dft_x[m][p])));
+                dft_one[m][p] <= work_t'(hold_held(total_t'(dft_one[m][p])));
+                dft_tap[m][p] <= work_t'(hold_held(total_t'(dft_tap[m][p])));
+                odd_x[m][p]   <= work_t'(hold_held(total_t'(odd_x[m][p])));
+                odd_one[m][p] <= work_t'(hold_held(total_t'(odd_one[m][p])));
+                odd_tap[m][p] <= work_t'(hold_held(total_t'(odd_tap[m][p])));
+              end
+            end
+          end
+        end
+
+        // Turns with z, z^m and z^-1
+        B_TURN_FIRST: begin
+          if (phase_end) begin
+            for (int m = 0; m < NUM_MODES; m++) begin
+              automatic logic [2:0] first_eighth = angle(NUM_LANES, m + 1, 1);
+              automatic logic [2:0] own_eighth = angle(NUM_LANES, m + 1, int'(lag));
+              automatic logic [2:0] back_eighth = angle(NUM_LANES, m + 1, -1);
+              for (int p = 0; p < 2; p++) begin
+                if (!odd(NUM_LANES, m + 1, 1)) begin
+                  one[m][p] <= hold_held(
+                      turn_add(p == 0 ? one_sum : '0, one_difference, '0, first_eighth, p[0])
+                  );
+                  one_tap_turn[m][p] <= hold_held(
+                      turn_add(
+                          p == 0 ? total_t'(tap_one) : '0,
+                          total_t'(tap_one),
+                          '0,
+                          first_eighth,
+                          p[0])
+                  );
+                end
+                if (!odd(NUM_LANES, m + 1, int'(lag))) begin
+                  own[m][p] <= hold_held(
+                      turn_add(p == 0 ? own_sum : '0, own_difference, '0, own_eighth, p[0]));
+                end
+                if (!odd(NUM_LANES, m + 1, -1)) begin
+                  dft_x[m][p] <= work_t'(hold_held(
+                      turn_add(
+                          total_t'(dft_x[m][p]),
+                          total_t'(odd_x[m][0]),
+                          total_t'(odd_x[m][1]),
+                          back_eighth,
+                          p[0])
+                  ));
+                  dft_one[m][p] <= work_t'(hold_held(
+                      turn_add(
+                          total_t'(dft_one[m][p]),
+                          total_t'(odd_one[m][0]),
+                          total_t'(odd_one[m][1]),
+                          back_eighth,
+                          p[0])
+                  ));
+                  dft_tap[m][p] <= work_t'(hold_held(
+                      turn_add(
+                          total_t'(dft_tap[m][p]),
+                          total_t'(odd_tap[m][0]),
+                          total_t'(odd_tap[m][1]),
+                          back_eighth,
+                          p[0])
+                  ));
+                end
+              end
+            end
+            chain_load_q <= '1;
+          end
+        end
+
+        // Exact terms of the chains: the value, then i = 2 and i = 3, leaving i = 1 to the next phase.
+        // The step counter would fan out to every chain bit, so its decode is registered a cycle
+        // ahead as the load and add enables and the turn picks of each mode.
+        B_CHAIN: begin
+          for (int m = 0; m < NUM_MODES; m++) begin
+            automatic logic [2:0] next_eighth = angle(NUM_LANES, m + 1, chain_step == '0 ? 2 : 3);
+            chain_add_q[m] <= chain_step != 2'd2 && int'(lag) > int'(chain_step) + 2;
+            for (int p = 0; p < 2; p++) begin
+              chain_im_q[m][p]       <= pick_im(next_eighth, p[0]);
+              chain_negative_q[m][p] <= pick_negative(next_eighth, p[0]);
+              if (chain_load_q[m]) begin
+                chain_gain[m][p] <= work_t'(one[m][p]);
+                chain_x[m][p]    <= work_t'(dft_one[m][p]);
+                chain_tap[m][p]  <= work_t'(one_tap_turn[m][p]);
+              end else if (chain_add_q[m]) begin
+                chain_gain[m][p] <= work_t'(turn_pick(
+                    total_t'(chain_gain[m][p]),
+                    total_t'(one[m][0]),
+                    total_t'(one[m][1]),
+                    chain_im_q[m][p],
+                    chain_negative_q[m][p]
+                ));
+                chain_x[m][p] <= work_t'(turn_pick(
+                    total_t'(chain_x[m][p]),
+                    total_t'(dft_one[m][0]),
+                    total_t'(dft_one[m][1]),
+                    chain_im_q[m][p],
+                    chain_negative_q[m][p]
+                ));
+                chain_tap[m][p] <= work_t'(turn_pick(
+                    total_t'(chain_tap[m][p]),
+                    total_t'(one_tap_turn[m][0]),
+                    total_t'(one_tap_turn[m][1]),
+                    chain_im_q[m][p],
+                    chain_negative_q[m][p]
+                ));
+              end
+            end
+          end
+        end
+
+        // Chain terms at i = 1 and the turn of the own tap term
+        B_TURN_SECOND: begin
+          if (phase_end) begin
+            for (int m = 0; m < NUM_MODES; m++) begin
+              automatic logic [2:0] first_eighth = angle(NUM_LANES, m + 1, 1);
+              automatic logic [2:0] own_eighth = angle(NUM_LANES, m + 1, int'(lag));
+              for (int p = 0; p < 2; p++) begin
+                if (!odd(NUM_LANES, m + 1, 1)) begin
+                  chain_gain[m][p] <= work_t'(turn_add(
+                      total_t'(chain_gain[m][p]),
+                      total_t'(one[m][0]),
+                      total_t'(one[m][1]),
+                      first_eighth,
+                      p[0]
+                  ));
+                  chain_x[m][p] <= work_t'(turn_add(
+                      total_t'(chain_x[m][p]),
+                      total_t'(dft_one[m][0]),
+                      total_t'(dft_one[m][1]),
+                      first_eighth,
+                      p[0]
+                  ));
+                  chain_tap[m][p] <= work_t'(turn_add(
+                      total_t'(chain_tap[m][p]),
+                      total_t'(one_tap_turn[m][0]),
+                      total_t'(one_tap_turn[m][1]),
+                      first_eighth,
+                      p[0]
+                  ));
+                end
+                if (!odd(NUM_LANES, m + 1, int'(lag))) begin
+                  own_tap_turn[m][p] <= hold_held(
+                      turn_add(
+                          p == 0 ? total_t'(own_tap) : '0, total_t'(own_tap), '0, own_eighth, p[0])
+                  );
+                end
+              end
+            end
+            chain_hold_q <= 1'b1;
+          end
+        end
+
+        // The chain sums of the exact turn above are held here rather than with their adder, to
+        // keep the hold's compare off that path. Its first jobs read them a cycle later. Holding a
+        // sum that a product stored is a no-op.
+        B_SCALE: begin
+          if (chain_hold_q) begin
+            for (int m = 0; m < NUM_MODES; m++) begin
+              for (int p = 0; p < 2; p++) begin
+                chain_gain[m][p] <= work_t'(hold_held(total_t'(chain_gain[m][p])));
+                chain_x[m][p]    <= work_t'(hold_held(total_t'(chain_x[m][p])));
+                chain_tap[m][p]  <= work_t'(hold_held(total_t'(chain_tap[m][p])));
+              end
+            end
+          end
+        end
+        default: ;
+      endcase
+
+      // Stored products
+      if (store_valid) begin
+        automatic logic [MODE_W-1:0] m = store_job[JOB_W-1:SLOT_W];
+        automatic logic [SLOT_W-1:0] slot = store_job[SLOT_W-1:0];
+        automatic logic part = slot[0];
+        case (store_phase)
+          B_TURN_FIRST: begin
+            case (slot[3:1])
+              3'd0: one[m][part] <= held;
+              3'd1: own[m][part] <= held;
+              3'd2: one_tap_turn[m][part] <= held;
+              3'd3: dft_x[m][part] <= work_t'(held);
+              3'd4: dft_one[m][part] <= work_t'(held);
+              3'd5: dft_tap[m][part] <= work_t'(held);
+              default: own_tap <= work_t'(store_sum);
+            endcase
+          end
+          B_TURN_SECOND: begin
+            case (slot[3:1])
+              3'd0: chain_gain[m][part] <= work_t'(held);
+              3'd1: chain_x[m][part] <= work_t'(held);
+              3'd2: chain_tap[m][part] <= work_t'(held);
+              3'd3: own_tap_turn[m][part] <= held;
+              3'd4: left_gain[m][part] <= work_t'(store_sum);
+              default: left_x[m][part] <= work_t'(store_sum);
+            endcase
+          end
+          B_SCALE: begin
+            case (slot[2:1])
+              2'd0: width[m][part] <= held;
+              2'd1: measured[m][part] <= work_t'(store_sum);
+              default: tap_difference[m][part] <= work_t'(store_sum);
+            endcase
+          end
+          B_GATE: begin
+            if (slot[1]) begin
+              combined[m][part] <= held;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+endmodule
