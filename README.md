@@ -26,16 +26,16 @@ each sub-ADC and the analog delay trims.
 
 ## Release
 
-This is release 1.0 with its follow-up work: the calibration arithmetic at
-the widths its ranges need, one adder and multiplier per group shared by the
-qualifier and the update, a drift test for weak tones near even multiples of
-fs/(2M), the fixes listed in the design review table, and the
-bandwidth-mismatch corrector: a symmetric three-tap filter in every lane and
-its background loop, which sets the taps from bandwidth windows of the
-statistics engine through a rule engine per group. The loop misses its
-multi-tone target (see the known issues). Every feature of the first release is in both
-builds (pair mode in the large build only), and the
-three requirement targets are met in simulation. Both full-size builds meet
+This is release 1.0 with its follow-up work. It adds the calibration
+arithmetic at the widths its ranges need, one adder and multiplier per group
+shared by the qualifier and the update, a drift test for weak tones near even
+multiples of fs/(2M), the fixes listed in the design review table, and the
+bandwidth-mismatch corrector. The corrector is a symmetric three-tap filter
+in every lane. Its background loop sets the taps from bandwidth windows of
+the statistics engine through a rule engine per group. Every feature of the
+first release is in both builds (pair mode in the large build only). The
+release's three requirement targets are met in simulation, but the bandwidth
+loop misses its own multi-tone target (see the known issues). Both full-size builds meet
 575 MHz before placement. The channel (with the tap), register block,
 alignment and qualifier units were laid out from the present RTL (the
 channel and register block one small change older) and meet setup
@@ -148,18 +148,22 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | worst spur with clipping during acquisition, small build | -75 dBc | -87.6 dBc | `make test` (`test_cal_spurs.test_spur_clipping`) |
 | calibration bit-exact against the reference model, small build | exact | 128 windows replayed, every register read equal | `make test` (`test_cal_spurs.test_loop_bit_exact`) |
 | spur just outside an exclusion band, k = 1 / 2 / 3, small build | -75 dBc | -89.7 / -85.6 / -90.5 dBc | `make test` (`test_cal_bands.test_band_edge_spurs`) |
-| weak second tone 30 or 50 dB down, 0.5 to 2 bins off fs/M or fs/2, F = 1024 and 8192, arriving in ACQUIRE or TRACK, both builds | images at -75 dBc or lower, or updates frozen | eight runs pass: frozen within 2 windows of the tone, released within 4 after it goes; on the multiple -83 to -92 dBc | `make test` (`test_cal_even.test_even_tone`); all 128 cases pass with `RSL_LONG=1` |
-| the same cases on the reference model, 24 phases each near fs/2 | as above | 30 dB: none missed; 50 dB: 11 of 24 missed near fs/2, best -66.3 dBc (see the known issues) | `make test` (`test_cal_model.test_even_tone_off_the_multiple`) |
+| weak second tone 30 or 50 dB down, 0.5 to 2 bins off fs/M or fs/2, F = 1024 and 8192, arriving in ACQUIRE or TRACK, both builds | images at -75 dBc or lower, or updates frozen | eight runs pass. The freeze comes within 2 windows of the tone in ACQUIRE and 4 in TRACK, and lifts within 4 windows after it goes. On the multiple -83 to -92 dBc | `make test` (`test_cal_even.test_even_tone`). All 128 cases pass with `make test TEST_ARGS=--long` |
+| the same cases on the reference model, second tone 0.5, 1 and 2 bins off at 0.1 rad, 12 cases per build, level and multiple (3 offsets x 2 F x 2 arrivals) | as above | none missed at 30 dB, nor at 50 dB near fs/M. At 50 dB near fs/2, 11 of the 24 cases of both builds missed (5 small, 6 large) at -46.1 to -66.3 dBc (see the known issues) | `make test` (`test_cal_model.test_even_tone_off_the_multiple`) |
 | lone -1 dBFS tone 1 bin off a hold image of the taper, TRACK, w = 12 / 14, small build (reference model) | -72 dBc | -62.4 / -70.1 dBc (see the known issues) | `make test` (`test_cal_drift.test_lone_tone_beside_a_hold_image_in_track`) |
 | every calibration value within its width in the width table, model at the extremes of w, Lr, steps and SKEW_AVERAGE | fits | fits, each check shown live one bit narrower | `make test` (`test_cal_widths`) |
-| ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the later bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
-| model bandwidth rule in the closed-loop model prototype, 2 fs with 1% mismatch: target input / random pattern, 3 seeds / large build, 3 runs / 16 random tone sets | -75 dBc | -77.9 / -73.2 to -75.1 / -74.6 to -76.2 / 13 of 16 met, worst -74.7 dBc; single runs scatter by about 3 dB with the rounding of the loop's totals (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
-| hardware plan of the model bandwidth rule (one partner lag per window, bandwidth windows from the last gain and skew gear, numerators summed before a step), bit-exact and floating point alike: target input / random pattern, 3 seeds / large build, 2 runs / 16 random tone sets, after 256 windows | -75 dBc | -70.9 / -72.6 to -75.4 / -73.7 and -78.5 / 11 of 16 met, worst -71.4 dBc; after 128 windows -67.4 to -72.9 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_plan_in_closed_loop`, `test_plan_over_random_spectra`) |
+| ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
+| model bandwidth rule in the closed-loop model prototype, front ends at 2 fs with 1% mismatch | -75 dBc | Target input -77.9 dBc. Random pattern on 3 seeds -73.2 to -75.1 dBc. Large build on 3 runs -74.6 to -76.2 dBc. 13 of 16 random tone sets met, worst -74.7 dBc. Single runs scatter by about 3 dB with the rounding of the loop's totals (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
+| hardware plan of the model bandwidth rule (one partner lag per window, bandwidth windows from the last gain and skew gear, numerators summed before a step), bit-exact and floating point alike, after 256 windows | -75 dBc | Target input -70.9 dBc. Random pattern on 3 seeds -72.6 to -75.4 dBc. Large build on 2 runs -73.7 and -78.5 dBc. 11 of 16 random tone sets met, worst -71.4 dBc. After 128 windows -67.4 to -72.9 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_plan_in_closed_loop`, `test_plan_over_random_spectra`) |
+| RTL bandwidth loop, single tone 0.02 / 5/24 / 0.48 fs, front ends at 2 fs with 1% mismatch, 128 windows, small build | -75 dBc | -84.4 / -85.1 / -85.2 dBc | `make test` (`test_cal_tap_loop.test_single_tone_with_the_loop`) |
+| RTL bandwidth loop on from ENABLE, one tone at 0.2475 / 0.26 fs, small build | TRACK reached, taps within two gear-3 steps | pass over 8 TRACK windows (64 with `make test TEST_ARGS=--long`) | `make test` (`test_cal_tap_loop.test_one_tone_holds_the_taps_in_track`) |
+| RTL bandwidth loop, target input at 2 fs with 1% mismatch, 256 windows in ACQUIRE, alternating / random pattern, small build | -75 dBc | -71.6 / -72.7 dBc, missed (see the known issues). Loop off -68.8 dBc (alternating) | `make test` (`test_cal_tap_loop.test_multi_tone_target`), loop off with `make test TEST_ARGS=--long` (`test_multi_tone_loop_off`) |
+| the same on the large build's tone set, alternating / random pattern | -75 dBc | -73.7 dBc, missed (see the known issues) / -76.7 dBc. Loop off -70.5 dBc (alternating) | `make test TEST_ARGS=--long` (`test_cal_tap_loop.test_multi_tone_target`, `test_multi_tone_loop_off`) |
 | qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
 | worst spur, large build without pair mode, 5fs/24 | -75 dBc | -89.1 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
 | worst spur at window 128 and over 16 TRACK windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -84.4 / -81.3 dBc at window 128 (0.02 fs: over windows 128 to 143 in ACQUIRE), -84.4 / -84.4 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
 | worst merged spur in pair mode, tone 0.02 / 5/24 / 0.48 of 9.2 GS/s, large build | -75 dBc | -90.1 / -88.0 / -83.4 dBc | `make test` (`test_pair_cal.test_pair_spur_target`) |
-| reference model, 36 seeds per tone: small 0.02 to 0.48 fs, large 0.02 to 0.48 fs, pair mode 0.02 to 0.48 of 9.2 GS/s | -75 dBc | worst -81.6 / -80.0 / -77.7 dBc, no seed missed | model sweep recorded in the calibration document (Results); `make test` runs twelve seeds of the large build and pair mode (`test_cal_model.test_large_build_spurs_over_seeds`) |
+| reference model, 36 seeds per tone: small 0.02 to 0.48 fs, large 0.02 to 0.48 fs, pair mode 0.02 to 0.48 of 9.2 GS/s | -75 dBc | worst -81.6 / -80.0 / -77.7 dBc, no seed missed | No make target runs the 36-seed sweep, whose figures are recorded in the calibration document (Results). `make test` runs twelve seeds of the large build and pair mode at 0.46 to 0.48 (`test_cal_model.test_large_build_spurs_over_seeds`) |
 | tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.10% | `make test` (`test_cal_track.test_track_power`) |
 | tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -87.7 dBc | `make test` (`test_cal_track.test_track_power`) |
 | enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
@@ -171,11 +175,11 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | test-plan cover points | all hit | small 102 of 102, large 122 of 122 | `make coverage` |
 | mutants killed | 30 of 30 (at most two waived) | 36 of 36, none waived, each by the one test its row names | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
-| elastic buffer order, no loss or duplication | proven | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass | `make formal` |
-| divider reset handshake and its progress bound | proven | bounded: depth 54, pass | `make formal` |
+| elastic buffer order, no loss or duplication | bounded check | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
+| divider reset handshake and its progress bound | bounded check | bounded: depth 54, pass | `make formal` |
 | pair-mode merge order, nothing lost or duplicated, index modulo 2P for every legal P | proven | unbounded (k-induction, depth 6), eight lanes, pass | `make formal` |
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
-| trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
+| trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | bounded check | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +151.5 / +131.6 ps (192,475 / 656,309 cells, commit b34b3f2) | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +654.3 / +636.7 ps, crossings +535.8 / +527.9 ps | `make synth` |
@@ -204,9 +208,13 @@ Open items, each with its reason. Tests that fail and may land are listed in
   target input (five to seven tones, front ends at 2 fs with 1% mismatch)
   reads -71.6 dBc (alternating) and -72.7 dBc (random) on the small build and
   -73.7 dBc on the large build (alternating) after 256 windows, against
-  -75 dBc, and the loop-off figures are -68.8 and -70.5 dBc
-  (`test_cal_tap_loop.test_multi_tone_target`, listed in
+  -75 dBc, and the loop-off figures are -68.8 dBc (small) and -70.5 dBc
+  (large) (`test_cal_tap_loop.test_multi_tone_target`, listed in
   `dv/known_issues.txt`). The large build's random run meets it (-76.7 dBc).
+  The large build's runs and the loop-off runs need
+  `make test TEST_ARGS=--long`. The reference model with the loop misses too,
+  at -72.8 dBc (alternating) and -74.3 dBc (random) on the small build
+  (`test_cal_tap_loop_model.test_target_input_with_the_loop`).
   The loop becomes due only once the gain and skew loops reach gear 3 (about
   window 69), and one partner lag per bandwidth window then leaves 43 to 47
   bandwidth windows in a run, so the taps are still moving at window 256.
@@ -214,7 +222,14 @@ Open items, each with its reason. Tests that fail and may land are listed in
   hardware plan, so the miss is recorded with these figures. The model rule
   with every product in every window did better in the closed-loop
   prototype (-77.9 dBc on the target input) but still missed on three of
-  seven runs and on 3 of 16 random tone sets. No second-order statistic blind
+  seven runs and on 3 of 16 random tone sets. With `make test TEST_ARGS=--long`
+  it still misses on one of the 16 sets after 512 windows (-74.5 dBc) and on
+  two of the large build's 16 sets (-74.3 and -74.2 dBc)
+  (`test_cal_bandwidth.test_model_rule_over_random_spectra[4-512]` and
+  `[8-256]`). With a second tone 13 dB down the hardware plan reads
+  -73.1 dBc, but gain and delay alone already miss there with the loop off
+  (-74.3 dBc, `test_cal_bandwidth.test_plan_on_weak_inputs[two-tones-13dB]`).
+  No second-order statistic blind
   to the front end works on every input (calibration specification,
   Bandwidth mismatch). Pair mode holds the taps and has no bandwidth target.
 - With the loop on, the tracking spur under the slow skew drift (-72 dBc) was
