@@ -1298,7 +1298,9 @@ register            use
 =================== ===================================================================
 CAL_CTRL            ENABLE and HOLD act at once. WINDOW_LOG2, TRACK_INTERVAL and the
                     quantity enables are read at each window start. A disabled
-                    quantity makes no update and counts as converged.
+                    quantity makes no update and counts as converged. TAP_EN
+                    (bit 19, 0 after reset) turns the bandwidth loop on and is
+                    read at each window start as well (see Bandwidth loop).
 CAL_GEAR_OFFSET     offset steps of gears 0 to 3, quarter LSB (16, 4, 2, 1)
 CAL_GEAR_GAIN       gain steps, Q2.14 LSB (64, 16, 4, 1)
 CAL_GEAR_SKEW       trim steps, codes (8, 4, 2, 1)
@@ -1310,12 +1312,20 @@ CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller
 CAL_STATUS          state, lowest gear of each quantity, FROZEN, FREEZE_REASON (OR
                     over the running sets and 0 when none runs, bit 0 overload,
                     bit 1 power, bit 2 tone),
-                    CONVERGED, SET_TRACK, SET_RUNNING and SET_LATE (see States)
+                    CONVERGED, SET_TRACK, SET_RUNNING and SET_LATE (see States),
+                    GEAR_TAP at [23:22] (see Bandwidth loop, Gears)
 CAL_WINDOWS         windows completed, including qualifier and frozen windows
+CAL_GEAR_TAP        tap steps of gears 0 to 3 in units of 2^-18 (8, 4, 2, 1), so the
+                    register resets to 0x01020408
+CAL_TAP_CTRL        CLAMP at [10:0] (512), taps held within -CLAMP to +CLAMP, and
+                    SPREAD at [23:16] (16), the spread gate's threshold in units
+                    of 2^-8
+CAL_IRQ_STATUS      TAP_RANGE at bit 5 of the group's byte, raised in the count
+                    cycle when the clamp holds a tap
 =================== ===================================================================
 
-SKEW_AVERAGE is a proposed field of CAL_REVERSALS at [19:16]. A value of 0
-acts as 1.
+SKEW_AVERAGE is the field of CAL_REVERSALS at [19:16]. A value of 0 acts
+as 1.
 
 Collisions
 ----------
@@ -2378,10 +2388,13 @@ and how to find them without taking windows from the other loops is open.
 What the rule does not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In closed loop the rule meets the target on the target input, in every run
-with the random pattern and on the large build's tone set, and misses on 2 of
-the 16 random sets of either build. On the target input its margin is 0.3 dB, which is less than the
-spread of one reading. The following are open:
+In closed loop the rule meets the target on the target input with the
+alternating pattern (-77.9 dBc) and in four of the seven runs of Results. It
+misses with random seeds 2 and 3 and on the large build's set with the random
+pattern, and on 3 of the 16 random sets of the small build and 2 of the large
+build's 16 (see Results). Those misses are within 0.8 dB of the target
+except seed 2 (-73.2 dBc), and one reading spreads by about +-3 dB. The
+following are open:
 
 * front ends of another shape than a single pole. The rule reads u through
   c(w), so a wrong shape biases the taps.
@@ -2563,9 +2576,9 @@ Results of the loop
 The loop is built as specified above, and the figures below are its
 closed-loop results. The model runs use the calibration model with the loop
 (``test_cal_tap_loop_model``) and the RTL runs the top-level testbench
-(``test_cal_tap_loop``). Both run 256 windows of 1,024 samples per sub-ADC
-from ENABLE, with the requirements' starting errors and front ends at 2 fs
-with 1% mismatch. The RTL runs hold the sets in ACQUIRE with
+(``test_cal_tap_loop``), and ``make test`` runs both. Both run 256 windows
+of 1,024 samples per sub-ADC from ENABLE, with the requirements' starting
+errors and front ends at 2 fs with 1% mismatch. The RTL runs hold the sets in ACQUIRE with
 CAL_REVERSALS.CONVERGE at 255, and the model and the testbench draw their
 analog noise apart, so the two differ by about 1 dB. The ideal fit of gain,
 delay and one tap leaves -78.1 dBc (alternating) and -81.4 dBc (random).
@@ -2584,9 +2597,9 @@ large random, 3    -76.8 (-71.1)                                       -75 dBc
 ===== ============ ========================= ========================= ==========
 
 The RTL's large-build runs and the loop-off runs of the multi-tone input run
-only with ``RSL_LONG=1``. The loop becomes due at about window 69, once the
-gain and skew loops reach gear 3, so a run has only 43 to 47 bandwidth
-windows and the taps are still moving at window 256 (gears 1 and 2). The
+only with ``RSL_LONG=1``, which ``make test TEST_ARGS=--long`` sets. The
+loop becomes due at about window 69, once the gain and skew loops reach
+gear 3, so a run has only 43 to 47 bandwidth windows and the taps are still moving at window 256 (gears 1 and 2). The
 multi-tone target is therefore missed on the small build with both patterns
 and on the large build with the alternating pattern. These are the third
 and fourth attempts at the target after the two of the plan, and the misses
@@ -2595,9 +2608,12 @@ are listed in ``dv/known_issues.txt``.
 The other targets hold. Single tones at 0.02, 5/24 and 0.48 fs with the loop
 on leave every spur at -84.4, -85.1 and -85.2 dBc after 128 windows in the
 RTL (model -83.4, -85.6 and -85.4 dBc), and the taps stay at zero. One tone
-at 0.2475 or 0.26 fs reaches TRACK with the loop on, and no tap moves over
-1,000 TRACK windows in the model and over 8 in the RTL (64 with
-``RSL_LONG=1``). With the loop on in TRACK on the target input, the
+at 0.2475 or 0.26 fs reaches TRACK with the loop on. The tests then allow
+each tap to move by at most two steps of gear 3 over 1,000 TRACK windows in
+the model and over 8 in the RTL (64 with ``RSL_LONG=1``), and both pass
+(``test_cal_tap_loop_model.test_one_tone_in_track_holds_the_taps`` and
+``test_cal_tap_loop.test_one_tone_holds_the_taps_in_track``). With the
+loop on in TRACK on the target input, the
 sequencer's five enables are high 3.82% of the cycles (one in 16 is 6.25%).
 That count leaves out the rule engine's own arithmetic, whose busy time the
 sequencer's checker bounds at 1,024 cycles per window. The skew-drift target
