@@ -2599,8 +2599,8 @@ large random, 3    -76.8 (-71.1)                                       -75 dBc
 The RTL's large-build runs and the loop-off runs of the multi-tone input run
 only with ``RSL_LONG=1``, which ``make test TEST_ARGS=--long`` sets. The
 loop becomes due at about window 69, once the gain and skew loops reach
-gear 3, so a run has only 43 to 47 bandwidth windows and the taps are still moving at window 256 (gears 1 and 2). The
-multi-tone target is therefore missed on the small build with both patterns
+gear 3, so a run has only 43 to 47 bandwidth windows and the taps are
+still moving at window 256 (gears 1 and 2). The multi-tone target is therefore missed on the small build with both patterns
 and on the large build with the alternating pattern. These are the third
 and fourth attempts at the target after the two of the plan, and the misses
 are listed in ``dv/known_issues.txt``.
