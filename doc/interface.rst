@@ -7,8 +7,9 @@ a 16-word elastic buffer, corrects offset, gain and bandwidth per sub-ADC, and
 sends them out as one non-stalling AXI4-Stream per channel. A SYSREF-driven
 alignment unit resets the analog clock dividers and releases every channel at a
 programmed latency, so every chip of a panel gives the same sample index to the
-same analog instant. This document gives what is seen at the ports and
-registers. It is the reference for the testbench and the reference model.
+same analog instant. Software controls it through an APB4 register block,
+whose shadow registers are committed at a local frame boundary, and one
+registered ``irq`` line.
 
 Builds
 ------

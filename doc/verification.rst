@@ -41,8 +41,11 @@ command                                    what it does
 =========================================  ====================================================
 
 CI runs ``make test COVERAGE=1`` and then ``make coverage RERUN=0``, so the
-suite runs once. A failing test still fails ``make test``. The coverage flow,
-its exclusions and its failure rules are in the Coverage document.
+suite runs once. A failing test still fails ``make test`` unless
+``dv/known_issues.txt`` lists it or its module. Such a test runs and is
+reported as KNOWN, and one that passes is reported as XPASS, so that its
+entry can go. Neither fails the run. The coverage flow, its exclusions and
+its failure rules are in the Coverage document.
 
 ``dv/run.py`` builds each model once and keeps every core busy with builds and
 test processes, taking the longest first. A build counts as two cores, which is
