@@ -1,44 +1,48 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. Each row is a fault they could show with a concrete
-case, the fix now in the design, and the test or run that covers it. A second
-reading of the plan against the requirements gave the rows marked R2. The
-calibration as built (tapered windows, one-window tone test, position-based
-skew update, re-centering in the sequencer, duty-cycled TRACK) was read again
-against the requirements, which gave the rows marked R3. The fixes of R3
-changed the calibration specification, and a further reading of those
-changes gave the rows marked R4. The skew rule was changed once more for
-pair mode (squares of the adjacent window, and a stop rule at gear 3 in
-place of the band), and a reading of that change gave the rows marked R5.
-A code review of the calibration RTL and a black-box audit of the interface
-specification's collisions before release gave the rows marked R6. Their
-fixes changed the RTL, and R6-3 and R6-7 also changed the specification.
-Rows R6-8 to R6-18 come from a fresh reading of the changed calibration
-specification (States, Collisions and the trim load handshake). Most of them
-changed the specifications only. R6-11 also changed the sequencer, and
-R6-16 to R6-18 the trim controller. A fresh reading of the drift test for
-weak tones near even multiples (the Drift part of the calibration
-specification) and of the table of arithmetic widths gave the rows marked
-R7. R7-1 and R7-2 changed the model, the RTL and the specification, the
-others the specification only. A code review of the changed calibration and
-alignment RTL and an audit of the collisions that the interface
-specification left open gave the rows marked R8. A reading of the planned
-curvature term of the drift test, with the window, qualifier, band and
-drift text around it, gave the rows marked R9. R9-3 concerns the taper as
-built, the others the planned change. Their fixes are proposed and not yet
-adopted, so the specification only had its claims narrowed or corrected
-and the tests that show the faults fail.
+Each row below is a fault in the design or its specifications, shown with a
+concrete case, together with the fix now in the design and the test or run
+that checks the fix. Where no test checks it, the last column says none and
+why, and a named test that still fails is marked so and listed in the known
+issues.
+
+Rows 1 to 10 were found by reading the written design against the
+requirements before design work, and a second such reading gave the rows
+marked R2. The calibration as built (tapered windows, one-window tone test,
+position-based skew update, re-centering in the sequencer, duty-cycled
+TRACK) was read again against the requirements, which gave the rows marked
+R3. The fixes of R3 changed the calibration specification, and a further
+reading of those changes gave the rows marked R4. The skew rule was changed
+once more for pair mode (squares of the adjacent window, and a stop rule at
+gear 3 in place of the band), and a reading of that change gave the rows
+marked R5. A code review of the calibration RTL and a black-box audit of the
+interface specification's collisions before release gave the rows marked R6.
+Their fixes changed the RTL, and R6-3 and R6-7 also changed the
+specification. Rows R6-8 to R6-18 come from a fresh reading of the changed
+calibration specification (States, Collisions and the trim load handshake).
+Most of them changed the specifications only. R6-11 also changed the
+sequencer, and R6-16 to R6-18 the trim controller. A fresh reading of the
+drift test for weak tones near even multiples (the Drift part of the
+calibration specification) and of the table of arithmetic widths gave the
+rows marked R7. R7-1 and R7-2 changed the model, the RTL and the
+specification, the others the specification only. A code review of the
+changed calibration and alignment RTL and an audit of the collisions that
+the interface specification left open gave the rows marked R8. A reading of
+the planned curvature term of the drift test, with the window, qualifier,
+band and drift text around it, gave the rows marked R9. R9-3 concerns the
+taper as built, the others the planned change. Their fixes are proposed and
+not yet adopted, so the specification only had its claims narrowed or
+corrected and the tests that show the faults fail.
 
 A fresh reading of the bandwidth rule, its hardware plan and the tap
 interface draft gave the rows marked R10, numbered as the cases of that
 reading. The rows for the rule and its plan changed the model and the
 calibration specification (Bandwidth mismatch) only.
 
-Rows 16 to 20 come from a reading of the plan for the bandwidth-mismatch
-corrector before any of its design. The tap of the corrector and its loop
-are now in the RTL, and rows 17, 19 and 20 name their top-level tests.
+Rows 16 to 20 come from a reading of the written design of the
+bandwidth-mismatch corrector before any of its RTL. The tap and its loop are
+now in the RTL, and each of these rows names its top-level tests.
 
 A fresh reading of the bandwidth loop's control (the Bandwidth loop part of
 the calibration specification, with the registers) before its RTL gave the
@@ -55,7 +59,7 @@ and the loop's registers gave the rows marked R12.
      - failing case
      - severity
      - fix
-     - covered by
+     - test or run
    * - 1
      - The offset loop moved against sign(sum - mean). A sub-ADC reading
        +32 LSB got a smaller offset each window and ran to -128 LSB, leaving
@@ -372,7 +376,8 @@ and the loop's registers gave the rows marked R12.
        text meant per group.
      - low
      - 6L per group, 48 per group and 96 in all on the large build.
-     - text only
+     - none, because the row corrects a count in the text and changes
+       nothing in the design
    * - R5-3
      - The results under Results did not cover the new rules, pair mode near
        0.48 of the merged rate or tracking under drift.
@@ -502,7 +507,14 @@ and the loop's registers gave the rows marked R12.
      - medium
      - The row follows the interface specification and the RTL. A window
        counted in the copy cycle or the cycle after it has its own row.
-     - specification text only
+     - unit test ``correction/test_correction.test_double_offer`` (a second
+       offer before the marker replaces the pending set),
+       ``test_cal_tap_loop.test_enable_fall_stops_the_taps`` (TAP_ACTIVE
+       takes the commit's manual taps after ENABLE falls with the loop
+       stepping) and the assertions ``a_offer_from_sequencer`` and
+       ``a_offer_from_registers`` of ``rsl_top_chk`` in every simulation. No
+       test places the commit while a calibrated set is known to be
+       pending.
    * - R6-11
      - Channel 2g+1 in ADC reset with a manual set pending for it as
        ENABLE rose. The specification had the loops start from the
@@ -539,7 +551,11 @@ and the loop's registers gave the rows marked R12.
      - Defined as the statistics engine's done, nine cycles after the last
        taking channel's final beat at the tap. The channel that finished
        first can no longer be dropped.
-     - specification text only
+     - unit tests ``stats_engine/test_stats_engine.test_bandwidth_every_lag``
+       and ``test_bandwidth_missing_beat`` (done nine cycles after the later
+       channel's last beat with the two markers apart, and a missing beat
+       after a channel's last read beat does not drop it). The done cycle is
+       checked for bandwidth windows only.
    * - R6-14
      - The interface specification kept the set states in HOLD, but a
        window whose results were in before HOLD still completes there and
@@ -547,7 +563,11 @@ and the loop's registers gave the rows marked R12.
      - low
      - Both specifications say that the set states change only as a
        window is counted or the loops restart, and are kept in IDLE.
-     - specification text only
+     - unit test ``test_cal_sequencer.hold_pulse_during_update`` (a window
+       whose results were in before HOLD completes with its updates and
+       offers) and the calibration checker's assertion
+       ``a_sets_kept_in_idle`` in every simulation. No test converges a set
+       or makes it late in HOLD.
    * - R6-15
      - The specification did not say whether a window's offers, count and
        events come together after both sets' updates, nor when a window
@@ -556,7 +576,10 @@ and the loop's registers gave the rows marked R12.
      - They come together in the count cycle, two cycles after the last
        set's update, with the new set states and FROZEN, and processing
        ends there. Only the gear fields move earlier.
-     - specification text only
+     - ``test_cal_windows.test_window_count_timing`` (CAL_WINDOWS and the
+       window's CAL_IRQ_STATUS bit change in one cycle). No test checks the
+       cycle of the offers against the count, or the two cycles after the
+       last set's update.
    * - R6-16
      - A trim acknowledge that rose late after a timed-out load, and fell
        again within 16T cycles, raised nothing, and a window could start
@@ -603,18 +626,20 @@ and the loop's registers gave the rows marked R12.
        replaced by the model
        rule, which reads u_k through a single-pole front-end model from the
        lag products up to lag 4 and the set's correlations. In the model
-       prototype it meets -75 dBc on the target input, the random pattern
-       and the large build, and misses on 2 of 16 random tone sets.
+       prototype it reaches -77.9 dBc on the target input but misses on
+       three of seven runs and on 3 of the 16 random tone sets.
      - model tests ``test_cal_bandwidth.test_tilt_cancels_gain_and_skew``,
        ``test_tilt_keeps_skew_terms_on_the_large_build``,
        ``test_balance_of_the_lag2_loop``,
        ``test_prototype_on_the_target_input``,
        ``test_image_side_is_not_identifiable``,
        ``test_model_rule_in_closed_loop`` and
-       ``test_model_rule_over_random_spectra`` (fails, in the known
-       issues). The multi-tone closed-loop test
-       with the alternating pattern is not written, because the corrector
-       is not yet built.
+       ``test_model_rule_over_random_spectra`` (both fail in some cases, in
+       the known issues). The built loop follows the hardware plan, and its
+       multi-tone runs are ``test_cal_tap_loop.test_multi_tone_target``
+       (RTL) and ``test_cal_tap_loop_model.test_target_input_with_the_loop``
+       (model). Both miss the target on the small build and are in the
+       known issues.
    * - 17
      - A dead zone scaled by the mean correlation is negative for one tone
        at 0.26 fs and tiny near fs/4. Worked by hand, s_k walks to its clamp
@@ -626,9 +651,13 @@ and the loop's registers gave the rows marked R12.
      - model tests ``test_cal_bandwidth.test_spread_of_one_tone`` (0.02,
        5/24, 0.2475, 0.26 and 0.48 fs), ``test_spread_of_many_tones`` and
        ``test_prototype_holds_the_taps_on_one_tone`` (400 windows of the
-       model prototype at 0.2475 and 0.26 fs). The top-level test of many
-       TRACK windows is not written, because the corrector is not yet
-       built.
+       model prototype at 0.2475 and 0.26 fs). With the loop built,
+       ``test_cal_tap_loop.test_one_tone_holds_the_taps_in_track`` (0.2475
+       and 0.26 fs, taps within two gear-3 steps over 8 TRACK windows, 64
+       with ``RSL_LONG=1``), ``test_cal_tap_loop.test_single_tone_with_the_loop``
+       and model test
+       ``test_cal_tap_loop_model.test_one_tone_in_track_holds_the_taps``
+       (1,000 TRACK windows).
    * - 18
      - Bandwidths of 1.5 fs with 2% mismatch are beyond one symmetric tap
        and a delay. The model's best fit leaves the image near 0.48 fs at
@@ -638,8 +667,11 @@ and the loop's registers gave the rows marked R12.
        leaves -78.1 dBc against -69.0 dBc with gain and delay alone. The
        ideal fit is computed before any loop design.
      - model test ``test_cal_bandwidth.test_ideal_reach_table``. The
-       closed-loop figure is not measured, because the corrector is not
-       yet built.
+       closed-loop figures at this corner are from
+       ``test_cal_tap_loop.test_multi_tone_target`` and
+       ``test_multi_tone_loop_off`` (-71.6 dBc with the loop and -68.8 dBc
+       without, alternating pattern, small build). The first fails and is in
+       the known issues.
    * - 19
      - Worked by hand: at a release, relock, underflow or ADC reset, lane 0
        of the first beat would use a sample from before the flush, and tap
@@ -937,7 +969,9 @@ and the loop's registers gave the rows marked R12.
      - The specification states that these do not unlink. Both are lock
        losses and clear the aligned flag, and the data around them is
        already wrong.
-     - none, the outcome is stated only
+     - none. No test drops a word on overflow or moves the phase under the
+       alarm policy with nonzero taps, because both are lock losses after
+       which the data are already wrong.
    * - R10-15
      - Switching RAMP_EN in mid-run paired the first ramp sample with a data
        sample, so its lane differed from the ramp value.
@@ -955,7 +989,9 @@ and the loop's registers gave the rows marked R12.
        target. The model confirms -66.5 and -69.5 dBc for the two
        alternating patterns (-58.4 and -61.4 dBc with gain and delay alone).
      - model test ``test_cal_bandwidth.test_pair_mode_ideal_reach``. The
-       hold in pair mode needs the RTL and is not tested yet.
+       hold in pair mode: ``test_cal_tap_loop.test_pair_mode_ignores_the_loop``
+       (large build), unit test ``test_cal_tap_steps.pair_mode_holds_the_taps``
+       and model test ``test_cal_tap_loop_model.test_pair_mode_holds_the_taps``.
    * - R10-6
      - The mode gate admits inputs whose estimate is mostly noise. Two tones
        with the second 10 or 13 dB down and five low-band tones pass both
@@ -997,18 +1033,30 @@ and the loop's registers gave the rows marked R12.
      - low
      - As R10-7, the bandwidth windows wait for the last gears of the gain
        and skew loops.
-     - as R10-7. No test sets the starting gains alone.
+     - model test ``test_cal_tap_loop_model.test_loop_waits_for_gear_3_of_gain_and_skew``
+       and unit test ``test_cal_tap_steps.rotation_before_the_last_gears``
+       (no bandwidth window before gear 3 of the gain and skew loops). No
+       test sets the starting gains alone.
    * - R10-10
      - A bandwidth step computed after the window could land after ENABLE
        falls, after a pair-mode change or after a relock.
      - low
-     - The step is offered in the count cycle of the window that follows
-       the bandwidth window. ENABLE falling, a pair-mode change and a stop
-       of the set cancel a pending step, and the sums clear when the loops
-       restart.
-     - none yet, because the model prototype has no ENABLE, pair mode or
-       relock. The deferred step itself is in every closed-loop test of
-       the plan.
+     - The rule engine runs inside the processing of the bandwidth window,
+       and the new taps are offered in that window's own count cycle
+       (calibration specification, Bandwidth loop, Timing). ENABLE falling
+       or a pair-mode change drops the window while the rule runs, so no
+       step is offered. The rule's state clears where the gears restart,
+       when a window start reads TAP_EN clear and when HOLD clears. A set
+       that stops keeps its part of the state, which is a known limit.
+     - ``test_cal_tap_loop.test_enable_fall_stops_the_taps``,
+       ``test_cal_tap_loop.test_pair_mode_ignores_the_loop`` (pair mode with
+       TAP_EN set keeps the manual taps), unit test
+       ``test_cal_tap_steps.enable_falls_during_the_rule`` and model test
+       ``test_cal_tap_loop_model.test_hold_and_enable_clear_the_rule``.
+       ``test_tap_resets.test_adc_reset_in_the_loop`` stops one set with the
+       loop running and ``test_cal_tap_loop.test_ramp_with_the_loop``
+       relocks with it enabled, but neither looks for a step after the
+       stop.
    * - R10-12
      - About 1,600 set-level multiply-adds per bandwidth window on the large
        build do not fit one multiplier within the following window, and the
@@ -1017,9 +1065,11 @@ and the loop's registers gave the rows marked R12.
      - One partner lag per bandwidth window on the existing lane
        multipliers, so no multiplier is added and no set-level product is
        decimated. The bit-exact rule needs 392 multiplies for both sets of a
-       large-build group, scheduled in 412 cycles, and runs on into the
-       following window, whose count cycle offers the step. The small build
-       needs 221 cycles.
+       large-build group, scheduled in 412 cycles (221 on the small build).
+       As built, the rule engine runs inside the processing of the
+       bandwidth window, whose own count cycle offers the step, and the
+       tracking gap after that window is longer (calibration specification,
+       Bandwidth loop).
      - model tests ``test_cal_bandwidth.test_plan_operation_count``,
        ``test_reciprocal_is_exact_for_every_power`` and
        ``test_row_table_matches_its_generator``
@@ -1064,8 +1114,9 @@ and the loop's registers gave the rows marked R12.
        gear reaches 3, so a set with nothing stuck turned late at 512 windows.
      - medium
      - As R11-2.
-     - model test ``test_cal_tap_loop_model`` (the target input reaches TRACK
-       at window 164)
+     - model test ``test_cal_tap_loop_model.test_taps_take_no_part_in_convergence``
+       (the target input reaches TRACK at window 164 with the loop and 134
+       without)
    * - R11-4
      - TAP_EN set after both sets reached TRACK left the taps at gear 0 for
        good, since gears shift only in ACQUIRE.
@@ -1101,7 +1152,11 @@ and the loop's registers gave the rows marked R12.
        can step up to twice with old sums.
      - low
      - None. Listed under Known limits in the calibration specification.
-     - none
+     - none. Model test
+       ``test_cal_tap_loop_model.test_spread_gate_from_the_stored_correlations``
+       checks the gate on stored rho_1 and rho_2, but no test changes the
+       input from many tones to one, because the case is left as a known
+       limit.
    * - R11-9
      - A set that stops keeps its rule state, so its first product-lag window
        after it runs again can step on sums from before the stop. The same held
@@ -1160,13 +1215,15 @@ and the loop's registers gave the rows marked R12.
        past its end, and a stop inside those beats.
      - low
      - Given in Windows and States. A missing beat there drops the channel.
-     - stats_engine unit tests of the bandwidth window
+     - unit tests ``stats_engine/test_stats_engine.test_bandwidth_every_lag``,
+       ``test_bandwidth_back_to_back`` and ``test_bandwidth_missing_beat``
    * - R11-18
      - A set that stops and runs again between the adjacent and the bandwidth
        window has no verdict, so it was not frozen and fed the rule.
      - low
      - A set also needs a passing verdict.
-     - model test ``test_cal_tap_loop_model``
+     - none. No test stops and restarts a set between the adjacent and the
+       bandwidth window.
    * - R11-19
      - The step's sums at 14 bits could not hold the set's total (down to
        -17,404 on eight sub-ADCs).
@@ -1184,7 +1241,12 @@ and the loop's registers gave the rows marked R12.
        step after it as a reversal.
      - low
      - The clear also clears the last signs.
-     - model tests of ``test_cal_tap_loop_model``
+     - unit tests ``test_cal_tap_steps.tap_en_falls_and_rises`` and
+       ``hold_discards_a_bandwidth_window`` (GEAR_TAP against the model
+       window by window after a clear) and model test
+       ``test_cal_tap_loop_model.test_tap_en_clear_at_a_window_start_clears_the_rule``
+       (settle counters cleared). No test picks a first step that would
+       count as a reversal only with the old signs.
    * - R12-1
      - A clear during the rule engine's front half, or with its start, left
        busy high for good.
@@ -1213,8 +1275,7 @@ and the loop's registers gave the rows marked R12.
    * - R12-5
      - Five one-cycle paths in the back half took 1.9 to 6.6 ns.
      - medium
-     - Sums registered before their holds and compares. The make synth figure
-       is in the synthesis document.
+     - Sums registered before their holds and compares.
      - ``make synth``
    * - R12-6
      - A divide by two on a signal in the direction logic.
