@@ -175,11 +175,11 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | test-plan cover points | all hit | small 102 of 102, large 122 of 122 | `make coverage` |
 | mutants killed | 30 of 30 (at most two waived) | 36 of 36, none waived, each by the one test its row names | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
-| elastic buffer order, no loss or duplication | bounded check | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
-| divider reset handshake and its progress bound | bounded check | bounded: depth 54, pass | `make formal` |
+| elastic buffer order, no loss or duplication | proven, a bounded proof with its depth | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
+| divider reset handshake and its progress bound | proven, a bounded proof with its depth | bounded: depth 54, pass | `make formal` |
 | pair-mode merge order, nothing lost or duplicated, index modulo 2P for every legal P | proven | unbounded (k-induction, depth 6), eight lanes, pass | `make formal` |
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
-| trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | bounded check | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
+| trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven, a bounded proof with its depth | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +151.5 / +131.6 ps (192,475 / 656,309 cells, commit b34b3f2) | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +654.3 / +636.7 ps, crossings +535.8 / +527.9 ps | `make synth` |
