@@ -1,7 +1,7 @@
 // Design sources shared by both builds
 rtl/pkg/rsl_pkg.sv
 rtl/pkg/rsl_bw_pkg.sv
-rtl/core/rsl_bw_tables.sv
+rtl/pkg/rsl_bw_tables.sv
 rtl/if/rsl_beat_if.sv
 rtl/if/rsl_coef_if.sv
 rtl/if/rsl_align_if.sv

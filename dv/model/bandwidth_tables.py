@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write rtl/core/rsl_bw_tables.sv from the bit-exact form of the bandwidth rule."""
+"""Write rtl/pkg/rsl_bw_tables.sv from the bit-exact form of the bandwidth rule."""
 
 import sys
 from pathlib import Path
@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import bandwidth_plan  # noqa: E402
 
 REPO = Path(__file__).resolve().parents[2]
-OUTPUT = REPO / "rtl" / "core" / "rsl_bw_tables.sv"
+OUTPUT = REPO / "rtl" / "pkg" / "rsl_bw_tables.sv"
 SEED_W = 19
 ROW_W = bandwidth_plan.MULT_B_BITS
 NUM_LAGS = bandwidth_plan.DEGREE + 1

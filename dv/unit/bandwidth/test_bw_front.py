@@ -15,7 +15,7 @@ import bandwidth_plan as bp  # noqa: E402
 TOPLEVEL = "rsl_cal_bw_front_tb"
 SOURCES = [
     "rtl/pkg/rsl_bw_pkg.sv",
-    "rtl/core/rsl_bw_tables.sv",
+    "rtl/pkg/rsl_bw_tables.sv",
     "rtl/if/rsl_cal_arith_if.sv",
     "rtl/core/rsl_cal_mult.sv",
     "rtl/core/rsl_cal_wide.sv",

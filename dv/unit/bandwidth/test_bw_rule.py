@@ -14,7 +14,7 @@ SOURCES = [
     "rtl/pkg/rsl_pkg.sv",
     "rtl/pkg/rsl_bw_pkg.sv",
     "rtl/pkg/rsl_bw_back_pkg.sv",
-    "rtl/core/rsl_bw_tables.sv",
+    "rtl/pkg/rsl_bw_tables.sv",
     "rtl/if/rsl_cal_arith_if.sv",
     "rtl/if/rsl_cal_tap_if.sv",
     "rtl/core/rsl_cal_mult.sv",

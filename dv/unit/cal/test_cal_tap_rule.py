@@ -11,7 +11,7 @@ SOURCES = [
     "rtl/pkg/rsl_pkg.sv",
     "rtl/pkg/rsl_bw_pkg.sv",
     "rtl/pkg/rsl_bw_back_pkg.sv",
-    "rtl/core/rsl_bw_tables.sv",
+    "rtl/pkg/rsl_bw_tables.sv",
     "rtl/if/rsl_stats_if.sv",
     "rtl/if/rsl_coef_if.sv",
     "rtl/if/rsl_trim_if.sv",
