@@ -23,9 +23,9 @@ module rsl_cal_sequencer
     input logic rst_n,
 
     rsl_stats_if.seq stats,
-    rsl_coef_if.src  coef_a,
-    rsl_coef_if.src  coef_b,
-    rsl_trim_if.seq  trim,
+    rsl_coef_if.src coef_a,
+    rsl_coef_if.src coef_b,
+    rsl_trim_if.seq trim,
     rsl_cal_tap_if.seq rule,
 
     // Group configuration and the codes the trim controller holds
@@ -41,22 +41,22 @@ module rsl_cal_sequencer
     input logic [1:0] ch_running,
 
     // Qualifier
-    output logic                              qual_start,
-    output logic                              qual_full,
-    output logic                              qual_band,
-    output logic                              qual_pair_mode,
-    output logic        [           3:0]      qual_window_log2_m10,
-    output logic        [          15:0]      qual_ovr_thresh,
-    output logic        [          31:0]      qual_power_thresh,
-    output logic        [          15:0]      qual_tone_c,
-    input  logic                              qual_read_en,
-    input  logic        [  SUBADC_W-1:0]      qual_read_subadc,
-    input  logic        [QUANTITY_W-1:0]      qual_read_quantity,
-    output logic signed [  RESULT_W-1:0]      qual_read_data,
-    input  logic                              qual_busy,
-    input  logic                              qual_done,
-    input  logic        [           1:0][2:0] qual_reasons,
-    rsl_cal_arith_if.owner                    qual_arith,
+    output logic                                        qual_start,
+    output logic                                        qual_full,
+    output logic                                        qual_band,
+    output logic                                        qual_pair_mode,
+    output logic                  [           3:0]      qual_window_log2_m10,
+    output logic                  [          15:0]      qual_ovr_thresh,
+    output logic                  [          31:0]      qual_power_thresh,
+    output logic                  [          15:0]      qual_tone_c,
+    input  logic                                        qual_read_en,
+    input  logic                  [  SUBADC_W-1:0]      qual_read_subadc,
+    input  logic                  [QUANTITY_W-1:0]      qual_read_quantity,
+    output logic signed           [  RESULT_W-1:0]      qual_read_data,
+    input  logic                                        qual_busy,
+    input  logic                                        qual_done,
+    input  logic                  [           1:0][2:0] qual_reasons,
+           rsl_cal_arith_if.owner                       qual_arith,
 
     // Status and events
     output cal_status_t                 cal_status,
@@ -86,9 +86,6 @@ module rsl_cal_sequencer
   localparam logic [1:0] KIND_SQUARES = 2'd1;
   localparam logic [1:0] KIND_ADJACENT = 2'd2;
   localparam logic [LAG_W-1:0] ADJACENT_LAG = LAG_W'(1);
-
-  localparam logic [2:0] REASON_OVERLOAD = 3'b001;
-  localparam logic [2:0] REASON_TONE = 3'b100;
 
   // Windows finished in ACQUIRE after which a set is late
   localparam int unsigned LATE_WINDOWS = 512;
@@ -147,20 +144,9 @@ module rsl_cal_sequencer
   logic [1:0] finished_q;
 
   // Loop state per reference set
-  logic [1:0] verdict_valid_q;
-  logic [1:0][2:0] verdict_q;
-  logic [1:0] overloaded_q;
-  logic [1:0] band_failed_q;
-  logic [1:0] squares_valid_q;
   logic [1:0] stopped_q;
-  logic [1:0] set_track_q;
-  logic [1:0][LATE_W-1:0] acquire_count_q;
-  logic [1:0] set_late;
-  logic frozen_q;
-
-  for (genvar s = 0; s < 2; s++) begin : g_late
-    assign set_late[s] = !set_track_q[s] && acquire_count_q[s] == LATE_W'(LATE_WINDOWS);
-  end
+  logic [1:0] squares_valid, set_track, converge_now;
+  logic tracking_rate, frozen;
 
   // Timers
   logic [SETTLE_W-1:0] settle_q;
@@ -196,65 +182,21 @@ module rsl_cal_sequencer
   assign last_set = window_pair_q || set_q || !finished_q[1];
   assign set_used = window_pair_q ? 2'b01 : 2'b11;
 
-  always_comb begin
-    all_verdicts_frozen = 1'b1;
-    any_frozen = 1'b0;
-    for (int s = 0; s < 2; s++) begin
-      set_pass[s] = finished_q[s] && verdict_valid_q[s] && verdict_q[s] == '0 && !overloaded_q[s] &&
-          !band_failed_q[s];
-      if (finished_q[s] && (!verdict_valid_q[s] || verdict_q[s] == '0)) begin
-        all_verdicts_frozen = 1'b0;
-      end
-      if (set_used[s] && set_running[s] &&
-          ((verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] || band_failed_q[s])) begin
-        any_frozen = 1'b1;
-      end
-    end
-  end
-
   assign run_offset = (kind_q == KIND_SQUARES || kind_q == KIND_ADJACENT) && set_pass[set_q] &&
       window_cfg_q.offset_en;
-  assign run_gain = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
+  assign run_gain = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid[set_q] &&
       window_cfg_q.gain_en;
-  assign run_skew = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid_q[set_q] &&
+  assign run_skew = kind_q == KIND_ADJACENT && set_pass[set_q] && squares_valid[set_q] &&
       window_cfg_q.skew_en;
 
-  // Bandwidth loop of the window in hand. A set is ready when it runs, is neither
-  // frozen nor late and has its gain and skew loops at the last gear. The loop is
-  // due when every running set that is neither frozen nor late is ready, and
-  // there is at least one. After an adjacent window lateness is judged as the
-  // count cycle will leave it, in a bandwidth window as it stands.
-  localparam logic [1:0] LAST_GEAR = 2'd3;
-
-  logic loop_on, loop_due;
-  logic [1:0] set_frozen, set_ready, rule_take, late_judged;
+  // Bandwidth loop of the window in hand
+  logic loop_due;
+  logic [1:0] rule_take;
   logic bandwidth_next_q;
   logic long_gap, long_gap_q;
   logic step_valid_q;
   logic [NUM_LANES-1:0][1:0] step_q;
   logic [LAG_W-1:0] lag;
-
-  assign loop_on = window_cfg_q.tap_en && !window_pair_q;
-
-  always_comb begin
-    loop_due = 1'b0;
-    for (int s = 0; s < 2; s++) begin
-      set_frozen[s] = (verdict_valid_q[s] && verdict_q[s] != '0) || overloaded_q[s] ||
-          band_failed_q[s];
-      set_ready[s] = set_used[s] && set_running[s] && !set_frozen[s] && !late_judged[s] &&
-          (!window_cfg_q.gain_en || gear[s][1] == LAST_GEAR) &&
-          (!window_cfg_q.skew_en || gear[s][2] == LAST_GEAR);
-      rule_take[s] = set_pass[s] && set_ready[s];
-      if (set_ready[s]) begin
-        loop_due = loop_on;
-      end
-    end
-    for (int s = 0; s < 2; s++) begin
-      if (set_used[s] && set_running[s] && !set_frozen[s] && !late_judged[s] && !set_ready[s]) begin
-        loop_due = 1'b0;
-      end
-    end
-  end
 
   assign run_tap = kind_q == KIND_BANDWIDTH && rule_take[set_q] && step_valid_q;
 
@@ -280,7 +222,7 @@ module rsl_cal_sequencer
       .abort        (update_abort),
       .set          (set_q),
       .pair_mode    (window_pair_q),
-      .shifting     (!set_track_q[set_q]),
+      .shifting     (!set_track[set_q]),
       .run_offset   (run_offset),
       .run_gain     (run_gain),
       .run_skew     (run_skew),
@@ -334,59 +276,18 @@ module rsl_cal_sequencer
   assign qual_read_data = stats.read_data;
   assign rule.read_data = stats.read_data;
 
-  // Shared adder and multiplier. The qualifier owns them while its busy flop is
-  // set, and the update only starts after the qualifier's done, so the two
-  // never ask for them in the same cycle.
-  logic arith_enable;
-  logic arith_operate, arith_load, arith_negate_x, arith_negate_y;
-  logic [ARITH_WIDE_W-1:0] arith_base, arith_x, arith_y, arith_result;
-  logic signed [ARITH_MULT_A_W-1:0] arith_mult_a;
-  logic signed [ARITH_MULT_B_W-1:0] arith_mult_b;
-  logic signed [ARITH_MULT_A_W+ARITH_MULT_B_W-1:0] arith_product;
-
-  assign arith_enable = qual_busy ? qual_arith.request : update_arith.request;
-  assign arith_operate = qual_busy ? qual_arith.operate : update_arith.operate;
-  assign arith_load = qual_busy ? qual_arith.load : update_arith.load;
-  assign arith_base = qual_busy ? qual_arith.base : update_arith.base;
-  assign arith_x = qual_busy ? qual_arith.x : update_arith.x;
-  assign arith_negate_x = qual_busy ? qual_arith.negate_x : update_arith.negate_x;
-  assign arith_y = qual_busy ? qual_arith.y : update_arith.y;
-  assign arith_negate_y = qual_busy ? qual_arith.negate_y : update_arith.negate_y;
-  assign arith_mult_a = qual_busy ? qual_arith.mult_a : update_arith.mult_a;
-  assign arith_mult_b = qual_busy ? qual_arith.mult_b : update_arith.mult_b;
-
-  rsl_cal_wide #(
-      .WIDTH(ARITH_WIDE_W)
-  ) u_wide (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (arith_enable),
-      .operate (arith_operate),
-      .load    (arith_load),
-      .base    (arith_base),
-      .x       (arith_x),
-      .negate_x(arith_negate_x),
-      .y       (arith_y),
-      .negate_y(arith_negate_y),
-      .result  (arith_result)
+  // Shared adder and multiplier
+  rsl_cal_share #(
+      .WIDE_W  (ARITH_WIDE_W),
+      .MULT_A_W(ARITH_MULT_A_W),
+      .MULT_B_W(ARITH_MULT_B_W)
+  ) u_share (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .qual_busy   (qual_busy),
+      .qual_arith  (qual_arith),
+      .update_arith(update_arith.owner)
   );
-
-  rsl_cal_mult #(
-      .A_W(ARITH_MULT_A_W),
-      .B_W(ARITH_MULT_B_W)
-  ) u_mult (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .enable (arith_enable),
-      .a      (arith_mult_a),
-      .b      (arith_mult_b),
-      .product(arith_product)
-  );
-
-  assign qual_arith.result = arith_result;
-  assign qual_arith.product = arith_product;
-  assign update_arith.result = arith_result;
-  assign update_arith.product = arith_product;
 
   // Window requests. A set that stops while its window runs drops out of it.
   assign stats.enable = running;
@@ -487,33 +388,6 @@ module rsl_cal_sequencer
       .lag    (lag)
   );
 
-  // Finish of a window. The gap follows when every set that finished the window
-  // is in TRACK, late, or frozen by its verdict or the band test.
-  logic [1:0] converge_now;
-  logic [1:0] late_now;
-  logic tracking_rate;
-
-  always_comb begin
-    tracking_rate = finished_q != '0;
-    for (int s = 0; s < 2; s++) begin
-      converge_now[s] = finished_q[s] && !set_track_q[s] && set_converged[s];
-      late_now[s] = finished_q[s] && !set_track_q[s] &&
-          acquire_count_q[s] >= LATE_W'(LATE_WINDOWS - 1);
-      if (finished_q[s] && !(set_track_q[s] || converge_now[s] || late_now[s] ||
-                             (verdict_valid_q[s] && verdict_q[s] != '0) ||
-                             band_failed_q[s])) begin
-        tracking_rate = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      late_judged[s] = kind_q == KIND_ADJACENT ? (set_late[s] || late_now[s]) && !converge_now[s] :
-          set_late[s];
-    end
-  end
-
   // Sets that lose their verdict and squares window. A set that stopped is cleared
   // between windows, even when it ran again in the meantime. A taking set is
   // cleared when its window is discarded or ends without it.
@@ -527,6 +401,47 @@ module rsl_cal_sequencer
   assign forget = ({2{between_windows}} & (stopped_q | ~set_running)) |
       ({2{window_dropped}} & taking_q) | ({2{qual_start}} & taking_q & ~stats.finished);
 
+  // Loop state of the two sets, and the status word
+  rsl_cal_sets #(
+      .LATE_WINDOWS(LATE_WINDOWS)
+  ) u_sets (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .restart            (enable_rise || pair_change),
+      .requalify          (requalify && cal_cfg.enable),
+      .running            (running),
+      .holding            (group_q == G_HOLD),
+      .pair_mode          (pair_q),
+      .tap_en             (cal_cfg.tap_en),
+      .gears_reset        (restart_due_q),
+      .set_enabled        (set_enabled),
+      .set_running        (set_running),
+      .window_tap_en      (window_cfg_q.tap_en),
+      .window_gain_en     (window_cfg_q.gain_en),
+      .window_skew_en     (window_cfg_q.skew_en),
+      .window_pair        (window_pair_q),
+      .kind               (kind_q),
+      .set_used           (set_used),
+      .finished           (finished_q),
+      .forget             (forget),
+      .qualified          (window_q == W_QUALIFY && qual_done && !dropping),
+      .qual_reasons       (qual_reasons),
+      .counted            (window_q == W_FINISH && !dropping),
+      .gear               (gear),
+      .set_converged      (set_converged),
+      .set_pass           (set_pass),
+      .squares_valid      (squares_valid),
+      .set_track          (set_track),
+      .converge_now       (converge_now),
+      .tracking_rate      (tracking_rate),
+      .all_verdicts_frozen(all_verdicts_frozen),
+      .any_frozen         (any_frozen),
+      .frozen             (frozen),
+      .loop_due           (loop_due),
+      .rule_take          (rule_take),
+      .cal_status         (cal_status)
+  );
+
   // Sequencing
   logic [1:0] coef_offer_q;
   logic [CAL_IRQ_W-1:0] evt_q;
@@ -534,39 +449,31 @@ module rsl_cal_sequencer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_q         <= G_IDLE;
-      enable_q        <= 1'b0;
-      pair_q          <= 1'b0;
-      window_q        <= W_OFF;
-      kind_q          <= KIND_QUAL;
-      window_cfg_q    <= '0;
-      window_pair_q   <= 1'b0;
-      set_q           <= 1'b0;
-      taking_q        <= '0;
-      finished_q      <= '0;
-      verdict_valid_q <= '0;
-      verdict_q       <= '0;
-      overloaded_q    <= '0;
-      band_failed_q   <= '0;
-      squares_valid_q <= '0;
-      stopped_q       <= '0;
-      set_track_q     <= '0;
-      acquire_count_q <= '0;
-      frozen_q        <= 1'b0;
-      settle_q        <= '0;
-      gap_rounds_q    <= '0;
-      gap_cycles_q    <= '0;
-      coef_offer_q    <= '0;
-      evt_q           <= '0;
-      evt_window_q    <= 1'b0;
-      drop_q          <= 1'b0;
-      restart_due_q   <= 1'b0;
-      load_due_q      <= '0;
-      requalify_q     <= 1'b0;
+      group_q          <= G_IDLE;
+      enable_q         <= 1'b0;
+      pair_q           <= 1'b0;
+      window_q         <= W_OFF;
+      kind_q           <= KIND_QUAL;
+      window_cfg_q     <= '0;
+      window_pair_q    <= 1'b0;
+      set_q            <= 1'b0;
+      taking_q         <= '0;
+      finished_q       <= '0;
+      stopped_q        <= '0;
+      settle_q         <= '0;
+      gap_rounds_q     <= '0;
+      gap_cycles_q     <= '0;
+      coef_offer_q     <= '0;
+      evt_q            <= '0;
+      evt_window_q     <= 1'b0;
+      drop_q           <= 1'b0;
+      restart_due_q    <= 1'b0;
+      load_due_q       <= '0;
+      requalify_q      <= 1'b0;
       bandwidth_next_q <= 1'b0;
-      long_gap_q      <= 1'b0;
-      step_valid_q    <= 1'b0;
-      step_q          <= '0;
+      long_gap_q       <= 1'b0;
+      step_valid_q     <= 1'b0;
+      step_q           <= '0;
     end else begin
       enable_q      <= cal_cfg.enable;
       pair_q        <= pair_mode;
@@ -606,10 +513,6 @@ module rsl_cal_sequencer
       if (between_windows) begin
         stopped_q <= '0;
       end
-
-      verdict_valid_q <= verdict_valid_q & ~forget;
-      overloaded_q    <= overloaded_q & ~forget;
-      squares_valid_q <= squares_valid_q & ~forget;
 
       case (window_q)
         W_OFF: begin
@@ -652,21 +555,6 @@ module rsl_cal_sequencer
           if (qual_done && dropping) begin
             window_q <= W_FINISH;
           end else if (qual_done) begin
-            for (int s = 0; s < 2; s++) begin
-              if (finished_q[s] && kind_q == KIND_QUAL) begin
-                verdict_valid_q[s] <= 1'b1;
-                verdict_q[s]       <= qual_reasons[s];
-                overloaded_q[s]    <= 1'b0;
-                squares_valid_q[s] <= 1'b0;
-              end else if (finished_q[s]) begin
-                overloaded_q[s] <= qual_reasons[s][0];
-                if (kind_q == KIND_SQUARES) begin
-                  band_failed_q[s] <= qual_reasons[s][2];
-                  squares_valid_q[s] <= verdict_valid_q[s] && verdict_q[s] == '0 &&
-                      !qual_reasons[s][0] && !qual_reasons[s][2];
-                end
-              end
-            end
             set_q    <= !finished_q[0];
             window_q <= kind_q == KIND_BANDWIDTH ? W_RULE : W_UPDATE_START;
           end
@@ -736,24 +624,14 @@ module rsl_cal_sequencer
             bandwidth_next_q <= 1'b0;
             window_q <= running ? W_WAIT : W_OFF;
           end else begin
-            evt_window_q <= 1'b1;
-            frozen_q <= any_frozen;
-            evt_q[CAL_IRQ_FREEZE_ON] <= any_frozen && !frozen_q;
-            evt_q[CAL_IRQ_FREEZE_OFF] <= !any_frozen && frozen_q;
-            evt_q[CAL_IRQ_CONVERGED] <= converge_now != '0;
-            evt_q[CAL_IRQ_TAP_RANGE] <= tap_range;
-            for (int s = 0; s < 2; s++) begin
-              if (converge_now[s]) begin
-                set_track_q[s] <= 1'b1;
-              end
-              if (finished_q[s] && !set_track_q[s] &&
-                  acquire_count_q[s] != LATE_W'(LATE_WINDOWS)) begin
-                acquire_count_q[s] <= acquire_count_q[s] + 1'b1;
-              end
-            end
+            evt_window_q              <= 1'b1;
+            evt_q[CAL_IRQ_FREEZE_ON]  <= any_frozen && !frozen;
+            evt_q[CAL_IRQ_FREEZE_OFF] <= !any_frozen && frozen;
+            evt_q[CAL_IRQ_CONVERGED]  <= converge_now != '0;
+            evt_q[CAL_IRQ_TAP_RANGE]  <= tap_range;
 
-            long_gap_q       <= long_gap;
-            bandwidth_next_q <= 1'b0;
+            long_gap_q                <= long_gap;
+            bandwidth_next_q          <= 1'b0;
             if (kind_q == KIND_ADJACENT && bandwidth_next_q) begin
               kind_q <= KIND_BANDWIDTH;
             end else if (kind_q == KIND_ADJACENT || kind_q == KIND_BANDWIDTH ||
@@ -808,26 +686,14 @@ module rsl_cal_sequencer
       if (!cal_cfg.enable) begin
         group_q <= G_IDLE;
       end else if (enable_rise) begin
-        group_q         <= cal_cfg.hold ? G_HOLD : G_RUN;
-        requalify_q     <= 1'b0;
-        set_track_q     <= '0;
-        acquire_count_q <= '0;
-        kind_q          <= KIND_QUAL;
-        verdict_valid_q <= '0;
-        overloaded_q    <= '0;
-        band_failed_q   <= '0;
-        squares_valid_q <= '0;
-        gap_rounds_q    <= '0;
+        group_q      <= cal_cfg.hold ? G_HOLD : G_RUN;
+        requalify_q  <= 1'b0;
+        kind_q       <= KIND_QUAL;
+        gap_rounds_q <= '0;
       end else if (pair_change) begin
-        set_track_q     <= '0;
-        acquire_count_q <= '0;
-        kind_q          <= KIND_QUAL;
-        verdict_valid_q <= '0;
-        overloaded_q    <= '0;
-        band_failed_q   <= '0;
-        squares_valid_q <= '0;
-        gap_rounds_q    <= '0;
-        requalify_q     <= 1'b0;
+        kind_q       <= KIND_QUAL;
+        gap_rounds_q <= '0;
+        requalify_q  <= 1'b0;
         if (window_q == W_REQUEST || window_q == W_RUN) begin
           window_q <= W_WAIT;
         end
@@ -838,12 +704,8 @@ module rsl_cal_sequencer
       end
 
       if (requalify && cal_cfg.enable && !enable_rise && !pair_change) begin
-        kind_q          <= KIND_QUAL;
-        verdict_valid_q <= '0;
-        overloaded_q    <= '0;
-        band_failed_q   <= '0;
-        squares_valid_q <= '0;
-        gap_rounds_q    <= '0;
+        kind_q       <= KIND_QUAL;
+        gap_rounds_q <= '0;
       end
     end
   end
@@ -862,60 +724,6 @@ module rsl_cal_sequencer
   assign trim.update_ch = skew_updated;
   assign trim.pair_mode = window_pair_q;
   assign trim.step = trim_step;
-
-  // Status: TRACK and CONVERGED over the enabled sets and gears over the running
-  // ones, each falling back to every set when none qualifies. FREEZE_REASON is
-  // over the running sets only. Gears read 0 until the group restart is made,
-  // which restarts the gears of both sets.
-  logic [1:0] present;
-  logic [1:0] status_sets, gear_sets;
-  logic converged;
-  logic gears_reset;
-
-  assign present = pair_q ? 2'b01 : 2'b11;
-  assign status_sets = set_enabled != '0 ? set_enabled : present;
-  assign gear_sets = set_running != '0 ? set_running : present;
-  assign converged = (set_track_q & status_sets) == status_sets;
-  assign gears_reset = restart_due_q;
-
-  always_comb begin
-    cal_status = '0;
-    case (group_q)
-      G_RUN:   cal_status.state = converged ? CAL_TRACK : CAL_ACQUIRE;
-      G_HOLD:  cal_status.state = CAL_HOLD;
-      default: cal_status.state = CAL_IDLE;
-    endcase
-    cal_status.frozen = frozen_q;
-    cal_status.converged = converged;
-    cal_status.set_track = set_track_q & present;
-    cal_status.set_running = set_running;
-    cal_status.set_late = set_late & present;
-    cal_status.gear_offset = 2'd3;
-    cal_status.gear_gain = 2'd3;
-    cal_status.gear_skew = 2'd3;
-    cal_status.gear_tap = 2'd3;
-    for (int s = 0; s < 2; s++) begin
-      if (gear_sets[s]) begin
-        if (gear[s][3] < cal_status.gear_tap) cal_status.gear_tap = gear[s][3];
-        if (gear[s][0] < cal_status.gear_offset) cal_status.gear_offset = gear[s][0];
-        if (gear[s][1] < cal_status.gear_gain) cal_status.gear_gain = gear[s][1];
-        if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
-      end
-      if (set_running[s]) begin
-        cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
-            (overloaded_q[s] ? REASON_OVERLOAD : 3'b000) | (band_failed_q[s] ? REASON_TONE : 3'b000);
-      end
-    end
-    if (gears_reset) begin
-      cal_status.gear_offset = 2'd0;
-      cal_status.gear_gain   = 2'd0;
-      cal_status.gear_skew   = 2'd0;
-      cal_status.gear_tap    = 2'd0;
-    end
-    if (pair_q || !cal_cfg.tap_en) begin
-      cal_status.gear_tap = 2'd0;
-    end
-  end
 
   assign evt_cal = evt_q;
   assign evt_window = evt_window_q;

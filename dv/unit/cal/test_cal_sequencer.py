@@ -28,6 +28,8 @@ SOURCES = [
     "rtl/core/rsl_cal_update.sv",
     "rtl/core/rsl_cal_lags.sv",
     "rtl/core/rsl_qualifier.sv",
+    "rtl/core/rsl_cal_share.sv",
+    "rtl/core/rsl_cal_sets.sv",
     "rtl/core/rsl_cal_sequencer.sv",
     "rtl/core/rsl_trim_ctrl.sv",
     "rtl/check/rsl_chk_start.sv",
