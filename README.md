@@ -240,8 +240,6 @@ Open items, each with its reason. Tests that fail and may land are listed in
   window can still step the taps up to twice, and a set that stops keeps
   its part of the rule's state (calibration specification, Bandwidth loop,
   Known limits).
-- `rsl_cal_bw_back.sv` (about 1,000 lines) is past the file-length guide of
-  about 600 lines of logic and has not been split.
 - The statistics engine and sequencer units have not been laid out on the
   present sources. The statistics engine gained the drift test and the
   window's longer arming, and the sequencer unit the shared calibration
