@@ -59,6 +59,23 @@ module rsl_pnr_seq
     output logic        [           WIDE_W-1:0] qual_arith_result,
     output logic signed [MULT_A_W+MULT_B_W-1:0] qual_arith_product,
 
+    // Bandwidth rule engine
+    output logic                                        rule_clear,
+    output logic                                        rule_start,
+    output logic                                        rule_set,
+    output logic        [                    3:0]       rule_lag,
+    output logic signed [          NUM_LANES-1:0][11:0] rule_taps,
+    output logic        [                    7:0]       rule_spread,
+    input  logic                                        rule_busy,
+    input  logic                                        rule_done,
+    input  logic                                        rule_step_valid,
+    input  logic signed [          NUM_LANES-1:0][ 1:0] rule_step,
+    input  logic                                        rule_gated,
+    input  logic                                        rule_read_en,
+    input  logic        [$clog2(2*NUM_LANES)-1:0]       rule_read_subadc,
+    input  logic        [                    2:0]       rule_read_quantity,
+    output logic signed [                   53:0]       rule_read_data,
+
     // Coefficient offers to the two corrections
     output logic [1:0]                              coef_update,
     output logic [1:0][NUM_LANES-1:0][OFFSET_W-1:0] coef_offset,
@@ -109,6 +126,8 @@ module rsl_pnr_seq
       .MULT_B_W(MULT_B_W)
   ) qual_arith ();
 
+  rsl_cal_tap_if #(.NUM_LANES(NUM_LANES)) rule_bus ();
+
   logic [CAL_IRQ_W-1:0] seq_evt_cal;
 
   // Statistics engine side
@@ -154,6 +173,23 @@ module rsl_pnr_seq
   assign qual_arith_result             = qual_arith.result;
   assign qual_arith_product            = qual_arith.product;
 
+  // Rule engine side
+  assign rule_clear                    = rule_bus.clear;
+  assign rule_start                    = rule_bus.start;
+  assign rule_set                      = rule_bus.set;
+  assign rule_lag                      = rule_bus.lag;
+  assign rule_taps                     = rule_bus.taps;
+  assign rule_spread                   = rule_bus.spread;
+  assign rule_bus.busy                 = rule_busy;
+  assign rule_bus.done                 = rule_done;
+  assign rule_bus.step_valid           = rule_step_valid;
+  assign rule_bus.step                 = rule_step;
+  assign rule_bus.gated                = rule_gated;
+  assign rule_bus.read_en              = rule_read_en;
+  assign rule_bus.read_subadc          = rule_read_subadc;
+  assign rule_bus.read_quantity        = rule_read_quantity;
+  assign rule_read_data                = rule_bus.read_data;
+
   // Register block side
   assign csr.cal_cfg[0]                = cal_cfg;
   assign csr.trim_code                 = manual_trim_code;
@@ -166,6 +202,7 @@ module rsl_pnr_seq
   assign evt_cal[CAL_IRQ_FREEZE_OFF]   = seq_evt_cal[CAL_IRQ_FREEZE_OFF];
   assign evt_cal[CAL_IRQ_TRIM_RANGE]   = csr.evt_cal[0][CAL_IRQ_TRIM_RANGE];
   assign evt_cal[CAL_IRQ_TRIM_TIMEOUT] = csr.evt_cal[0][CAL_IRQ_TRIM_TIMEOUT];
+  assign evt_cal[CAL_IRQ_TAP_RANGE]    = seq_evt_cal[CAL_IRQ_TAP_RANGE];
 
   rsl_cal_sequencer #(
       .NUM_LANES(NUM_LANES),
@@ -177,6 +214,7 @@ module rsl_pnr_seq
       .coef_a              (coef_bus[0].src),
       .coef_b              (coef_bus[1].src),
       .trim                (trim_bus.seq),
+      .rule                (rule_bus.seq),
       .pair_mode           (pair_mode),
       .cal_cfg             (cal_cfg),
       .trim_code           (trim_code),
