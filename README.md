@@ -166,6 +166,9 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | reference model, 36 seeds per tone: small 0.02 to 0.48 fs, large 0.02 to 0.48 fs, pair mode 0.02 to 0.48 of 9.2 GS/s | -75 dBc | worst -81.6 / -80.0 / -77.7 dBc, no seed missed | No make target runs the 36-seed sweep, whose figures are recorded in the calibration document (Results). `make test` runs twelve seeds of the large build and pair mode at 0.46 to 0.48 (`test_cal_model.test_large_build_spurs_over_seeds`) |
 | tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.10% | `make test` (`test_cal_track.test_track_power`) |
 | tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -87.7 dBc | `make test` (`test_cal_track.test_track_power`) |
+| tracking with the bandwidth loop on (front ends at 2 fs with 1% mismatch, alternating), 0.05 ps/ms skew drift, enables of the statistics, drift, update and qualifier and the rule engine's busy span, small build | at most 1 cycle in 16, -72 dBc | one tone at 0.3131 fs: 4.07%, -85.3 dBc after 8 TRACK windows (4.04%, -87.5 dBc after 40). Target input: 4.33%, -69.9 dBc after 8 TRACK windows, missed (see the known issues), 4.21% and -73.3 dBc after 40 | `make test` (`test_cal_tap_loop.test_track_power_with_the_loop`), 40 windows with `make test TEST_ARGS=--long` |
+| the same in the reference model, 256 TRACK windows under drift, worst over the last 16, alternating / random pattern | -72 dBc | one tone -85.3 / -82.4 dBc, target input -72.2 / -72.4 dBc (see the known issues) | `make test` (`test_cal_tap_loop_model.test_tracking_under_skew_drift_with_the_loop`) |
+| pair mode, large build, target input, loop on and off, 256 windows (reference model) | taps held, gain and skew loops converge | taps held, same run either way, TRACK from window 140. Worst image -54.6 dBc with zero taps, -67.7 dBc with the ideal-fit taps loaded by hand (no bandwidth target in pair mode) | `make test` (`test_cal_tap_loop_model.test_pair_mode_target_input_holds_the_taps`) |
 | enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
 | tap corrector against the reference model: random sets with saturation, taps on single lanes, swaps on both sides of the marker with large gain changes, a nonzero tap after a long zero stretch, pair mode with a partner in reset or disabled, both builds | every sample exact | every sample exact | `make test` (`test_tap`, `test_tap_collisions`) |
 | ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
@@ -232,14 +235,28 @@ Open items, each with its reason. Tests that fail and may land are listed in
   No second-order statistic blind
   to the front end works on every input (calibration specification,
   Bandwidth mismatch). Pair mode holds the taps and has no bandwidth target.
-- With the loop on, the tracking spur under the slow skew drift (-72 dBc) was
-  not measured, and the tracking power figure (3.82%) counts the sequencer's
-  five enables but not the rule engine's own arithmetic, whose busy time the
-  sequencer's checker bounds at 1,024 cycles a window. The spread gate reads
-  the stored rho_2, so a change from many tones to one just after a lag-2
-  window can still step the taps up to twice, and a set that stops keeps
-  its part of the rule's state (calibration specification, Bandwidth loop,
-  Known limits).
+- Tracking with the loop on meets -72 dBc on one tone but not reliably on
+  the multi-tone target input. The sets reach TRACK with the taps still at
+  their first gear, because the taps take no part in convergence, and after
+  8 TRACK windows under the slow drift the target input reads -69.9 dBc
+  (`test_cal_tap_loop.test_track_power_with_the_loop/source=target`, listed
+  in `dv/known_issues.txt`), -73.3 dBc after 40. In the reference model the
+  worst of the last 16 of 256 TRACK windows meets it by 0.2 to 0.4 dB, but
+  read after every window over 1,024 TRACK windows it reaches -70.1 dBc, and
+  17 to 18 of 64 blocks of 16 windows hold one window above -72 dBc, most of
+  them in the first 400 windows while the taps settle. The duty limit holds
+  with the rule engine's busy span counted (4.33% at most).
+- The spread gate reads the stored rho_2, so a change from many tones to one
+  just after a lag-2 window can still step the taps up to twice, and a set
+  that stops keeps its part of the rule's state (calibration specification,
+  Bandwidth loop, Known limits).
+- The bandwidth rule engine is large for what it does. The layout flow maps
+  one group's engine to 83,841 cells (10,714 um^2) at four lanes, about 29%
+  of the small build's area, and it is busy less than 1% of the cycles. Most
+  of it is working storage of one run held in flops (about 6,100 of its
+  10,100 flops), and an estimate from a synthesis with the hierarchy kept
+  puts the saving of a register-file store and shared working registers at
+  about 16 to 22% of the engine. This was not built.
 - The statistics engine and sequencer units have not been laid out on the
   present sources. The statistics engine gained the drift test and the
   window's longer arming, and the sequencer unit the shared calibration
