@@ -338,7 +338,12 @@ Open items, each with its reason. Tests that fail and may land are listed in
   `read_slang`, and its total area is 1.6% (small) and 0.8% (large) above the
   flat netlist.
 - `make lint` and `make elab` read `rsl_top` only, not the layout wrappers in
-  `syn/pnr`.
+  `syn/pnr`. The sequencer's wrapper had fallen behind the rule engine's
+  interface and did not elaborate until it was mended. At the two lanes of
+  the statistics layout unit a bandwidth window would need its partner five
+  beats back, past the lane's three-stage delay line, so slang reports an
+  index out of range there and that unit has no partner path. The product
+  builds (four and eight lanes) are not affected.
 - Tap corrector: in pair mode only each channel's own ramp flag unlinks a
   beat, so a partner with a different RAMP_EN is still taken as a
   same-beat neighbour. A word dropped on overflow and a phase move under the
