@@ -14,7 +14,7 @@ bind rsl_stats_engine rsl_stats_engine_chk #(
     .finished          (stats.finished),
     .pair_mode         (pair_q),
     .window_log2_m10   (stats.window_log2_m10),
-    .squares_kind      (kind_q == stats.KIND_SQUARES),
+    .squares_kind      (kind_q == rsl_pkg::KIND_SQUARES),
     .adjacent_kind     (adjacent_mode),
     .bandwidth_kind    (bandwidth_mode),
     .accept            (accept),

@@ -82,9 +82,6 @@ module rsl_cal_sequencer
   // Window length codes above 10 run the longest window, 2^20 samples
   localparam logic [3:0] MAX_LOG2_M10 = 4'd10;
 
-  localparam logic [1:0] KIND_QUAL = 2'd0;
-  localparam logic [1:0] KIND_SQUARES = 2'd1;
-  localparam logic [1:0] KIND_ADJACENT = 2'd2;
   localparam logic [LAG_W-1:0] ADJACENT_LAG = LAG_W'(1);
 
   // Windows finished in ACQUIRE after which a set is late

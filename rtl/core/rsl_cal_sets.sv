@@ -54,10 +54,6 @@ module rsl_cal_sets
 
   localparam int unsigned LATE_W = $clog2(LATE_WINDOWS + 1);
 
-  localparam logic [1:0] KIND_QUAL = 2'd0;
-  localparam logic [1:0] KIND_SQUARES = 2'd1;
-  localparam logic [1:0] KIND_ADJACENT = 2'd2;
-
   localparam logic [2:0] REASON_OVERLOAD = 3'b001;
   localparam logic [2:0] REASON_TONE = 3'b100;
 

@@ -136,9 +136,9 @@ module rsl_stats_engine
   logic signed [  RESULT_W-1:0]                           read_value;
   logic signed [  RESULT_W-1:0]                           read_data_q;
 
-  assign qual_mode = kind_q == stats.KIND_QUAL;
-  assign bandwidth_mode = kind_q == stats.KIND_BANDWIDTH;
-  assign adjacent_mode = kind_q == stats.KIND_ADJACENT || bandwidth_mode;
+  assign qual_mode = kind_q == KIND_QUAL;
+  assign bandwidth_mode = kind_q == KIND_BANDWIDTH;
+  assign adjacent_mode = kind_q == KIND_ADJACENT || bandwidth_mode;
 
   // Taking channels. In pair mode channel 2g's control runs the pair.
   always_comb begin
@@ -225,13 +225,12 @@ module rsl_stats_engine
       stats.window_log2_m10;
 
   // Pair mode has no bandwidth window, and a request for one runs as an adjacent window
-  assign kind_taken = stats.kind == stats.KIND_BANDWIDTH && stats.pair_mode ?
-      stats.KIND_ADJACENT : stats.kind;
-  assign tail_beats = kind_taken == stats.KIND_BANDWIDTH ? 2'(PARTNER_DELAY) : 2'd0;
+  assign kind_taken = stats.kind == KIND_BANDWIDTH && stats.pair_mode ? KIND_ADJACENT : stats.kind;
+  assign tail_beats = kind_taken == KIND_BANDWIDTH ? 2'(PARTNER_DELAY) : 2'd0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kind_q <= stats.KIND_QUAL;
+      kind_q <= KIND_QUAL;
       lag_q <= '0;
       pair_q <= 1'b0;
       window_log2_m10_q <= '0;
@@ -478,7 +477,7 @@ module rsl_stats_engine
   end
 
   // Drift test, started in the cycle done rises after a squares window
-  assign drift_start = drain_end && stats.enable && kind_q == stats.KIND_SQUARES;
+  assign drift_start = drain_end && stats.enable && kind_q == KIND_SQUARES;
 
   rsl_stats_drift #(
       .NUM_LANES(NUM_LANES),

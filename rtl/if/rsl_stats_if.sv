@@ -9,12 +9,7 @@ interface rsl_stats_if #(
   // Every result is read sign-extended to this width, so SSQ up to 2^52 stays positive
   localparam int unsigned RESULT_W = 54;
 
-  // Window kinds and the partner lag of a bandwidth window
-  localparam int unsigned KIND_W = 2;
-  localparam logic [KIND_W-1:0] KIND_QUAL = 2'd0;
-  localparam logic [KIND_W-1:0] KIND_SQUARES = 2'd1;
-  localparam logic [KIND_W-1:0] KIND_ADJACENT = 2'd2;
-  localparam logic [KIND_W-1:0] KIND_BANDWIDTH = rsl_pkg::KIND_BANDWIDTH;
+  // Partner lag of a bandwidth window
   localparam int unsigned LAG_W = rsl_pkg::LAG_W;
 
   // Result quantities. SQ belongs to the last squares, adjacent or bandwidth window,
@@ -35,42 +30,42 @@ interface rsl_stats_if #(
   // or later is only taken after request has been low, so one request gives one window.
   // Enable low stops the engine at once and abandons a window without discarded.
   // Lag (2 to 12) is read in bandwidth windows only, which pair mode never requests.
-  logic                         enable;
-  logic                         request;
-  logic        [    KIND_W-1:0] kind;
-  logic        [     LAG_W-1:0] lag;
-  logic        [           3:0] window_log2_m10;
-  logic                         pair_mode;
+  logic                              enable;
+  logic                              request;
+  logic        [rsl_pkg::KIND_W-1:0] kind;
+  logic        [          LAG_W-1:0] lag;
+  logic        [                3:0] window_log2_m10;
+  logic                              pair_mode;
 
   // Channels that take part, index 0 is channel 2g (the pair in pair mode). The
   // engine captures take with the request. A bit that falls while the window runs
   // drops that channel from it.
-  logic        [           1:0] take;
+  logic        [                1:0] take;
 
   // Window status. Started pulses at the marker that opens the window (the first of the
   // two channels without pair mode) and clears done. Done stays high with the results
   // of the whole group until the next started.
-  logic                         busy;
-  logic                         started;
-  logic                         done;
-  logic                         discarded;
+  logic                              busy;
+  logic                              started;
+  logic                              done;
+  logic                              discarded;
 
   // Channels whose window finished, valid with done. A taking channel that missed
   // a beat or lost its take bit is not among them. Discarded pulses only when
   // every taking channel has dropped out.
-  logic        [           1:0] finished;
+  logic        [                1:0] finished;
 
   // Drift test of the last squares window, one flag per reference set. Busy rises
   // with done, and the flags are valid while it is low until the next squares
   // window's test starts. The qualifier reads them directly.
-  logic                         drift_busy;
-  logic        [           1:0] drift;
+  logic                              drift_busy;
+  logic        [                1:0] drift;
 
   // Result bank, registered read with one cycle of latency
-  logic                         read_en;
-  logic        [  SUBADC_W-1:0] read_subadc;
-  logic        [QUANTITY_W-1:0] read_quantity;
-  logic signed [  RESULT_W-1:0] read_data;
+  logic                              read_en;
+  logic        [       SUBADC_W-1:0] read_subadc;
+  logic        [     QUANTITY_W-1:0] read_quantity;
+  logic signed [       RESULT_W-1:0] read_data;
 
   modport engine(
       input enable,

@@ -44,9 +44,14 @@ package rsl_pkg;
   localparam int unsigned MAX_SUBADC = 2 * MAX_LANES;
   localparam int unsigned MAX_SUBADC_W = $clog2(MAX_SUBADC);
 
-  // Bandwidth window, the statistics window kind after qualifier, squares and
-  // adjacent (0 to 2), and its partner lag in channel samples
-  localparam logic [1:0] KIND_BANDWIDTH = 2'd3;
+  // Statistics window kinds
+  localparam int unsigned KIND_W = 2;
+  localparam logic [KIND_W-1:0] KIND_QUAL = 2'd0;
+  localparam logic [KIND_W-1:0] KIND_SQUARES = 2'd1;
+  localparam logic [KIND_W-1:0] KIND_ADJACENT = 2'd2;
+  localparam logic [KIND_W-1:0] KIND_BANDWIDTH = 2'd3;
+
+  // Partner lag of a bandwidth window in channel samples
   localparam int unsigned LAG_W = 4;
   localparam int unsigned MIN_LAG = 2;
   localparam int unsigned MAX_LAG = 12;
@@ -54,9 +59,8 @@ package rsl_pkg;
   // Bank index of member k of a reference set. In pair mode the members run in
   // sample order, so member k is lane k/2 of channel k%2. The lane count is a
   // power of two, and callers pass their constant NUM_LANES so the masks fold.
-  function automatic logic [MAX_SUBADC_W-1:0] storage(int unsigned num_lanes,
-                                                      logic [MAX_SUBADC_W-1:0] member,
-                                                      logic pair, logic set);
+  function automatic logic [MAX_SUBADC_W-1:0] storage(
+      int unsigned num_lanes, logic [MAX_SUBADC_W-1:0] member, logic pair, logic set);
     logic [MAX_SUBADC_W-1:0] lane_mask;
     logic [MAX_SUBADC_W-1:0] channel_bit;
     lane_mask   = MAX_SUBADC_W'(num_lanes - 1);
@@ -238,10 +242,10 @@ package rsl_pkg;
 
   // Skew monitor configuration, shadowed
   typedef struct packed {
-    logic [15:0]                  window_frames;
-    logic [OCC_SAMPLES_W-1:0]     drift_max;
-    logic [OCC_SAMPLES_W-1:0]     occ_low;
-    logic [OCC_SAMPLES_W-1:0]     occ_high;
+    logic [15:0]              window_frames;
+    logic [OCC_SAMPLES_W-1:0] drift_max;
+    logic [OCC_SAMPLES_W-1:0] occ_low;
+    logic [OCC_SAMPLES_W-1:0] occ_high;
   } skew_cfg_t;
 
   // Per-channel skew monitor readout
@@ -267,7 +271,7 @@ package rsl_pkg;
   typedef struct packed {
     logic [2:0] last_lane_nominal;
     logic [2:0] last_lane_resolved;
-    logic [1:0] last_delta;  // resolved minus nominal, two's complement
+    logic [1:0] last_delta;          // resolved minus nominal, two's complement
     logic       last_margin;
     logic       armed;
   } sysref_status_t;
