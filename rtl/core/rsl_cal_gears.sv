@@ -39,7 +39,6 @@ module rsl_cal_gears
   localparam int unsigned NUM_SUBADC = 2 * NUM_LANES;
   localparam int unsigned NUM_QUANTITIES = 4;
   localparam int unsigned REVERSAL_W = 8;
-  localparam logic [1:0] LAST_GEAR = 2'd3;
   localparam logic [1:0] SIGN_ZERO = 2'b00;
   localparam logic [1:0] Q_TAP = 2'd3;
 

@@ -98,8 +98,6 @@ module rsl_cal_sets
   // due when every running set that is neither frozen nor late is ready, and
   // there is at least one. After an adjacent window lateness is judged as the
   // count cycle will leave it, in a bandwidth window as it stands.
-  localparam logic [1:0] LAST_GEAR = 2'd3;
-
   logic loop_on;
   logic [1:0] set_frozen, set_ready, late_judged;
 
@@ -237,10 +235,10 @@ module rsl_cal_sets
     cal_status.set_track = set_track_q & present;
     cal_status.set_running = set_running;
     cal_status.set_late = set_late & present;
-    cal_status.gear_offset = 2'd3;
-    cal_status.gear_gain = 2'd3;
-    cal_status.gear_skew = 2'd3;
-    cal_status.gear_tap = 2'd3;
+    cal_status.gear_offset = LAST_GEAR;
+    cal_status.gear_gain = LAST_GEAR;
+    cal_status.gear_skew = LAST_GEAR;
+    cal_status.gear_tap = LAST_GEAR;
     for (int s = 0; s < 2; s++) begin
       if (gear_sets[s]) begin
         if (gear[s][3] < cal_status.gear_tap) cal_status.gear_tap = gear[s][3];

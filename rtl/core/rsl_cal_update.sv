@@ -90,7 +90,6 @@ module rsl_cal_update
   localparam int unsigned PRODUCT_W = MULT_A_W + MULT_B_W;
   localparam int unsigned CHUNK_W = 26;
   localparam int unsigned SKEW_READ_W = 51;
-  localparam logic [1:0] LAST_GEAR = 2'd3;
 
   // The stop sign of a sum is ready four cycles after its wide result
   localparam int unsigned STOP_LATENCY = 4;

@@ -51,6 +51,9 @@ package rsl_pkg;
   localparam logic [KIND_W-1:0] KIND_ADJACENT = 2'd2;
   localparam logic [KIND_W-1:0] KIND_BANDWIDTH = 2'd3;
 
+  // Highest gear of every calibration loop
+  localparam logic [1:0] LAST_GEAR = 2'd3;
+
   // Partner lag of a bandwidth window in channel samples
   localparam int unsigned LAG_W = 4;
   localparam int unsigned MIN_LAG = 2;
