@@ -54,9 +54,6 @@ module rsl_cal_sets
 
   localparam int unsigned LATE_W = $clog2(LATE_WINDOWS + 1);
 
-  localparam logic [2:0] REASON_OVERLOAD = 3'b001;
-  localparam logic [2:0] REASON_TONE = 3'b100;
-
   // Loop state per reference set
   logic [1:0] verdict_valid_q;
   logic [1:0][2:0] verdict_q;
@@ -173,11 +170,11 @@ module rsl_cal_sets
             overloaded_q[s]    <= 1'b0;
             squares_valid_q[s] <= 1'b0;
           end else if (finished[s]) begin
-            overloaded_q[s] <= qual_reasons[s][0];
+            overloaded_q[s] <= qual_reasons[s][FREEZE_OVERLOAD];
             if (kind == KIND_SQUARES) begin
-              band_failed_q[s] <= qual_reasons[s][2];
+              band_failed_q[s] <= qual_reasons[s][FREEZE_TONE];
               squares_valid_q[s] <= verdict_valid_q[s] && verdict_q[s] == '0 &&
-                  !qual_reasons[s][0] && !qual_reasons[s][2];
+                  !qual_reasons[s][FREEZE_OVERLOAD] && !qual_reasons[s][FREEZE_TONE];
             end
           end
         end
@@ -247,8 +244,9 @@ module rsl_cal_sets
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
       end
       if (set_running[s]) begin
-        cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
-            (overloaded_q[s] ? REASON_OVERLOAD : 3'b000) | (band_failed_q[s] ? REASON_TONE : 3'b000);
+        if (verdict_valid_q[s]) cal_status.freeze_reason = cal_status.freeze_reason | verdict_q[s];
+        if (overloaded_q[s]) cal_status.freeze_reason[FREEZE_OVERLOAD] = 1'b1;
+        if (band_failed_q[s]) cal_status.freeze_reason[FREEZE_TONE] = 1'b1;
       end
     end
     if (gears_reset) begin

@@ -39,7 +39,7 @@ module rsl_qualifier
     // Shared adder and multiplier
     rsl_cal_arith_if.user arith,
 
-    // Verdict per reference set: bit 0 overload, bit 1 power, bit 2 tone
+    // Verdict per reference set in FREEZE_* bits
     output logic            busy,
     output logic            done,
     output logic [1:0][2:0] reasons
@@ -552,24 +552,24 @@ module rsl_qualifier
       // Overrange count, judged in every window
       if (phase_q == PH_OVR && data_valid) begin
         if (data_last && (ovr_sum_q + OVR_SUM_W'(read_data) > OVR_SUM_W'(ovr_thresh_q))) begin
-          reasons_q[set_q][0] <= 1'b1;
+          reasons_q[set_q][FREEZE_OVERLOAD] <= 1'b1;
         end
       end
 
       if (phase_q == PH_TEST) begin
         if (count_q == T_POWER + 7'(WIDE_LATENCY) && wide_result[WIDE_W-1]) begin
-          reasons_q[set_q][1] <= 1'b1;
+          reasons_q[set_q][FREEZE_POWER] <= 1'b1;
         end
         if ((count_q == T_EVEN_RESULT || count_q == T_ODD_RESULT) && !wide_result[WIDE_W-1]) begin
-          reasons_q[set_q][2] <= 1'b1;
+          reasons_q[set_q][FREEZE_TONE] <= 1'b1;
         end
       end
 
       if (phase_q == PH_BAND && count_q == B_RESULT && wide_result[WIDE_W-1]) begin
-        reasons_q[set_q][2] <= 1'b1;
+        reasons_q[set_q][FREEZE_TONE] <= 1'b1;
       end
       if (phase_q == PH_NEXT && band_q && !drift_busy && drift[set_q]) begin
-        reasons_q[set_q][2] <= 1'b1;
+        reasons_q[set_q][FREEZE_TONE] <= 1'b1;
       end
     end
   end

@@ -223,6 +223,12 @@ package rsl_pkg;
   localparam int unsigned CAL_IRQ_TAP_RANGE = 5;
   localparam int unsigned CAL_IRQ_W = 6;
 
+  // Freeze reason bits of CAL_STATUS, also the qualifier's verdict bits
+  localparam int unsigned FREEZE_REASON_W = 3;
+  localparam int unsigned FREEZE_OVERLOAD = 0;
+  localparam int unsigned FREEZE_POWER = 1;
+  localparam int unsigned FREEZE_TONE = 2;
+
   // Alignment configuration, taken by the FSM at an alignment start
   typedef struct packed {
     logic [3:0]            edges_n;
@@ -309,18 +315,18 @@ package rsl_pkg;
 
   // Calibration group status
   typedef struct packed {
-    cal_state_e  state;
-    logic [1:0]  gear_offset;
-    logic [1:0]  gear_gain;
-    logic [1:0]  gear_skew;
-    logic        frozen;
-    logic [2:0]  freeze_reason;
-    logic        converged;
-    logic [1:0]  set_track;
-    logic [1:0]  set_running;
-    logic [1:0]  set_late;
-    logic [1:0]  gear_tap;
-    logic [31:0] windows;
+    cal_state_e                 state;
+    logic [1:0]                 gear_offset;
+    logic [1:0]                 gear_gain;
+    logic [1:0]                 gear_skew;
+    logic                       frozen;
+    logic [FREEZE_REASON_W-1:0] freeze_reason;
+    logic                       converged;
+    logic [1:0]                 set_track;
+    logic [1:0]                 set_running;
+    logic [1:0]                 set_late;
+    logic [1:0]                 gear_tap;
+    logic [31:0]                windows;
   } cal_status_t;
 
 endpackage
