@@ -565,7 +565,7 @@ and the loop's registers gave the rows marked R12.
        window is counted or the loops restart, and are kept in IDLE.
      - unit test ``test_cal_sequencer.hold_pulse_during_update`` (a window
        whose results were in before HOLD completes with its updates and
-       offers) and the calibration checker's assertion
+       offers) and the set-state checker's assertion
        ``a_sets_kept_in_idle`` in every simulation. No test converges a set
        or makes it late in HOLD.
    * - R6-15

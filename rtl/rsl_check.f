@@ -21,6 +21,7 @@ rtl/check/rsl_stats_engine_bind.sv
 rtl/check/rsl_stats_drift_chk.sv
 rtl/check/rsl_stats_drift_bind.sv
 rtl/check/rsl_cal_chk.sv
+rtl/check/rsl_cal_sets_chk.sv
 rtl/check/rsl_cal_skew_chk.sv
 rtl/check/rsl_cal_stop_chk.sv
 rtl/check/rsl_cal_apply_chk.sv

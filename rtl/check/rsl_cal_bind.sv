@@ -2,7 +2,6 @@
 bind rsl_cal_sequencer rsl_cal_chk #(
     .NUM_LANES(NUM_LANES),
     .STEP_W   (STEP_W),
-    .LATE_W   (LATE_W),
     // State widths of the gear, trim stop and skew sum units. Lint reports a
     // width change in those units that is not followed here.
     .GEARS_W  (16 + 80 * NUM_LANES),
@@ -52,8 +51,6 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .tap_set(u_update.set_q),
     .update_init(update_init),
     .tap_range(evt_q[CAL_IRQ_TAP_RANGE]),
-    .set_track(set_track),
-    .late_count(u_sets.acquire_count_q),
     .gears({gear, u_update.u_gears.last_sign_q, u_update.u_gears.reversal_q}),
     .offset(offset),
     .gain(gain),
@@ -71,6 +68,16 @@ bind rsl_cal_sequencer rsl_cal_chk #(
     .average_state({
       u_update.u_skew.skew_sum_q, u_update.u_skew.skew_count_q[0], u_update.u_skew.skew_count_q[1]
     })
+);
+
+bind rsl_cal_sets rsl_cal_sets_chk #(
+    .LATE_W(LATE_W)
+) u_cal_sets_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .enable(enable),
+    .set_track(set_track_q),
+    .late_count(acquire_count_q)
 );
 
 bind rsl_cal_skew rsl_cal_skew_chk u_cal_skew_chk (

@@ -5,7 +5,6 @@ module rsl_cal_chk
     parameter int unsigned NUM_LANES = 8,
     parameter int unsigned STEP_W = 5,
     parameter int unsigned WINDOW_STATE_W = 4,
-    parameter int unsigned LATE_W = 10,
     parameter int unsigned GEARS_W = 1,
     parameter int unsigned STOP_W = 1,
     parameter int unsigned AVERAGE_W = 1
@@ -38,11 +37,11 @@ module rsl_cal_chk
     input logic                                                 cal_enable,
 
     // Loop state of both sets
-    input logic                                              pair_mode,
-    input logic                                              window_pair,
-    input logic                                              window_tap_en,
-    input logic [         10:0]                              tap_clamp,
-    input logic                                              count_cycle,
+    input logic        pair_mode,
+    input logic        window_pair,
+    input logic        window_tap_en,
+    input logic [10:0] tap_clamp,
+    input logic        count_cycle,
 
     // Bandwidth rule engine and tap steps
     input logic                                              rule_clear,
@@ -56,8 +55,6 @@ module rsl_cal_chk
     input logic                                              tap_set,
     input logic [          1:0]                              update_init,
     input logic                                              tap_range,
-    input logic [          1:0]                              set_track,
-    input logic [          1:0][   LATE_W-1:0]               late_count,
     input logic [  GEARS_W-1:0]                              gears,
     input logic [          1:0][NUM_LANES-1:0][OFFSET_W-1:0] offset,
     input logic [          1:0][NUM_LANES-1:0][  GAIN_W-1:0] gain,
@@ -228,11 +225,6 @@ module rsl_cal_chk
       loop_state
   ));
 
-  a_sets_kept_in_idle :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !cal_enable |=> $stable(
-      {set_track, late_count}
-  ));
-
   c_update_dropped :
   cover property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
       dropping
@@ -284,8 +276,15 @@ module rsl_cal_chk
     for (int ch = 0; ch < 2; ch++) begin
       taps_in_range[ch] = 1'b1;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        if ($signed(tap[ch][lane]) > $signed({1'b0, tap_clamp}) ||
-            $signed(tap[ch][lane]) < -$signed({1'b0, tap_clamp})) begin
+        if ($signed(
+                tap[ch][lane]
+            ) > $signed(
+                {1'b0, tap_clamp}
+            ) || $signed(
+                tap[ch][lane]
+            ) < -$signed(
+                {1'b0, tap_clamp}
+            )) begin
           taps_in_range[ch] = 1'b0;
         end
       end

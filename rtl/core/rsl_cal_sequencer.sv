@@ -86,7 +86,6 @@ module rsl_cal_sequencer
 
   // Windows finished in ACQUIRE after which a set is late
   localparam int unsigned LATE_WINDOWS = 512;
-  localparam int unsigned LATE_W = $clog2(LATE_WINDOWS + 1);
 
   typedef enum logic [3:0] {
     W_OFF,
@@ -404,6 +403,7 @@ module rsl_cal_sequencer
   ) u_sets (
       .clk                (clk),
       .rst_n              (rst_n),
+      .enable             (cal_cfg.enable),
       .restart            (enable_rise || pair_change),
       .requalify          (requalify && cal_cfg.enable),
       .running            (running),

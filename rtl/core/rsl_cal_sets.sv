@@ -12,6 +12,7 @@ module rsl_cal_sets
     input logic rst_n,
 
     // Group control
+    input logic enable,  // read by the bound checker only
     input logic restart,
     input logic requalify,
     input logic running,

@@ -33,6 +33,7 @@ SOURCES = [
     "rtl/core/rsl_trim_ctrl.sv",
     "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_cal_chk.sv",
+    "rtl/check/rsl_cal_sets_chk.sv",
     "rtl/check/rsl_cal_skew_chk.sv",
     "rtl/check/rsl_cal_stop_chk.sv",
     "rtl/check/rsl_cal_apply_chk.sv",
