@@ -91,11 +91,8 @@ module rsl_cal_sets
     end
   end
 
-  // Bandwidth loop of the window in hand. A set is ready when it runs, is neither
-  // frozen nor late and has its gain and skew loops at the last gear. The loop is
-  // due when every running set that is neither frozen nor late is ready, and
-  // there is at least one. After an adjacent window lateness is judged as the
-  // count cycle will leave it, in a bandwidth window as it stands.
+  // Bandwidth loop readiness. After an adjacent window, lateness is judged as the
+  // count cycle will leave it.
   logic loop_on;
   logic [1:0] set_frozen, set_ready, late_judged;
 
