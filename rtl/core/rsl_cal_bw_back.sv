@@ -101,7 +101,7 @@ module rsl_cal_bw_back
   // Per mode values, complex as [re, im]
   work_t dft_x[NUM_MODES][2], dft_one[NUM_MODES][2], dft_tap[NUM_MODES][2];
   work_t odd_x[NUM_MODES][2], odd_one[NUM_MODES][2], odd_tap[NUM_MODES][2];
-  held_t one[NUM_MODES][2], own[NUM_MODES][2], one_tap_turn[NUM_MODES][2];
+  held_t lag_term_1[NUM_MODES][2], lag_term_m[NUM_MODES][2], one_tap_turn[NUM_MODES][2];
   work_t own_tap;
   work_t chain_gain[NUM_MODES][2], chain_x[NUM_MODES][2], chain_tap[NUM_MODES][2];
   held_t own_tap_turn[NUM_MODES][2];
@@ -240,8 +240,8 @@ module rsl_cal_bw_back
       .odd_x            (odd_x),
       .odd_one          (odd_one),
       .odd_tap          (odd_tap),
-      .one              (one),
-      .own              (own),
+      .lag_term_1       (lag_term_1),
+      .lag_term_m       (lag_term_m),
       .one_tap_turn     (one_tap_turn),
       .own_tap          (own_tap),
       .chain_gain       (chain_gain),
@@ -318,8 +318,8 @@ module rsl_cal_bw_back
       .odd_x         (odd_x),
       .odd_one       (odd_one),
       .odd_tap       (odd_tap),
-      .one           (one),
-      .own           (own),
+      .lag_term_1    (lag_term_1),
+      .lag_term_m    (lag_term_m),
       .one_tap_turn  (one_tap_turn),
       .own_tap       (own_tap),
       .chain_gain    (chain_gain),
@@ -353,7 +353,7 @@ module rsl_cal_bw_back
       mode_step     <= '0;
       gate_open     <= '0;
       for (int i = 0; i < WIDE_LATENCY; i++) begin
-        wide_kind_q[i] <= W_OTHERS;
+        wide_kind_q[i] <= WIDE_OTHERS;
       end
     end else begin
       done        <= 1'b0;
@@ -497,15 +497,15 @@ module rsl_cal_bw_back
         automatic held_t residual = hold_held(total_t'(wide_result >>> RESIDUAL_SHIFT));
         automatic held_t tap_term = hold_held(total_t'(wide_result >>> TAP_SHIFT));
         case (wide_kind_q[WIDE_LATENCY-1])
-          W_OTHERS: other_parts_q[m] <= wide_result[GATE_W:0];
-          W_TAP_ONE: tap_one_q <= tap_term;
-          W_TAP_LAG: tap_lag_q <= tap_term;
-          W_GATE: passed_q[m] <= !wide_result[WIDE_W-1] && (|wide_result[WIDE_W-2:GATE_BITS]);
-          W_TOTAL: total_q[m] <= wide_result[GATE_W-1:0];
-          W_RESIDUAL_RE: residual_q[m][0] <= residual;
-          W_RESIDUAL_IM: residual_q[m][1] <= residual;
-          W_GAIN: gain_sum_q[m] <= wide_result[GAIN_W-1:0];
-          W_SUM_RE: numerator_q[m][0] <= hold_sum(wide_result);
+          WIDE_OTHERS: other_parts_q[m] <= wide_result[GATE_W:0];
+          WIDE_TAP_ONE: tap_one_q <= tap_term;
+          WIDE_TAP_LAG: tap_lag_q <= tap_term;
+          WIDE_GATE: passed_q[m] <= !wide_result[WIDE_W-1] && (|wide_result[WIDE_W-2:GATE_BITS]);
+          WIDE_TOTAL: total_q[m] <= wide_result[GATE_W-1:0];
+          WIDE_RESIDUAL_RE: residual_q[m][0] <= residual;
+          WIDE_RESIDUAL_IM: residual_q[m][1] <= residual;
+          WIDE_GAIN: gain_sum_q[m] <= wide_result[GAIN_W-1:0];
+          WIDE_SUM_RE: numerator_q[m][0] <= hold_sum(wide_result);
           default: numerator_q[m][1] <= hold_sum(wide_result);
         endcase
       end

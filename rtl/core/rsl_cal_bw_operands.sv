@@ -49,8 +49,8 @@ module rsl_cal_bw_operands
     input work_t odd_x         [NUM_MODES][2],
     input work_t odd_one       [NUM_MODES][2],
     input work_t odd_tap       [NUM_MODES][2],
-    input held_t one           [NUM_MODES][2],
-    input held_t own           [NUM_MODES][2],
+    input held_t lag_term_1    [NUM_MODES][2],
+    input held_t lag_term_m    [NUM_MODES][2],
     input held_t one_tap_turn  [NUM_MODES][2],
     input work_t own_tap,
     input work_t chain_gain    [NUM_MODES][2],
@@ -221,8 +221,8 @@ module rsl_cal_bw_operands
         eighth   = angle(NUM_LANES, v, 1);
         case (job_slot[3:1])
           3'd0: begin
-            re = total_t'(one[job_mode][0]);
-            im = total_t'(one[job_mode][1]);
+            re = total_t'(lag_term_1[job_mode][0]);
+            im = total_t'(lag_term_1[job_mode][1]);
           end
           3'd1: begin
             re = total_t'(dft_one[job_mode][0]);
@@ -238,7 +238,7 @@ module rsl_cal_bw_operands
           end
           3'd4: begin
             direct_a = a_one;
-            direct_b = own[job_mode][job_part];
+            direct_b = lag_term_m[job_mode][job_part];
           end
           default: begin
             direct_a = a_one;
@@ -333,7 +333,7 @@ module rsl_cal_bw_operands
     wide_y = WIDE_W'(product);
     wide_negate_x = 1'b0;
     wide_negate_y = 1'b0;
-    wide_kind = W_OTHERS;
+    wide_kind = WIDE_OTHERS;
     wide_mode = return_mode;
     if (phase == B_PREP) begin
       wide_operate = prep_step < PREP_W'(NUM_MODES);
@@ -348,17 +348,17 @@ module rsl_cal_bw_operands
           wide_base = tap_base(return_slot[0] ? negative_bend_lag : negative_bend_one);
           wide_x = WIDE_W'(product) << 1;
           wide_y = '0;
-          wide_kind = return_slot[0] ? W_TAP_LAG : W_TAP_ONE;
+          wide_kind = return_slot[0] ? WIDE_TAP_LAG : WIDE_TAP_ONE;
         end
         B_GATE: begin
           if (return_slot == 4'd1) begin
             wide_operate = 1'b1;
             wide_base = WIDE_W'(other_parts[return_mode]);
-            wide_kind = W_GATE;
+            wide_kind = WIDE_GATE;
           end else if (return_slot == 4'd2) begin
             wide_operate = 1'b1;
             wide_y = WIDE_W'(previous);
-            wide_kind = W_TOTAL;
+            wide_kind = WIDE_TOTAL;
           end
         end
         B_TERMS: begin
@@ -366,12 +366,12 @@ module rsl_cal_bw_operands
           wide_negate_x = 1'b1;
           if (return_slot == 4'd1) begin
             wide_operate = 1'b1;
-            wide_kind = W_RESIDUAL_RE;
+            wide_kind = WIDE_RESIDUAL_RE;
           end else if (return_slot == 4'd3) begin
             wide_operate = 1'b1;
             wide_x = WIDE_W'(previous);
             wide_negate_y = 1'b1;
-            wide_kind = W_RESIDUAL_IM;
+            wide_kind = WIDE_RESIDUAL_IM;
           end
         end
         B_PARTS: begin
@@ -380,17 +380,17 @@ module rsl_cal_bw_operands
             wide_base = WIDE_W'(gain_sum[return_mode]);
             wide_x = WIDE_W'(total[return_mode]);
             wide_y = '0;
-            wide_kind = W_GAIN;
+            wide_kind = WIDE_GAIN;
           end else if (return_slot == 4'd1) begin
             wide_operate = 1'b1;
             wide_base = WIDE_W'(numerator[return_mode][0]);
-            wide_kind = W_SUM_RE;
+            wide_kind = WIDE_SUM_RE;
           end else if (return_slot == 4'd3) begin
             wide_operate = 1'b1;
             wide_base = WIDE_W'(numerator[return_mode][1]);
             wide_x = WIDE_W'(previous);
             wide_negate_y = 1'b1;
-            wide_kind = W_SUM_IM;
+            wide_kind = WIDE_SUM_IM;
           end
         end
         default: ;

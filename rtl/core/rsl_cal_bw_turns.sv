@@ -51,8 +51,8 @@ module rsl_cal_bw_turns
     output work_t odd_x         [NUM_MODES][2],
     output work_t odd_one       [NUM_MODES][2],
     output work_t odd_tap       [NUM_MODES][2],
-    output held_t one           [NUM_MODES][2],
-    output held_t own           [NUM_MODES][2],
+    output held_t lag_term_1    [NUM_MODES][2],
+    output held_t lag_term_m    [NUM_MODES][2],
     output held_t one_tap_turn  [NUM_MODES][2],
     output work_t own_tap,
     output work_t chain_gain    [NUM_MODES][2],
@@ -69,6 +69,29 @@ module rsl_cal_bw_turns
 
   localparam int unsigned TAP_DFT_FRAC = 4;
 
+  // Per mode registers
+  work_t dft_x_q[NUM_MODES][2];
+  work_t dft_one_q[NUM_MODES][2];
+  work_t dft_tap_q[NUM_MODES][2];
+  work_t odd_x_q[NUM_MODES][2];
+  work_t odd_one_q[NUM_MODES][2];
+  work_t odd_tap_q[NUM_MODES][2];
+  held_t lag_term_1_q[NUM_MODES][2];
+  held_t lag_term_m_q[NUM_MODES][2];
+  held_t one_tap_turn_q[NUM_MODES][2];
+  work_t own_tap_q;
+  work_t chain_gain_q[NUM_MODES][2];
+  work_t chain_x_q[NUM_MODES][2];
+  work_t chain_tap_q[NUM_MODES][2];
+  held_t own_tap_turn_q[NUM_MODES][2];
+  work_t left_gain_q[NUM_MODES][2];
+  work_t left_x_q[NUM_MODES][2];
+  held_t width_q[NUM_MODES][2];
+  work_t measured_q[NUM_MODES][2];
+  work_t tap_difference_q[NUM_MODES][2];
+  held_t combined_q[NUM_MODES][2];
+
+  // Prep picks and chain controls
   total_t x_pick_q[2], one_pick_q[2], tap_pick_q[2];
   logic [2:0] prep_eighth_q[NUM_MODES];
   logic [NUM_MODES-1:0] chain_load_q, chain_add_q;
@@ -111,30 +134,30 @@ module rsl_cal_bw_turns
           for (int m = 0; m < NUM_MODES; m++) begin
             for (int p = 0; p < 2; p++) begin
               if (prep_step == '0) begin
-                dft_x[m][p]   <= '0;
-                dft_one[m][p] <= '0;
-                dft_tap[m][p] <= '0;
-                odd_x[m][p]   <= '0;
-                odd_one[m][p] <= '0;
-                odd_tap[m][p] <= '0;
+                dft_x_q[m][p]   <= '0;
+                dft_one_q[m][p] <= '0;
+                dft_tap_q[m][p] <= '0;
+                odd_x_q[m][p]   <= '0;
+                odd_one_q[m][p] <= '0;
+                odd_tap_q[m][p] <= '0;
               end else begin
-                dft_x[m][p] <= work_t'(turn_add(
-                    total_t'(dft_x[m][p]), x_pick_q[0], '0, prep_eighth_q[m], p[0]
+                dft_x_q[m][p] <= work_t'(turn_add(
+                    total_t'(dft_x_q[m][p]), x_pick_q[0], '0, prep_eighth_q[m], p[0]
                 ));
-                dft_one[m][p] <= work_t'(turn_add(
-                    total_t'(dft_one[m][p]), one_pick_q[0], '0, prep_eighth_q[m], p[0]
+                dft_one_q[m][p] <= work_t'(turn_add(
+                    total_t'(dft_one_q[m][p]), one_pick_q[0], '0, prep_eighth_q[m], p[0]
                 ));
-                dft_tap[m][p] <= work_t'(turn_add(
-                    total_t'(dft_tap[m][p]), tap_pick_q[0], '0, prep_eighth_q[m], p[0]
+                dft_tap_q[m][p] <= work_t'(turn_add(
+                    total_t'(dft_tap_q[m][p]), tap_pick_q[0], '0, prep_eighth_q[m], p[0]
                 ));
-                odd_x[m][p] <= work_t'(turn_add(
-                    total_t'(odd_x[m][p]), x_pick_q[1], '0, prep_eighth_q[m], p[0]
+                odd_x_q[m][p] <= work_t'(turn_add(
+                    total_t'(odd_x_q[m][p]), x_pick_q[1], '0, prep_eighth_q[m], p[0]
                 ));
-                odd_one[m][p] <= work_t'(turn_add(
-                    total_t'(odd_one[m][p]), one_pick_q[1], '0, prep_eighth_q[m], p[0]
+                odd_one_q[m][p] <= work_t'(turn_add(
+                    total_t'(odd_one_q[m][p]), one_pick_q[1], '0, prep_eighth_q[m], p[0]
                 ));
-                odd_tap[m][p] <= work_t'(turn_add(
-                    total_t'(odd_tap[m][p]), tap_pick_q[1], '0, prep_eighth_q[m], p[0]
+                odd_tap_q[m][p] <= work_t'(turn_add(
+                    total_t'(odd_tap_q[m][p]), tap_pick_q[1], '0, prep_eighth_q[m], p[0]
                 ));
               end
             end
@@ -146,12 +169,12 @@ module rsl_cal_bw_turns
           if (prep_step != '0) begin
             for (int m = 0; m < NUM_MODES; m++) begin
               for (int p = 0; p < 2; p++) begin
-                dft_x[m][p]   <= work_t'(hold_held(total_t'(dft_x[m][p])));
-                dft_one[m][p] <= work_t'(hold_held(total_t'(dft_one[m][p])));
-                dft_tap[m][p] <= work_t'(hold_held(total_t'(dft_tap[m][p])));
-                odd_x[m][p]   <= work_t'(hold_held(total_t'(odd_x[m][p])));
-                odd_one[m][p] <= work_t'(hold_held(total_t'(odd_one[m][p])));
-                odd_tap[m][p] <= work_t'(hold_held(total_t'(odd_tap[m][p])));
+                dft_x_q[m][p]   <= work_t'(hold_held(total_t'(dft_x_q[m][p])));
+                dft_one_q[m][p] <= work_t'(hold_held(total_t'(dft_one_q[m][p])));
+                dft_tap_q[m][p] <= work_t'(hold_held(total_t'(dft_tap_q[m][p])));
+                odd_x_q[m][p]   <= work_t'(hold_held(total_t'(odd_x_q[m][p])));
+                odd_one_q[m][p] <= work_t'(hold_held(total_t'(odd_one_q[m][p])));
+                odd_tap_q[m][p] <= work_t'(hold_held(total_t'(odd_tap_q[m][p])));
               end
             end
           end
@@ -166,10 +189,10 @@ module rsl_cal_bw_turns
               automatic logic [2:0] back_eighth = angle(NUM_LANES, m + 1, -1);
               for (int p = 0; p < 2; p++) begin
                 if (!odd(NUM_LANES, m + 1, 1)) begin
-                  one[m][p] <= hold_held(
+                  lag_term_1_q[m][p] <= hold_held(
                       turn_add(p == 0 ? one_sum : '0, one_difference, '0, first_eighth, p[0])
                   );
-                  one_tap_turn[m][p] <= hold_held(
+                  one_tap_turn_q[m][p] <= hold_held(
                       turn_add(
                           p == 0 ? total_t'(tap_one) : '0,
                           total_t'(tap_one),
@@ -179,31 +202,31 @@ module rsl_cal_bw_turns
                   );
                 end
                 if (!odd(NUM_LANES, m + 1, int'(lag))) begin
-                  own[m][p] <= hold_held(
+                  lag_term_m_q[m][p] <= hold_held(
                       turn_add(p == 0 ? own_sum : '0, own_difference, '0, own_eighth, p[0]));
                 end
                 if (!odd(NUM_LANES, m + 1, -1)) begin
-                  dft_x[m][p] <= work_t'(hold_held(
+                  dft_x_q[m][p] <= work_t'(hold_held(
                       turn_add(
-                          total_t'(dft_x[m][p]),
-                          total_t'(odd_x[m][0]),
-                          total_t'(odd_x[m][1]),
+                          total_t'(dft_x_q[m][p]),
+                          total_t'(odd_x_q[m][0]),
+                          total_t'(odd_x_q[m][1]),
                           back_eighth,
                           p[0])
                   ));
-                  dft_one[m][p] <= work_t'(hold_held(
+                  dft_one_q[m][p] <= work_t'(hold_held(
                       turn_add(
-                          total_t'(dft_one[m][p]),
-                          total_t'(odd_one[m][0]),
-                          total_t'(odd_one[m][1]),
+                          total_t'(dft_one_q[m][p]),
+                          total_t'(odd_one_q[m][0]),
+                          total_t'(odd_one_q[m][1]),
                           back_eighth,
                           p[0])
                   ));
-                  dft_tap[m][p] <= work_t'(hold_held(
+                  dft_tap_q[m][p] <= work_t'(hold_held(
                       turn_add(
-                          total_t'(dft_tap[m][p]),
-                          total_t'(odd_tap[m][0]),
-                          total_t'(odd_tap[m][1]),
+                          total_t'(dft_tap_q[m][p]),
+                          total_t'(odd_tap_q[m][0]),
+                          total_t'(odd_tap_q[m][1]),
                           back_eighth,
                           p[0])
                   ));
@@ -225,28 +248,28 @@ module rsl_cal_bw_turns
               chain_im_q[m][p]       <= pick_im(next_eighth, p[0]);
               chain_negative_q[m][p] <= pick_negative(next_eighth, p[0]);
               if (chain_load_q[m]) begin
-                chain_gain[m][p] <= work_t'(one[m][p]);
-                chain_x[m][p]    <= work_t'(dft_one[m][p]);
-                chain_tap[m][p]  <= work_t'(one_tap_turn[m][p]);
+                chain_gain_q[m][p] <= work_t'(lag_term_1_q[m][p]);
+                chain_x_q[m][p]    <= work_t'(dft_one_q[m][p]);
+                chain_tap_q[m][p]  <= work_t'(one_tap_turn_q[m][p]);
               end else if (chain_add_q[m]) begin
-                chain_gain[m][p] <= work_t'(turn_pick(
-                    total_t'(chain_gain[m][p]),
-                    total_t'(one[m][0]),
-                    total_t'(one[m][1]),
+                chain_gain_q[m][p] <= work_t'(turn_pick(
+                    total_t'(chain_gain_q[m][p]),
+                    total_t'(lag_term_1_q[m][0]),
+                    total_t'(lag_term_1_q[m][1]),
                     chain_im_q[m][p],
                     chain_negative_q[m][p]
                 ));
-                chain_x[m][p] <= work_t'(turn_pick(
-                    total_t'(chain_x[m][p]),
-                    total_t'(dft_one[m][0]),
-                    total_t'(dft_one[m][1]),
+                chain_x_q[m][p] <= work_t'(turn_pick(
+                    total_t'(chain_x_q[m][p]),
+                    total_t'(dft_one_q[m][0]),
+                    total_t'(dft_one_q[m][1]),
                     chain_im_q[m][p],
                     chain_negative_q[m][p]
                 ));
-                chain_tap[m][p] <= work_t'(turn_pick(
-                    total_t'(chain_tap[m][p]),
-                    total_t'(one_tap_turn[m][0]),
-                    total_t'(one_tap_turn[m][1]),
+                chain_tap_q[m][p] <= work_t'(turn_pick(
+                    total_t'(chain_tap_q[m][p]),
+                    total_t'(one_tap_turn_q[m][0]),
+                    total_t'(one_tap_turn_q[m][1]),
                     chain_im_q[m][p],
                     chain_negative_q[m][p]
                 ));
@@ -255,7 +278,7 @@ module rsl_cal_bw_turns
           end
         end
 
-        // Chain terms at i = 1 and the turn of the own tap term
+        // Chain terms at i = 1 and the turn of the lag_term_m_q tap term
         B_TURN_SECOND: begin
           if (phase_end) begin
             for (int m = 0; m < NUM_MODES; m++) begin
@@ -263,32 +286,36 @@ module rsl_cal_bw_turns
               automatic logic [2:0] own_eighth = angle(NUM_LANES, m + 1, int'(lag));
               for (int p = 0; p < 2; p++) begin
                 if (!odd(NUM_LANES, m + 1, 1)) begin
-                  chain_gain[m][p] <= work_t'(turn_add(
-                      total_t'(chain_gain[m][p]),
-                      total_t'(one[m][0]),
-                      total_t'(one[m][1]),
+                  chain_gain_q[m][p] <= work_t'(turn_add(
+                      total_t'(chain_gain_q[m][p]),
+                      total_t'(lag_term_1_q[m][0]),
+                      total_t'(lag_term_1_q[m][1]),
                       first_eighth,
                       p[0]
                   ));
-                  chain_x[m][p] <= work_t'(turn_add(
-                      total_t'(chain_x[m][p]),
-                      total_t'(dft_one[m][0]),
-                      total_t'(dft_one[m][1]),
+                  chain_x_q[m][p] <= work_t'(turn_add(
+                      total_t'(chain_x_q[m][p]),
+                      total_t'(dft_one_q[m][0]),
+                      total_t'(dft_one_q[m][1]),
                       first_eighth,
                       p[0]
                   ));
-                  chain_tap[m][p] <= work_t'(turn_add(
-                      total_t'(chain_tap[m][p]),
-                      total_t'(one_tap_turn[m][0]),
-                      total_t'(one_tap_turn[m][1]),
+                  chain_tap_q[m][p] <= work_t'(turn_add(
+                      total_t'(chain_tap_q[m][p]),
+                      total_t'(one_tap_turn_q[m][0]),
+                      total_t'(one_tap_turn_q[m][1]),
                       first_eighth,
                       p[0]
                   ));
                 end
                 if (!odd(NUM_LANES, m + 1, int'(lag))) begin
-                  own_tap_turn[m][p] <= hold_held(
+                  own_tap_turn_q[m][p] <= hold_held(
                       turn_add(
-                          p == 0 ? total_t'(own_tap) : '0, total_t'(own_tap), '0, own_eighth, p[0])
+                          p == 0 ? total_t'(own_tap_q) : '0,
+                          total_t'(own_tap_q),
+                          '0,
+                          own_eighth,
+                          p[0])
                   );
                 end
               end
@@ -304,9 +331,9 @@ module rsl_cal_bw_turns
           if (chain_hold_q) begin
             for (int m = 0; m < NUM_MODES; m++) begin
               for (int p = 0; p < 2; p++) begin
-                chain_gain[m][p] <= work_t'(hold_held(total_t'(chain_gain[m][p])));
-                chain_x[m][p]    <= work_t'(hold_held(total_t'(chain_x[m][p])));
-                chain_tap[m][p]  <= work_t'(hold_held(total_t'(chain_tap[m][p])));
+                chain_gain_q[m][p] <= work_t'(hold_held(total_t'(chain_gain_q[m][p])));
+                chain_x_q[m][p]    <= work_t'(hold_held(total_t'(chain_x_q[m][p])));
+                chain_tap_q[m][p]  <= work_t'(hold_held(total_t'(chain_tap_q[m][p])));
               end
             end
           end
@@ -322,35 +349,35 @@ module rsl_cal_bw_turns
         case (store_phase)
           B_TURN_FIRST: begin
             case (slot[3:1])
-              3'd0: one[m][part] <= held;
-              3'd1: own[m][part] <= held;
-              3'd2: one_tap_turn[m][part] <= held;
-              3'd3: dft_x[m][part] <= work_t'(held);
-              3'd4: dft_one[m][part] <= work_t'(held);
-              3'd5: dft_tap[m][part] <= work_t'(held);
-              default: own_tap <= work_t'(store_sum);
+              3'd0: lag_term_1_q[m][part] <= held;
+              3'd1: lag_term_m_q[m][part] <= held;
+              3'd2: one_tap_turn_q[m][part] <= held;
+              3'd3: dft_x_q[m][part] <= work_t'(held);
+              3'd4: dft_one_q[m][part] <= work_t'(held);
+              3'd5: dft_tap_q[m][part] <= work_t'(held);
+              default: own_tap_q <= work_t'(store_sum);
             endcase
           end
           B_TURN_SECOND: begin
             case (slot[3:1])
-              3'd0: chain_gain[m][part] <= work_t'(held);
-              3'd1: chain_x[m][part] <= work_t'(held);
-              3'd2: chain_tap[m][part] <= work_t'(held);
-              3'd3: own_tap_turn[m][part] <= held;
-              3'd4: left_gain[m][part] <= work_t'(store_sum);
-              default: left_x[m][part] <= work_t'(store_sum);
+              3'd0: chain_gain_q[m][part] <= work_t'(held);
+              3'd1: chain_x_q[m][part] <= work_t'(held);
+              3'd2: chain_tap_q[m][part] <= work_t'(held);
+              3'd3: own_tap_turn_q[m][part] <= held;
+              3'd4: left_gain_q[m][part] <= work_t'(store_sum);
+              default: left_x_q[m][part] <= work_t'(store_sum);
             endcase
           end
           B_SCALE: begin
             case (slot[2:1])
-              2'd0: width[m][part] <= held;
-              2'd1: measured[m][part] <= work_t'(store_sum);
-              default: tap_difference[m][part] <= work_t'(store_sum);
+              2'd0: width_q[m][part] <= held;
+              2'd1: measured_q[m][part] <= work_t'(store_sum);
+              default: tap_difference_q[m][part] <= work_t'(store_sum);
             endcase
           end
           B_GATE: begin
             if (slot[1]) begin
-              combined[m][part] <= held;
+              combined_q[m][part] <= held;
             end
           end
           default: ;
@@ -358,5 +385,27 @@ module rsl_cal_bw_turns
       end
     end
   end
+
+  // Outputs
+  assign dft_x = dft_x_q;
+  assign dft_one = dft_one_q;
+  assign dft_tap = dft_tap_q;
+  assign odd_x = odd_x_q;
+  assign odd_one = odd_one_q;
+  assign odd_tap = odd_tap_q;
+  assign lag_term_1 = lag_term_1_q;
+  assign lag_term_m = lag_term_m_q;
+  assign one_tap_turn = one_tap_turn_q;
+  assign own_tap = own_tap_q;
+  assign chain_gain = chain_gain_q;
+  assign chain_x = chain_x_q;
+  assign chain_tap = chain_tap_q;
+  assign own_tap_turn = own_tap_turn_q;
+  assign left_gain = left_gain_q;
+  assign left_x = left_x_q;
+  assign width = width_q;
+  assign measured = measured_q;
+  assign tap_difference = tap_difference_q;
+  assign combined = combined_q;
 
 endmodule

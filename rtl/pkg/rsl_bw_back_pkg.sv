@@ -43,16 +43,16 @@ package rsl_bw_back_pkg;
 
   // What a wide result is written to
   typedef enum logic [3:0] {
-    W_OTHERS,
-    W_TAP_ONE,
-    W_TAP_LAG,
-    W_GATE,
-    W_TOTAL,
-    W_RESIDUAL_RE,
-    W_RESIDUAL_IM,
-    W_GAIN,
-    W_SUM_RE,
-    W_SUM_IM
+    WIDE_OTHERS,
+    WIDE_TAP_ONE,
+    WIDE_TAP_LAG,
+    WIDE_GATE,
+    WIDE_TOTAL,
+    WIDE_RESIDUAL_RE,
+    WIDE_RESIDUAL_IM,
+    WIDE_GAIN,
+    WIDE_SUM_RE,
+    WIDE_SUM_IM
   } wide_e;
 
   function automatic int unsigned num_gate_lags(int unsigned lanes);
