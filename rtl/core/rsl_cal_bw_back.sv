@@ -58,16 +58,10 @@ module rsl_cal_bw_back
   end
 
   // Formats
-  localparam int unsigned SPREAD_SHIFT = 9;
-  localparam int unsigned GATE_BITS = 12;
-  localparam int unsigned STEP_BITS = 16;
   localparam int unsigned PREP_STEPS = NUM_LANES / 2;
-  localparam int unsigned PREP_W = $clog2(PREP_STEPS + 1);
-
-  localparam logic signed [MULT_A_W-1:0] RHO_UNITY = 20'sd131072;
-
-  localparam int unsigned MODE_W = $clog2(NUM_MODES);
-  localparam int unsigned JOB_W = MODE_W + SLOT_W;
+  localparam int unsigned PREP_W = prep_width(NUM_LANES);
+  localparam int unsigned MODE_W = mode_width(NUM_LANES);
+  localparam int unsigned JOB_W = job_width(NUM_LANES);
 
   // Control
   phase_e phase_q;

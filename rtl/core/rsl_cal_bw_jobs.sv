@@ -9,7 +9,7 @@ module rsl_cal_bw_jobs
 #(
     parameter  int unsigned NUM_LANES = 8,
     localparam int unsigned NUM_MODES = NUM_LANES / 2,
-    localparam int unsigned JOB_W     = $clog2(NUM_MODES) + SLOT_W
+    localparam int unsigned JOB_W     = job_width(NUM_LANES)
 ) (
     input logic clk,
     input logic rst_n,

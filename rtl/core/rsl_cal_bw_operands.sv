@@ -10,9 +10,9 @@ module rsl_cal_bw_operands
     parameter  int unsigned NUM_LANES     = 8,
     localparam int unsigned NUM_MODES     = NUM_LANES / 2,
     localparam int unsigned NUM_GATE_LAGS = num_gate_lags(NUM_LANES),
-    localparam int unsigned MODE_W        = $clog2(NUM_MODES),
-    localparam int unsigned JOB_W         = MODE_W + SLOT_W,
-    localparam int unsigned PREP_W        = $clog2(NUM_LANES / 2 + 1)
+    localparam int unsigned MODE_W        = mode_width(NUM_LANES),
+    localparam int unsigned JOB_W         = job_width(NUM_LANES),
+    localparam int unsigned PREP_W        = prep_width(NUM_LANES)
 ) (
     input logic clk,
 
@@ -101,18 +101,6 @@ module rsl_cal_bw_operands
     output total_t addend,
     output logic   subtract
 );
-
-  // Formats
-  localparam int unsigned TURN_SHIFT = 19;
-  localparam int unsigned WEIGHT_SHIFT = 17;
-  localparam int unsigned KAPPA_SHIFT = 12;
-  localparam int unsigned SPREAD_SQUARE_SHIFT = 16;
-  localparam int unsigned GATE_SHIFT = 7;
-
-  localparam logic signed [MULT_A_W-1:0] HALF_ROOT = 20'sd370728;
-  localparam logic signed [MULT_A_W-1:0] INVERSE_KAPPA = 20'sd346368;
-  localparam held_t HELD_MAX = {1'b0, {(HELD_W - 1) {1'b1}}};
-  localparam held_t HELD_MIN = {1'b1, {(HELD_W - 1) {1'b0}}};
 
   // The low bits of the tap term's base, 2^10 - 1 below the bend's place
   localparam logic [RHO_FRAC-1:0] TAP_ROUND = RHO_FRAC'((1 << (TAP_SHIFT - 1)) - 1);

@@ -10,9 +10,9 @@ module rsl_cal_bw_turns
 #(
     parameter  int unsigned NUM_LANES = 8,
     localparam int unsigned NUM_MODES = NUM_LANES / 2,
-    localparam int unsigned MODE_W    = $clog2(NUM_MODES),
-    localparam int unsigned JOB_W     = MODE_W + SLOT_W,
-    localparam int unsigned PREP_W    = $clog2(NUM_LANES / 2 + 1)
+    localparam int unsigned MODE_W    = mode_width(NUM_LANES),
+    localparam int unsigned JOB_W     = job_width(NUM_LANES),
+    localparam int unsigned PREP_W    = prep_width(NUM_LANES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,8 +66,6 @@ module rsl_cal_bw_turns
     output work_t tap_difference[NUM_MODES][2],
     output held_t combined      [NUM_MODES][2]
 );
-
-  localparam int unsigned TAP_DFT_FRAC = 4;
 
   // Per mode registers
   work_t dft_x_q[NUM_MODES][2];

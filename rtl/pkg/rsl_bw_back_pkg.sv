@@ -22,10 +22,33 @@ package rsl_bw_back_pkg;
   typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
 
+  localparam held_t HELD_MAX = {1'b0, {(HELD_W - 1) {1'b1}}};
+  localparam held_t HELD_MIN = {1'b1, {(HELD_W - 1) {1'b0}}};
+
   // Residual and tap term shifts out of the wide adder, and the bend of rho
   localparam int unsigned RESIDUAL_SHIFT = 19;
   localparam int unsigned TAP_SHIFT = 11;
   localparam int unsigned BEND_W = RHO_BITS + 3;
+
+  // Product roundings
+  localparam int unsigned TURN_SHIFT = 19;
+  localparam int unsigned WEIGHT_SHIFT = 17;
+  localparam int unsigned KAPPA_SHIFT = 12;
+  localparam int unsigned SPREAD_SQUARE_SHIFT = 16;
+  localparam int unsigned GATE_SHIFT = 7;
+
+  // Spread threshold scale, gate and step bounds
+  localparam int unsigned SPREAD_SHIFT = 9;
+  localparam int unsigned GATE_BITS = 12;
+  localparam int unsigned STEP_BITS = 16;
+
+  // Tap DFT fraction bits
+  localparam int unsigned TAP_DFT_FRAC = 4;
+
+  // Multiplier constants: 1/sqrt(2) at 2^-19, 1/kappa at 2^-12 and rho of one at 2^-17
+  localparam logic signed [MULT_A_W-1:0] HALF_ROOT = 20'sd370728;
+  localparam logic signed [MULT_A_W-1:0] INVERSE_KAPPA = 20'sd346368;
+  localparam logic signed [MULT_A_W-1:0] RHO_UNITY = 20'sd131072;
 
   typedef enum logic [3:0] {
     B_IDLE,
@@ -59,6 +82,19 @@ package rsl_bw_back_pkg;
     return lanes == 4 ? 3 : 2;
   endfunction
 
+  // Field widths of a mode, a prep step and a job
+  function automatic int unsigned mode_width(int unsigned lanes);
+    return $clog2(lanes / 2);
+  endfunction
+
+  function automatic int unsigned prep_width(int unsigned lanes);
+    return $clog2(lanes / 2 + 1);
+  endfunction
+
+  function automatic int unsigned job_width(int unsigned lanes);
+    return mode_width(lanes) + SLOT_W;
+  endfunction
+
   // Rows of c_m, d_m and w_m
   function automatic int unsigned row_c(int unsigned lag);
     return 3 * lag - 2;
@@ -82,7 +118,7 @@ package rsl_bw_back_pkg;
 
   function automatic held_t hold_held(total_t value);
     if (fits_held(value)) return value[HELD_W-1:0];
-    return value[TOTAL_W-1] ? {1'b1, {(HELD_W - 1) {1'b0}}} : {1'b0, {(HELD_W - 1) {1'b1}}};
+    return value[TOTAL_W-1] ? HELD_MIN : HELD_MAX;
   endfunction
 
   function automatic logic signed [MULT_A_W-1:0] hold_port(total_t value);
