@@ -82,14 +82,10 @@ module rsl_cal_sequencer
   // Window length codes above 10 run the longest window, 2^20 samples
   localparam logic [3:0] MAX_LOG2_M10 = 4'd10;
 
-  localparam logic [1:0] KIND_QUAL = 2'd0;
-  localparam logic [1:0] KIND_SQUARES = 2'd1;
-  localparam logic [1:0] KIND_ADJACENT = 2'd2;
   localparam logic [LAG_W-1:0] ADJACENT_LAG = LAG_W'(1);
 
   // Windows finished in ACQUIRE after which a set is late
   localparam int unsigned LATE_WINDOWS = 512;
-  localparam int unsigned LATE_W = $clog2(LATE_WINDOWS + 1);
 
   typedef enum logic [3:0] {
     W_OFF,
@@ -407,6 +403,7 @@ module rsl_cal_sequencer
   ) u_sets (
       .clk                (clk),
       .rst_n              (rst_n),
+      .enable             (cal_cfg.enable),
       .restart            (enable_rise || pair_change),
       .requalify          (requalify && cal_cfg.enable),
       .running            (running),

@@ -12,6 +12,7 @@ module rsl_cal_sets
     input logic rst_n,
 
     // Group control
+    input logic enable,  // read by the bound checker only
     input logic restart,
     input logic requalify,
     input logic running,
@@ -54,13 +55,6 @@ module rsl_cal_sets
 
   localparam int unsigned LATE_W = $clog2(LATE_WINDOWS + 1);
 
-  localparam logic [1:0] KIND_QUAL = 2'd0;
-  localparam logic [1:0] KIND_SQUARES = 2'd1;
-  localparam logic [1:0] KIND_ADJACENT = 2'd2;
-
-  localparam logic [2:0] REASON_OVERLOAD = 3'b001;
-  localparam logic [2:0] REASON_TONE = 3'b100;
-
   // Loop state per reference set
   logic [1:0] verdict_valid_q;
   logic [1:0][2:0] verdict_q;
@@ -97,13 +91,8 @@ module rsl_cal_sets
     end
   end
 
-  // Bandwidth loop of the window in hand. A set is ready when it runs, is neither
-  // frozen nor late and has its gain and skew loops at the last gear. The loop is
-  // due when every running set that is neither frozen nor late is ready, and
-  // there is at least one. After an adjacent window lateness is judged as the
-  // count cycle will leave it, in a bandwidth window as it stands.
-  localparam logic [1:0] LAST_GEAR = 2'd3;
-
+  // Bandwidth loop readiness. After an adjacent window, lateness is judged as the
+  // count cycle will leave it.
   logic loop_on;
   logic [1:0] set_frozen, set_ready, late_judged;
 
@@ -179,11 +168,11 @@ module rsl_cal_sets
             overloaded_q[s]    <= 1'b0;
             squares_valid_q[s] <= 1'b0;
           end else if (finished[s]) begin
-            overloaded_q[s] <= qual_reasons[s][0];
+            overloaded_q[s] <= qual_reasons[s][FREEZE_OVERLOAD];
             if (kind == KIND_SQUARES) begin
-              band_failed_q[s] <= qual_reasons[s][2];
+              band_failed_q[s] <= qual_reasons[s][FREEZE_TONE];
               squares_valid_q[s] <= verdict_valid_q[s] && verdict_q[s] == '0 &&
-                  !qual_reasons[s][0] && !qual_reasons[s][2];
+                  !qual_reasons[s][FREEZE_OVERLOAD] && !qual_reasons[s][FREEZE_TONE];
             end
           end
         end
@@ -241,10 +230,10 @@ module rsl_cal_sets
     cal_status.set_track = set_track_q & present;
     cal_status.set_running = set_running;
     cal_status.set_late = set_late & present;
-    cal_status.gear_offset = 2'd3;
-    cal_status.gear_gain = 2'd3;
-    cal_status.gear_skew = 2'd3;
-    cal_status.gear_tap = 2'd3;
+    cal_status.gear_offset = LAST_GEAR;
+    cal_status.gear_gain = LAST_GEAR;
+    cal_status.gear_skew = LAST_GEAR;
+    cal_status.gear_tap = LAST_GEAR;
     for (int s = 0; s < 2; s++) begin
       if (gear_sets[s]) begin
         if (gear[s][3] < cal_status.gear_tap) cal_status.gear_tap = gear[s][3];
@@ -253,8 +242,9 @@ module rsl_cal_sets
         if (gear[s][2] < cal_status.gear_skew) cal_status.gear_skew = gear[s][2];
       end
       if (set_running[s]) begin
-        cal_status.freeze_reason = cal_status.freeze_reason | (verdict_valid_q[s] ? verdict_q[s] : 3'b000) |
-            (overloaded_q[s] ? REASON_OVERLOAD : 3'b000) | (band_failed_q[s] ? REASON_TONE : 3'b000);
+        if (verdict_valid_q[s]) cal_status.freeze_reason = cal_status.freeze_reason | verdict_q[s];
+        if (overloaded_q[s]) cal_status.freeze_reason[FREEZE_OVERLOAD] = 1'b1;
+        if (band_failed_q[s]) cal_status.freeze_reason[FREEZE_TONE] = 1'b1;
       end
     end
     if (gears_reset) begin
