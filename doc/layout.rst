@@ -27,6 +27,8 @@ qual        ``rsl_pnr_qual``         qualifier of one group, without the adder a
 seq         ``rsl_pnr_seq``          sequencer with its update datapath and the
                                      shared adder and multiplier, trim controller
                                      of one group
+rule        ``rsl_pnr_rule``         bandwidth rule engine of one group, four lanes
+                                     per channel
 =========== ======================== ================================================
 
 The channel wrapper builds one ingress with ``NUM_CH`` set to 1, which only
@@ -63,6 +65,13 @@ flow's ``synth`` target maps the stats unit to 52,017 cells (6,437 um^2) with
 the drift flags brought out and to 44,601 cells (5,528 um^2) without them, so
 the stats row under Results, from the sources before the drift test, does not
 contain the drift unit. The stats unit has not been laid out with it.
+
+The sequencer talks to the bandwidth rule engine over ``rsl_cal_tap_if``. The
+seq wrapper brings the sequencer's side of it out as flat ports and the rule
+wrapper the engine's side, so each unit keeps the logic behind the other's
+requests. The rule engine maps to 83,841 cells (10,714 um^2) in the flow's
+synthesis at four lanes, about twice what routes here in the time of one
+run, and it has not been laid out to the end (see Results).
 
 One group's statistics engine maps to about 58,000 cells at four lanes per
 channel, more than routes here in an hour, so it is laid out at two lanes per
