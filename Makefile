@@ -132,3 +132,4 @@ gate: build/synth/small/netlist.v
 	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_ramp_lock --test test_ramp_through_lock
 	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_align --test test_error_retry_relock
 	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_align --test test_gap_and_period_error_after_lock
+	$(PYTHON) dv/gate/run_top.py --netlist $< --module test_tap --test test_tap_gain_step
