@@ -201,7 +201,7 @@ idle, and then checks that ``div_reset_req``, ``trim_load``,
 known in each of the 256 cycles after the reset ends. It fails if any of them
 is X or Z in any of those cycles.
 
-Four cocotb tests then run on the netlist, one after the other, through
+Five cocotb tests then run on the netlist, one after the other, through
 ``dv/gate/run_top.py``. It builds the test module's own top level and
 testbench sources around the netlist in place of the RTL, and it fails when
 a source is missing or the test leaves no result.
@@ -244,31 +244,44 @@ IRQ_LOCK_LOST for the late one. The chip must then stay in LOCKED with
 ALIGNED clear, and both channels must keep streaming in order with
 TUSER.ALIGN clear on every beat.
 
+``test_tap.test_tap_gain_step`` runs the tap's arithmetic on the netlist,
+which again is the top level. Both channels carry random codes within +-900,
+and after a flush to a frame of 151 samples the test commits eight manual
+sets. Their gains alternate between about 1.8 and 0.4 of unity, and their
+taps are negative in two sets, then positive in two, over the whole range.
+Every corrected sample of both ports from the flush on is compared with the
+reference model, which places each swap at the first marker after its
+commit. With seed 1 the swaps fall on marker lanes 1 and 3, so a set changes
+inside a beat and the lanes of that beat run on two sets.
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-These runs used Icarus Verilog 13.0 and cocotb 2.1 with seed 1, on a machine
-shared with other jobs, on the netlist of the present sources less the last
-timing change of the drift unit (its deviation subtraction in two halves),
-which only the calibration uses. A wall time covers the simulation alone,
-without the Icarus build of 15 to 30 seconds before it.
+These runs used Icarus Verilog 13.0 and cocotb 2.1 with seed 1 on the
+netlist of the present sources (269,399 cells), on a machine shared with
+other jobs at a load of 10 to 18. A wall time covers the simulation and the
+loading of the netlist, without the Icarus build before it.
 
 =================================================== ====== ========== =========
 check                                               result simulated  wall time
 =================================================== ====== ========== =========
 reset from X, seven control outputs                 pass   256 cycles
-``test_datapath.test_ramp``                         pass   10.2 us    725 s
-``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    124 s
-``test_align.test_error_retry_relock``              pass   1.26 us    51 s
-``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    61 s
+``test_datapath.test_ramp``                         pass   10.2 us    703 s
+``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    265 s
+``test_align.test_error_retry_relock``              pass   1.26 us    110 s
+``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    131 s
+``test_tap.test_tap_gain_step``                     pass   1.52 us    185 s
 =================================================== ====== ========== =========
 
-An earlier ``make gate`` on the release sources, with the netlist already
-built, took 13 minutes and at most 1.9 GB of memory, and the synthesis before
-it 3 minutes 28 seconds and 0.8 GB. The tests simulate the netlist at 25 to 28 ns of
-simulated time per second, or about 15 core cycles a second, and this rate
-drops when the machine is busy. A test that starts a new simulation spends
-about 17 s loading the netlist before its first cycle.
+With the netlist already built, this ``make gate`` took 26 minutes and at
+most 3.0 GB of memory. The alignment and ramp tests ran at 14 to 15 ns of
+simulated time per second, and the tap test at 10 ns/s, which includes the
+model's check at its end. An earlier ``make gate`` on the release sources,
+on a quieter machine, took 13 minutes and at most 1.9 GB, and the synthesis
+before it 3 minutes 28 seconds and 0.8 GB. There the tests simulated the
+netlist at 25 to 28 ns a second, or about 15 core cycles a second. A test
+that starts a new simulation spends about 17 s loading the netlist before
+its first cycle.
 
 Both alignment tests give the same result on the RTL in Verilator, at the
 same simulated time. We also ran a copy of ``test_error_retry_relock`` that
@@ -281,6 +294,13 @@ interrupt.
 Outside ``make gate`` we also ran ``test_ramp_through_lock`` on the netlist
 with seeds 2 and 3, which draw other clock phases and SYSREF timing. Both
 passed, in 138 s and 132 s.
+
+We also ran ``test_tap.test_tap_ramp_breaks`` on the netlist outside
+``make gate``. It sends a ramp with odd h on every lane through a flush, an
+ADC reset of channel 0 and an underflow of channel 1, then swaps to a new
+set, and checks every beat. It passed in 447 s (5.42 us simulated). The tap
+test in ``make gate`` ends at the same simulated time (1,519.89 ns) on the
+RTL in Verilator.
 
 To make sure the lock test looks at the netlist's outputs, we tied one output
 flop of channel 0 (``m_axis_tdata[20]``, bit 0 of lane 1) low in a copy of
@@ -295,6 +315,8 @@ The following has not been run at gate level:
 * the other alignment tests (search timeout, the error cycle of the
   acknowledge timeout, configuration and occupancy errors, the two
   phase-move policy tests, ADC reset hold), calibration and pair mode,
+* the other tap tests (saturation by the tap alone, single lanes, a relock,
+  a RAMP_EN change) and the bandwidth loop,
 * any simulation with annotated delays,
 * ``test_ramp`` and the two alignment tests with any seed other than 1, and
   the lock test with seeds other than 1 to 3.

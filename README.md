@@ -70,7 +70,7 @@ calibration in `doc/calibration.rst`. The design review table is in
 | `make synth` | Yosys and OpenSTA on ASAP7 at the slow corner, before placement (not in CI) |
 | `make units` | cells and area of each unit, both builds (not in CI) |
 | `make pnr` | the OpenROAD flow unit by unit, `UNIT=name` for one (not in CI) |
-| `make gate` | the reset-from-X check and four top-level tests, three through alignment and two of those through its error paths, on the small build's netlist in Icarus (not in CI) |
+| `make gate` | the reset-from-X check and five top-level tests on the small build's netlist in Icarus: three through alignment (two of them through its error paths) and one with nonzero taps (not in CI) |
 
 CI runs `bash .ci/run`. It starts `make formal`, installs the Python
 packages it uses into a virtual environment while the proofs run, runs
@@ -180,11 +180,12 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +151.5 / +131.6 ps (192,475 / 656,309 cells, commit b34b3f2) | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +654.3 / +636.7 ps, crossings +535.8 / +527.9 ps | `make synth` |
 | layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met +33.3 / met +367.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted (statistics engine and sequencer from older sources, see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit b34b3f2, zero taps) |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit fbfcc51, 269,399 cells) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
+| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 185 s | `make gate` |
 | `.ci/run` wall time, 8 cores | about 30 minutes | 28 minutes (1,669 s): suite with coverage 22 min (882 pass, 0 fail, 36 known, 27 skipped), formal 24 min beside it (the trim proof alone 1,238 s), mutants 229 s. A layout and a synthesis shared the machine | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
@@ -292,8 +293,12 @@ Open items, each with its reason. Tests that fail and may land are listed in
   specification states that cycle against the ports, not against the
   window's last sample.
 - Gate level covers one chip of the small build, without delays and on few
-  seeds, with every tap at zero, so the tap's arithmetic has not run on a
-  netlist. Of the alignment's
+  seeds. The tap's arithmetic runs there in one test of manual sets in
+  normal mode (`test_tap.test_tap_gain_step`), and a ramp with odd taps
+  through a flush, an ADC reset and an underflow
+  (`test_tap.test_tap_ramp_breaks`) passed once outside `make gate`.
+  Saturation by the tap, a relock or RAMP_EN change with nonzero taps, pair
+  mode and the bandwidth loop have not run on a netlist. Of the alignment's
   error paths only an acknowledge timeout with its retry, and a missing and a
   late SYSREF edge after lock, run there. The large build's netlist, several
   netlists aligning to one SYSREF, the search timeout, configuration and
