@@ -123,9 +123,9 @@ module rsl_cal_bw_operands
   logic job_part;
   logic signed [MULT_A_W-1:0] direct_a, direct_a_q;
   held_t direct_b, direct_b_q;
-  total_t odd_re, odd_im, odd_re_q, odd_im_q;
-  logic [2:0] odd_eighth, odd_eighth_q;
-  logic odd_turn, odd_turn_q, odd_part_q;
+  total_t odd_re, odd_im, odd_re_q, odd_addend_q;
+  logic [2:0] odd_eighth;
+  logic odd_turn, odd_turn_q, odd_minus_q, odd_negative_q;
 
   assign job_mode = issue_job[JOB_W-1:SLOT_W];
   assign job_slot = issue_job[SLOT_W-1:0];
@@ -269,18 +269,20 @@ module rsl_cal_bw_operands
 
   total_t odd_value;
 
-  assign odd_value = odd_sum(odd_re_q, odd_im_q, odd_eighth_q, odd_part_q);
+  // re - im goes in as re + ~im + 1, with the sign decoded and im inverted a
+  // cycle ahead, so that the carry chain starts at flops
+  assign odd_value = odd_re_q + odd_addend_q + total_t'(odd_minus_q);
 
   always_ff @(posedge clk) begin
     direct_a_q <= direct_a;
     direct_b_q <= direct_b;
     odd_re_q <= odd_re;
-    odd_im_q <= odd_im;
-    odd_eighth_q <= odd_eighth;
+    odd_addend_q <= odd_minus(odd_eighth, job_part) ? ~odd_im : odd_im;
+    odd_minus_q <= odd_minus(odd_eighth, job_part);
+    odd_negative_q <= odd_negative(odd_eighth, job_part);
     odd_turn_q <= odd_turn;
-    odd_part_q <= job_part;
-    operand_a <= odd_turn_q ? odd_a(odd_value, odd_negative(odd_eighth_q, odd_part_q)) : direct_a_q;
-    operand_b <= odd_turn_q ? odd_b(odd_value, odd_negative(odd_eighth_q, odd_part_q)) : direct_b_q;
+    operand_a <= odd_turn_q ? odd_a(odd_value, odd_negative_q) : direct_a_q;
+    operand_b <= odd_turn_q ? odd_b(odd_value, odd_negative_q) : direct_b_q;
   end
 
   // Wide operations: the other lags' gate parts while loading, then on returning products

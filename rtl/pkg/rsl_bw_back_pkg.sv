@@ -176,8 +176,4 @@ package rsl_bw_back_pkg;
 
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic total_t odd_sum(total_t re, total_t im, logic [2:0] eighth, logic part);
-    return odd_minus(eighth, part) ? re - im : re + im;
-  endfunction
-
 endpackage
