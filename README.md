@@ -342,6 +342,14 @@ Open items, each with its reason. Tests that fail and may land are listed in
 - `make units` uses the experimental `--keep-hierarchy` option of
   `read_slang`, and its total area is 1.6% (small) and 0.8% (large) above the
   flat netlist.
+- After the file splits, the bandwidth back half's per-mode values cross
+  between `rsl_cal_bw_back`, `rsl_cal_bw_turns` and `rsl_cal_bw_operands` as
+  about twenty separate array ports where one structure per mode would do,
+  `rsl_cal_sets` takes the window's configuration as loose bits rather than
+  `cal_cfg_t`, and two of the back half's stores are still decoded in
+  `rsl_cal_bw_back` while the rest moved to `rsl_cal_bw_turns`. The splits
+  changed no behaviour (side-by-side simulation of the old and new back half,
+  no mismatch in about 2.6 million cycles at four and eight lanes).
 - `make lint` and `make elab` read `rsl_top` only, not the layout wrappers in
   `syn/pnr`. The sequencer's wrapper had fallen behind the rule engine's
   interface and did not elaborate until it was mended. At the two lanes of
