@@ -104,69 +104,78 @@ elaboration.
 Results
 -------
 
-The figures below come from one run of ``bash .ci/run`` on a fresh clone,
-with an empty HOME, at seed 1: ``make test COVERAGE=1`` on both builds and
-then ``make coverage RERUN=0``. All 724 tests passed, 2 listed known issues
-failed as listed, and 24 were skipped by their modules (tests of the other
-build, and the ``RSL_LONG=1`` runs). The small build merged 83 runs and the
-large build 88. Paths are relative to ``rtl/``.
+The figures below come from one run of ``bash .ci/run`` on a fresh clone of
+commit 415781f, with an empty HOME, at seed 1: ``make test COVERAGE=1`` on
+both builds and then ``make coverage RERUN=0``. 1,003 tests passed, 41
+listed known issues failed as listed, and 46 were skipped by their modules
+(tests of the other build, and the ``RSL_LONG=1`` runs). The small build
+merged 111 runs and the large build 99. Paths are relative to ``rtl/``.
 
-==================================  ============  ======  ============  ======  ============  ======  ============  ======
-file                                small lines   %       branches      %       large lines   %       branches      %
-==================================  ============  ======  ============  ======  ============  ======  ============  ======
-``core/rsl_align_fsm.sv``           55/55         100.0   112/114       98.2    55/55         100.0   112/114       98.2
-``core/rsl_align_setup.sv``         11/11         100.0   30/30         100.0   11/11         100.0   30/30         100.0
-``core/rsl_apb_config.sv``          21/21         100.0   34/34         100.0   21/21         100.0   34/34         100.0
-``core/rsl_apb_regs.sv``            49/49         100.0   36/36         100.0   49/49         100.0   36/36         100.0
-``core/rsl_cal_apply.sv``           21/24         87.5    60/64         93.8    21/24         87.5    60/64         93.8
-``core/rsl_cal_gears.sv``           8/8           100.0   18/18         100.0   8/8           100.0   17/18         94.4
-``core/rsl_cal_mult.sv``            3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
-``core/rsl_cal_sequencer.sv``       35/35         100.0   121/126       96.0    35/35         100.0   123/126       97.6
-``core/rsl_cal_skew.sv``            17/17         100.0   62/62         100.0   17/17         100.0   62/62         100.0
-``core/rsl_cal_stop.sv``            37/37         100.0   34/34         100.0   37/37         100.0   34/34         100.0
-``core/rsl_cal_update.sv``          49/50         98.0    68/68         100.0   49/50         98.0    68/68         100.0
-``core/rsl_cal_wide.sv``            12/12         100.0   18/18         100.0   12/12         100.0   18/18         100.0
-``core/rsl_corr_lane.sv``           10/10         100.0   10/10         100.0   10/10         100.0   10/10         100.0
-``core/rsl_correction.sv``          8/8           100.0   14/14         100.0   8/8           100.0   14/14         100.0
-``core/rsl_framer.sv``              4/4           100.0   8/8           100.0   5/5           100.0   20/20         100.0
-``core/rsl_ingress.sv``             0/0           -       0/0           -       0/0           -       0/0           -
-``core/rsl_ingress_rd.sv``          32/33         97.0    51/52         98.1    32/33         97.0    51/52         98.1
-``core/rsl_ingress_wr.sv``          27/27         100.0   46/46         100.0   27/27         100.0   46/46         100.0
-``core/rsl_irq_reg.sv``             3/3           100.0   6/6           100.0   3/3           100.0   6/6           100.0
-``core/rsl_qualifier.sv``           49/50         98.0    105/106       99.1    49/50         98.0    105/106       99.1
-``core/rsl_reg_counter.sv``         3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
-``core/rsl_skew_monitor.sv``        8/8           100.0   23/24         95.8    8/8           100.0   23/24         95.8
-``core/rsl_stats_acc.sv``           4/4           100.0   10/10         100.0   4/4           100.0   10/10         100.0
-``core/rsl_stats_drift.sv``         18/20         90.0    52/52         100.0   18/20         90.0    52/52         100.0
-``core/rsl_stats_engine.sv``        27/28         96.4    39/40         97.5    27/28         96.4    40/40         100.0
-``core/rsl_stats_lane.sv``          11/11         100.0   40/40         100.0   11/11         100.0   40/40         100.0
-``core/rsl_stats_ramp.sv``          4/4           100.0   12/12         100.0   4/4           100.0   12/12         100.0
-``core/rsl_stats_window.sv``        17/18         94.4    26/26         100.0   17/18         94.4    26/26         100.0
-``core/rsl_sysref_capture.sv``      19/19         100.0   22/22         100.0   19/19         100.0   22/22         100.0
-``core/rsl_taper_rom.sv``           514/514       100.0   2/2           100.0   514/514       100.0   2/2           100.0
-``core/rsl_timebase.sv``            22/22         100.0   6/6           100.0   22/22         100.0   6/6           100.0
-``core/rsl_top.sv``                 1/1           100.0   8/8           100.0   1/1           100.0   8/8           100.0
-``core/rsl_trim_ctrl.sv``           49/49         100.0   45/46         97.8    49/49         100.0   45/46         97.8
-``lib/rsl_dc_ram.sv``               1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
-``lib/rsl_mult.sv``                 2/2           100.0   4/4           100.0   2/2           100.0   4/4           100.0
-``lib/rsl_sync.sv``                 1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
-total                               1152/1162     99.1    1130/1146     98.6    1153/1163     99.1    1144/1158     98.8
-==================================  ============  ======  ============  ======  ============  ======  ============  ======
+====================================  ============  ======  ============  ======  ============  ======  ============  ======
+file                                  small lines   %       branches      %       large lines   %       branches      %
+====================================  ============  ======  ============  ======  ============  ======  ============  ======
+``core/rsl_align_fsm.sv``             55/55         100.0   112/114       98.2    55/55         100.0   112/114       98.2
+``core/rsl_align_setup.sv``           11/11         100.0   30/30         100.0   11/11         100.0   30/30         100.0
+``core/rsl_apb_config.sv``            24/24         100.0   36/36         100.0   24/24         100.0   36/36         100.0
+``core/rsl_apb_regs.sv``              49/49         100.0   34/34         100.0   49/49         100.0   34/34         100.0
+``core/rsl_cal_apply.sv``             22/26         84.6    68/72         94.4    22/26         84.6    68/72         94.4
+``core/rsl_cal_bandwidth.sv``         6/6           100.0   30/30         100.0   6/6           100.0   30/30         100.0
+``core/rsl_cal_bw_back.sv``           33/33         100.0   46/46         100.0   33/33         100.0   46/46         100.0
+``core/rsl_cal_bw_direction.sv``      8/14          57.1    9/12          75.0    14/14         100.0   12/12         100.0
+``core/rsl_cal_bw_front.sv``          49/49         100.0   163/164       99.4    49/49         100.0   163/164       99.4
+``core/rsl_cal_bw_jobs.sv``           10/20         50.0    10/14         71.4    10/20         50.0    10/14         71.4
+``core/rsl_cal_bw_operands.sv``       55/70         78.6    30/42         71.4    70/70         100.0   37/42         88.1
+``core/rsl_cal_bw_prep.sv``           4/4           100.0   2/2           100.0   4/4           100.0   2/2           100.0
+``core/rsl_cal_bw_turns.sv``          35/45         77.8    29/34         85.3    45/45         100.0   34/34         100.0
+``core/rsl_cal_gears.sv``             8/8           100.0   20/20         100.0   8/8           100.0   19/20         95.0
+``core/rsl_cal_lags.sv``              6/6           100.0   6/6           100.0   6/6           100.0   6/6           100.0
+``core/rsl_cal_mult.sv``              3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
+``core/rsl_cal_sequencer.sv``         41/44         93.2    70/76         92.1    41/44         93.2    72/76         94.7
+``core/rsl_cal_sets.sv``              18/18         100.0   60/60         100.0   18/18         100.0   60/60         100.0
+``core/rsl_cal_share.sv``             0/0           -       20/20         100.0   0/0           -       20/20         100.0
+``core/rsl_cal_skew.sv``              17/17         100.0   62/62         100.0   17/17         100.0   62/62         100.0
+``core/rsl_cal_stop.sv``              37/37         100.0   34/34         100.0   37/37         100.0   34/34         100.0
+``core/rsl_cal_update.sv``            54/55         98.2    74/74         100.0   54/55         98.2    74/74         100.0
+``core/rsl_cal_wide.sv``              12/12         100.0   18/18         100.0   12/12         100.0   18/18         100.0
+``core/rsl_corr_lane.sv``             19/19         100.0   16/16         100.0   19/19         100.0   16/16         100.0
+``core/rsl_correction.sv``            17/19         89.5    29/38         76.3    21/21         100.0   42/42         100.0
+``core/rsl_framer.sv``                4/4           100.0   8/8           100.0   5/5           100.0   20/20         100.0
+``core/rsl_ingress.sv``               0/0           -       0/0           -       0/0           -       0/0           -
+``core/rsl_ingress_rd.sv``            32/33         97.0    51/52         98.1    32/33         97.0    51/52         98.1
+``core/rsl_ingress_wr.sv``            27/27         100.0   46/46         100.0   27/27         100.0   46/46         100.0
+``core/rsl_irq_reg.sv``               3/3           100.0   6/6           100.0   3/3           100.0   6/6           100.0
+``core/rsl_qualifier.sv``             49/50         98.0    105/106       99.1    49/50         98.0    105/106       99.1
+``core/rsl_reg_counter.sv``           3/3           100.0   2/2           100.0   3/3           100.0   2/2           100.0
+``core/rsl_skew_monitor.sv``          8/8           100.0   23/24         95.8    8/8           100.0   23/24         95.8
+``core/rsl_stats_acc.sv``             4/4           100.0   10/10         100.0   4/4           100.0   10/10         100.0
+``core/rsl_stats_drift.sv``           18/20         90.0    52/52         100.0   18/20         90.0    52/52         100.0
+``core/rsl_stats_engine.sv``          37/38         97.4    48/48         100.0   36/38         94.7    48/48         100.0
+``core/rsl_stats_lane.sv``            12/12         100.0   42/42         100.0   12/12         100.0   42/42         100.0
+``core/rsl_stats_ramp.sv``            4/4           100.0   12/12         100.0   4/4           100.0   12/12         100.0
+``core/rsl_stats_window.sv``          17/18         94.4    28/28         100.0   17/18         94.4    28/28         100.0
+``core/rsl_sysref_capture.sv``        19/19         100.0   22/22         100.0   19/19         100.0   22/22         100.0
+``core/rsl_taper_rom.sv``             514/514       100.0   2/2           100.0   514/514       100.0   2/2           100.0
+``core/rsl_timebase.sv``              22/22         100.0   6/6           100.0   22/22         100.0   6/6           100.0
+``core/rsl_top.sv``                   1/1           100.0   10/10         100.0   1/1           100.0   10/10         100.0
+``core/rsl_trim_ctrl.sv``             49/49         100.0   45/46         97.8    49/49         100.0   45/46         97.8
+``lib/rsl_dc_ram.sv``                 1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
+``lib/rsl_mult.sv``                   2/2           100.0   4/4           100.0   2/2           100.0   4/4           100.0
+``lib/rsl_sync.sv``                   1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
+total                                 1420/1477     96.1    1536/1586     96.8    1455/1480     98.3    1577/1602     98.4
+====================================  ============  ======  ============  ======  ============  ======  ============  ======
 
-Both builds meet the line and branch goal, with 99.1% and 98.6% on the small
-build and 99.1% and 98.8% on the large build. Note that the generated taper
-table holds about half of the line points. The small build hits all 95 of
+Both builds meet the line and branch goal, with 96.1% and 96.8% on the small
+build and 98.3% and 98.4% on the large build. Note that the generated taper
+table holds about a third of the line points. The small build hits all 120 of
 its cover points, with the pair-mode points excluded, and the large build
-all 113 of its own. The small build's pair-mode branch of the sequencer is
-now reached by the sequencer unit test
-(``test_cal_sequencer.pair_change_during_update``), whose bench drives the
-pair mode on four lanes.
+all 140 of its own. The generated tables of the bandwidth rule hold constant
+functions only and sit with the packages, which the report does not count.
 
 Open gaps
 ---------
 
-The largest uncovered areas of the run above are listed below with the test
-that would reach each. Line numbers are those of that run.
+The largest uncovered areas of the run above are listed below. Line numbers
+are those of commit 415781f.
 
 .. list-table::
    :header-rows: 1
@@ -175,39 +184,41 @@ that would reach each. Line numbers are those of that run.
    * - where
      - what is not reached
      - test that would reach it
-   * - ``rsl_cal_sequencer.sv`` 661 to 662 (small build)
-     - A pair-mode change while a window is requested or runs.
-     - A pair change in the sequencer unit test timed inside a window
-       request.
-   * - ``rsl_cal_update.sv`` 457 to 459
-     - An update round for the skew quantity alone.
-     - Adjacent window with the offset and gain updates disabled.
+   * - ``rsl_cal_bw_operands.sv`` 178 to 199, 411 to 415 and 422 to 424,
+       ``rsl_cal_bw_turns.sv`` 350 to 364, ``rsl_cal_bw_direction.sv`` 46
+       to 49 (small build)
+     - Arms of the back half's job decode, addends, stores and step
+       direction that the large build reaches and the small build does
+       not. We have not checked which of them the four-lane job table can
+       reach at all.
+     - A back-half unit test at four lanes aimed at these arms, or an
+       exclusion with its reason if the table cannot reach them.
+   * - ``rsl_cal_bw_jobs.sv`` 47 to 65 (both builds)
+     - Arms of the job table's constant functions. They may be function
+       arms that Verilator does not count, like the ``return`` arms of
+       ``rsl_cal_apply.sv`` below. We have not checked which.
+     - none named yet
+   * - ``rsl_correction.sv`` 253 to 262 (small build)
+     - The pair-mode neighbour selection, which the small build has no pair
+       mode to reach.
+     - none (the large build reaches it)
+   * - ``rsl_cal_sequencer.sv`` 585 to 594
+     - A dropped window while the rule engine's set is taken, and the
+       second set's rule take.
+     - A sequencer unit test that drops a bandwidth window of set 1.
    * - ``rsl_ingress_rd.sv`` 234 to 236
      - The write side stopping while the read side resumes after a flush.
      - Ingress unit test with an ADC reset at the end of a flush.
-   * - ``rsl_qualifier.sv`` 158 to 159
-     - The signed top chunk in the function that splits a multiplicand.
-       Every tone test reads that chunk, so this may be a function arm
-       that Verilator does not count, like the ``return`` arms below. We
-       have not checked which.
-     - none named yet
-   * - ``rsl_qualifier.sv`` 534 to 535
-     - The qualifier waiting for the drift unit after a set's band test.
-     - None in normal timing, because the qualifier outlasts the drift
-       test. A qualifier unit bench with a slowed drift flag would reach it.
-   * - ``rsl_stats_drift.sv`` 335 to 336
-     - A drift test with Q of zero (no power) but a nonzero spread.
-     - Statistics unit test with one sub-ADC turning and the others silent.
-   * - ``rsl_stats_window.sv`` 116 to 117
-     - A beat missing while a window runs, seen by the window unit itself.
-     - Statistics unit test that drops one beat mid-window on that path.
-   * - ``rsl_trim_ctrl.sv`` 63 to 64
-     - A trim acknowledge timeout of zero.
-     - One directed case in the trim unit test.
-   * - ``rsl_align_fsm.sv`` 336 and 578 (large build)
-     - N = 1 in periodic mode and the state timer at its saturation value.
-     - Alignment with ALIGN_CTRL.N = 1 and a state held past the timer
-       range.
+   * - ``rsl_qualifier.sv`` 158 to 159 and 534 to 535
+     - The signed top chunk of the multiplicand split, and the qualifier
+       waiting for the drift unit after a set's band test.
+     - none named yet for the first; a qualifier bench with a slowed drift
+       flag for the second.
+   * - ``rsl_stats_drift.sv`` and ``rsl_stats_window.sv``
+     - A drift test with Q of zero but a nonzero spread, and a beat missing
+       mid-window seen by the window unit.
+     - Statistics unit tests with one sub-ADC turning and the others
+       silent, and with one beat dropped on that path.
 
-The three ``return`` arms in ``rsl_cal_apply.sv`` (89 to 91) are reached but
+The four ``return`` arms in ``rsl_cal_apply.sv`` (100 to 103) are reached but
 not counted by Verilator.
