@@ -130,9 +130,9 @@ Results
 
 These figures come from the runs of this flow on the units above, with
 ``syn/pnr_report.py``. The alignment and qualifier rows come from the
-present sources of those units. The register block row comes from its TAP
-and TAP_ACTIVE banks one change before the TAP shadow write was routed
-through ``merge_write``, which computes the same logic. The channel row comes from the correction with the
+present sources of those units. The register block row comes from the
+final sources, with the bandwidth loop's registers (commit fbfcc51). The
+channel row comes from the correction with the
 tap corrector, one change before a beat whose pair mode differs from the
 previous beat's was unlinked (a flop and a compare per channel). The
 statistics engine and sequencer rows are older and are described below.
@@ -145,7 +145,7 @@ unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC s
                     (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 channel     34,911  4,275      33.3     0        70.1     0        678.8    0        31.2     0
-regs        13,499  1,589      367.6    0        42.8     0        634.5    0        26.1     0
+regs        12,933  1,592      575.6    0        56.8     0        710.0    0        46.7     0
 align       12,043  1,469      365.2    0        40.7     0        893.7    0        17.8     0
 qual        10,399  1,172      41.2     0        23.5     0        555.6    0        14.1     0
 stats       45,290  5,548      9.6      0        85.2     0        659.9    0        38.4     0
@@ -193,6 +193,52 @@ The worst setup path of the channel runs from the ``frame_len_m1`` port to
 the write side's marker counter in the ADC clock domain, one of the
 quasi-static settings that cross under the one-period datapath limit. The
 register block has many tap cells because its die is large for its logic.
+
+Runs on the bandwidth loop's sources
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop changed the statistics engine (the bandwidth window and its
+partner lag), the sequencer (the tap loop's control), the register block
+(its registers) and added the rule engine. We ran these units again on the
+loop's sources (commit fbfcc51, the sequencer from 0972e3f, whose wrapper
+gained the rule engine's ports), with up to four layouts, three syntheses
+and a CI run sharing the machine. The channel ran as well, for the flop and
+compare that a pair-mode change added to its correction. Only the register
+block's run reached the end, and its row replaces the older one in the
+table above. The cell counts are those of the flow's synthesis, except the
+register block's, which is the final count.
+
+=========== ========= =============================================================
+unit        cells     how far it got
+            (synth)
+=========== ========= =============================================================
+rule        83,841    Stopped in global placement. A first run, from the sources
+                      before the loop's timing changes, was cut off in detailed
+                      placement when the machine restarted. At twice the cells
+                      that route here in the time of a run, the engine needs
+                      its front and back halves as units of their own.
+stats       51,621    Met setup after global routing and its timing repair
+                      (worst WC slack +0.16 ps, -24.7 ps before the repair on
+                      the high half of a lane's ramp accumulator), then stopped
+                      in detailed routing's pin access. An earlier run on the
+                      loop's sources stopped in global routing.
+seq         36,917    The first run stopped in synthesis, because the wrapper
+                      lacked the rule engine's interface. The second met setup
+                      after detailed placement (worst WC slack +118.4 ps) and
+                      was stopped there to give the machine to the syntheses.
+regs        12,933    Met at WC and BC, every net routed, no DRC (the row in the
+                      table above). It ran with two cores in about two hours.
+channel     31,368    Met setup after clock tree synthesis (worst WC slack
+                      +46.3 ps) and was still in detailed routing when these
+                      figures were recorded.
+=========== ========= =============================================================
+
+A lane of a bandwidth window swaps its partner sample into its second
+operand's delay line a fixed number of cycles after its take, five at two
+lanes per channel, two at four and one at eight. The delay line has three
+stages, so at two lanes the swap falls past its end, the stats unit has no
+partner path, and its figures do not include it. The product builds are not
+affected.
 
 Gate level
 ----------

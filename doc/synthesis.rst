@@ -12,20 +12,33 @@ Results
 -------
 
 These figures come from one ``make synth`` run per build of the complete
-design, calibration included. The crossing column is the worst slack over
-every clock domain crossing of the build (see below). Both rows were
-measured on commit b34b3f2, with the tap corrector in the correction. The
-statistics window's arming count, raised from 4 to 5 after it (one counter
-bit), is not in either row. Before the tap corrector the builds had 167,547
-and 558,344 cells, and the worst slack on ``clk`` was +124.7 and +168.8 ps.
+design, calibration and the bandwidth loop included. The crossing column is
+the worst slack over every clock domain crossing of the build (see below).
+Both rows were measured on commit 415781f. The commits after it change
+documents only.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      192,475   25,721       +151.5 ps       +654.3 ps       +535.8 ps
-large      656,309   87,262       +131.6 ps       +636.7 ps       +527.9 ps
+small      273,347   36,524       +18.0 ps        +646.9 ps       +536.1 ps
+large      897,568   119,493      +23.2 ps        +630.6 ps       +529.3 ps
 ========== ========= ============ =============== =============== ==============
+
+The bandwidth loop adds about 81,000 cells (10,800 um^2) to the small build
+and 241,000 cells (32,200 um^2) to the large build, most of it the rule
+engines of their groups (see the known issues in the README). Its worst path on ``clk`` runs in the back half on both builds, from the
+lag register into the exact turn of the tap's DFT term (small) and from the
+DFT angle's pick into the odd lag term (large).
+The run just before the last change, with the back half split into three
+files, missed ``clk`` by 19.5 ps on the odd turn's path into the
+multiplier's A operand: a flop decoded the sign of the turn, inverted the
+imaginary part and fed a 32-bit adder and the hold test. The decode and the
+inversion now come from flops a cycle ahead, so the adder starts at flops.
+Before the split the small build had +84.8 ps on ``clk`` (269,399 cells,
+36,173 um^2, commit fbfcc51), and before the bandwidth loop +151.5 ps
+(192,475 cells, 25,721 um^2, commit b34b3f2). abc moves these margins by
+some tens of picoseconds after small RTL changes.
 
 The first run with the drift test missed ``clk`` by 25.7 ps on the small
 build. The five worst paths ran from ``ramp_q`` to ``part_q`` in the drift

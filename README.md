@@ -36,12 +36,12 @@ the statistics engine through a rule engine per group. Every feature of the
 first release is in both builds (pair mode in the large build only). The
 release's three requirement targets are met in simulation, but the bandwidth
 loop misses its own multi-tone target (see the known issues). Both full-size builds meet
-575 MHz before placement. The channel (with the tap), register block,
-alignment and qualifier units were laid out from the present RTL (the
-channel and register block one small change older) and meet setup
-and hold at both corners with every net routed and no DRC violation. The
-statistics engine and sequencer units changed after their last layout (see
-the known issues). Each figure below names the make target that measured it, and the
+575 MHz before placement on the final sources. The register block was laid
+out from the final sources, and the channel (with the tap), alignment and
+qualifier units from earlier ones, and they meet setup and hold at both corners
+with every net routed and no DRC violation. The layouts of the statistics
+engine, sequencer and rule engine on the loop's sources did not reach the
+end (see the known issues). Each figure below names the make target that measured it, and the
 known issues at the end list what was not run.
 
 ## Builds
@@ -174,8 +174,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 99.0% / 97.9%, large 99.2% / 98.8% | `make coverage` |
-| test-plan cover points | all hit | small 102 of 102, large 122 of 122 | `make coverage` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 96.1% / 96.8%, large 98.3% / 98.4% (commit 415781f) | `make coverage` |
+| test-plan cover points | all hit | small 120 of 120, large 140 of 140 | `make coverage` |
 | mutants killed | 30 of 30 (at most two waived) | 36 of 36, none waived, each by the one test its row names | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven, a bounded proof with its depth | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
@@ -184,16 +184,16 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven, a bounded proof with its depth | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +151.5 / +131.6 ps (192,475 / 656,309 cells, commit b34b3f2) | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +654.3 / +636.7 ps, crossings +535.8 / +527.9 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer units, WC and BC | no negative slack, all routed, no DRC | met +33.3 / met +367.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted (statistics engine and sequencer from older sources, see the known issues) | `make pnr` |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +18.0 / +23.2 ps (273,347 / 897,568 cells, commit 415781f) | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +646.9 / +630.6 ps, crossings +536.1 / +529.3 ps | `make synth` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +33.3 / met +575.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted. The register block from the final sources, the others from older ones. The rule engine not laid out to the end (see the known issues) | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit fbfcc51, 269,399 cells) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
 | gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 185 s | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 28 minutes (1,669 s): suite with coverage 22 min (882 pass, 0 fail, 36 known, 27 skipped), formal 24 min beside it (the trim proof alone 1,238 s), mutants 229 s. A layout and a synthesis shared the machine | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 37 minutes (2,235 s) on commit 415781f, with two syntheses and three layouts sharing the machine: suite with coverage 31 min (1,003 pass, 0 fail, 41 known, 46 skipped), formal 34 min beside it (the trim proof alone 1,036 s), mutants 221 s. An earlier run with one layout and one synthesis beside it took 28 minutes | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
@@ -255,16 +255,24 @@ Open items, each with its reason. Tests that fail and may land are listed in
   one group's engine to 83,841 cells (10,714 um^2) at four lanes, about 29%
   of the small build's area, and it is busy less than 1% of the cycles. Most
   of it is working storage of one run held in flops (about 6,100 of its
-  10,100 flops), and an estimate from a synthesis with the hierarchy kept
+  10,100 flops). On the large build the loop adds 32,200 um^2 (27%), with two
+  engines of eight lanes. An estimate from a synthesis with the hierarchy kept
   puts the saving of a register-file store and shared working registers at
   about 16 to 22% of the engine. This was not built.
-- The statistics engine and sequencer units have not been laid out on the
-  present sources. The statistics engine gained the drift test and the
-  window's longer arming, and the sequencer unit the shared calibration
-  arithmetic, the abort of a dropped window's update, the trim controller's
-  watch state and the tap pass-through after their last layouts. The
-  channel's layout comes from the tap corrector one change before a pair-mode
-  change unlinked beats (a flop and a compare per channel).
+- The units that the bandwidth loop changed or added have not been laid out
+  to the end on its sources (layout document, Runs on the bandwidth loop's
+  sources). The rule engine (83,841 cells after the flow's synthesis, twice
+  what routes here in the time of a run) stopped in placement in both of its
+  runs and needs its front and back halves as units of their own. The
+  statistics engine met setup after global routing (+0.16 ps at WC) and was
+  stopped in detailed routing, and the sequencer met setup after placement
+  (+118.4 ps) and was stopped there, both to give the machine to the
+  syntheses and the CI run. The rows of the
+  layout table come from older sources: the statistics engine without the
+  drift test and the bandwidth window, the sequencer before the shared
+  arithmetic and the loop, and the channel one change before a pair-mode
+  change unlinked beats. The register block's row is from the final
+  sources.
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
@@ -353,9 +361,10 @@ Open items, each with its reason. Tests that fail and may land are listed in
 - `make lint` and `make elab` read `rsl_top` only, not the layout wrappers in
   `syn/pnr`. The sequencer's wrapper had fallen behind the rule engine's
   interface and did not elaborate until it was mended. At the two lanes of
-  the statistics layout unit a bandwidth window would need its partner five
-  beats back, past the lane's three-stage delay line, so slang reports an
-  index out of range there and that unit has no partner path. The product
+  the statistics layout unit a lane would swap its bandwidth partner into
+  its second operand's delay line five cycles after its take, past the
+  line's three stages, so slang reports an index out of range there and
+  that unit has no partner path. The product
   builds (four and eight lanes) are not affected.
 - Tap corrector: in pair mode only each channel's own ramp flag unlinks a
   beat, so a partner with a different RAMP_EN is still taken as a
