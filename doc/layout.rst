@@ -131,7 +131,8 @@ Results
 These figures come from the runs of this flow on the units above, with
 ``syn/pnr_report.py``. The alignment and qualifier rows come from the
 present sources of those units. The register block row comes from the
-final sources, with the bandwidth loop's registers (commit fbfcc51). The
+bandwidth loop's sources, with its registers (commit fbfcc51). Later
+commits change only constants of the package that the block reads. The
 channel row comes from the correction with the
 tap corrector, one change before a beat whose pair mode differs from the
 previous beat's was unlinked (a flop and a compare per channel). The
