@@ -54,8 +54,8 @@ rtl/core/rsl_cal_bw_jobs.sv
 rtl/core/rsl_cal_bw_operands.sv
 rtl/core/rsl_cal_bw_turns.sv
 rtl/core/rsl_cal_bw_back.sv
-rtl/core/rsl_cal_bandwidth.sv
 rtl/core/rsl_cal_share.sv
+rtl/core/rsl_cal_bandwidth.sv
 rtl/core/rsl_cal_sets.sv
 rtl/core/rsl_cal_sequencer.sv
 rtl/core/rsl_cal_bw_front.sv

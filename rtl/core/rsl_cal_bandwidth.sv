@@ -45,57 +45,18 @@ module rsl_cal_bandwidth
       .MULT_B_W(MULT_B_W)
   ) back_arith ();
 
-  logic arith_enable, arith_operate, arith_load, arith_negate_x, arith_negate_y;
-  logic [WIDE_W-1:0] arith_base, arith_x, arith_y, arith_result;
-  logic signed [MULT_A_W-1:0] arith_mult_a;
-  logic signed [MULT_B_W-1:0] arith_mult_b;
-  logic signed [PRODUCT_W-1:0] arith_product;
-  logic front_turn;
-
-  assign front_turn = front_arith.request;
-  assign arith_enable = front_arith.request || back_arith.request;
-  assign arith_operate = front_turn ? front_arith.operate : back_arith.operate;
-  assign arith_load = front_turn ? front_arith.load : back_arith.load;
-  assign arith_base = front_turn ? front_arith.base : back_arith.base;
-  assign arith_x = front_turn ? front_arith.x : back_arith.x;
-  assign arith_negate_x = front_turn ? front_arith.negate_x : back_arith.negate_x;
-  assign arith_y = front_turn ? front_arith.y : back_arith.y;
-  assign arith_negate_y = front_turn ? front_arith.negate_y : back_arith.negate_y;
-  assign arith_mult_a = front_turn ? front_arith.mult_a : back_arith.mult_a;
-  assign arith_mult_b = front_turn ? front_arith.mult_b : back_arith.mult_b;
-
-  rsl_cal_wide #(
-      .WIDTH(WIDE_W)
-  ) u_wide (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .enable  (arith_enable),
-      .operate (arith_operate),
-      .load    (arith_load),
-      .base    (arith_base),
-      .x       (arith_x),
-      .negate_x(arith_negate_x),
-      .y       (arith_y),
-      .negate_y(arith_negate_y),
-      .result  (arith_result)
+  // The front half owns the pair while it asks for it
+  rsl_cal_share #(
+      .WIDE_W  (WIDE_W),
+      .MULT_A_W(MULT_A_W),
+      .MULT_B_W(MULT_B_W)
+  ) u_share (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .first_owns(front_arith.request),
+      .first     (front_arith.owner),
+      .second    (back_arith.owner)
   );
-
-  rsl_cal_mult #(
-      .A_W(MULT_A_W),
-      .B_W(MULT_B_W)
-  ) u_mult (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .enable (arith_enable),
-      .a      (arith_mult_a),
-      .b      (arith_mult_b),
-      .product(arith_product)
-  );
-
-  assign front_arith.result  = arith_result;
-  assign front_arith.product = arith_product;
-  assign back_arith.result   = arith_result;
-  assign back_arith.product  = arith_product;
 
   // Front half
   logic front_done;

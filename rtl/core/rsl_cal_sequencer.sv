@@ -272,17 +272,18 @@ module rsl_cal_sequencer
   assign qual_read_data = stats.read_data;
   assign rule.read_data = stats.read_data;
 
-  // Shared adder and multiplier
+  // Shared adder and multiplier. The qualifier owns them while its busy flop is
+  // set, and the update only starts after the qualifier's done.
   rsl_cal_share #(
       .WIDE_W  (ARITH_WIDE_W),
       .MULT_A_W(ARITH_MULT_A_W),
       .MULT_B_W(ARITH_MULT_B_W)
   ) u_share (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .qual_busy   (qual_busy),
-      .qual_arith  (qual_arith),
-      .update_arith(update_arith.owner)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .first_owns(qual_busy),
+      .first     (qual_arith),
+      .second    (update_arith.owner)
   );
 
   // Window requests. A set that stops while its window runs drops out of it.

@@ -1,7 +1,6 @@
-// Adder and multiplier of a calibration group, shared by the qualifier and the
-// update datapath. The qualifier owns them while its busy flop is set, and the
-// update only starts after the qualifier's done, so the two never ask for them
-// in the same cycle.
+// One wide adder and one multiplier shared by two users. The first user owns
+// them while first_owns is set and the second otherwise, so the users must
+// never ask for them in the same cycle.
 module rsl_cal_share #(
     parameter int unsigned WIDE_W   = 84,
     parameter int unsigned MULT_A_W = 20,
@@ -10,10 +9,10 @@ module rsl_cal_share #(
     input logic clk,
     input logic rst_n,
 
-    input logic qual_busy,
+    input logic first_owns,
 
-    rsl_cal_arith_if.owner qual_arith,
-    rsl_cal_arith_if.owner update_arith
+    rsl_cal_arith_if.owner first,
+    rsl_cal_arith_if.owner second
 );
 
   logic arith_enable;
@@ -23,16 +22,16 @@ module rsl_cal_share #(
   logic signed [MULT_B_W-1:0] arith_mult_b;
   logic signed [MULT_A_W+MULT_B_W-1:0] arith_product;
 
-  assign arith_enable = qual_busy ? qual_arith.request : update_arith.request;
-  assign arith_operate = qual_busy ? qual_arith.operate : update_arith.operate;
-  assign arith_load = qual_busy ? qual_arith.load : update_arith.load;
-  assign arith_base = qual_busy ? qual_arith.base : update_arith.base;
-  assign arith_x = qual_busy ? qual_arith.x : update_arith.x;
-  assign arith_negate_x = qual_busy ? qual_arith.negate_x : update_arith.negate_x;
-  assign arith_y = qual_busy ? qual_arith.y : update_arith.y;
-  assign arith_negate_y = qual_busy ? qual_arith.negate_y : update_arith.negate_y;
-  assign arith_mult_a = qual_busy ? qual_arith.mult_a : update_arith.mult_a;
-  assign arith_mult_b = qual_busy ? qual_arith.mult_b : update_arith.mult_b;
+  assign arith_enable = first_owns ? first.request : second.request;
+  assign arith_operate = first_owns ? first.operate : second.operate;
+  assign arith_load = first_owns ? first.load : second.load;
+  assign arith_base = first_owns ? first.base : second.base;
+  assign arith_x = first_owns ? first.x : second.x;
+  assign arith_negate_x = first_owns ? first.negate_x : second.negate_x;
+  assign arith_y = first_owns ? first.y : second.y;
+  assign arith_negate_y = first_owns ? first.negate_y : second.negate_y;
+  assign arith_mult_a = first_owns ? first.mult_a : second.mult_a;
+  assign arith_mult_b = first_owns ? first.mult_b : second.mult_b;
 
   rsl_cal_wide #(
       .WIDTH(WIDE_W)
@@ -62,9 +61,9 @@ module rsl_cal_share #(
       .product(arith_product)
   );
 
-  assign qual_arith.result = arith_result;
-  assign qual_arith.product = arith_product;
-  assign update_arith.result = arith_result;
-  assign update_arith.product = arith_product;
+  assign first.result   = arith_result;
+  assign first.product  = arith_product;
+  assign second.result  = arith_result;
+  assign second.product = arith_product;
 
 endmodule

@@ -26,6 +26,7 @@ SOURCES = [
     "rtl/core/rsl_cal_bw_operands.sv",
     "rtl/core/rsl_cal_bw_turns.sv",
     "rtl/core/rsl_cal_bw_back.sv",
+    "rtl/core/rsl_cal_share.sv",
     "rtl/core/rsl_cal_bandwidth.sv",
     "rtl/check/rsl_chk_start.sv",
     "rtl/check/rsl_cal_bandwidth_chk.sv",
