@@ -413,6 +413,10 @@ class LoopReplay:
             return f"window {depth} would end in cycle {end}, more than {COUNT_LATENCY} cycles before CAL_WINDOWS read {depth} in cycle {before[-1]}"
         return ""
 
+    @staticmethod
+    def model_set(ref):
+        return tuple(ref.offset), tuple(ref.gain)
+
     def follow(self, trial, pair, before_trims, load_index, depth):
         """Earliest markers of the next window, and the trim loads used, or False on a mismatch."""
         following, loads = [], list(load_index)
@@ -420,7 +424,7 @@ class LoopReplay:
             ref = trial.sets[r]
             end = int(trace.markers[index]) + self.window_samples + LANES
             next_index = int(np.searchsorted(trace.markers, end))
-            model_set = (tuple(ref.offset), tuple(ref.gain))
+            model_set = self.model_set(ref)
 
             # A changed set must be the next set in the stream, and the window waits for it
             if trace.sets[index] != model_set:
@@ -448,10 +452,9 @@ class LoopReplay:
             next_index = self.settled(trace, next_index, trace.marker_cycles[index])
 
             # Tracking rate
-            if trial.tracking_rate():
-                gap = (max(self.config.track_interval, 16) - 1) * ((1 << WINDOW_LOG2) + 512)
-                while next_index < len(trace.markers) and trace.marker_cycles[next_index] < trace.marker_cycles[index] + 1024 + gap:
-                    next_index += 1
+            gap = trial.tracking_gap()
+            while gap and next_index < len(trace.markers) and trace.marker_cycles[next_index] < trace.marker_cycles[index] + 1024 + gap:
+                next_index += 1
             following.append(next_index)
         return following, loads
 

@@ -427,38 +427,6 @@ class LoopOnReplay(LoopReplay):
             return True
         return False
 
-    def follow(self, trial, pair, before_trims, load_index, depth):
-        following, loads = [], list(load_index)
-        for r, (trace, index) in enumerate(zip(self.traces, pair)):
-            ref = trial.sets[r]
-            end = int(trace.markers[index]) + self.window_samples + LANES
-            next_index = int(np.searchsorted(trace.markers, end))
-            model_set = self.model_set(ref)
-            if trace.sets[index] != model_set:
-                change = next_index
-                while change < len(trace.sets) and trace.sets[change] == trace.sets[index]:
-                    change += 1
-                if change < len(trace.sets) and trace.marker_cycles[change] < self.hold_cycle:
-                    if trace.sets[change] != model_set:
-                        return self.fail(depth, f"window {depth} channel {trace.channel}: RTL set {trace.sets[change]}, model {model_set}")
-                    next_index = change
-            end_cycle = trace.marker_cycles[index] + (self.window_samples + LANES) // LANES
-            if ref.trim != before_trims[r]:
-                pending = [(i, rec) for i, rec in enumerate(self.loads[r]) if i >= loads[r] and rec["codes"] != before_trims[r]]
-                if pending:
-                    i, record = pending[0]
-                    if record["codes"] != ref.trim:
-                        return self.fail(depth, f"window {depth} channel {trace.channel}: trims loaded {record['codes']}, model {ref.trim}")
-                    loads[r] = i + 1
-                elif end_cycle < self.hold_cycle - 1500:
-                    return self.fail(depth, f"window {depth} channel {trace.channel}: model trims {ref.trim} were never loaded")
-            next_index = self.settled(trace, next_index, trace.marker_cycles[index])
-            gap = trial.tracking_gap()
-            while gap and next_index < len(trace.markers) and trace.marker_cycles[next_index] < trace.marker_cycles[index] + 1024 + gap:
-                next_index += 1
-            following.append(next_index)
-        return following, loads
-
     def tap_read_errors(self):
         """TAP_ACTIVE reads against the taps of the frame that was active when each read started."""
         errors = []
