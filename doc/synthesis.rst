@@ -15,7 +15,9 @@ These figures come from one ``make synth`` run per build of the complete
 design, calibration and the bandwidth loop included. The crossing column is
 the worst slack over every clock domain crossing of the build (see below).
 Both rows were measured on commit 415781f. The commits after it change
-documents only.
+documents and tests, and the rule engine now takes its adder and
+multiplier through the module that shares the group's pair, with the same
+select as before.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
