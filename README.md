@@ -19,8 +19,8 @@ each sub-ADC and the analog delay trims.
                                                │                 ▼  │ offers
   sysref_phase/early/late ──► SYSREF capture ──► alignment FSM    statistics ──► sequencer ──► trim
                                                │ (timebase,       engine         qualifier     controller ──► trim_load/code
-                                               │  SEARCH..LOCKED)
-                                               ▼ div_reset_req/ack
+                                               │  SEARCH..LOCKED)                ▲▼ bandwidth
+                                               ▼ div_reset_req/ack               rule engine
                               skew monitor      APB4 register block ──► irq
 ```
 
