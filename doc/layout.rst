@@ -133,9 +133,7 @@ These figures come from the runs of this flow on the units above, with
 present sources of those units. The register block row comes from the
 bandwidth loop's sources, with its registers (commit fbfcc51). Later
 commits change only constants of the package that the block reads. The
-channel row comes from the correction with the
-tap corrector, one change before a beat whose pair mode differs from the
-previous beat's was unlinked (a flop and a compare per channel). The
+channel row comes from the same run of the loop's sources. The
 statistics engine and sequencer rows are older and are described below.
 Slack is in picoseconds, and a cell count includes tap cells and the buffers
 that layout added but not the fillers. Every unit listed has every net routed
@@ -145,7 +143,7 @@ and no violation left in the router.
 unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC setup BC hold  BC hold
                     (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
-channel     34,911  4,275      33.3     0        70.1     0        678.8    0        31.2     0
+channel     32,640  4,119      48.8     0        26.6     0        729.5    0        44.0     0
 regs        12,933  1,592      575.6    0        56.8     0        710.0    0        46.7     0
 align       12,043  1,469      365.2    0        40.7     0        893.7    0        17.8     0
 qual        10,399  1,172      41.2     0        23.5     0        555.6    0        14.1     0
@@ -204,10 +202,10 @@ partner lag), the sequencer (the tap loop's control), the register block
 loop's sources (commit fbfcc51, the sequencer from 0972e3f, whose wrapper
 gained the rule engine's ports), with up to four layouts, three syntheses
 and a CI run sharing the machine. The channel ran as well, for the flop and
-compare that a pair-mode change added to its correction. Only the register
-block's run reached the end, and its row replaces the older one in the
-table above. The cell counts are those of the flow's synthesis, except the
-register block's, which is the final count.
+compare that a pair-mode change added to its correction. The register block's
+and the channel's runs reached the end, and their rows replace the older
+ones in the table above. The cell counts are those of the flow's synthesis,
+except these two, which are final counts.
 
 =========== ========= =============================================================
 unit        cells     how far it got
@@ -229,9 +227,9 @@ seq         36,917    The first run stopped in synthesis, because the wrapper
                       was stopped there to give the machine to the syntheses.
 regs        12,933    Met at WC and BC, every net routed, no DRC (the row in the
                       table above). It ran with two cores in about two hours.
-channel     31,368    Met setup after clock tree synthesis (worst WC slack
-                      +46.3 ps) and was still in detailed routing when these
-                      figures were recorded.
+channel     32,640    Met at WC and BC, every net routed, no DRC (the row in the
+                      table above). It ran with two cores in about 2 h 20 min,
+                      and its final report was run again after a stop.
 =========== ========= =============================================================
 
 A lane of a bandwidth window swaps its partner sample into its second

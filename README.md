@@ -36,10 +36,10 @@ the statistics engine through a rule engine per group. Every feature of the
 first release is in both builds (pair mode in the large build only). The
 release's three requirement targets are met in simulation, but the bandwidth
 loop misses its own multi-tone target (see the known issues). Both full-size builds meet
-575 MHz before placement on the final sources. The register block was laid
-out from the loop's sources, which later commits change only by constants
-moved into the package, and the channel (with the tap), alignment and
-qualifier units from earlier ones, and they meet setup and hold at both corners
+575 MHz before placement on the final sources. The channel and register
+block were laid out from the loop's sources, which later commits change
+only by constants moved into the package, and the alignment and qualifier
+units from earlier ones, and they meet setup and hold at both corners
 with every net routed and no DRC violation. The layouts of the statistics
 engine, sequencer and rule engine on the loop's sources did not reach the
 end (see the known issues). Each figure below names the make target that measured it, and the
@@ -187,7 +187,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +18.0 / +23.2 ps (273,347 / 897,568 cells, commit 415781f) | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +646.9 / +630.6 ps, crossings +536.1 / +529.3 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +33.3 / met +575.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted. The register block from the loop's sources (commit fbfcc51, whose register logic the later commits leave as it is), the others from older ones. The rule engine not laid out to the end (see the known issues) | `make pnr` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +48.8 / met +575.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted. The channel and register block from the loop's sources (commit fbfcc51, whose logic of these units the later commits leave as it is), the others from older ones. The rule engine not laid out to the end (see the known issues) | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit fbfcc51, 269,399 cells) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
@@ -271,9 +271,8 @@ Open items, each with its reason. Tests that fail and may land are listed in
   syntheses and the CI run. The rows of the
   layout table come from older sources: the statistics engine without the
   drift test and the bandwidth window, the sequencer before the shared
-  arithmetic and the loop, and the channel one change before a pair-mode
-  change unlinked beats. The register block's row is from the loop's
-  sources.
+  arithmetic and the loop. The channel's and register block's rows are
+  from the loop's sources.
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
