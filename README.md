@@ -260,19 +260,17 @@ Open items, each with its reason. Tests that fail and may land are listed in
   engines of eight lanes. An estimate from a synthesis with the hierarchy kept
   puts the saving of a register-file store and shared working registers at
   about 16 to 22% of the engine. This was not built.
-- The units that the bandwidth loop changed or added have not been laid out
-  to the end on its sources (layout document, Runs on the bandwidth loop's
+- The statistics engine, sequencer and rule engine have not been laid out
+  to the end on the bandwidth loop's sources (layout document, Runs on the bandwidth loop's
   sources). The rule engine (83,841 cells after the flow's synthesis, twice
   what routes here in the time of a run) stopped in placement in both of its
   runs and needs its front and back halves as units of their own. The
   statistics engine met setup after global routing (+0.16 ps at WC) and was
   stopped in detailed routing, and the sequencer met setup after placement
   (+118.4 ps) and was stopped there, both to give the machine to the
-  syntheses and the CI run. The rows of the
-  layout table come from older sources: the statistics engine without the
-  drift test and the bandwidth window, the sequencer before the shared
-  arithmetic and the loop. The channel's and register block's rows are
-  from the loop's sources.
+  syntheses and the CI run. Their rows in the layout table come from older
+  sources: the statistics engine without the drift test and the bandwidth
+  window, the sequencer before the shared arithmetic and the loop.
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
