@@ -72,9 +72,11 @@ asynchronous           ``div_reset_ack``, ``trim_ack[c]``
 slowly. Every reset is synchronous and active low in its own domain.
 
 Core reset alone
-   Every core unit returns to its reset state. TVALID, ``div_reset_req``
-   and ``trim_load`` are low during the reset. PREADY is low during the reset
-   and in the first cycle after it. Each ingress write side is held flushed by
+   Every core unit returns to its reset state. TVALID is low from the first
+   moment of the reset. ``div_reset_req``, ``trim_load`` and PREADY are flops
+   with a synchronous reset, so they fall at the first clock edge of the reset
+   and can still be high in its first cycle. PREADY stays low in the first
+   cycle after the reset as well. Each ingress write side is held flushed by
    a flush request that is asserted during the core reset and crosses into the
    ADC domain through a synchronizer, so the write side writes nothing while
    the read side is in reset. The alignment FSM leaves reset in IDLE with the
@@ -237,9 +239,10 @@ Trim load handshake
    local timebase announces that the next cycle holds one, so that
    ``trim_load`` and ``trim_code`` come straight from flops. The timebase
    announces only the boundaries that its own frame count reaches. It does not
-   announce the boundary that an ALIGN_STOP restart makes in the next cycle,
-   and it announces nothing for the cycle that follows a SETTLE cycle, because
-   the re-phase in the first START cycle can move the boundary. A load that
+   announce the boundary that an ALIGN_STOP restart makes in the next cycle
+   unless the old frame count had already announced that cycle, and it
+   announces nothing for the cycle that follows a SETTLE cycle, because the
+   re-phase in the first START cycle can move the boundary. A load that
    misses a boundary in this way rises at the next announced one, so every load
    rises on the frame grid in force. A load already on the bus when the
    timebase is re-phased or restarted completes its handshake unchanged.
@@ -268,13 +271,20 @@ Trim load handshake
    settling wait.
 
    A commit loads the active TRIM codes of both channels of a group as
-   written, without clamping, at the first announced local frame boundary at
-   least three cycles after the copy cycle. Every commit does so except one
-   made with the group's CAL_CTRL.ENABLE set both before and after it. A commit
-   while the calibration is IDLE, the commit that sets ENABLE and the commit
-   that clears it therefore all load the manual trims. The manual load waits
-   until both acknowledges are seen low, so a blocked channel holds it off
-   until its acknowledge falls. After a core reset
+   written, without clamping. Every commit does so except one made with the
+   group's CAL_CTRL.ENABLE set both before and after it. A commit while the
+   calibration is IDLE, the commit that sets ENABLE and the commit that clears
+   it therefore all load the manual trims. The controller takes the manual
+   load in the first cycle after the copy cycle in which it is idle and both
+   synchronized acknowledges read low. ``trim_load`` then rises
+   at the first announced local frame boundary from the second cycle after
+   the take. When nothing holds the load off, that is the first announced
+   boundary from cycle x+3, x being the copy cycle. A blocked channel holds it
+   off until its acknowledge falls, and when the last acknowledge falls during
+   cycle n the load rises at the first announced boundary from cycle n+4.
+   Every commit copied before the take shares this one load, which carries the
+   latest codes. A commit copied after the take gets a load of its own after
+   it. After a core reset
    ``trim_code`` and TRIM_ACTIVE read 128 on every lane, but the DAC keeps its
    codes until the next load.
 
@@ -309,7 +319,8 @@ Sample index
    modulo P. The ingress read side loads a counter from the head word at
    release and advances it by L per beat, so TUSER carries the index of lane 0.
    Outside alignment the reference sample is the first sample written after the
-   flush.
+   flush, or the start point of a head word written in aligned mode (see Free
+   running after a fault).
 
 SYSREF capture
 --------------
@@ -319,7 +330,9 @@ before it (bit k-1, or bit L-1 of the previous cycle). The edge position is the
 local sample number of that sample. The same rule applied to the early and
 late copies gives their positions. The nominal copy decides whether there is an
 edge. If the early or the late position of that edge differs from the nominal
-position, the edge carries a margin flag.
+position, the edge carries a margin flag. SYSREF_STATUS shows an edge to a
+read whose first access cycle is w+5 or later, w being the edge's word cycle
+(see Cycle numbering in Alignment timing).
 
 Margin resolution
    A flagged edge is resolved to the position of the copy selected by
@@ -492,12 +505,17 @@ Flush handshake
    cannot rise again until the acknowledge has fallen.
 
    After an ADC reset or a flush the write side writes nothing until the
-   handshake has completed. In free mode, after an ADC reset that the read
-   side has seen (CH_IRQ_LOST), the first word written is the first valid
+   handshake has completed. In free mode, after an ADC reset alone that the
+   read side has seen (CH_IRQ_LOST), the first word written is the first valid
    word from word n on, where word 1 is the word sampled by the first
    ``adc_clk[c]`` edge with ``adc_rst_n[c]`` high and n is 5 or 6. The value
    6 needs a synchronizer that resolves late or clock edges that coincide,
    so a test must accept both.
+
+   An ADC reset that meets a flush is not covered by this rule. The read side
+   may not see the write side leave the running state, and the write side
+   waits for the flush handshake. CH_IRQ_LOST may then be raised or not, and
+   the first word can come later than word 6.
 
 Free running after a fault
    After an underflow or a lost write side (CH_IRQ_LOST), the channel runs in
@@ -505,6 +523,12 @@ Free running after a fault
    at 8 words, expects the frame start on lane 0 of the head word and restarts
    its index at 0. It returns to aligned operation only when the FSM next
    flushes it or leaves aligned mode.
+
+   A read side can also release itself on a head word that its write side
+   wrote in aligned mode, when the alignment ends without a release pulse
+   (with cause START_LATE, for example). It then keeps the head word's marker
+   lane k and makes the start point index 0, so the head beat carries INDEX
+   P-k, or 0 for k = 0.
 
 Marker occupancy
    When a word that carries a frame marker is popped, the read side reports
@@ -517,7 +541,10 @@ Ramp test mode
    12-bit ramp: lane k of the n-th valid word since the write side's last reset
    or flush is ``(n*L + k) mod 4096``. Overrange bits are zero. The words carry
    the ramp flag, which the correction honours. In free mode the first word
-   written after a reset or flush has n = 0.
+   written after a reset or flush has n = 0. A write side that waited in
+   aligned mode and then starts writing in free mode, because the start point
+   never came, keeps counting from the flush, so its first word has the n of
+   its place since the flush.
 
 Correction
 ----------
@@ -666,14 +693,20 @@ raises CH_IRQ_DRIFT when any of these holds:
 * a lock reference is valid and LOCK_REF minus MIN, or MAX minus LOCK_REF,
   exceeds DRIFT_MAX
 
-The drift event is raised 3 cycles after the pop of the marker that ends the
-window. A window counts only markers popped while the read side is released.
+Let the marker that ends the window be popped in cycle p. CH_IRQ_STATUS shows
+CH_IRQ_DRIFT from cycle p+5, and ``irq`` rises in cycle p+6 when the bit is
+enabled. The window ends with the WINDOW_FRAMES in force in cycle p+1 and is
+judged against the OCC_LOW, OCC_HIGH and DRIFT_MAX in force in cycle p+2.
+A window counts only markers popped while the read side is released.
 Whenever the read side is not released, the running window is discarded and
 the next marker after the release starts a new one.
 
 LOCK_REF is the sample of the first marker popped after the FSM enters
-LOCKED. The reference test applies from that marker until the aligned flag
-falls, and again after the next lock. A channel that the FSM has not released
+LOCKED whose beat carries the aligned flag. When the flag falls before such a
+marker, no reference is taken until the next lock. The reference test applies
+from the first window that ends after the reference marker until the aligned
+flag falls, and again after the next lock. A window that the reference marker
+itself ends is not tested against it. A channel that the FSM has not released
 in aligned mode (left out of CH_ENABLE, or running free after an underflow or
 a loss) takes no reference and has no reference test. For example, with
 L = 8, LOCK_REF = 40 and DRIFT_MAX = 16, a window with MIN = 24 passes and one
@@ -722,6 +755,11 @@ Pair mode
    2P-1 and needs 25 bits. SOF and LANE describe the pair's frame start, LANE
    being the merged lane 0 to 2L-1, and are the same on both ports.
 
+   After an ADC reset of one channel of a pair, the two channels carry
+   different sample counts. Both ports then take INDEX and the frame starts
+   from channel 2g alone, with TUSER.ALIGN clear, and the merged stream has
+   no defined meaning until the next alignment.
+
 Latency
 -------
 
@@ -767,7 +805,9 @@ address (including channels, lanes and groups that the build lacks) and on a
 write to a read-only register. An address that is not a multiple of 4 is
 unmapped. A write with PSLVERR changes nothing. Reads take
 one wait state (PREADY low in the first access cycle), writes none. Reserved
-bits read 0.
+bits read 0. Fields and bits of channels and groups that the build lacks are
+reserved, also inside a mapped register (CH_ENABLE[3:2], PAIR_MODE and
+RAMP_EN[3:2] on the small build, for example).
 
 Fields whose reset value is not given reset to 0. Access types: RW read-write; RWS read-write shadowed (reads return the shadow);
 RO read-only; W1C write one to clear; WO write-only, reads 0; RC read-only
@@ -922,9 +962,10 @@ Interrupts
    its enable are both set.
 
 Shadow registers and commit
-   Writing CMD.COMMIT sets COMMIT_PENDING from the next cycle. In the first
-   cycle after that which holds a local frame boundary (the copy cycle),
-   every shadow is copied to the active set. COMMIT_PENDING reads 0 and
+   Writing CMD.COMMIT sets COMMIT_PENDING from the next cycle. The copy
+   cycle is the first pending cycle that holds a local frame boundary, which
+   is the cycle right after the write when that cycle holds one. In the copy
+   cycle every shadow is copied to the active set. COMMIT_PENDING reads 0 and
    COMMIT_DONE reads 1 from the cycle after the copy cycle, and ``irq`` can
    rise one cycle later. The active manual coefficients are offered to the
    correction of every channel whose group calibration is in IDLE in the
@@ -984,6 +1025,9 @@ two commands in one CMD write             COMMIT and SYSREF_ARM act beside
 APB access in the first cycle after       PREADY stays low in that cycle; an
 core reset                                access started then completes
                                           normally one cycle later
+APB access whose setup and first access   a read completes in cycle 2 and a
+phase fall in the last cycles of core     write in cycle 1, where cycle 0 is
+reset                                     the first cycle with ``rst_n`` high
 second coefficient offer before the       replaces the pending set
 pending set was taken
 commit while a channel is stopped         the channel takes the last offered
