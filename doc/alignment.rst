@@ -161,7 +161,10 @@ Acknowledge timeout
    The timer starts in the cycle the request is due and is restarted by every
    repeat. If no acknowledge has been seen, the FSM enters ERROR with cause
    ACK_TIMEOUT exactly ACK_TIMEOUT * 16 cycles after that cycle. With
-   ACK_TIMEOUT = 0 it enters ERROR in the next cycle.
+   ACK_TIMEOUT = 0 it enters ERROR in the next cycle. An acknowledge stops
+   the timer only when the request falls before the first ERROR cycle. When
+   the request would first read low in that cycle, the FSM enters ERROR with
+   cause ACK_TIMEOUT.
 
 Note that an analog block that acknowledges without any SYSREF edge leaves
 DIVRESET waiting for the divider edge with no timeout. This breaks the divider
@@ -187,6 +190,14 @@ pulse to every enabled read side. The cause START_LATE is set in three cases:
   ``div_reset_req`` rises to c_rel - 1, and the FSM enters ERROR in c_rel
   without a release pulse
 
+The late report crosses two synchronizers, so it reaches the FSM before the
+release only when START begins early enough. Write sides that are already
+past their start point when START begins give START_LATE when the first
+START cycle is c_ref or earlier. When it is c_ref + 2 or later, their read
+sides are released on empty buffers, the FSM enters ERROR with cause
+HEAD_WORD, and each of these channels raises CH_IRQ_UNDERFLOW. When it is
+c_ref + 1, either outcome can occur.
+
 A write side counts as seen stopped in a cycle when its bit of
 STATUS.CH_RUNNING reads 0 in that cycle, a few cycles after its ADC reset
 begins. We fail the alignment even when the write side runs again in time to
@@ -202,6 +213,11 @@ pulse, so the head beat already carries TUSER.ALIGN. The head-word and
 occupancy checks are made in c_rel. When they pass, the FSM is in LOCKED from
 c_rel + 1 and LOCK_COUNT counts the entry. When they fail, ALIGNED falls and
 the FSM is in ERROR from c_rel + 1.
+
+An ALIGN_START or ALIGN_STOP whose command cycle t is c_rel wins over the
+release. The read sides are still released in c_rel, but from c_rel + 1 the
+FSM follows the command as in any other state. It does not enter LOCKED, and
+neither IRQ_LOCKED nor LOCK_COUNT records an entry.
 
 Lock monitoring
 ---------------
