@@ -100,16 +100,19 @@ is dropped, the window is discarded. It makes no update, is not counted in
 CAL_WINDOWS, and the next window is of the same kind. In pair mode a missing
 beat on either channel therefore discards the window. The sequencer reads
 the active calibration registers when it requests a window and uses that
-copy for the window and its update.
+copy for the window and its update, apart from the trim clamp (see
+CAL_TRIM_CTRL under Registers).
 
 When a set stops running, its verdict, its overload flag and its squares
 window are dropped before the next window is requested, so after it runs
-again it makes no update before its next qualifier window. It keeps its
-state, gears, settle counters, late count, trim stop state and partial skew average. For example, with channel 2g+1 held in ADC reset, the windows
-of group g take channel 2g alone at the rate that channel's own state asks
-for. When the reset ends, channel 2g+1 joins the next window that is
-requested after CH_RUNNING rises and updates again after the next qualifier
-window.
+again it makes no update before its next qualifier window. It keeps its band
+result, state, gears, settle counters, late count, trim stop state and
+partial skew average. A set whose last squares window failed the band test
+therefore stays frozen after it runs again, until its next squares window.
+For example, with channel 2g+1 held in ADC reset, the windows of group g
+take channel 2g alone at the rate that channel's own state asks for. When
+the reset ends, channel 2g+1 joins the next window that is requested after
+CH_RUNNING rises and updates again after the next qualifier window.
 
 Statistics
 ----------
@@ -291,6 +294,16 @@ by its verdict or by the band test, windows run at the tracking rate. A
 steady signal therefore raises one CAL_IRQ_FREEZE_ON when the band test
 first fails and one CAL_IRQ_FREEZE_OFF when it passes again. ENABLE rising
 and HOLD clearing clear the band result together with the verdict.
+
+The qualifier does not detect two tones whose aliases coincide in a sub-ADC,
+one lying on the other's image (for example bins 90 and 166 of 1024 on the
+large build, or 190 and 322 on the small one). On a converter without
+mismatch such a pair gives the sub-ADCs unequal powers and products, which
+the loops take for a mismatch. The gain loop then moves a full gear-0 step in
+one direction every adjacent window. With the default gear table that is 64
+codes every third window, so the gains are about 13% from unity after 100
+windows. Software must hold the calibration (CAL_CTRL.HOLD) while such an
+input is present.
 
 Power
    Since d^2 + s^2 = 2y[n]^2 + 2y[n+1]^2, (D + S)/4 is the raw power of the
@@ -975,8 +988,10 @@ changes. A set leaves TRACK only through such a restart.
 
 CAL_CTRL.ENABLE and CAL_CTRL.HOLD act in the cycle after the copy cycle of
 the commit that writes them, which is the first cycle in which the sequencer
-sees the new values. A window is in progress from its request until its
-results are in, and it is then being processed until it is counted.
+sees the new values. CAL_STATUS.STATE still reads the old state in that
+cycle and shows the new one from the next. A window is in progress from its
+request until its results are in, and it is then being processed until it is
+counted.
 
 The results of a window are in when the statistics engine reports it done.
 That is nine cycles after the last beat that the window reads of the last
@@ -1000,8 +1015,11 @@ shifted before the drop keeps its new value.
 
 ENABLE rising moves the group from IDLE to RUN with every set in ACQUIRE,
 every late count clear and no verdict, and the first window is a qualifier
-window. The commit that sets ENABLE also loads the manual trims on both
-channels, and the first window waits for that load. It is requested no
+window. FREEZE_REASON then reads 0, while FROZEN keeps its value until the
+first window is counted. That window's CAL_IRQ_FREEZE_ON or
+CAL_IRQ_FREEZE_OFF is judged against the kept value, as when HOLD clears.
+The commit that sets ENABLE also loads the manual trims on both channels,
+and the first window waits for that load. It is requested no
 earlier than 256 cycles after the trim controller has finished the load
 (``trim_ack`` has fallen on both channels or the load has timed out), and it
 then starts at the first marker that the other start rules allow.
@@ -1043,8 +1061,9 @@ sequencer sees ENABLE clear. From the next cycle until ENABLE rises again,
 the gears, settle counters, coefficients and trim moves of the loops, the
 trim stop state, the partial skew sums, the set states and the late counts
 keep the values they had in that cycle, so the gear fields of CAL_STATUS do
-not move in IDLE. Results that come in as the sequencer sees ENABLE clear
-restart no loop and load no coefficients. A clear that leaving HOLD has
+not move in IDLE. FROZEN and FREEZE_REASON keep their values in IDLE as
+well. Results that come in as the sequencer sees ENABLE clear restart no
+loop and load no coefficients. A clear that leaving HOLD has
 deferred to the end of a count cycle is not made when the sequencer sees
 ENABLE clear in or before that cycle. ENABLE rising restarts all of this
 state anyway.
@@ -1127,9 +1146,11 @@ Tracking rate
    at most 2^w + 16 cycles per window and the update enable for at most 496
    cycles, so the enables are high at most one cycle in I. The flop enables
    of the multipliers, operand registers and accumulators, and the update
-   logic's enable, are low in the gap. A set that runs again after a stop,
-   with no verdict yet, is not frozen, so the windows run back to back until
-   its qualifier window.
+   logic's enable, are low in the gap. A set that runs again after a stop has
+   no verdict yet. It is frozen only when its last squares window failed the
+   band test, and then stays frozen (FROZEN, the tone bit of FREEZE_REASON
+   and the tracking gap) until its next squares window. Otherwise the windows
+   run back to back until its qualifier window.
 
 Freeze
    A reference set is frozen while its latest verdict has a reason set or
@@ -1279,7 +1300,10 @@ stable while ``trim_load[c]`` is high. After ``trim_ack[c]`` is seen high,
 ``trim_load[c]`` falls, and the controller waits for ``trim_ack[c]`` low.
 TRIM_ACTIVE then holds the acknowledged codes. A channel whose acknowledge is
 still high when an update is taken is blocked, and the update leaves its
-codes alone (see Trim load handshake in the interface specification).
+codes alone (see Trim load handshake in the interface specification). The
+loops do not see the block. Their settle events, gear shifts and trim stop
+state follow the update as the sequencer computed it, and only the codes of
+the blocked channel stay.
 
 If ``trim_ack[c]`` does not rise within CAL_TRIM_CTRL.ACK_TIMEOUT x 16
 cycles of the rise of ``trim_load[c]``, the request falls,
@@ -1308,7 +1332,10 @@ CAL_REVERSALS       SHIFT (4) and CONVERGE (8) settle events, SKEW_AVERAGE (2)
 CAL_QUAL_OVR        overrange count per window and reference set (16)
 CAL_QUAL_POWER      mean-removed mean square in LSB^2 (256)
 CAL_QUAL_TONE       c in Q0.16 (65503)
-CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller
+CAL_TRIM_CTRL       CENTER, MIN, MAX and ACK_TIMEOUT of the trim controller. A skew
+                    update is re-centered with the copy read at the window's request
+                    and clamped with the MIN and MAX in force when the trim
+                    controller takes it
 CAL_STATUS          state, lowest gear of each quantity, FROZEN, FREEZE_REASON (OR
                     over the running sets and 0 when none runs, bit 0 overload,
                     bit 1 power, bit 2 tone),
