@@ -92,15 +92,45 @@ Constraints
 
 Every unit is timed at 1739 ps on ``clk`` and, where it has one, on
 ``adc_clk``. Every input has a maximum delay of a quarter period and a minimum
-delay of 170 ps against the clock of its domain, and every output a maximum
-of a quarter period and a minimum of 20 ps against ``clk``. The input minimum
-is 20 ps plus 150 ps of clock insertion delay, because every core input is
-launched by a flop of a neighbouring unit on the same clock tree. With 20 ps
-alone the sequencer unit, which latches its whole configuration straight
+delay of 20 ps against the clock of its domain, and every output a maximum of
+a quarter period and a minimum of 20 ps against ``clk``. Unlike the synthesis
+constraints, the resets are timed, because the flow buffers their trees
+before the final timing.
+
+The inputs of a unit are of two kinds, and ``unit.sdc`` lists both for every
+wrapper. A pin of ``rsl_top`` itself keeps the block's own delays, measured
+from the ideal clock edge. These are the pins in the table below.
+
+=================== =====================================================
+unit                pins of ``rsl_top``
+=================== =====================================================
+channel             ``clk``, ``rst_n``, ``adc_clk``, ``adc_rst_n``,
+                    ``adc_valid``, ``adc_data``, ``adc_ovr``,
+                    ``m_axis_tready``
+regs                ``clk``, ``rst_n`` and the APB inputs
+align               ``clk``, ``rst_n``, ``sysref_phase``, ``sysref_early``,
+                    ``sysref_late``, ``div_reset_ack``
+seq                 ``clk``, ``rst_n``, ``trim_ack``
+stats, qual, rule   ``clk``, ``rst_n``
+=================== =====================================================
+
+Every other input is an internal port, driven by a flop of a neighbouring
+unit on the same clock tree. Its arrival includes that tree's insertion
+delay, so its delays are measured from the clock arrival at a reference pin
+(``set_input_delay -reference_pin``). We use the clock pin of the first
+register, by name, that drives one of the unit's outputs, as a stand-in for
+the neighbour's launching flop. With ideal clocks the reference adds nothing.
+After clock tree synthesis it adds the propagated latency of that pin at the
+corner being analysed, so the hold check at BC is credited with BC's
+insertion delay. OpenSTA keeps one reference pin per port and clock edge, so
+the maximum delay of an internal port is measured from the same pin. Without
+the credit the sequencer unit, which latches its whole configuration straight
 from its ports, asked for about 7,000 hold buffers at clock tree synthesis
-and stopped at the flow's buffer limit. The layouts of the channel, register
-block, alignment and qualifier units below were made with the 20 ps minimum. Unlike the synthesis constraints, the resets are timed,
-because the flow buffers their trees before the final timing.
+and stopped at the flow's buffer limit.
+
+An input that is in neither list stops the flow with an error, and so does a
+listed name that is not a port. A new port must therefore be placed in one
+list before its unit can be laid out.
 
 The ADC clock is mesochronous to ``clk`` with an unknown phase. Each crossing
 between the two is given a maximum datapath delay of one core period and no
