@@ -43,6 +43,7 @@ module rsl_correction_formal
   assign din.ramp = din_ramp;
   assign din.index = '0;
   assign din.aligned = 1'b1;
+  assign din.pair = 1'b0;
 
   // Single-channel build, so the partner is never read
   assign partner.valid = 1'b0;
@@ -54,6 +55,7 @@ module rsl_correction_formal
   assign partner.ramp = 1'b0;
   assign partner.index = '0;
   assign partner.aligned = 1'b0;
+  assign partner.pair = 1'b0;
 
   assign coef.update = coef_update;
   assign coef.offset = coef_offset;
@@ -67,7 +69,6 @@ module rsl_correction_formal
   ) u_correction (
       .clk      (clk),
       .rst_n    (rst_n),
-      .pair_mode(1'b0),
       .din      (din.rx),
       .partner  (partner.rx),
       .dout     (dout.tx),

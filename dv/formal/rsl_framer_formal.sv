@@ -50,6 +50,7 @@ module rsl_framer_formal
   assign own.ramp = 1'b0;
   assign own.index = INDEX_W'(arrival_tag_q);
   assign own.aligned = 1'b1;
+  assign own.pair = pair_mode;
 
   assign partner.valid = partner_valid;
   assign partner.sample = {NUM_LANES{arrival_tag_q}};
@@ -60,6 +61,7 @@ module rsl_framer_formal
   assign partner.ramp = 1'b0;
   assign partner.index = INDEX_W'(arrival_tag_q);
   assign partner.aligned = 1'b1;
+  assign partner.pair = pair_mode;
 
   rsl_framer #(
       .NUM_LANES(NUM_LANES),
@@ -70,7 +72,6 @@ module rsl_framer_formal
       .rst_n        (rst_n),
       .own          (own),
       .partner      (partner),
-      .pair_mode    (pair_mode),
       .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),

@@ -41,6 +41,7 @@ module rsl_pair_formal
     assign channel[c].ramp = 1'b0;
     assign channel[c].index = beat_index;
     assign channel[c].aligned = 1'b1;
+    assign channel[c].pair = 1'b1;
   end
 
   logic [1:0][ DATA_W-1:0] tdata;
@@ -59,7 +60,6 @@ module rsl_pair_formal
         .rst_n        (rst_n),
         .own          (channel[port].rx),
         .partner      (channel[1-port].rx),
-        .pair_mode    (1'b1),
         .mframe_len_m1(mframe_len_m1),
         .m_axis_tdata (tdata[port]),
         .m_axis_tuser (tuser[port]),

@@ -9,6 +9,7 @@ bind rsl_correction rsl_correction_chk #(
     .din_valid       (din.valid),
     .din_ramp        (din.ramp),
     .partner_in_valid(partner.valid),
+    .partner_in_ramp (partner.ramp),
     .held_valid      (side_q[0].valid),
     .held_mark       (side_q[0].mark),
     .held_ramp       (side_q[0].ramp),
@@ -26,6 +27,8 @@ bind rsl_correction rsl_correction_chk #(
     .pair_in         (pair_in),
     .pair_on         (pair_on),
     .partner_valid   (partner_valid_q),
+    .partner_ramp    (partner_ramp_q),
+    .dout_pair       (dout.pair),
     .left_ok         (left_ok),
     .right_ok        (right_ok)
 );

@@ -11,6 +11,7 @@ module rsl_correction_chk
     input logic                               din_valid,
     input logic                               din_ramp,
     input logic                               partner_in_valid,
+    input logic                               partner_in_ramp,
     input logic                               held_valid,
     input logic                               held_mark,
     input logic                               held_ramp,
@@ -28,6 +29,8 @@ module rsl_correction_chk
     input logic                               pair_in,
     input logic                               pair_on,
     input logic                               partner_valid,
+    input logic                               partner_ramp,
+    input logic                               dout_pair,
     input logic [NUM_LANES-1:0]               left_ok,
     input logic [NUM_LANES-1:0]               right_ok
 );
@@ -36,6 +39,7 @@ module rsl_correction_chk
   localparam int unsigned LAST = NUM_LANES - 1;
 
   logic [   STAGES-1:0] valid_history_q;
+  logic [   STAGES-1:0] pair_history_q;
   logic                 out_of_reset_q;
   logic                 marker_beat;
   logic [NUM_LANES-1:0] tap_nonzero;
@@ -64,9 +68,11 @@ module rsl_correction_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_history_q <= '0;
+      pair_history_q  <= '0;
       out_of_reset_q  <= 1'b0;
     end else begin
       valid_history_q <= {valid_history_q[STAGES-2:0], din_valid};
+      pair_history_q  <= {pair_history_q[STAGES-2:0], pair_in};
       out_of_reset_q  <= 1'b1;
     end
   end
@@ -77,6 +83,11 @@ module rsl_correction_chk
 
   a_held_beat :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) held_valid == valid_history_q[0]);
+
+  // A beat leaves with the pair mode of the cycle it arrived in
+  a_pair_follows_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    dout_valid |-> dout_pair == pair_history_q[STAGES-1]);
 
   // Active set changes only behind a held marker beat with a pending set
   a_active_at_marker :
@@ -112,13 +123,14 @@ module rsl_correction_chk
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) tap_enable == tap_nonzero);
 
   // Neighbours across beats need the beat of the cycle before or after, in
-  // pair mode only on lane 0 of channel A and lane L-1 of channel B
+  // pair mode only on lane 0 of channel A and lane L-1 of channel B. The
+  // neighbour's beat carries our ramp flag, the partner's in pair mode.
   a_left_linked :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     held_valid && left_ok[0] && !(pair_on && UPPER) |-> $past(
       held_valid
   ) && $past(
-      held_ramp
+      pair_on ? partner_ramp : held_ramp
   ) == held_ramp && $past(
       pair_on
   ) == pair_on && (!pair_on || partner_valid && $past(
@@ -127,13 +139,18 @@ module rsl_correction_chk
 
   a_right_linked :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    held_valid && right_ok[LAST] && !(pair_on && !UPPER) |-> din_valid && din_ramp == held_ramp
+    held_valid && right_ok[LAST] && !(pair_on && !UPPER) |-> din_valid
+      && (pair_on ? partner_in_ramp : din_ramp) == held_ramp
       && pair_in == pair_on && (!pair_on || partner_valid && partner_in_valid));
 
-  // Every pair-mode neighbour comes from the partner
+  // Every pair-mode neighbour comes from a partner beat with our ramp flag
   a_partner_missing :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
     pair_on && !partner_valid |-> (left_ok & right_ok) == '0);
+
+  a_partner_ramp :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    held_valid && pair_on && partner_ramp != held_ramp |-> (left_ok & right_ok) == '0);
 
   // Discontinuities and swaps seen
   c_swap_same_cycle_update :
@@ -165,6 +182,10 @@ module rsl_correction_chk
     c_partner_missing :
     cover property (@(posedge clk) disable iff (!rst_n || !past_valid)
       pair_on && held_valid && !partner_valid && tap_enable[0]);
+
+    c_partner_ramp_differs :
+    cover property (@(posedge clk) disable iff (!rst_n || !past_valid)
+      pair_on && held_valid && partner_valid && partner_ramp != held_ramp && tap_enable[0]);
 
     c_pair_mode_change :
     cover property (@(posedge clk) disable iff (!rst_n || !past_valid) held_valid && $past(

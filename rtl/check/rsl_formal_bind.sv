@@ -33,7 +33,7 @@ bind rsl_framer rsl_formal_pair_props #(
 ) u_formal_pair_props (
     .clk           (clk),
     .rst_n         (rst_n),
-    .pair_mode     (pair_mode),
+    .pair_mode     (own.pair),
     .load          (load),
     .own_sample    (own.sample),
     .partner_sample(partner.sample),

@@ -6,7 +6,10 @@ bind rsl_framer rsl_framer_chk #(
 ) u_rsl_framer_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .pair_mode    (pair_mode),
+    .pair_mode    (own.pair),
+    .partner_pair (partner.pair),
+    .own_valid    (own.valid),
+    .partner_valid(partner.valid),
     .mframe_len_m1(mframe_len_m1),
     .own_index    (own.index),
     .partner_index(partner.index),

@@ -9,6 +9,9 @@ module rsl_framer_chk
     input logic                       clk,
     input logic                       rst_n,
     input logic                       pair_mode,
+    input logic                       partner_pair,
+    input logic                       own_valid,
+    input logic                       partner_valid,
     input logic [       MFRAME_W-1:0] mframe_len_m1,
     input logic [        INDEX_W-1:0] own_index,
     input logic [        INDEX_W-1:0] partner_index,
@@ -52,6 +55,11 @@ module rsl_framer_chk
 
   a_beat_shows :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) beat_valid |=> m_axis_tvalid);
+
+  // Both channels of a group form their beats in the same mode
+  a_pair_flags_agree :
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    own_valid && partner_valid |-> pair_mode == partner_pair);
 
   // Merged index of a pair, for a channel index below P and a settled P
   logic [INDEX_W-1:0] channel_index;

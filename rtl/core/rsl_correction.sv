@@ -13,10 +13,6 @@ module rsl_correction
 ) (
     input logic           clk,
     input logic           rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // Not used when PAIR_EN is 0
-    input logic           pair_mode,
-    // verilator lint_on UNUSEDSIGNAL
           rsl_beat_if.rx  din,
           rsl_beat_if.rx  partner,
           rsl_beat_if.tx  dout,
@@ -36,6 +32,7 @@ module rsl_correction
     logic       first;
     logic       ramp;
     logic       aligned;
+    logic       pair;
   } side_t;
 
   // Coefficient sets
@@ -64,6 +61,7 @@ module rsl_correction
   logic  [NUM_LANES-1:0]               ovr_q;
   logic  [NUM_LANES-1:0][SAMPLE_W-1:0] partner_q;
   logic                                partner_valid_q;
+  logic                                partner_ramp_q;
   logic  [ SAMPLE_W-1:0]               previous_q;
   logic                                previous_valid_q;
   logic                                previous_ramp_q;
@@ -76,6 +74,8 @@ module rsl_correction
   logic                                beat_next;
   logic                                linked_now;
   logic                                linked_next;
+  logic                                partner_ok;
+  logic                                next_ramp;
   logic  [NUM_LANES-1:0][SAMPLE_W-1:0] left;
   logic  [NUM_LANES-1:0][SAMPLE_W-1:0] right;
   logic  [NUM_LANES-1:0]               left_ok;
@@ -155,7 +155,8 @@ module rsl_correction
           mark_lane: din.mark_lane,
           first: din.first,
           ramp: din.ramp,
-          aligned: din.aligned
+          aligned: din.aligned,
+          pair: pair_in
       };
 
   always_ff @(posedge clk) begin
@@ -192,41 +193,46 @@ module rsl_correction
     end
   end
 
-  // Each beat keeps the pair mode of the cycle it arrived in
+  // Each beat keeps the pair mode of the cycle it arrived in and hands it on
+  // to the framer. Both channels of a group read the same mode.
   if (PAIR_EN) begin : g_pair
-    assign pair_in = pair_mode;
+    assign pair_in = din.pair;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pair_on <= 1'b0;
         partner_valid_q <= 1'b0;
       end else begin
-        pair_on <= pair_mode;
-        partner_valid_q <= partner.valid & pair_mode;
+        partner_valid_q <= partner.valid & pair_in;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (partner.valid & pair_mode) begin
+      if (partner.valid & pair_in) begin
         partner_q <= partner.sample;
+        partner_ramp_q <= partner.ramp;
       end
     end
   end else begin : g_single
     assign pair_in = 1'b0;
-    assign pair_on = 1'b0;
     assign partner_valid_q = 1'b0;
+    assign partner_ramp_q = 1'b0;
     assign partner_q = '0;
   end
 
+  assign pair_on = side_q[0].pair;
+
   // A beat is linked to the beat of the previous cycle when both are valid,
-  // in pair mode in both channels. A change of the ramp flag or of the pair
-  // mode also breaks the link, so that no data sample takes a ramp sample or
-  // a sample of the other order as its neighbour. Channels left out of
-  // CH_ENABLE keep running through a pair mode change.
+  // in pair mode in both channels. A change of the pair mode also breaks the
+  // link, and so does a neighbour sample whose beat has another ramp flag
+  // than ours. In pair mode that neighbour is the partner's, so the partner's
+  // flag decides, also within the beat. Channels left out of CH_ENABLE keep
+  // running through a pair mode change.
   assign beat_now = side_q[0].valid & (~pair_on | partner_valid_q);
   assign beat_next = din.valid & (~pair_in | partner.valid);
+  assign next_ramp = pair_in ? partner.ramp : din.ramp;
+  assign partner_ok = partner_valid_q & (partner_ramp_q == side_q[0].ramp);
   assign linked_now = beat_now & previous_valid_q & (previous_ramp_q == side_q[0].ramp) & (previous_pair_q == pair_on);
-  assign linked_next = beat_next & beat_now & (din.ramp == side_q[0].ramp) & (pair_in == pair_on);
+  assign linked_next = beat_next & beat_now & (next_ramp == side_q[0].ramp) & (pair_in == pair_on);
 
   // The raw registers load with every beat, whatever the taps. The first beat
   // that can swap to a new set is held in the cycle after the offer, and its
@@ -242,7 +248,7 @@ module rsl_correction
   always_ff @(posedge clk) begin
     if (beat_now) begin
       previous_q <= pair_on ? partner_q[LAST] : own_q[LAST];
-      previous_ramp_q <= side_q[0].ramp;
+      previous_ramp_q <= pair_on ? partner_ramp_q : side_q[0].ramp;
       previous_pair_q <= pair_on;
     end
   end
@@ -252,14 +258,14 @@ module rsl_correction
     for (int k = 0; k < NUM_LANES; k++) begin
       if (pair_on && !UPPER) begin
         left[k] = (k == 0) ? previous_q : partner_q[(k+LAST)%NUM_LANES];
-        left_ok[k] = (k == 0) ? linked_now : partner_valid_q;
+        left_ok[k] = (k == 0) ? linked_now : partner_ok;
         right[k] = partner_q[k];
-        right_ok[k] = partner_valid_q;
+        right_ok[k] = partner_ok;
       end else if (pair_on) begin
         left[k] = partner_q[k];
-        left_ok[k] = partner_valid_q;
+        left_ok[k] = partner_ok;
         right[k] = (k == LAST) ? partner.sample[0] : partner_q[(k+1)%NUM_LANES];
-        right_ok[k] = (k == LAST) ? linked_next : partner_valid_q;
+        right_ok[k] = (k == LAST) ? linked_next : partner_ok;
       end else begin
         left[k] = (k == 0) ? previous_q : own_q[(k+LAST)%NUM_LANES];
         left_ok[k] = (k == 0) ? linked_now : 1'b1;
@@ -300,6 +306,7 @@ module rsl_correction
   assign dout.first = side_q[STAGES-1].first;
   assign dout.ramp = side_q[STAGES-1].ramp;
   assign dout.aligned = side_q[STAGES-1].aligned;
+  assign dout.pair = side_q[STAGES-1].pair;
   assign dout.index = index_q[STAGES-1];
 
 endmodule

@@ -3,7 +3,9 @@
 // meanwhile is dropped and reported on evt_drop. In pair mode the port carries
 // half of each 2L-sample group of the merged stream A0 B0 A1 B1 and so on, the
 // lower half on port 2g and the upper half on port 2g+1 (UPPER), with the merged
-// index counted modulo 2P.
+// index counted modulo 2P. Each beat is merged or not by the pair flag it
+// carries from the correction, so the beats in flight at a mode change keep
+// the format their tap terms were formed in.
 module rsl_framer
   import rsl_pkg::*;
 #(
@@ -16,8 +18,7 @@ module rsl_framer
            rsl_beat_if.rx                       own,
            rsl_beat_if.rx                       partner,
     // verilator lint_off UNUSEDSIGNAL
-    // Not used when PAIR_EN is 0, and mframe_len_m1 only on the upper port
-    input  logic                                pair_mode,
+    // Only the upper port of a pair reads it
     input  logic          [       MFRAME_W-1:0] mframe_len_m1,
     // verilator lint_on UNUSEDSIGNAL
     output logic          [NUM_LANES*OUT_W-1:0] m_axis_tdata,
@@ -92,7 +93,7 @@ module rsl_framer
 
     always_comb begin
       beat_user = '0;
-      if (pair_mode) begin
+      if (own.pair) begin
         beat_valid = own.valid & partner.valid;
         beat_sample = merged_sample;
         beat_ovr = merged_ovr;

@@ -261,11 +261,12 @@ module rsl_stats_engine
   assign stats.finished = take_q & ~dropped_q;
 
   // Window control. In pair mode channel 2g's control runs both channels, and a
-  // beat counts only when both channels deliver it.
+  // beat counts only when both channels deliver it. A beat formed in the other
+  // mode counts as missing, because its tap terms follow the other sample order.
   assign window_arm[0] = accept && stats.take[0];
   assign window_arm[1] = accept && !stats.pair_mode && stats.take[1];
-  assign window_valid[0] = beat_a.valid && (!pair_q || beat_b.valid);
-  assign window_valid[1] = beat_b.valid;
+  assign window_valid[0] = beat_a.valid && beat_a.pair == pair_q && (!pair_q || beat_b.valid);
+  assign window_valid[1] = beat_b.valid && !beat_b.pair;
   assign window_mark[0] = beat_a.mark;
   assign window_mark[1] = beat_b.mark;
   assign window_mark_lane[0] = beat_a.mark_lane;

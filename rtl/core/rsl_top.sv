@@ -183,6 +183,8 @@ module rsl_top
       .beat(raw_beat[c].tx)
     );
 
+    assign raw_beat[c].pair = pair_mode[c/2];
+
     rsl_correction #(
       .NUM_LANES(NUM_LANES),
       .PAIR_EN(PAIR_EN),
@@ -190,7 +192,6 @@ module rsl_top
     ) u_correction (
       .clk(clk),
       .rst_n(rst_n),
-      .pair_mode(pair_mode[c/2]),
       .din(raw_beat[c].rx),
       .partner(raw_beat[PARTNER].rx),
       .dout(out_beat[c].tx),
@@ -206,7 +207,6 @@ module rsl_top
       .rst_n(rst_n),
       .own(out_beat[c].rx),
       .partner(out_beat[PARTNER].rx),
-      .pair_mode(pair_mode[c/2]),
       .mframe_len_m1(align_bus.mframe_len_m1),
       .m_axis_tdata(m_axis_tdata[c*NUM_LANES*OUT_W+:NUM_LANES*OUT_W]),
       .m_axis_tuser(m_axis_tuser[c*TUSER_W+:TUSER_W]),

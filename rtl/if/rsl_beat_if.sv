@@ -14,6 +14,9 @@ interface rsl_beat_if #(
   logic                                    ramp;
   logic [INDEX_W-1:0]                      index;
   logic                                    aligned;
+  // A raw beat carries the group's current pair mode, which the top level
+  // drives, and a corrected beat the mode its tap terms were formed in
+  logic                                    pair;
 
   modport tx(
     output valid,
@@ -24,7 +27,8 @@ interface rsl_beat_if #(
     output first,
     output ramp,
     output index,
-    output aligned
+    output aligned,
+    output pair
   );
 
   modport rx(
@@ -36,6 +40,7 @@ interface rsl_beat_if #(
     input first,
     input ramp,
     input index,
-    input aligned
+    input aligned,
+    input pair
   );
 endinterface

@@ -18,3 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_align_if.sv" -match "*'wr_writing
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'first'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'ramp'*"
 
+// A build without pair mode never reads the beat's pair flag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/rsl_beat_if.sv" -match "*'pair'*"
+

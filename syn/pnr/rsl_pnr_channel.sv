@@ -53,11 +53,12 @@ module rsl_pnr_channel
     output logic                          coef_swapped,
 
     // Raw beat of the pair partner
+    input  logic                          pair_mode,
     input  logic                          partner_valid,
     input  logic [NUM_LANES*SAMPLE_W-1:0] partner_sample,
+    input  logic                          partner_ramp,
 
     // Output stream
-    input  logic                       pair_mode,
     output logic [NUM_LANES*OUT_W-1:0] m_axis_tdata,
     output logic [      TUSER_W-1:0]   m_axis_tuser,
     output logic                       m_axis_tvalid,
@@ -138,17 +139,21 @@ module rsl_pnr_channel
   assign partner_beat.ramp      = 1'b0;
   assign partner_beat.index     = '0;
   assign partner_beat.aligned   = 1'b0;
+  assign partner_beat.pair      = 1'b0;
 
-  // The correction reads only the partner's valid and samples
+  // The correction reads only the partner's valid, samples and ramp flag
   assign partner_raw.valid      = partner_valid;
   assign partner_raw.sample     = partner_sample;
   assign partner_raw.ovr        = '0;
   assign partner_raw.mark       = 1'b0;
   assign partner_raw.mark_lane  = '0;
   assign partner_raw.first      = 1'b0;
-  assign partner_raw.ramp       = 1'b0;
+  assign partner_raw.ramp       = partner_ramp;
   assign partner_raw.index      = '0;
   assign partner_raw.aligned    = 1'b0;
+  assign partner_raw.pair       = pair_mode;
+
+  assign raw_beat.pair          = pair_mode;
 
   rsl_ingress #(
       .CH       (0),
@@ -176,7 +181,6 @@ module rsl_pnr_channel
   ) u_correction (
       .clk      (clk),
       .rst_n    (rst_n),
-      .pair_mode(pair_mode),
       .din      (raw_beat.rx),
       .partner  (partner_raw.rx),
       .dout     (out_beat.tx),
@@ -192,7 +196,6 @@ module rsl_pnr_channel
       .rst_n        (rst_n),
       .own          (out_beat.rx),
       .partner      (partner_beat.rx),
-      .pair_mode    (pair_mode),
       .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),

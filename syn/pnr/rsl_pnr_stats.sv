@@ -17,6 +17,7 @@ module rsl_pnr_stats
     input logic [1:0]                           beat_ramp,
     input logic [1:0][  INDEX_W-1:0]            beat_index,
     input logic [1:0]                           beat_aligned,
+    input logic [1:0]                           beat_pair,
     input logic [1:0]                           coef_pending,
     input logic [1:0]                           coef_swapped,
 
@@ -62,6 +63,7 @@ module rsl_pnr_stats
     assign beat[side].ramp          = beat_ramp[side];
     assign beat[side].index         = beat_index[side];
     assign beat[side].aligned       = beat_aligned[side];
+    assign beat[side].pair          = beat_pair[side];
 
     // The engine reads only the swap status of each correction
     assign coef[side].update        = 1'b0;

@@ -20,6 +20,7 @@ module rsl_correction_tb
     input  logic                          pair_mode,
     input  logic                          partner_valid,
     input  logic [NUM_LANES*SAMPLE_W-1:0] partner_sample,
+    input  logic                          partner_ramp,
     output logic                          dout_valid,
     output logic [   NUM_LANES*OUT_W-1:0] dout_sample,
     output logic [         NUM_LANES-1:0] dout_ovr,
@@ -29,6 +30,7 @@ module rsl_correction_tb
     output logic                          dout_ramp,
     output logic [           INDEX_W-1:0] dout_index,
     output logic                          dout_aligned,
+    output logic                          dout_pair,
     input  logic                          coef_update,
     input  logic [NUM_LANES*OFFSET_W-1:0] coef_offset,
     input  logic [  NUM_LANES*GAIN_W-1:0] coef_gain,
@@ -66,17 +68,19 @@ module rsl_correction_tb
   assign din.ramp = din_ramp;
   assign din.index = din_index;
   assign din.aligned = din_aligned;
+  assign din.pair = pair_mode;
 
-  // Only the partner's valid and samples reach the correction
+  // Only the partner's valid, samples and ramp flag reach the correction
   assign partner.valid = partner_valid;
   assign partner.sample = partner_sample;
   assign partner.ovr = '0;
   assign partner.mark = 1'b0;
   assign partner.mark_lane = '0;
   assign partner.first = 1'b0;
-  assign partner.ramp = 1'b0;
+  assign partner.ramp = partner_ramp;
   assign partner.index = '0;
   assign partner.aligned = 1'b0;
+  assign partner.pair = pair_mode;
 
   assign dout_valid = dout.valid;
   assign dout_sample = dout.sample;
@@ -87,6 +91,7 @@ module rsl_correction_tb
   assign dout_ramp = dout.ramp;
   assign dout_index = dout.index;
   assign dout_aligned = dout.aligned;
+  assign dout_pair = dout.pair;
 
   assign coef.update = coef_update;
   assign coef.offset = coef_offset;
@@ -105,7 +110,6 @@ module rsl_correction_tb
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
-      .pair_mode(pair_mode),
       .din      (din.rx),
       .partner  (partner.rx),
       .dout     (dout.tx),

@@ -100,44 +100,56 @@ class Model:
         self.held = None
         self.before = None
 
-    def entry(self, beat, partner):
+    def entry(self, beat, partner, partner_ramp):
         present = beat is not None and (not self.pair_mode or partner is not None)
-        return {"beat": beat, "partner": partner, "present": present, "pair": self.pair_mode}
+        return {"beat": beat, "partner": partner, "partner_ramp": partner_ramp, "present": present,
+                "pair": self.pair_mode}
 
     def merged(self, entry):
-        """Samples of a beat in sample order, None where a sample is not available."""
-        own = entry["beat"]["sample"] if entry["beat"] is not None else [None] * self.lanes
+        """Samples of a beat in sample order with the ramp flag of each, None where a sample is not available."""
+        if entry["beat"] is not None:
+            own = [(v, entry["beat"]["ramp"]) for v in entry["beat"]["sample"]]
+        else:
+            own = [None] * self.lanes
         if not entry["pair"]:
-            return list(own)
-        other = entry["partner"] if entry["partner"] is not None else [None] * self.lanes
+            return own
+        if entry["partner"] is not None:
+            other = [(v, entry["partner_ramp"]) for v in entry["partner"]]
+        else:
+            other = [None] * self.lanes
         first, second = (other, own) if self.upper else (own, other)
         return [v for k in range(self.lanes) for v in (first[k], second[k])]
 
     @staticmethod
     def linked(earlier, later):
-        """Beats of consecutive cycles are linked when both are there with the same ramp flag and pair mode."""
-        return (earlier is not None and earlier["present"] and later["present"]
-                and earlier["beat"]["ramp"] == later["beat"]["ramp"] and earlier["pair"] == later["pair"])
+        """Beats of consecutive cycles are linked when both are there in the same pair mode."""
+        return earlier is not None and earlier["present"] and later["present"] and earlier["pair"] == later["pair"]
 
     def neighbours(self, previous, current, following, lane):
+        """A neighbour counts only when its beat carries the ramp flag of the sample's own beat."""
         width = 2 * self.lanes if current["pair"] else self.lanes
         position = 2 * lane + self.upper if current["pair"] else lane
+        ramp = current["beat"]["ramp"]
         samples = self.merged(current)
+
+        def usable(sample):
+            return sample[0] if sample is not None and sample[1] == ramp else None
+
         if position > 0:
-            left = samples[position - 1]
+            left = usable(samples[position - 1])
         else:
-            left = self.merged(previous)[width - 1] if self.linked(previous, current) else None
+            left = usable(self.merged(previous)[width - 1]) if self.linked(previous, current) else None
             self.edges["left"] += left is None
         if position < width - 1:
-            right = samples[position + 1]
+            right = usable(samples[position + 1])
         else:
-            right = self.merged(following)[0] if self.linked(current, following) else None
+            right = usable(self.merged(following)[0]) if self.linked(current, following) else None
             self.edges["right"] += right is None
         return left, right
 
-    def step(self, cycle, beat, partner, offer):
+    def step(self, cycle, beat, partner, partner_ramp, offer):
         """Advance over one cycle whose inputs are beat, partner and offer."""
-        now = self.entry(beat, partner)
+        now = self.entry(beat, partner, partner_ramp)
         current = self.held
         swap = False
         if current is not None and current["beat"] is not None:
@@ -146,6 +158,7 @@ class Model:
             if current["pair"] and current["partner"] is None:
                 self.edges["partner"] += 1
             out = dict(held)
+            out["pair"] = int(current["pair"])
             samples, ovr = [], []
             for k in range(self.lanes):
                 raw = held["sample"][k]
@@ -219,6 +232,7 @@ class Bench:
         d.pair_mode.value = int(self.model.pair_mode if self.pair_pin is None else self.pair_pin)
         d.partner_valid.value = 0
         d.partner_sample.value = 0
+        d.partner_ramp.value = 0
         d.coef_update.value = 0
         d.coef_offset.value = 0
         d.coef_gain.value = GAIN_UNITY
@@ -235,7 +249,7 @@ class Bench:
                 f"cycle {self.cycle}: samples {got} expected {expected['sample']}")
             got_ovr = unpack(int(d.dout_ovr.value), 1, self.lanes)
             assert got_ovr == expected["ovr"], f"cycle {self.cycle}: ovr {got_ovr}"
-            for name in ("mark", "first", "ramp", "index", "aligned"):
+            for name in ("mark", "first", "ramp", "index", "aligned", "pair"):
                 assert int(getattr(d, "dout_" + name).value) == int(expected[name]), (
                     f"cycle {self.cycle}: {name}")
             if expected["mark"]:
@@ -252,9 +266,11 @@ class Bench:
         assert int(d.coef_swapped.value) == int(m.swapped), f"cycle {self.cycle}: swapped"
         self.swaps += int(m.swapped)
 
-    async def cycle_with(self, beat=None, offer=None, reset=False, partner=None):
-        """Check this cycle's outputs, then drive its inputs."""
+    async def cycle_with(self, beat=None, offer=None, reset=False, partner=None, partner_ramp=None):
+        """Check this cycle's outputs, then drive its inputs. The partner's ramp flag follows the beat's unless given."""
         d = self.dut
+        if partner_ramp is None:
+            partner_ramp = beat["ramp"] if beat is not None else 0
         self.check_outputs()
         self.idle()
         d.rst_n.value = 0 if reset else 1
@@ -271,6 +287,7 @@ class Bench:
         if partner is not None:
             d.partner_valid.value = 1
             d.partner_sample.value = pack(partner, SAMPLE_W)
+            d.partner_ramp.value = partner_ramp
         if offer is not None:
             d.coef_update.value = 1
             d.coef_offset.value = pack([o for o, _, _ in offer], OFFSET_W)
@@ -279,7 +296,7 @@ class Bench:
         if reset:
             self.model.reset()
         else:
-            self.model.step(self.cycle, beat, partner, offer)
+            self.model.step(self.cycle, beat, partner, partner_ramp, offer)
         await FallingEdge(d.clk)
         self.cycle += 1
 
@@ -717,6 +734,35 @@ async def test_ramp_switch_unlinks(dut):
     # Without gaps only the switches and the two ends leave a lane without a neighbour
     assert bench.model.edges["left"] - left_before == switches + 1
     assert switches > 100
+
+
+@cocotb.test()
+async def test_pair_partner_ramp(dut):
+    """In pair mode a partner sample is a neighbour only when the partner's beat has our ramp flag."""
+    bench = Bench(dut, pair_mode=True)
+    if not bench.pair_en:
+        return
+    await bench.start()
+    rng = random.Random(59 + int(dut.UPPER.value))
+    lanes = bench.lanes
+    partner = [rng.getrandbits(SAMPLE_W) for _ in range(lanes)]
+    await commit(bench, rng, tap_offer(rng, lanes), partner=partner)
+    differing = 0
+    own_ramp, partner_ramp = False, False
+    for n in range(1200):
+        if rng.random() < 0.15:
+            own_ramp = not own_ramp
+        if rng.random() < 0.15:
+            partner_ramp = not partner_ramp
+        differing += own_ramp != partner_ramp
+        beat = random_beat(rng, lanes, mark=rng.random() < 0.05, ramp=own_ramp)
+        beat["ovr"] = [0] * lanes
+        partner = [rng.getrandbits(SAMPLE_W) for _ in range(lanes)] if rng.random() < 0.95 else None
+        offer = tap_offer(rng, lanes) if rng.random() < 0.03 else None
+        await bench.cycle_with(beat, offer, partner=partner, partner_ramp=int(partner_ramp))
+    await bench.drain()
+    assert differing > 300
+    assert bench.model.edges["tap_swaps"] > 5
 
 
 @cocotb.test()

@@ -43,6 +43,7 @@ module rsl_framer_tb
     assign beat[c].ramp = beat_ramp[c];
     assign beat[c].index = beat_index[c*INDEX_W+:INDEX_W];
     assign beat[c].aligned = beat_aligned[c];
+    assign beat[c].pair = pair_mode;
   end
 
   rsl_framer #(
@@ -54,7 +55,6 @@ module rsl_framer_tb
       .rst_n        (rst_n),
       .own          (beat[0]),
       .partner      (beat[1]),
-      .pair_mode    (pair_mode),
       .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata[0+:NUM_LANES*OUT_W]),
       .m_axis_tuser (m_axis_tuser[0+:TUSER_W]),
@@ -72,7 +72,6 @@ module rsl_framer_tb
       .rst_n        (rst_n),
       .own          (beat[1]),
       .partner      (beat[0]),
-      .pair_mode    (pair_mode),
       .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata[NUM_LANES*OUT_W+:NUM_LANES*OUT_W]),
       .m_axis_tuser (m_axis_tuser[TUSER_W+:TUSER_W]),

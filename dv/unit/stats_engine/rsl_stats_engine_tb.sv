@@ -61,6 +61,7 @@ module rsl_stats_engine_tb
   assign beat_a.ramp = 1'b0;
   assign beat_a.index = '0;
   assign beat_a.aligned = 1'b1;
+  assign beat_a.pair = pair_mode;
 
   assign beat_b.valid = b_valid;
   assign beat_b.sample = b_sample;
@@ -71,6 +72,7 @@ module rsl_stats_engine_tb
   assign beat_b.ramp = 1'b0;
   assign beat_b.index = '0;
   assign beat_b.aligned = 1'b1;
+  assign beat_b.pair = pair_mode;
 
   assign coef_a.pending = a_pending;
   assign coef_a.swapped = 1'b0;
