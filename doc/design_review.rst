@@ -944,14 +944,16 @@ and the loop's registers gave the rows marked R12.
        beats, so beats formed under one order would be merged under the
        other.
      - medium
-     - No fault for enabled channels: PAIR_MODE changes only while the
-       divider reset is requested, after ALIGN_START or a relock has flushed
-       them, so no beat is in flight. A code review then found that two
-       channels both left out of CH_ENABLE keep streaming across the change,
-       and lane 0 of the first normal beat took the partner's sample. A beat
-       whose mode differs from the previous beat's is no longer linked to it.
+     - Each beat takes the group's mode as it enters the correction and
+       carries it to the framer, which merges by the beat's own flag. The
+       flush starts with the request, so up to six beats are still in the
+       correction when the mode changes, and they leave in the format their
+       terms were formed in. A beat whose mode differs from the previous
+       beat's is not linked to it.
      - unit test ``test_correction`` (pair mode switched in mid-stream both
-       ways) and ``test_pair_mode`` (pair mode changed while locked)
+       ways, the pair flag of every beat compared), the correction checker
+       (``a_pair_follows_beat``) and ``test_pair_mode`` (pair mode changed
+       while locked)
    * - R10-9
      - With g = 65535, s = -2048 and an offset of 8191 quarter LSB the
        33-bit sum would overflow.

@@ -563,7 +563,9 @@ Neighbours and continuity
    same six cycles, and its lane L-1 has no right neighbour. A beat whose
    ramp flag differs from that of the previous beat is not linked either,
    so switching RAMP_EN in mid-run never pairs a data sample with a ramp
-   sample.
+   sample. In general a sample has no neighbour from a beat whose ramp flag
+   differs from that of its own beat, which in pair mode includes the
+   partner's beat (see Pair mode below).
 
    Two events lose samples while the read side keeps popping, and they do
    not unlink beats: a word dropped on a buffer overflow, and a phase move
@@ -579,18 +581,32 @@ Neighbours and continuity
 
 Pair mode
    In pair mode (large build) the tap follows the merged order A0 B0 A1 B1
-   ... of the group, where A is channel 2g and B channel 2g+1, with the
-   group's PAIR_MODE as the framer applies it. PAIR_MODE changes only while
-   the divider reset is requested, and a beat whose mode differs from that
-   of the previous beat is not linked to it. Lane k of A has lane k-1 of
-   B's beat on its left (lane L-1 of B's previous beat for k = 0) and lane k
-   of B's beat on its right. Lane k of B has lane k of A's beat on its left
-   and lane k+1 of A's beat on its right (lane 0 of A's next beat for
-   k = L-1). A pair beat is linked when both channels' beats are valid in its
-   cycle and in the previous one. A neighbour in the same beat needs the
-   partner's beat to be valid in that cycle, and a neighbour in the previous
-   or next beat needs the later of the two beats to be linked. Each channel's
-   correction computes its own lanes from the partner's raw beat.
+   ... of the group, where A is channel 2g and B channel 2g+1. Each beat is
+   formed in the mode that the group's ``afe_pair_mode[g]`` shows in the
+   cycle the beat enters the correction, and it keeps that mode through the
+   framer (see Output stream). That mode changes only while the divider
+   reset is requested. When ``div_reset_req`` is first high in cycle r,
+   ``afe_pair_mode[g]`` changes in cycle r+1. The beats that reach TDATA in
+   cycle r+7 or later are formed and framed in the new mode, and the ones
+   that reach it by cycle r+6 in the old mode. A beat whose mode differs
+   from that of the previous beat is not linked to it.
+
+   Lane k of A has lane k-1 of B's beat on its left (lane L-1 of B's previous
+   beat for k = 0) and lane k of B's beat on its right. Lane k of B has lane k
+   of A's beat on its left and lane k+1 of A's beat on its right (lane 0 of
+   A's next beat for k = L-1). A pair beat is linked when both channels' beats
+   are valid in its cycle and in the previous one. A neighbour in the same
+   beat needs the partner's beat to be valid in that cycle, and a neighbour in
+   the previous or next beat needs the later of the two beats to be linked. In
+   both cases the beat that holds the neighbour must carry the same ramp flag
+   as the sample's own beat. Each channel's correction computes its own lanes
+   from the partner's raw beat.
+
+   For example, with RAMP_EN set for channel 2g+1 only, every ramp sample of
+   B has data samples of A on both sides, so it has no neighbour and passes
+   unchanged (r, r+1, r+2 and so on on the odd merged lanes), whatever its
+   tap. The same holds for the few beats after a RAMP_EN change in which the
+   two channels' flags differ.
 
    While one channel of the pair is held in ADC reset or flushed, its beats
    are not valid. The framer then sends nothing on either port, and the
@@ -721,6 +737,11 @@ Pair mode
    lane 0 (twice the channel index, plus L on port 2g+1), so it counts to
    2P-1 and needs 25 bits. SOF and LANE describe the pair's frame start, LANE
    being the merged lane 0 to 2L-1, and are the same on both ports.
+
+   A beat is merged or sent alone according to the mode it was formed in
+   (see Correction, Pair mode), not the mode of the cycle it leaves, so
+   across a change of PAIR_MODE every beat has its tap terms in the order
+   of its own format.
 
 Latency
 -------

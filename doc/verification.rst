@@ -487,6 +487,8 @@ test                              what it drives
                                   with nonzero taps at every marker lane
 ``test_ramp_switch_unlinks``      the ramp flag changed in mid-run, where
                                   only the switches unlink beats
+``test_pair_partner_ramp``        pair mode with the two channels' ramp flags
+                                  switched independently
 ``test_pair_mode_change_unlinks`` the pair mode changed in mid-run, in both
                                   directions
 ================================= =============================================
@@ -549,6 +551,10 @@ Corner cases of the requirements
        build)
      - ``c_partner_missing``
      - the correction's unit test ``test_pair_partner_beats``
+   * - Pair mode with the tap on and the partner's ramp flag differing
+       from the own (large build)
+     - ``c_partner_ramp_differs``
+     - the correction's unit test ``test_pair_partner_ramp``
    * - Pair mode changed between two valid beats with the tap on (large
        build)
      - ``c_pair_mode_change``
@@ -706,7 +712,9 @@ on a loaded machine.
 The concurrent forms are ``a_pair_merge_order`` and ``a_pair_index_wraps`` for
 the merge, ``a_active_at_marker`` and ``a_swap_from_marker_lane`` for the
 swap, ``a_tap_enable``, ``a_tap_loaded``, ``a_missing_neighbour``,
-``a_left_linked`` and ``a_right_linked`` for the tap operands,
+``a_left_linked``, ``a_right_linked`` and ``a_partner_ramp`` for the tap
+operands, ``a_pair_follows_beat`` and ``a_pair_flags_agree`` for the beat's
+pair mode,
 ``a_codes_stable``, ``a_fall_after_ack`` and ``a_load_within_window`` for the
 trim bus, and ``a_offer_only_while_owned`` for the offers.
 

@@ -103,9 +103,10 @@ Everything below is in both builds unless marked, and is exercised by
   saturation. Pending sets (offset, gain, tap) are taken at the data frame
   marker at sample resolution. A sample whose neighbour is not a sample of
   the same run (after a flush, release, relock, underflow, ADC reset, stop,
-  a change of the ramp flag or of pair mode) takes no tap term, and in pair
-  mode the tap follows the merged order of the two channels. The tap's own
-  registers run only while a lane has a nonzero tap.
+  a change of pair mode, or a neighbour's beat with another ramp flag) takes
+  no tap term, and in pair mode the tap follows the merged order of the two
+  channels. Each beat carries the pair mode it was formed in to the framer.
+  The tap's own registers run only while a lane has a nonzero tap.
 - Output framer: non-stalling AXI4-Stream with hold-and-drop, drop counters,
   TUSER frame start, lane, 25-bit index, aligned and overrange flags, and the
   pair-mode merge of two channels into one 16-way stream (large build).
@@ -364,9 +365,7 @@ Open items, each with its reason. Tests that fail and may land are listed in
   line's three stages, so slang reports an index out of range there and
   that unit has no partner path. The product
   builds (four and eight lanes) are not affected.
-- Tap corrector: in pair mode only each channel's own ramp flag unlinks a
-  beat, so a partner with a different RAMP_EN is still taken as a
-  same-beat neighbour. A word dropped on overflow and a phase move under the
+- Tap corrector: a word dropped on overflow and a phase move under the
   alarm policy do not unlink beats (as the interface specification states).
   The raw sample registers that feed the tap load with every valid beat,
   whatever the taps. The correction's checker compares the loaded second
