@@ -155,7 +155,7 @@
 #define RSL_RELEASE_OCC_MIN_MASK          0x001F0000u
 #define RSL_RELEASE_OCC_MAX_SHIFT         24u
 #define RSL_RELEASE_OCC_MAX_MASK          0x1F000000u
-#define RSL_RELEASE_RESET(num_lanes)      (0x0F010000u | (8u * (num_lanes)))
+#define RSL_RELEASE_RESET(num_lanes)      (0x0B010000u | (8u * (num_lanes)))
 
 #define RSL_SETTLE                        0x050u
 #define RSL_SETTLE_SETTLE_TIME_SHIFT      0u

@@ -228,7 +228,7 @@ class AlignConfig:
     move_confirm: int = 2
     release: int = 0
     occ_min: int = 1
-    occ_max: int = 15
+    occ_max: int = 11
     settle_units: int = 16
     ack_timeout_units: int = 256
     search_timeout: int = 16

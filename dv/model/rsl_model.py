@@ -164,7 +164,7 @@ def register_map(num_ch, num_lanes, pair_en):
         Register("ALIGN_CTRL", REG_ALIGN_CTRL, "RW", 2 | (1 << 8) | (2 << 12) | (channels << 16), align_writable, align_writable),
         Register("FRAME_LEN", REG_FRAME_LEN, "RW", 1023, 0xFFFF, 0xFFFF),
         Register("MFRAME_LEN", REG_MFRAME_LEN, "RW", 8191, 0xFFFFFF, 0xFFFFFF),
-        Register("RELEASE", REG_RELEASE, "RW", 8 * num_lanes | (1 << 16) | (15 << 24), 0x1F1F03FF, 0x1F1F03FF),
+        Register("RELEASE", REG_RELEASE, "RW", 8 * num_lanes | (1 << 16) | (11 << 24), 0x1F1F03FF, 0x1F1F03FF),
         Register("SETTLE", REG_SETTLE, "RW", 16 | (256 << 16), 0xFFFFFFFF),
         Register("SEARCH_TIMEOUT", REG_SEARCH_TIMEOUT, "RW", 16, 0xFFFF, 0xFFFF),
         Register("ALIGN_STATUS", REG_ALIGN_STATUS, "RO", 0, defined=0x00FF73FF),

@@ -48,7 +48,7 @@ module rsl_align_fsm #(
       mframe_len_m1: MFRAME_W'(8191),
       release_point: RELEASE_W'(8 * NUM_LANES),
       occ_min: OCC_W'(1),
-      occ_max: OCC_W'(15),
+      occ_max: OCC_SUSTAIN_MAX,
       settle_time: 16'd16,
       ack_timeout: 16'd256,
       search_timeout: 16'd16
@@ -68,6 +68,7 @@ module rsl_align_fsm #(
   state_e state_q;
   align_cfg_t cfg_q;
   align_cause_e cause_q;
+  logic [OCC_W-1:0] occ_limit_q;
 
   // Acknowledge synchronizer
   logic ack_sync;
@@ -272,7 +273,7 @@ module rsl_align_fsm #(
     for (int c = 0; c < NUM_CH; c++) begin
       head_ok_vec[c] = ingress.rd_head_first[c] || !enabled[c];
       occupancy_ok_vec[c] = !enabled[c] || (ingress.rd_occupancy[c] >= cfg_q.occ_min
-          && ingress.rd_occupancy[c] <= cfg_q.occ_max);
+          && ingress.rd_occupancy[c] <= occ_limit_q);
     end
   end
 
@@ -449,6 +450,7 @@ module rsl_align_fsm #(
       state_q <= S_IDLE;
       cause_q <= CAUSE_NONE;
       cfg_q <= CFG_RESET;
+      occ_limit_q <= OCC_SUSTAIN_MAX;
       check_active_q <= 1'b0;
       fresh_q <= '0;
       edge_count_q <= '0;
@@ -488,7 +490,10 @@ module rsl_align_fsm #(
 
       // Alignment start
       if (begin_align) begin
-        cfg_q   <= csr.align_cfg;
+        cfg_q <= csr.align_cfg;
+        // OCC_MAX is clamped to the sustain bound here, so the release check keeps one compare
+        occ_limit_q <= csr.align_cfg.occ_max < OCC_SUSTAIN_MAX ? csr.align_cfg.occ_max
+            : OCC_SUSTAIN_MAX;
         tries_q <= '0;
       end
       if (begin_align) fresh_q <= 2'd3;

@@ -104,7 +104,8 @@ module rsl_apb_config
   localparam logic [DATA_W-1:0] MFRAME_LEN_MASK = 32'h00FF_FFFF;
   localparam logic [DATA_W-1:0] MFRAME_LEN_RESET = 32'd8191;
   localparam logic [DATA_W-1:0] RELEASE_MASK = 32'h1F1F_03FF;
-  localparam logic [DATA_W-1:0] RELEASE_RESET = 32'h0F01_0000 | DATA_W'(8 * NUM_LANES);
+  localparam logic [DATA_W-1:0] RELEASE_RESET = (DATA_W'(OCC_SUSTAIN_MAX) << RELEASE_OCC_MAX_LSB) |
+      (DATA_W'(1) << RELEASE_OCC_MIN_LSB) | DATA_W'(8 * NUM_LANES);
   localparam logic [DATA_W-1:0] SETTLE_MASK = 32'hFFFF_FFFF;
   localparam logic [DATA_W-1:0] SETTLE_RESET = 32'h0100_0010;
   localparam logic [DATA_W-1:0] SEARCH_TIMEOUT_MASK = 32'h0000_FFFF;

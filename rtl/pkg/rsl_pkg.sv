@@ -31,6 +31,13 @@ package rsl_pkg;
   localparam int unsigned EB_DEPTH = 16;
   localparam int unsigned EB_PTR_W = 5;  // one wrap bit above the 4-bit address
 
+  // Highest occupancy at release that the buffer holds once it runs. The write
+  // side tests for full against a read pointer that is two synchronizer cycles
+  // old, so it sees up to four words more than the read side reports (three at
+  // most clock phases). At 11 the write side sees 15 words at most and has
+  // nearly a clock period of phase drift in hand before it drops a word.
+  localparam logic [OCC_W-1:0] OCC_SUSTAIN_MAX = OCC_W'(11);
+
   // Output stream
   localparam int unsigned TUSER_W = 32;
   localparam int unsigned TUSER_INDEX_LSB = 0;

@@ -26,7 +26,7 @@ class AlignConfig:
     period: int = 8192
     release: int = 64
     occ_min: int = 1
-    occ_max: int = 15
+    occ_max: int = 11
     settle_time: int = 16
     ack_timeout: int = 256
     search_timeout: int = 16

@@ -712,6 +712,38 @@ async def test_release_checks(dut):
     assert bench.status["cause"] == "OCCUPANCY"
 
 
+# A word is dropped when the write side sees all 16 words, and it sees up to
+# four more than the read side reports, so a release may report 11 at most.
+SUSTAIN_MAX = 16 - 1 - 4
+
+
+@cocotb.test()
+async def test_release_occupancy_bound(dut):
+    """The release check passes up to the lower of OCC_MAX and the sustain bound."""
+    bench = await setup(dut)
+    cases = [
+        (31, SUSTAIN_MAX + 1, "ERROR"),
+        (15, SUSTAIN_MAX + 1, "ERROR"),
+        (15, SUSTAIN_MAX, "LOCKED"),
+        (SUSTAIN_MAX - 3, SUSTAIN_MAX - 2, "ERROR"),
+        (SUSTAIN_MAX - 3, SUSTAIN_MAX - 3, "LOCKED"),
+    ]
+    for occ_max, occupancy, outcome in cases:
+        bench.set_config(occ_max=occ_max)
+        bench.occupancy = [occupancy] * bench.channels
+        bench.source.edges = []
+        bench.source.add(periodic(bench, bench.cycle + 40, 12))
+        bench.command("align_start")
+        start = bench.cycle
+        done = lambda: bench.cycle > start + 2 and bench.status["state"] in ("ERROR", "LOCKED")
+        assert await bench.wait_for(done, 2000), (occ_max, occupancy)
+        assert bench.status["state"] == outcome, (occ_max, occupancy, bench.status)
+        if outcome == "ERROR":
+            assert bench.status["cause"] == "OCCUPANCY"
+        bench.command("align_stop")
+        await bench.cycles(20)
+
+
 @cocotb.test()
 async def test_align_stop(dut):
     bench = await setup(dut)

@@ -112,7 +112,7 @@ def register_map(num_ch, num_lanes, pair_en):
         Register("ALIGN_CTRL", 0x040, "RW", 2 | (1 << 8) | (2 << 12) | (ch_all << 16), align_mask),
         Register("FRAME_LEN", 0x044, "RW", 1023, 0xFFFF),
         Register("MFRAME_LEN", 0x048, "RW", 8191, 0xFFFFFF),
-        Register("RELEASE", 0x04C, "RW", 8 * num_lanes | (1 << 16) | (15 << 24), 0x1F1F03FF),
+        Register("RELEASE", 0x04C, "RW", 8 * num_lanes | (1 << 16) | (11 << 24), 0x1F1F03FF),
         Register("SETTLE", 0x050, "RW", 16 | (256 << 16), MASK32),
         Register("SEARCH_TIMEOUT", 0x054, "RW", 16, 0xFFFF),
         Register("ALIGN_STATUS", 0x060, "RO"),
@@ -862,7 +862,7 @@ async def alignment_registers_are_live(dut):
     assert cfg == {
         "edges_n": 2, "mode": 0, "policy": 0, "margin_side": 0, "ref_periods": 1, "move_confirm": 2,
         "ch_enable": ch_all, "pair_mode": 0, "frame_len_m1": 1023, "mframe_len_m1": 8191,
-        "release_point": 8 * tb.num_lanes, "occ_min": 1, "occ_max": 15, "settle_time": 16,
+        "release_point": 8 * tb.num_lanes, "occ_min": 1, "occ_max": 11, "settle_time": 16,
         "ack_timeout": 256, "search_timeout": 16}
 
     dut.align_status.value = pack(ALIGN_STATUS, {"state": 6, "locked": 1, "aligned": 1})
