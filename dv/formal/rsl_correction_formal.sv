@@ -42,6 +42,7 @@ module rsl_correction_formal
   assign din.first = 1'b0;
   assign din.ramp = din_ramp;
   assign din.index = '0;
+  assign din.mframe_end = 1'b0;
   assign din.aligned = 1'b1;
 
   // Single-channel build, so the partner is never read
@@ -53,6 +54,7 @@ module rsl_correction_formal
   assign partner.first = 1'b0;
   assign partner.ramp = 1'b0;
   assign partner.index = '0;
+  assign partner.mframe_end = 1'b0;
   assign partner.aligned = 1'b0;
 
   assign coef.update = coef_update;

@@ -11,7 +11,6 @@ module rsl_framer_formal
     input logic                own_valid,
     input logic                partner_valid,
     input logic                pair_mode,
-    input logic [MFRAME_W-1:0] mframe_len_m1,
     input logic                m_axis_tready,
     input logic [   OUT_W-1:0] watched_tag,
     input logic [         2:0] mark_lane,
@@ -49,6 +48,7 @@ module rsl_framer_formal
   assign own.first = 1'b0;
   assign own.ramp = 1'b0;
   assign own.index = INDEX_W'(arrival_tag_q);
+  assign own.mframe_end = 1'b0;
   assign own.aligned = 1'b1;
 
   assign partner.valid = partner_valid;
@@ -59,6 +59,7 @@ module rsl_framer_formal
   assign partner.first = 1'b0;
   assign partner.ramp = 1'b0;
   assign partner.index = INDEX_W'(arrival_tag_q);
+  assign partner.mframe_end = 1'b0;
   assign partner.aligned = 1'b1;
 
   rsl_framer #(
@@ -71,7 +72,6 @@ module rsl_framer_formal
       .own          (own),
       .partner      (partner),
       .pair_mode    (pair_mode),
-      .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tvalid(m_axis_tvalid),
@@ -83,21 +83,18 @@ module rsl_framer_formal
   assign taken_tag = m_axis_tdata[TAG_W-1:0];
 
   // Environment
-  logic                watched_tag_q;
-  logic [MFRAME_W-1:0] mframe_len_m1_q;
-  logic                pair_mode_q;
+  logic watched_tag_q;
+  logic pair_mode_q;
 
   always_ff @(posedge clk) begin
-    init_q          <= 1'b0;
-    mframe_len_m1_q <= mframe_len_m1;
-    pair_mode_q     <= pair_mode;
+    init_q      <= 1'b0;
+    pair_mode_q <= pair_mode;
   end
 
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
     end else begin
-      assume (mframe_len_m1 == mframe_len_m1_q);
       assume (pair_mode == pair_mode_q);
     end
   end

@@ -40,6 +40,7 @@ module rsl_pair_formal
     assign channel[c].first = 1'b0;
     assign channel[c].ramp = 1'b0;
     assign channel[c].index = beat_index;
+    assign channel[c].mframe_end = WIDE_W'(beat_index) + WIDE_W'(NUM_LANES) >= period;
     assign channel[c].aligned = 1'b1;
   end
 
@@ -60,7 +61,6 @@ module rsl_pair_formal
         .own          (channel[port].rx),
         .partner      (channel[1-port].rx),
         .pair_mode    (1'b1),
-        .mframe_len_m1(mframe_len_m1),
         .m_axis_tdata (tdata[port]),
         .m_axis_tuser (tuser[port]),
         .m_axis_tvalid(tvalid[port]),

@@ -4,17 +4,18 @@ bind rsl_framer rsl_framer_chk #(
     .PAIR_EN  (PAIR_EN),
     .UPPER    (UPPER)
 ) u_rsl_framer_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .pair_mode    (pair_mode),
-    .mframe_len_m1(mframe_len_m1),
-    .own_index    (own.index),
-    .partner_index(partner.index),
-    .beat_valid   (beat_valid),
-    .beat_index   (beat_user[TUSER_INDEX_LSB+:INDEX_W]),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tuser (m_axis_tuser),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .evt_drop     (evt_drop)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pair_mode         (pair_mode),
+    .own_index         (own.index[INDEX_W-2:0]),
+    .partner_index     (partner.index[INDEX_W-2:0]),
+    .own_mframe_end    (own.mframe_end),
+    .partner_mframe_end(partner.mframe_end),
+    .beat_valid        (beat_valid),
+    .beat_index        (beat_user[TUSER_INDEX_LSB+:INDEX_W]),
+    .m_axis_tdata      (m_axis_tdata),
+    .m_axis_tuser      (m_axis_tuser),
+    .m_axis_tvalid     (m_axis_tvalid),
+    .m_axis_tready     (m_axis_tready),
+    .evt_drop          (evt_drop)
 );

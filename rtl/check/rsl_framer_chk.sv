@@ -9,9 +9,10 @@ module rsl_framer_chk
     input logic                       clk,
     input logic                       rst_n,
     input logic                       pair_mode,
-    input logic [       MFRAME_W-1:0] mframe_len_m1,
-    input logic [        INDEX_W-1:0] own_index,
-    input logic [        INDEX_W-1:0] partner_index,
+    input logic [        INDEX_W-2:0] own_index,
+    input logic [        INDEX_W-2:0] partner_index,
+    input logic                       own_mframe_end,
+    input logic                       partner_mframe_end,
     input logic                       beat_valid,
     input logic [        INDEX_W-1:0] beat_index,
     input logic [NUM_LANES*OUT_W-1:0] m_axis_tdata,
@@ -53,29 +54,35 @@ module rsl_framer_chk
   a_beat_shows :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) beat_valid |=> m_axis_tvalid);
 
-  // Merged index of a pair, for a channel index below P and a settled P
-  logic [INDEX_W-1:0] channel_index;
+  // Merged index of a pair. Only the last beat of A's multiframe can wrap,
+  // and there P is the multiple of L just above A's index.
+  localparam int unsigned LANE_W = $clog2(NUM_LANES);
+  localparam int unsigned WIDE_W = INDEX_W + 2;
+
+  logic [INDEX_W-2:0] channel_index;
+  logic               channel_end;
+  logic [ WIDE_W-1:0] unwrapped_index;
+  logic [ WIDE_W-1:0] double_period;
+  logic [ WIDE_W-1:0] expected_index;
   logic [INDEX_W-1:0] merged_index;
-  logic [INDEX_W-1:0] unwrapped_index;
-  logic [INDEX_W-1:0] double_period;
   logic               index_checked;
 
   assign channel_index = UPPER ? partner_index : own_index;
+  assign channel_end = UPPER ? partner_mframe_end : own_mframe_end;
   assign merged_index = beat_index;
-  assign unwrapped_index = {channel_index[INDEX_W-2:0], 1'b0} + (UPPER ? INDEX_W'(NUM_LANES) : '0);
-  assign double_period = {mframe_len_m1, 1'b0} + INDEX_W'(2);
-  assign index_checked = PAIR_EN && pair_mode && beat_valid
-      && channel_index < INDEX_W'(mframe_len_m1) + INDEX_W'(1);
+  assign unwrapped_index = WIDE_W'({channel_index, 1'b0}) + (UPPER ? WIDE_W'(NUM_LANES) : '0);
+  assign double_period = (WIDE_W'(channel_index[INDEX_W-2:LANE_W]) + 1'b1) << (LANE_W + 1);
+  assign expected_index = (channel_end && unwrapped_index >= double_period) ?
+      unwrapped_index - double_period : unwrapped_index;
+  assign index_checked = PAIR_EN && pair_mode && beat_valid;
 
   a_pair_index_wraps :
-  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) index_checked && $stable(
-      mframe_len_m1
-  ) |-> (merged_index == unwrapped_index || merged_index == unwrapped_index - double_period) &&
-      (double_period == '0 || merged_index < double_period));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
+    index_checked |-> WIDE_W'(merged_index) == expected_index);
 
   c_pair_index_wrap :
   cover property (@(posedge clk) disable iff (!rst_n || !past_valid)
-    index_checked && merged_index < unwrapped_index);
+    index_checked && WIDE_W'(merged_index) < unwrapped_index);
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n || !past_valid) evt_drop);

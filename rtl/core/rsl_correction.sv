@@ -35,6 +35,7 @@ module rsl_correction
     logic [2:0] mark_lane;
     logic       first;
     logic       ramp;
+    logic       mframe_end;
     logic       aligned;
   } side_t;
 
@@ -155,6 +156,7 @@ module rsl_correction
           mark_lane: din.mark_lane,
           first: din.first,
           ramp: din.ramp,
+          mframe_end: din.mframe_end,
           aligned: din.aligned
       };
 
@@ -299,6 +301,7 @@ module rsl_correction
   assign dout.mark_lane = side_q[STAGES-1].mark_lane;
   assign dout.first = side_q[STAGES-1].first;
   assign dout.ramp = side_q[STAGES-1].ramp;
+  assign dout.mframe_end = side_q[STAGES-1].mframe_end;
   assign dout.aligned = side_q[STAGES-1].aligned;
   assign dout.index = index_q[STAGES-1];
 

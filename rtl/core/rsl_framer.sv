@@ -3,7 +3,7 @@
 // meanwhile is dropped and reported on evt_drop. In pair mode the port carries
 // half of each 2L-sample group of the merged stream A0 B0 A1 B1 and so on, the
 // lower half on port 2g and the upper half on port 2g+1 (UPPER), with the merged
-// index counted modulo 2P.
+// index counted modulo 2P of the channel that formed it.
 module rsl_framer
   import rsl_pkg::*;
 #(
@@ -16,9 +16,8 @@ module rsl_framer
            rsl_beat_if.rx                       own,
            rsl_beat_if.rx                       partner,
     // verilator lint_off UNUSEDSIGNAL
-    // Not used when PAIR_EN is 0, and mframe_len_m1 only on the upper port
+    // Not used when PAIR_EN is 0
     input  logic                                pair_mode,
-    input  logic          [       MFRAME_W-1:0] mframe_len_m1,
     // verilator lint_on UNUSEDSIGNAL
     output logic          [NUM_LANES*OUT_W-1:0] m_axis_tdata,
     output logic          [        TUSER_W-1:0] m_axis_tuser,
@@ -70,22 +69,19 @@ module rsl_framer
 
     // Merged index modulo 2P
     if (UPPER) begin : g_wrap
-      // 2*index + L reaches 2P exactly when index > P-1-L/2. Both the threshold
-      // and L-2P come from the quasi-static P, so they are registered here to
-      // keep the subtract off the beat path.
-      logic [MFRAME_W-1:0] wrap_threshold_q;
-      logic [ INDEX_W-1:0] wrap_offset_q;
-      logic [ INDEX_W-1:0] index_plain;
-      logic [ INDEX_W-1:0] index_wrapped;
+      // We take the wrap from A's beat rather than from the applied P, because
+      // A keeps its old P until its index wraps. P is a multiple of L, so in
+      // the last beat of a multiframe 2*index + L reaches 2P exactly when the
+      // index has its top lane bit set, and the wrapped value is 2r - L, where
+      // r is the index modulo L.
+      localparam int unsigned LANE_W = $clog2(NUM_LANES);
 
-      always_ff @(posedge clk) begin
-        wrap_threshold_q <= mframe_len_m1 - MFRAME_W'(NUM_LANES / 2);
-        wrap_offset_q <= INDEX_W'(NUM_LANES - 2) - {mframe_len_m1, 1'b0};
-      end
+      logic [INDEX_W-1:0] index_plain;
+      logic [INDEX_W-1:0] index_wrapped;
 
-      assign index_plain   = {a_index, 1'b0} + INDEX_W'(NUM_LANES);
-      assign index_wrapped = {a_index, 1'b0} + wrap_offset_q;
-      assign merged_index  = (a_index > wrap_threshold_q) ? index_wrapped : index_plain;
+      assign index_plain = {a_index, 1'b0} + INDEX_W'(NUM_LANES);
+      assign index_wrapped = INDEX_W'({a_index[LANE_W-1:0], 1'b0}) - INDEX_W'(NUM_LANES);
+      assign merged_index = (partner.mframe_end && a_index[LANE_W-1]) ? index_wrapped : index_plain;
     end else begin : g_no_wrap
       assign merged_index = {a_index, 1'b0};
     end

@@ -174,6 +174,7 @@ module rsl_ingress
       .beat_first            (beat.first),
       .beat_ramp             (beat.ramp),
       .beat_index            (beat.index),
+      .beat_mframe_end       (beat.mframe_end),
       .beat_aligned          (beat.aligned),
       .rd_pop                (rd_pop),
       .rd_release_now        (rd_release_now),

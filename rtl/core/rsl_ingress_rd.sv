@@ -65,6 +65,7 @@ module rsl_ingress_rd
     output logic                                   beat_first,
     output logic                                   beat_ramp,
     output logic [      INDEX_W-1:0]               beat_index,
+    output logic                                   beat_mframe_end,
     output logic                                   beat_aligned,
     // For the checker
     output logic                                   rd_pop,
@@ -317,8 +318,15 @@ module rsl_ingress_rd
   logic signed [INDEX_CALC_W-1:0] index_ahead_wrap_step_q;
   logic        [   NUM_LANES-1:0] load_wrap_q;
   logic        [INDEX_CALC_W-1:0] mframe_len;
+  logic                           index_wrap_q;
+  logic                           take_mframe_len;
 
   assign mframe_len = INDEX_CALC_W'(mframe_len_m1) + 1'b1;
+
+  // A channel that no request flushes can see P change under a running index.
+  // Its index steps keep the old P until the pop that wraps the index, so the
+  // index finishes that multiframe and counts modulo the new P from 0 on.
+  assign take_mframe_len = (state_q != RD_RUN) || (pop && index_wrap_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,9 +337,11 @@ module rsl_ingress_rd
       load_wrap_q             <= '0;
     end else begin
       frame_step_q <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
-      index_wrap_step_q <= INDEX_W'(NUM_LANES) - INDEX_W'(mframe_len);
-      index_ahead_step_q <= INDEX_CALC_W'(2 * NUM_LANES) - mframe_len;
-      index_ahead_wrap_step_q <= INDEX_CALC_W'(2 * NUM_LANES) - (mframe_len << 1);
+      if (take_mframe_len) begin
+        index_wrap_step_q <= INDEX_W'(NUM_LANES) - INDEX_W'(mframe_len);
+        index_ahead_step_q <= INDEX_CALC_W'(2 * NUM_LANES) - mframe_len;
+        index_ahead_wrap_step_q <= INDEX_CALC_W'(2 * NUM_LANES) - (mframe_len << 1);
+      end
       // Wrap at the first pop after a load, per head lane
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (lane == 0) begin
@@ -354,7 +364,6 @@ module rsl_ingress_rd
   logic [     INDEX_W-1:0] index_wrapped;
   logic [INDEX_CALC_W-1:0] index_ahead;
   logic [INDEX_CALC_W-1:0] index_ahead_wrapped;
-  logic                    index_wrap_q;
   logic                    head_q;
 
   // P is a multiple of L, so P - lane is (P/L - 1) in the upper bits and
@@ -376,6 +385,7 @@ module rsl_ingress_rd
   assign index_wrapped = beat_index + index_wrap_step_q;
   assign index_ahead = INDEX_CALC_W'(beat_index) + index_ahead_step_q;
   assign index_ahead_wrapped = INDEX_CALC_W'(beat_index) + index_ahead_wrap_step_q;
+  assign beat_mframe_end = index_wrap_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -207,7 +207,6 @@ module rsl_top
       .own(out_beat[c].rx),
       .partner(out_beat[PARTNER].rx),
       .pair_mode(pair_mode[c/2]),
-      .mframe_len_m1(align_bus.mframe_len_m1),
       .m_axis_tdata(m_axis_tdata[c*NUM_LANES*OUT_W+:NUM_LANES*OUT_W]),
       .m_axis_tuser(m_axis_tuser[c*TUSER_W+:TUSER_W]),
       .m_axis_tvalid(m_axis_tvalid[c]),

@@ -13,6 +13,7 @@ interface rsl_beat_if #(
   logic                                    first;
   logic                                    ramp;
   logic [INDEX_W-1:0]                      index;
+  logic                                    mframe_end;
   logic                                    aligned;
 
   modport tx(
@@ -24,6 +25,7 @@ interface rsl_beat_if #(
     output first,
     output ramp,
     output index,
+    output mframe_end,
     output aligned
   );
 
@@ -36,6 +38,7 @@ interface rsl_beat_if #(
     input first,
     input ramp,
     input index,
+    input mframe_end,
     input aligned
   );
 endinterface

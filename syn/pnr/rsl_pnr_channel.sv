@@ -137,6 +137,7 @@ module rsl_pnr_channel
   assign partner_beat.first     = 1'b0;
   assign partner_beat.ramp      = 1'b0;
   assign partner_beat.index     = '0;
+  assign partner_beat.mframe_end = 1'b0;
   assign partner_beat.aligned   = 1'b0;
 
   // The correction reads only the partner's valid and samples
@@ -148,6 +149,7 @@ module rsl_pnr_channel
   assign partner_raw.first      = 1'b0;
   assign partner_raw.ramp       = 1'b0;
   assign partner_raw.index      = '0;
+  assign partner_raw.mframe_end = 1'b0;
   assign partner_raw.aligned    = 1'b0;
 
   rsl_ingress #(
@@ -193,7 +195,6 @@ module rsl_pnr_channel
       .own          (out_beat.rx),
       .partner      (partner_beat.rx),
       .pair_mode    (pair_mode),
-      .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tvalid(m_axis_tvalid),

@@ -65,6 +65,7 @@ module rsl_correction_tb
   assign din.first = din_first;
   assign din.ramp = din_ramp;
   assign din.index = din_index;
+  assign din.mframe_end = 1'b0;
   assign din.aligned = din_aligned;
 
   // Only the partner's valid and samples reach the correction
@@ -76,6 +77,7 @@ module rsl_correction_tb
   assign partner.first = 1'b0;
   assign partner.ramp = 1'b0;
   assign partner.index = '0;
+  assign partner.mframe_end = 1'b0;
   assign partner.aligned = 1'b0;
 
   assign dout_valid = dout.valid;

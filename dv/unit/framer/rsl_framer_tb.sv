@@ -42,6 +42,8 @@ module rsl_framer_tb
     assign beat[c].first = beat_first[c];
     assign beat[c].ramp = beat_ramp[c];
     assign beat[c].index = beat_index[c*INDEX_W+:INDEX_W];
+    assign beat[c].mframe_end = beat_index[c*INDEX_W+:INDEX_W] + INDEX_W'(NUM_LANES) >
+        INDEX_W'(mframe_len_m1);
     assign beat[c].aligned = beat_aligned[c];
   end
 
@@ -55,7 +57,6 @@ module rsl_framer_tb
       .own          (beat[0]),
       .partner      (beat[1]),
       .pair_mode    (pair_mode),
-      .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata[0+:NUM_LANES*OUT_W]),
       .m_axis_tuser (m_axis_tuser[0+:TUSER_W]),
       .m_axis_tvalid(m_axis_tvalid[0]),
@@ -73,7 +74,6 @@ module rsl_framer_tb
       .own          (beat[1]),
       .partner      (beat[0]),
       .pair_mode    (pair_mode),
-      .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata[NUM_LANES*OUT_W+:NUM_LANES*OUT_W]),
       .m_axis_tuser (m_axis_tuser[TUSER_W+:TUSER_W]),
       .m_axis_tvalid(m_axis_tvalid[1]),

@@ -462,3 +462,30 @@ async def test_slip_fast_adc(dut):
     last_gap = max(position for position in range(1, len(numbers)) if numbers[position] != numbers[position - 1] + 1)
     tail = runs[0][last_gap:]
     assert all(beat.index == (tail[0].index + position * h.lanes) % h.mframe_len for position, beat in enumerate(tail))
+
+
+@cocotb.test()
+async def test_period_change_while_running(dut):
+    """A smaller P under a running index: the index finishes its multiframe under the old P, then counts modulo the new P."""
+    lanes = len(dut.beat_ovr)
+    old_period, new_period = 1024 * lanes, 32 * lanes
+    h = Harness(dut, seed=25, frame_len=8 * lanes, mframe_len=old_period)
+    await h.start()
+    await h.core_cycles(400)
+    change = h.core_cycle
+    dut.mframe_len_m1.value = new_period - 1
+    await h.core_cycles(old_period // lanes + 3 * new_period // lanes)
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow", "lost"))
+    runs = h.runs()
+    assert len(runs) == 1
+    expected, period, wraps = 0, old_period, 0
+    for position, beat in enumerate(runs[0]):
+        assert beat.index == expected, f"beat {position}: index {beat.index}, expected {expected}"
+        expected += lanes
+        if expected >= period:
+            expected -= period
+            period = new_period
+            wraps += 1
+    late = [beat.index for cycle, beat in h.beats if cycle > change + 2]
+    assert max(late) >= new_period, "the index was below the new P at the change, the test has no case"
+    assert wraps >= 3, "too few multiframes under the new P"
