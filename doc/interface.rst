@@ -382,7 +382,8 @@ START        The reference instant is the divider edge's resolved position
 RELEASE      In the cycle that holds local sample (reference + R), every
              enabled read side is released. The head word must carry the
              first-word tag (else cause HEAD_WORD) and the occupancy must lie
-             in OCC_MIN..OCC_MAX (else cause OCCUPANCY).
+             in OCC_MIN..min(OCC_MAX, 11) (else cause OCCUPANCY, see Legal
+             range of R).
 LOCKED       Checks each edge against the grid (see Lock monitoring).
 ERROR        Raises IRQ_ALIGN_ERROR on entry. Under the relock policy it
              goes back to SEARCH once every enabled write side runs, except
@@ -433,13 +434,17 @@ Disabled channels
    of the alignment but keeps streaming. Its read side is never released by
    the FSM, so it runs in free mode in every state: it releases itself at 8
    words, its head beat has INDEX 0 with the frame start on lane 0, and its
-   index and frame starts follow the applied F and P. TUSER.ALIGN is clear on
-   every one of its beats, because its index is not tied to the reference.
-   STATUS.CH_RUNNING still shows its write side. Its slips, overflows,
-   underflows and losses raise its CH_IRQ bits as usual, but they are not lock
-   losses, and the FSM does not wait for its write side. Once the ingress has
-   applied the new CH_ENABLE, the calibration leaves its reference set out
-   (SET_RUNNING clear).
+   index and frame starts follow the applied F and P. A new P that the
+   ingress applies while the channel runs takes effect at the next wrap of
+   its index. The index finishes its multiframe under the old P and then
+   counts modulo the new P from 0. For example, with L = 8 an index of 3528
+   under P = 8192 runs on to 8184 when P = 256 is applied, and then reads
+   0, 8, 16 and so on. TUSER.ALIGN is clear on every one of its beats,
+   because its index is not tied to the reference. STATUS.CH_RUNNING still
+   shows its write side. Its slips, overflows, underflows and losses raise its
+   CH_IRQ bits as usual, but they are not lock losses, and the FSM does not
+   wait for its write side. Once the ingress has applied the new CH_ENABLE,
+   the calibration leaves its reference set out (SET_RUNNING clear).
 
    The divider reset holds ``adc_valid`` low on every channel, so a disabled
    channel also loses its words from each request until the restart word. If
@@ -752,7 +757,19 @@ Legal range of R
 
    * ``n_rel >= A_max + 4``, so the head word is readable at release
    * ``ceil(n_rel - A_max) - 3 >= OCC_MIN``
-   * ``ceil(n_rel - A_min) - 2 <= OCC_MAX``
+   * ``ceil(n_rel - A_min) - 2 <= min(OCC_MAX, 11)``
+
+   The write side judges the buffer full against a read pointer that crossed
+   a two-flop synchronizer. Once the reads run, it sees three words more than the
+   read side reports, or four when the ADC and core clock edges nearly
+   coincide, and it drops a word when it sees 16. A release at 11 words is
+   therefore held at every clock phase and synchronizer outcome, with almost
+   one clock period of ADC clock phase drift in hand. At 12 words a word is
+   lost when the edges coincide, and at 13 words always.
+
+   With OCC_MAX at 11 or above, the last rule gives
+   ``R <= L * (13 + floor(A_min))``. For A_min = 1.5 cycles that is R <= 14L,
+   which is 112 samples on the large build and 56 on the small build.
 
    For example, the default R = 8L gives n_rel = 8 for every lane. With A
    between 1.5 and 2.5 cycles, the head word is readable with a margin of 1.5
@@ -797,7 +814,7 @@ offset name               type  fields
 0x044  FRAME_LEN          RW    [15:0] F-1 (1023)
 0x048  MFRAME_LEN         RW    [23:0] P-1 (8191)
 0x04C  RELEASE            RW    [9:0] R in samples (8L), [20:16] OCC_MIN (1),
-                                [28:24] OCC_MAX (15)
+                                [28:24] OCC_MAX (11)
 0x050  SETTLE             RW    [15:0] SETTLE_TIME in 16-cycle units (16),
                                 [31:16] ACK_TIMEOUT in 16-cycle units (256)
 0x054  SEARCH_TIMEOUT     RW    [15:0] multiframes, 0 disables (16)

@@ -23,6 +23,9 @@ module rsl_pair_formal
 
   // Every sample is tagged with its beat number, channel and lane
   logic [SEQ_W-1:0] seq_q;
+  logic [WIDE_W-1:0] period;
+
+  assign period = WIDE_W'(mframe_len_m1) + 1'b1;
 
   rsl_beat_if #(
       .NUM_LANES  (NUM_LANES),
@@ -74,9 +77,6 @@ module rsl_pair_formal
   // settled, as it is from an alignment start on. The channel index is below P.
   logic init_q = 1'b1;
   logic [MFRAME_W-1:0] mframe_len_m1_q;
-  logic [WIDE_W-1:0] period;
-
-  assign period = WIDE_W'(mframe_len_m1) + 1'b1;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;
