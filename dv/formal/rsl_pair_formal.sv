@@ -23,6 +23,9 @@ module rsl_pair_formal
 
   // Every sample is tagged with its beat number, channel and lane
   logic [SEQ_W-1:0] seq_q;
+  logic [WIDE_W-1:0] period;
+
+  assign period = WIDE_W'(mframe_len_m1) + 1'b1;
 
   rsl_beat_if #(
       .NUM_LANES  (NUM_LANES),
@@ -40,6 +43,7 @@ module rsl_pair_formal
     assign channel[c].first = 1'b0;
     assign channel[c].ramp = 1'b0;
     assign channel[c].index = beat_index;
+    assign channel[c].mframe_end = WIDE_W'(beat_index) + WIDE_W'(NUM_LANES) >= period;
     assign channel[c].aligned = 1'b1;
     assign channel[c].pair = 1'b1;
   end
@@ -60,7 +64,6 @@ module rsl_pair_formal
         .rst_n        (rst_n),
         .own          (channel[port].rx),
         .partner      (channel[1-port].rx),
-        .mframe_len_m1(mframe_len_m1),
         .m_axis_tdata (tdata[port]),
         .m_axis_tuser (tuser[port]),
         .m_axis_tvalid(tvalid[port]),
@@ -74,9 +77,6 @@ module rsl_pair_formal
   // settled, as it is from an alignment start on. The channel index is below P.
   logic init_q = 1'b1;
   logic [MFRAME_W-1:0] mframe_len_m1_q;
-  logic [WIDE_W-1:0] period;
-
-  assign period = WIDE_W'(mframe_len_m1) + 1'b1;
 
   always_ff @(posedge clk) begin
     init_q <= 1'b0;

@@ -31,6 +31,7 @@ module rsl_correction
     logic [2:0] mark_lane;
     logic       first;
     logic       ramp;
+    logic       mframe_end;
     logic       aligned;
     logic       pair;
   } side_t;
@@ -155,6 +156,7 @@ module rsl_correction
           mark_lane: din.mark_lane,
           first: din.first,
           ramp: din.ramp,
+          mframe_end: din.mframe_end,
           aligned: din.aligned,
           pair: pair_in
       };
@@ -305,6 +307,7 @@ module rsl_correction
   assign dout.mark_lane = side_q[STAGES-1].mark_lane;
   assign dout.first = side_q[STAGES-1].first;
   assign dout.ramp = side_q[STAGES-1].ramp;
+  assign dout.mframe_end = side_q[STAGES-1].mframe_end;
   assign dout.aligned = side_q[STAGES-1].aligned;
   assign dout.pair = side_q[STAGES-1].pair;
   assign dout.index = index_q[STAGES-1];

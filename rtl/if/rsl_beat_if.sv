@@ -13,6 +13,7 @@ interface rsl_beat_if #(
   logic                                    first;
   logic                                    ramp;
   logic [INDEX_W-1:0]                      index;
+  logic                                    mframe_end;
   logic                                    aligned;
   // A raw beat carries the group's current pair mode, which the top level
   // drives, and a corrected beat the mode its tap terms were formed in
@@ -27,6 +28,7 @@ interface rsl_beat_if #(
     output first,
     output ramp,
     output index,
+    output mframe_end,
     output aligned,
     output pair
   );
@@ -40,6 +42,7 @@ interface rsl_beat_if #(
     input first,
     input ramp,
     input index,
+    input mframe_end,
     input aligned,
     input pair
   );

@@ -138,6 +138,7 @@ module rsl_pnr_channel
   assign partner_beat.first     = 1'b0;
   assign partner_beat.ramp      = 1'b0;
   assign partner_beat.index     = '0;
+  assign partner_beat.mframe_end = 1'b0;
   assign partner_beat.aligned   = 1'b0;
   assign partner_beat.pair      = 1'b0;
 
@@ -150,6 +151,7 @@ module rsl_pnr_channel
   assign partner_raw.first      = 1'b0;
   assign partner_raw.ramp       = partner_ramp;
   assign partner_raw.index      = '0;
+  assign partner_raw.mframe_end = 1'b0;
   assign partner_raw.aligned    = 1'b0;
   assign partner_raw.pair       = pair_mode;
 
@@ -196,7 +198,6 @@ module rsl_pnr_channel
       .rst_n        (rst_n),
       .own          (out_beat.rx),
       .partner      (partner_beat.rx),
-      .mframe_len_m1(mframe_len_m1),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tvalid(m_axis_tvalid),

@@ -67,6 +67,7 @@ module rsl_correction_tb
   assign din.first = din_first;
   assign din.ramp = din_ramp;
   assign din.index = din_index;
+  assign din.mframe_end = 1'b0;
   assign din.aligned = din_aligned;
   assign din.pair = pair_mode;
 
@@ -79,6 +80,7 @@ module rsl_correction_tb
   assign partner.first = 1'b0;
   assign partner.ramp = partner_ramp;
   assign partner.index = '0;
+  assign partner.mframe_end = 1'b0;
   assign partner.aligned = 1'b0;
   assign partner.pair = pair_mode;
 
