@@ -339,7 +339,8 @@ def second_differences(beats, num_lanes, partner=None, upper=False):
     Alone, a channel's samples follow each other in lane order and a beat joins the previous one
     when it is linked. With a partner (pair mode) the order is A0 B0 A1 B1 ..., where this
     channel is B when upper is set. Same-beat neighbours need both beats valid, and the joint
-    to the previous beat needs both beats linked.
+    to the previous beat needs both beats linked. No neighbour is taken across a change of the
+    ramp flag.
     """
     count = len(beats)
     own = signed_array(beats.samples, SAMPLE_BITS)
@@ -357,7 +358,13 @@ def second_differences(beats, num_lanes, partner=None, upper=False):
     links = np.repeat(both[:, None], 2 * num_lanes, axis=1)
     links[:-1, -1] = joined[1:]
     links[-1, -1] = False
-    difference = bandwidth.second_difference(merged.reshape(-1), links.reshape(-1)).reshape(count, num_lanes, 2)
+
+    # A ramp sample never takes the partner's data sample as neighbour, nor the other way round
+    first_ramp, second_ramp = (partner.ramp, beats.ramp) if upper else (beats.ramp, partner.ramp)
+    ramp = np.stack([np.repeat(first_ramp[:, None], num_lanes, axis=1), np.repeat(second_ramp[:, None], num_lanes, axis=1)], axis=2).reshape(-1)
+    links = links.reshape(-1)
+    links[:-1] &= ramp[:-1] == ramp[1:]
+    difference = bandwidth.second_difference(merged.reshape(-1), links).reshape(count, num_lanes, 2)
     return difference[:, :, 1 if upper else 0]
 
 
