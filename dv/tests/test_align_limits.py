@@ -1,5 +1,7 @@
 """Alignment at the edges of its settings: the top of R, the shortest frames, restarts beside an edge and a smaller P."""
 
+import math
+
 import cocotb
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import Edge, First, RisingEdge, Timer
@@ -169,16 +171,19 @@ TRIM_CHANNEL, TRIM_LANE = 0, 0
 COEF_CHANNEL, COEF_LANE = 0, 1
 COEF_OFFSET, COEF_GAIN = -4, 16384
 
-# Each case is (SETTLE_TIME, N, m, acknowledge delay after the restart word in cycles). An acknowledge
-# that comes before the divider edge is decided puts the re-phase two cycles after that decision.
-SHORT_FRAME_CASES = ((0, 1, 1, 0), (0, 2, 3, 0), (0, 3, 1, 0), (0, 4, 2, 8), (1, 1, 2, 0))
+# Each case is (F - 2L, SETTLE_TIME, N, m, acknowledge delay after the restart word in cycles). An
+# acknowledge that comes before the divider edge is decided puts the re-phase two cycles after that decision.
+SHORT_FRAME_CASES = ((0, 0, 1, 1, 0), (0, 0, 2, 3, 0), (0, 0, 3, 1, 0), (2, 0, 2, 1, 0), (0, 0, 4, 2, 8), (0, 1, 1, 2, 0))
 
 
-async def short_frame_case(session, settle_units, edges_n, ref_periods, ack_cycles):
+async def short_frame_case(session, frame_extra, settle_units, edges_n, ref_periods, ack_cycles):
     chip, cases, lanes = session.chip, session.cases, session.lanes
     channels = session.channels
-    where = f"SETTLE_TIME {settle_units}, N {edges_n}, m {ref_periods}, acknowledge {ack_cycles} cycles after the restart word"
-    config = session.config(period=512, frame=2 * lanes, edges_n=edges_n, ref_periods=ref_periods, settle_units=settle_units, ack_timeout_units=16)
+    frame = 2 * lanes + frame_extra
+    step = math.lcm(frame, lanes)
+    period = -(-512 // step) * step
+    where = f"F {frame}, P {period}, SETTLE_TIME {settle_units}, N {edges_n}, m {ref_periods}, acknowledge {ack_cycles} cycles after the restart word"
+    config = session.config(period=period, frame=frame, edges_n=edges_n, ref_periods=ref_periods, settle_units=settle_units, ack_timeout_units=16)
     await session.power_up()
     log = BeatLog(chip, COEF_CHANNEL)
     session.tracers.append(log.task)
@@ -221,6 +226,7 @@ async def short_frame_case(session, settle_units, edges_n, ref_periods, ack_cycl
         copy = done[0]
     load = first_boundary(copy + 3, prediction, config, lanes)
     loads = [(cycle, rising) for cycle, rising in load_rises if cycle > commit_cycle]
+    session.log.info("%s: SETTLE from %d, commit in %d, copy in %d, trim_load from %s", where, settle, commit_cycle, copy, [cycle for cycle, _ in loads[:1]])
     everyone = (1 << channels) - 1
     cases.equal((load, f"0x{everyone:X}"), (loads[0][0], f"0x{loads[0][1]:X}") if loads else None, chip.cycle(), "Trim load handshake", f"{where}: first trim_load rise after the commit, channels")
     await chip.take_irqs()
@@ -258,7 +264,7 @@ async def short_frame_case(session, settle_units, edges_n, ref_periods, ack_cycl
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def test_short_frames_commit_in_settle(dut):
-    """F = 2L: a commit in SETTLE is copied on the re-phased grid, loads the trims and swaps at the head marker."""
+    """F from 2L: a commit in SETTLE is copied on the re-phased grid, loads the trims and swaps at the head marker."""
     session = Session(dut, "test_short_frames_commit_in_settle")
     for case in SHORT_FRAME_CASES:
         await short_frame_case(session, *case)
