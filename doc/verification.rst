@@ -203,6 +203,30 @@ apart from the correction's (see Correction unit tests).
      - ``test_align_corners.test_disabled_channel``,
        ``test_align_corners.test_disabled_channel_align_flag``
      - ``cg_irq`` bins ``underflow``, ``lost``
+   * - Channel outside CH_ENABLE running with P = 8192 when an alignment
+       applies P = 32L: its INDEX follows the new P and never steps down
+       except at a wrap below it
+     - ``test_align_limits.test_free_channel_takes_a_smaller_period``
+     - none, the test checks every beat of the channel
+   * - Release with R from 17L to 18L - 1 at six ADC clock phases and with
+       R = 10L: a release that passes its checks holds for 3,000 cycles with
+       no lock loss, channel event or lost word, and one that fails them ends
+       with cause OCCUPANCY
+     - ``test_align_limits.test_release_at_the_top_of_r``
+     - none, the test checks the stream, the events and ALIGN_STATUS
+   * - Commit in the last SETTLE cycle with F = 2L or 2L + 2 and SETTLE_TIME
+       0 or 1, with the acknowledge before and after the divider edge is
+       decided: the copy at the first boundary of the re-phased grid, the
+       trim load at the first boundary three or more cycles later, and the
+       coefficient swap at the head marker
+     - ``test_align_limits.test_short_frames_commit_in_settle``
+     - none, the test checks the copy, load and swap cycles
+   * - ALIGN_START and ALIGN_STOP with t two cycles after the word cycle of
+       an edge one sample late, or of the sample where a gap is counted (no
+       PERIOD_ERROR or GAP), and three cycles after it (the bit is raised)
+     - ``test_align_limits.test_restart_drops_an_edge_in_word_t_minus_2``,
+       ``test_align_limits.test_restart_drops_a_gap_in_word_t_minus_2``
+     - none, the tests check IRQ_STATUS after the decision cycle
    * - Lock monitoring: gap and period mismatch after lock under each policy
      - ``test_align.test_gap_and_period_error_after_lock``,
        ``test_align.test_phase_move_alarm``, ``test_align.test_phase_move_relock``

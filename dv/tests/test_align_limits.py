@@ -27,7 +27,6 @@ EXTRA_SOURCES = ["dv/harness/rsl_chip4_tb.sv"]
 TIMEOUT = 600
 
 CH_IRQ_NAMES = ("SLIP", "OVERFLOW", "UNDERFLOW", "LOST", "DROP", "DRIFT")
-CH_IRQ_UNDERFLOW = 2
 
 # Lock losses of a channel, CH_IRQ bits 0 to 3
 CH_IRQ_LOSSES = 0xF
@@ -103,7 +102,7 @@ async def release_case(session, config, settings, where):
     await alignment.begin()
     lock_periods = config.edges_n + config.ref_periods + 4
     plan.train(session.first_number(plan), lock_periods + SUSTAIN_CYCLES * lanes // config.period + 4)
-    status, when = await alignment.wait_lock(lock_periods)
+    status, _ = await alignment.wait_lock(lock_periods)
     prediction = alignment.prediction
     if prediction is not None:
         words = [release_words(chip, prediction, channel) for channel in range(session.channels)]
@@ -165,117 +164,11 @@ async def test_release_at_the_top_of_r(dut):
     session.finish()
 
 
-# Shortest frames with SETTLE_TIME = 0
-
-TRIM_CHANNEL, TRIM_LANE = 0, 0
-COEF_CHANNEL, COEF_LANE = 0, 1
-COEF_OFFSET, COEF_GAIN = -4, 16384
-
-# Each case is (F - 2L, SETTLE_TIME, N, m, acknowledge delay after the restart word in cycles). An
-# acknowledge that comes before the divider edge is decided puts the re-phase two cycles after that decision.
-SHORT_FRAME_CASES = ((0, 0, 1, 1, 0), (0, 0, 2, 3, 0), (0, 0, 3, 1, 0), (2, 0, 2, 1, 0), (0, 0, 4, 2, 8), (0, 1, 1, 2, 0))
-
-
-async def short_frame_case(session, frame_extra, settle_units, edges_n, ref_periods, ack_cycles):
-    chip, cases, lanes = session.chip, session.cases, session.lanes
-    channels = session.channels
-    frame = 2 * lanes + frame_extra
-    step = math.lcm(frame, lanes)
-    period = -(-512 // step) * step
-    where = f"F {frame}, P {period}, SETTLE_TIME {settle_units}, N {edges_n}, m {ref_periods}, acknowledge {ack_cycles} cycles after the restart word"
-    config = session.config(period=period, frame=frame, edges_n=edges_n, ref_periods=ref_periods, settle_units=settle_units, ack_timeout_units=16)
-    await session.power_up()
-    log = BeatLog(chip, COEF_CHANNEL)
-    session.tracers.append(log.task)
-    irq_rises = watch_rises(session, chip.ports.irq)
-    load_rises = watch_rises(session, chip.ports.trim_load)
-
-    # Shadows written ahead, committed in the last SETTLE cycle
-    code = session.random.choice([code for code in range(256) if code != 128])
-    await chip.write(rm.coef_addr(rm.REG_TRIM, TRIM_CHANNEL, TRIM_LANE), code)
-    await chip.write(rm.coef_addr(rm.REG_COEF, COEF_CHANNEL, COEF_LANE), rm.coef_word(COEF_OFFSET, COEF_GAIN))
-    plan = session.plan(config)
-    alignment = session.alignment(plan, config, responder=dict(ack_cycles=ack_cycles))
-    await alignment.begin(irq_enable=(1 << IRQ_COMMIT_DONE) | (1 << IRQ_LOCKED) | (1 << IRQ_ALIGN_ERROR))
-    plan.train(session.first_number(plan), config.edges_n + config.ref_periods + 8)
-    await First(RisingEdge(chip.ports.div_reset_ack), Timer((config.edges_n + config.ref_periods + 4) * plan.period_fs, "fs"))
-    if not cases.equal(1, read_int(chip.ports.div_reset_ack), chip.cycle(), "Divider reset handshake", f"{where}: div_reset_ack"):
-        return
-    acked = chip.cycle()
-    prediction = alignment.prediction
-    if not cases.check(prediction is not None, chip.cycle(), "a divider restart before the acknowledge", "none", "Divider reset handshake", where):
-        return
-    divider_word = chip.clock.edge_of(prediction.divider.nominal)[0] - 1
-
-    # The request falls at the second edge after the one that first samples the acknowledge
-    await chip.at_edge(acked + 2)
-    cases.equal(1, read_int(chip.ports.div_reset_req), chip.cycle(), "Divider reset request", f"{where}: div_reset_req in the cycle after the acknowledge is first sampled")
-    settle = max(acked + 2, divider_word + 6) + 2
-    commit_cycle = settle + max(16 * settle_units, 1) - 1
-    await chip.at_edge(commit_cycle - 1)
-    cases.equal(0, read_int(chip.ports.div_reset_req), chip.cycle(), "Divider reset request", f"{where}: div_reset_req two cycles after the acknowledge is first sampled")
-    response = await chip.apb.write(rm.REG_CMD, rm.CMD_COMMIT)
-    cases.equal(commit_cycle, response.cycle, response.cycle, "testbench", f"{where}: COMMIT write cycle")
-
-    # Copy at the first boundary of the re-phased grid, trim load at least three cycles later
-    copy = first_boundary(commit_cycle + 1, prediction, config, lanes)
-    await chip.at_edge(copy + 2 * config.frame // lanes + 8)
-    done = [cycle - 2 for cycle, _ in irq_rises if cycle > commit_cycle]
-    cases.equal(copy, done[0] if done else None, chip.cycle(), "Shadow registers and commit", f"{where}: copy cycle, from the irq of COMMIT_DONE")
-    if done:
-        copy = done[0]
-    load = first_boundary(copy + 3, prediction, config, lanes)
-    loads = [(cycle, rising) for cycle, rising in load_rises if cycle > commit_cycle]
-    session.log.info("%s: SETTLE from %d, commit in %d, copy in %d, trim_load from %s", where, settle, commit_cycle, copy, [cycle for cycle, _ in loads[:1]])
-    everyone = (1 << channels) - 1
-    cases.equal((load, f"0x{everyone:X}"), (loads[0][0], f"0x{loads[0][1]:X}") if loads else None, chip.cycle(), "Trim load handshake", f"{where}: first trim_load rise after the commit, channels")
-    await chip.take_irqs()
-    await chip.cycles(3)
-
-    # Lock, then the coefficient swap at the head marker
-    when = await session.lock(alignment, check_search=False)
-    if when is None:
-        return
-    await session.stream(alignment, periods=2, channels=[channel for channel in range(channels) if channel != COEF_CHANNEL])
-    alignment.check_head()
-    entry = chip.checks()[COEF_CHANNEL]
-    for name in ("key_errors", "order_errors", "sof_errors", "unaligned", "idle"):
-        cases.equal(0, entry[name], chip.cycle(), "Output stream", f"{where}: ch {COEF_CHANNEL} {name}")
-    runs = log.runs(prediction.release_edge - 1, chip.cycle())
-    if cases.check(runs, chip.cycle(), "beats after the release", "none", "Output stream", where):
-        wrong = []
-        for number, (cycle, user, data) in enumerate(runs[0]):
-            value = (bits(data, 4, 12) + COEF_LANE) % 4096
-            sample = rm.signed(value, 12)
-            if number == 0:
-                cases.equal((1, prediction.start_lane), (bits(user, 29, 1), bits(user, 25, 4)), cycle, "Ingress", f"{where}: head SOF, LANE")
-            new = number > 0 or prediction.start_lane <= COEF_LANE
-            expected = int(rm.correct([sample], [COEF_OFFSET], [COEF_GAIN])[0][0]) & 0xFFFF if new else value << 4
-            got = bits(data, 16 * COEF_LANE, 16)
-            if got != expected:
-                wrong.append((number, f"0x{expected:04X}", f"0x{got:04X}"))
-        cases.equal([], wrong[:4], chip.cycle(), "Correction", f"{where}: ch {COEF_CHANNEL} lane {COEF_LANE} (beat, expected, got) from the head beat on, head marker on lane {prediction.start_lane}")
-    active = await chip.read(rm.coef_addr(rm.REG_COEF_ACTIVE, COEF_CHANNEL, COEF_LANE))
-    cases.equal(rm.coef_fields(rm.coef_word(COEF_OFFSET, COEF_GAIN)), rm.coef_fields(active), chip.cycle(), "Register map", f"{where}: COEF_ACTIVE[{COEF_CHANNEL}][{COEF_LANE}]")
-    trim = await chip.read(rm.coef_addr(rm.REG_TRIM_ACTIVE, TRIM_CHANNEL, TRIM_LANE))
-    cases.equal(code, trim & 0xFF, chip.cycle(), "Trim load handshake", f"{where}: TRIM_ACTIVE[{TRIM_CHANNEL}][{TRIM_LANE}]")
-    await session.expect_irqs(alignment, 0, what=f"{where}: event interrupts")
-
-
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def test_short_frames_commit_in_settle(dut):
-    """F from 2L: a commit in SETTLE is copied on the re-phased grid, loads the trims and swaps at the head marker."""
-    session = Session(dut, "test_short_frames_commit_in_settle")
-    for case in SHORT_FRAME_CASES:
-        await short_frame_case(session, *case)
-    session.finish()
-
-
 # Restart beside an edge in word cycle t - 2
 
 RESTART_COMMANDS = ((CMD_ALIGN_START, "ALIGN_START"), (CMD_ALIGN_STOP, "ALIGN_STOP"))
 
-# The command cycle lies this many cycles after the word cycle. From 2 on the edge has no predecessor.
+# Command cycle minus word cycle. At 2 or less the edge has no predecessor.
 DROPPED_LEAD = 2
 CHECKED_LEAD = 3
 
@@ -407,4 +300,113 @@ async def test_free_channel_takes_a_smaller_period(dut):
                 cases.check(False, run[0][0], "free-mode output", f"{count} beats, first at {first}", "Disabled channels", f"ch {free} {kind} in stretch {number}")
     wrong = index_steps(runs[0], lanes, OLD_PERIOD, new.period)
     cases.equal([], wrong[:4], chip.cycle(), "Disabled channels, Sample index", f"ch {free} (cycle, INDEX before, INDEX) steps that follow neither P = {OLD_PERIOD} nor P = {new.period}")
+    session.finish()
+
+
+# Shortest frames with SETTLE_TIME = 0
+#
+# These cases come last in the module because a checker assertion that fires stops the simulator,
+# and the tests after it would not run.
+
+TRIM_CHANNEL, TRIM_LANE = 0, 0
+COEF_CHANNEL, COEF_LANE = 0, 1
+COEF_OFFSET, COEF_GAIN = -4, 16384
+
+# Each case is (F - 2L, SETTLE_TIME, N, m, acknowledge delay after the restart word in cycles). An
+# acknowledge that comes before the divider edge is decided puts the re-phase two cycles after that decision.
+SHORT_FRAME_CASES = ((0, 0, 1, 1, 0), (0, 0, 2, 3, 0), (0, 0, 3, 1, 0), (2, 0, 2, 1, 0), (0, 0, 4, 2, 8), (0, 1, 1, 2, 0))
+
+
+async def short_frame_case(session, frame_extra, settle_units, edges_n, ref_periods, ack_cycles):
+    chip, cases, lanes = session.chip, session.cases, session.lanes
+    channels = session.channels
+    frame = 2 * lanes + frame_extra
+    step = math.lcm(frame, lanes)
+    period = -(-512 // step) * step
+    where = f"F {frame}, P {period}, SETTLE_TIME {settle_units}, N {edges_n}, m {ref_periods}, acknowledge {ack_cycles} cycles after the restart word"
+    config = session.config(period=period, frame=frame, edges_n=edges_n, ref_periods=ref_periods, settle_units=settle_units, ack_timeout_units=16)
+    await session.power_up()
+    log = BeatLog(chip, COEF_CHANNEL)
+    session.tracers.append(log.task)
+    irq_rises = watch_rises(session, chip.ports.irq)
+    load_rises = watch_rises(session, chip.ports.trim_load)
+
+    # Shadows written ahead, committed in the last SETTLE cycle
+    code = session.random.choice([code for code in range(256) if code != 128])
+    await chip.write(rm.coef_addr(rm.REG_TRIM, TRIM_CHANNEL, TRIM_LANE), code)
+    await chip.write(rm.coef_addr(rm.REG_COEF, COEF_CHANNEL, COEF_LANE), rm.coef_word(COEF_OFFSET, COEF_GAIN))
+    plan = session.plan(config)
+    alignment = session.alignment(plan, config, responder=dict(ack_cycles=ack_cycles))
+    await alignment.begin(irq_enable=(1 << IRQ_COMMIT_DONE) | (1 << IRQ_LOCKED) | (1 << IRQ_ALIGN_ERROR))
+    plan.train(session.first_number(plan), config.edges_n + config.ref_periods + 8)
+    await First(RisingEdge(chip.ports.div_reset_ack), Timer((config.edges_n + config.ref_periods + 4) * plan.period_fs, "fs"))
+    if not cases.equal(1, read_int(chip.ports.div_reset_ack), chip.cycle(), "Divider reset handshake", f"{where}: div_reset_ack"):
+        return
+    acked = chip.cycle()
+    prediction = alignment.prediction
+    if not cases.check(prediction is not None, chip.cycle(), "a divider restart before the acknowledge", "none", "Divider reset handshake", where):
+        return
+    divider_word = chip.clock.edge_of(prediction.divider.nominal)[0] - 1
+
+    # The request falls at the second edge after the one that first samples the acknowledge
+    await chip.at_edge(acked + 2)
+    cases.equal(1, read_int(chip.ports.div_reset_req), chip.cycle(), "Divider reset request", f"{where}: div_reset_req in the cycle after the acknowledge is first sampled")
+    settle = max(acked + 2, divider_word + 6) + 2
+    commit_cycle = settle + max(16 * settle_units, 1) - 1
+    await chip.at_edge(commit_cycle - 1)
+    cases.equal(0, read_int(chip.ports.div_reset_req), chip.cycle(), "Divider reset request", f"{where}: div_reset_req two cycles after the acknowledge is first sampled")
+    response = await chip.apb.write(rm.REG_CMD, rm.CMD_COMMIT)
+    cases.equal(commit_cycle, response.cycle, response.cycle, "testbench", f"{where}: COMMIT write cycle")
+
+    # Copy at the first boundary of the re-phased grid, trim load at least three cycles later
+    copy = first_boundary(commit_cycle + 1, prediction, config, lanes)
+    await chip.at_edge(copy + 2 * config.frame // lanes + 8)
+    done = [cycle - 2 for cycle, _ in irq_rises if cycle > commit_cycle]
+    cases.equal(copy, done[0] if done else None, chip.cycle(), "Shadow registers and commit", f"{where}: copy cycle, from the irq of COMMIT_DONE")
+    if done:
+        copy = done[0]
+    load = first_boundary(copy + 3, prediction, config, lanes)
+    loads = [(cycle, rising) for cycle, rising in load_rises if cycle > commit_cycle]
+    session.log.info("%s: SETTLE from %d, commit in %d, copy in %d, trim_load from %s", where, settle, commit_cycle, copy, [cycle for cycle, _ in loads[:1]])
+    everyone = (1 << channels) - 1
+    cases.equal((load, f"0x{everyone:X}"), (loads[0][0], f"0x{loads[0][1]:X}") if loads else None, chip.cycle(), "Trim load handshake", f"{where}: first trim_load rise after the commit, channels")
+    await chip.take_irqs()
+    await chip.cycles(3)
+
+    # Lock, then the coefficient swap at the head marker
+    when = await session.lock(alignment, check_search=False)
+    if when is None:
+        return
+    await session.stream(alignment, periods=2, channels=[channel for channel in range(channels) if channel != COEF_CHANNEL])
+    alignment.check_head()
+    entry = chip.checks()[COEF_CHANNEL]
+    for name in ("key_errors", "order_errors", "sof_errors", "unaligned", "idle"):
+        cases.equal(0, entry[name], chip.cycle(), "Output stream", f"{where}: ch {COEF_CHANNEL} {name}")
+    runs = log.runs(prediction.release_edge - 1, chip.cycle())
+    if cases.check(runs, chip.cycle(), "beats after the release", "none", "Output stream", where):
+        wrong = []
+        for number, (cycle, user, data) in enumerate(runs[0]):
+            value = (bits(data, 4, 12) + COEF_LANE) % 4096
+            sample = rm.signed(value, 12)
+            if number == 0:
+                cases.equal((1, prediction.start_lane), (bits(user, 29, 1), bits(user, 25, 4)), cycle, "Ingress", f"{where}: head SOF, LANE")
+            new = number > 0 or prediction.start_lane <= COEF_LANE
+            expected = int(rm.correct([sample], [COEF_OFFSET], [COEF_GAIN])[0][0]) & 0xFFFF if new else value << 4
+            got = bits(data, 16 * COEF_LANE, 16)
+            if got != expected:
+                wrong.append((number, f"0x{expected:04X}", f"0x{got:04X}"))
+        cases.equal([], wrong[:4], chip.cycle(), "Correction", f"{where}: ch {COEF_CHANNEL} lane {COEF_LANE} (beat, expected, got) from the head beat on, head marker on lane {prediction.start_lane}")
+    active = await chip.read(rm.coef_addr(rm.REG_COEF_ACTIVE, COEF_CHANNEL, COEF_LANE))
+    cases.equal(rm.coef_fields(rm.coef_word(COEF_OFFSET, COEF_GAIN)), rm.coef_fields(active), chip.cycle(), "Register map", f"{where}: COEF_ACTIVE[{COEF_CHANNEL}][{COEF_LANE}]")
+    trim = await chip.read(rm.coef_addr(rm.REG_TRIM_ACTIVE, TRIM_CHANNEL, TRIM_LANE))
+    cases.equal(code, trim & 0xFF, chip.cycle(), "Trim load handshake", f"{where}: TRIM_ACTIVE[{TRIM_CHANNEL}][{TRIM_LANE}]")
+    await session.expect_irqs(alignment, 0, what=f"{where}: event interrupts")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_short_frames_commit_in_settle(dut):
+    """F from 2L: a commit in SETTLE is copied on the re-phased grid, loads the trims and swaps at the head marker."""
+    session = Session(dut, "test_short_frames_commit_in_settle")
+    for case in SHORT_FRAME_CASES:
+        await short_frame_case(session, *case)
     session.finish()
