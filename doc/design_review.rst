@@ -743,7 +743,7 @@ and the loop's registers gave the rows marked R12.
        processing of the window, while the qualifier works. The bound of
        the Tracking rate section is not changed.
      - ``test_cal_track.test_track_power``, which counts the drift unit's
-       busy span with the other enables (5.10% on the small build)
+       busy span with the other enables (5.18% on the small build)
    * - R7-5
      - The specification did not say what a tone between the multiple and
        0.5 bin off it does. One 30 dB down 0.01 bin off fs/4 is not frozen.

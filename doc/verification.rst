@@ -368,7 +368,8 @@ apart from the correction's (see Correction unit tests).
        ``test_lone_tone_on_a_hold_image``,
        ``test_lone_tone_away_from_the_hold_images``
      - none, the model has no coverage points
-   * - Tracking, duty cycle, HOLD and disable
+   * - Tracking a slow skew drift (trim moves and image level), duty cycle,
+       HOLD and disable
      - ``test_cal_track.test_track_power``,
        ``test_cal_corners.test_states_and_trim_limits``
      - ``cg_cal_state`` bins ``track_to_hold``, ``hold_to_track``, ``to_idle``

@@ -165,8 +165,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | worst spur at window 128 and over 16 TRACK windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -84.4 / -81.3 dBc at window 128 (0.02 fs: over windows 128 to 143 in ACQUIRE), -84.4 / -84.4 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
 | worst merged spur in pair mode, tone 0.02 / 5/24 / 0.48 of 9.2 GS/s, large build | -75 dBc | -90.1 / -88.0 / -83.4 dBc | `make test` (`test_pair_cal.test_pair_spur_target`) |
 | reference model, 36 seeds per tone: small 0.02 to 0.48 fs, large 0.02 to 0.48 fs, pair mode 0.02 to 0.48 of 9.2 GS/s | -75 dBc | worst -81.6 / -80.0 / -77.7 dBc, no seed missed | No make target runs the 36-seed sweep, whose figures are recorded in the calibration document (Results). `make test` runs twelve seeds of the large build and pair mode at 0.46 to 0.48 (`test_cal_model.test_large_build_spurs_over_seeds`) |
-| tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.10% | `make test` (`test_cal_track.test_track_power`) |
-| tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -87.7 dBc | `make test` (`test_cal_track.test_track_power`) |
+| tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.18% | `make test` (`test_cal_track.test_track_power`) |
+| tracking spur under 0.05 ps/ms skew drift on every sub-ADC in alternating directions, 40 TRACK windows (85 fs, 3.4 trim codes), tone 0.4413 fs, small build | -72 dBc, and each trim moves to cancel the drift, within 1.5 codes of it | -79.0 dBc, where the trims held at their TRACK entry codes would leave -64.7 dBc (analog model). Each trim moved 3 or 4 codes to cancel it. Over 80 windows (6.8 codes) at 0.4413 / 0.4792 fs it reads -80.4 / -79.8 dBc against -59.0 / -58.3 dBc untracked, with moves of 6 or 7 codes | `make test` (`test_cal_track.test_track_power`), 80 windows with `make test TEST_ARGS=--long` |
 | tracking with the bandwidth loop on (front ends at 2 fs with 1% mismatch, alternating), 0.05 ps/ms skew drift, enables of the statistics, drift, update and qualifier and the rule engine's busy span, small build | at most 1 cycle in 16, -72 dBc | one tone at 0.3131 fs: 4.07%, -85.3 dBc after 8 TRACK windows (4.04%, -87.5 dBc after 40). Target input: 4.33%, -69.9 dBc after 8 TRACK windows, missed (see the known issues), 4.21% and -73.3 dBc after 40 | `make test` (`test_cal_tap_loop.test_track_power_with_the_loop`), 40 windows with `make test TEST_ARGS=--long` |
 | the same in the reference model, 256 TRACK windows under drift, worst over the last 16, alternating / random pattern | -72 dBc | one tone -85.3 / -82.4 dBc, target input -72.2 / -72.4 dBc (see the known issues) | `make test` (`test_cal_tap_loop_model.test_tracking_under_skew_drift_with_the_loop`) |
 | pair mode, large build, target input, loop on and off, 256 windows (reference model) | taps held, gain and skew loops converge | taps held, same run either way, TRACK from window 140. Worst image -54.6 dBc with zero taps, -67.7 dBc with the ideal-fit taps loaded by hand (no bandwidth target in pair mode) | `make test` (`test_cal_tap_loop_model.test_pair_mode_target_input_holds_the_taps`) |
