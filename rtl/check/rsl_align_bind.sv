@@ -22,6 +22,7 @@ bind rsl_align_fsm rsl_align_chk #(
     .wr_running    (ingress.wr_running),
     .frame_boundary(frame_boundary),
     .frame_len     (u_timebase.frame_step_q + 17'(NUM_LANES)),
+    .frame_left    (u_timebase.frame_left_q),
     .frame_restart (cmd_stop && stop_legal),
     .frame_rephase (rephase),
     .cause         (cause_q)

@@ -22,6 +22,7 @@ module rsl_align_chk #(
     input logic                  [        NUM_CH-1:0] wr_running,
     input logic                                       frame_boundary,
     input logic                  [rsl_pkg::FRAME_W:0] frame_len,
+    input logic                  [rsl_pkg::FRAME_W:0] frame_left,
     input logic                                       frame_restart,
     input logic                                       frame_rephase,
     input rsl_pkg::align_cause_e                      cause
@@ -103,6 +104,9 @@ module rsl_align_chk #(
 
   a_frame_not_late :
   assert property (!frame_boundary |-> span < frame_samples + NUM_LANES);
+
+  a_frame_left_range :
+  assert property (frame_left < frame_len);
 
   // Every cause the FSM records, ERROR causes and the lock loss in LOCKED
   rsl_pkg::align_cause_e cause_q;

@@ -219,7 +219,7 @@ module rsl_align_fsm #(
       .frame_len        (frame_len_q),
       .period           (period_q),
       .anchor           (anchor),
-      .anchor_offset    (edge_offset_q),
+      .offset_ahead     (d1_offset_q),
       .restart          (cmd_stop && stop_legal),
       .restart_frame_len(FRAME_LEN_W'(csr.align_cfg.frame_len_m1) + 1'b1),
       .rephase          (rephase),

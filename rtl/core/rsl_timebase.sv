@@ -11,7 +11,7 @@ module rsl_timebase #(
     input  logic        [   rsl_pkg::FRAME_W:0] frame_len,
     input  logic        [  rsl_pkg::MFRAME_W:0] period,
     input  logic                                anchor,
-    input  logic signed [$clog2(NUM_LANES)+1:0] anchor_offset,
+    input  logic signed [$clog2(NUM_LANES)+1:0] offset_ahead,
     input  logic                                restart,
     input  logic        [   rsl_pkg::FRAME_W:0] restart_frame_len,
     input  logic                                rephase,
@@ -27,6 +27,9 @@ module rsl_timebase #(
   localparam int unsigned PERIOD_W = MFRAME_W + 1;
   localparam int unsigned ANCHOR_SPAN = ANCHOR_DELAY * NUM_LANES;
   localparam logic [FRAME_LEN_W-1:0] FRAME_LEN_RESET = FRAME_LEN_W'(1024);
+  localparam int unsigned WRAPS = (ANCHOR_DELAY + 1) / 2;
+  localparam int unsigned SHORT_FRAME = ANCHOR_SPAN + 2 * NUM_LANES;
+  localparam int unsigned SHORT_W = $clog2((WRAPS + 1) * SHORT_FRAME) + 1;
 
   // Derived lengths
   logic [FRAME_LEN_W-1:0] grid_frame_step_q;
@@ -42,23 +45,71 @@ module rsl_timebase #(
     end
   end
 
-  // Local frame counter, samples from lane 0 to the next frame start
-  logic [FRAME_LEN_W-1:0] frame_left_q, frame_step_q;
-  logic signed [GRID_FRAME_W-1:0] grid_frame_left_q, grid_frame_next;
+  // Anchor load
+  //
+  // The anchor edge lies ANCHOR_SPAN - offset samples before lane 0 of the
+  // next cycle, so the grid frame counter loads F - ANCHOR_SPAN + offset
+  // brought into 0 to F - 1. A frame of 2L needs up to WRAPS more frames
+  // added. We form every candidate in parallel from the offset one cycle
+  // ahead of the anchor and register the smallest one that is not negative.
+  // Only a frame shorter than SHORT_FRAME needs more than the first, so the
+  // others are formed from the low bits of F.
+  logic signed [GRID_FRAME_W-1:0] long_base_q, long_candidate;
+  logic [WRAPS:1][SHORT_W-1:0] short_base_q, short_candidate;
+  logic [FRAME_LEN_W-1:0] anchor_load, anchor_load_q;
+  logic [PERIOD_W-1:0] phase_load_q;
 
-  // An anchor can leave the frame grid counter negative or above F when F is
-  // short. Adding F - L until it is back in range keeps it congruent to the
-  // grid, and it settles long before the re-phase reads it.
-  always_comb begin
-    if (anchor) begin
-      grid_frame_next = GRID_FRAME_W'($signed({1'b0, frame_len})) - GRID_FRAME_W'(ANCHOR_SPAN) +
-          GRID_FRAME_W'(anchor_offset);
-    end else if (grid_frame_left_q < $signed(GRID_FRAME_W'(NUM_LANES))) begin
-      grid_frame_next = grid_frame_left_q + $signed({2'b00, grid_frame_step_q});
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      long_base_q  <= '0;
+      short_base_q <= '0;
     end else begin
-      grid_frame_next = grid_frame_left_q - GRID_FRAME_W'(NUM_LANES);
+      long_base_q <= GRID_FRAME_W'(frame_len) - GRID_FRAME_W'(ANCHOR_SPAN);
+      for (int k = 1; k <= WRAPS; k++) begin
+        short_base_q[k] <= SHORT_W'(frame_len) * SHORT_W'(k + 1) - SHORT_W'(ANCHOR_SPAN);
+      end
     end
   end
+
+  always_comb begin
+    long_candidate = long_base_q + GRID_FRAME_W'(offset_ahead);
+    for (int k = 1; k <= WRAPS; k++) begin
+      short_candidate[k] = $signed(short_base_q[k]) + SHORT_W'(offset_ahead);
+    end
+
+    anchor_load = FRAME_LEN_W'(short_candidate[WRAPS]);
+    for (int k = WRAPS - 1; k >= 1; k--) begin
+      if (!short_candidate[k][SHORT_W-1]) anchor_load = FRAME_LEN_W'(short_candidate[k]);
+    end
+    if (!long_candidate[GRID_FRAME_W-1]) anchor_load = FRAME_LEN_W'(long_candidate);
+  end
+
+  // A legal P (32L or more) always exceeds the phase load
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      anchor_load_q <= '0;
+      phase_load_q  <= '0;
+    end else begin
+      anchor_load_q <= anchor_load;
+      phase_load_q  <= PERIOD_W'(ANCHOR_SPAN) - PERIOD_W'(offset_ahead);
+    end
+  end
+
+  // Grid frame counter, samples from lane 0 to the next frame start of the grid
+  logic [FRAME_LEN_W-1:0] grid_frame_left_q, grid_frame_next;
+
+  always_comb begin
+    if (anchor) begin
+      grid_frame_next = anchor_load_q;
+    end else if (grid_frame_left_q < FRAME_LEN_W'(NUM_LANES)) begin
+      grid_frame_next = grid_frame_left_q + grid_frame_step_q;
+    end else begin
+      grid_frame_next = grid_frame_left_q - FRAME_LEN_W'(NUM_LANES);
+    end
+  end
+
+  // Local frame counter, samples from lane 0 to the next frame start
+  logic [FRAME_LEN_W-1:0] frame_left_q, frame_step_q;
 
   // The boundary flag is computed a cycle ahead, because it gates the commit
   // of every active register and must leave a flop.
@@ -68,7 +119,7 @@ module rsl_timebase #(
   logic [FRAME_LEN_W-1:0] frame_wrap_next;
 
   assign frame_wrap_next = frame_left_q + frame_step_q;
-  assign grid_boundary_next = FRAME_LEN_W'(grid_frame_next) < FRAME_LEN_W'(NUM_LANES);
+  assign grid_boundary_next = grid_frame_next < FRAME_LEN_W'(NUM_LANES);
 
   always_comb begin
     if (restart) begin
@@ -89,7 +140,7 @@ module rsl_timebase #(
     if (restart) begin
       frame_left_next = '0;
     end else if (rephase) begin
-      frame_left_next = FRAME_LEN_W'(grid_frame_next);
+      frame_left_next = grid_frame_next;
     end else if (boundary_q) begin
       frame_left_next = frame_wrap_next;
     end else begin
@@ -139,7 +190,7 @@ module rsl_timebase #(
     if (!rst_n) begin
       grid_phase_q <= '0;
     end else if (anchor) begin
-      grid_phase_q <= PERIOD_W'(ANCHOR_SPAN) - PERIOD_W'(anchor_offset);
+      grid_phase_q <= phase_load_q;
     end else if (grid_phase_q >= period_step_q) begin
       grid_phase_q <= grid_phase_q - period_step_q;
     end else begin
