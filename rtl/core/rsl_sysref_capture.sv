@@ -181,8 +181,11 @@ module rsl_sysref_capture #(
   logic [DIST_W-1:0] distance;
   logic periodic, checked, period_ok, period_error, gap, late_gap;
 
+  // The clear replaces the predecessor only at the end of its cycle, and the
+  // edge or gap judged in that cycle already belongs to the new run, so the
+  // clear also keeps it unchecked.
   assign periodic = sysref.mode == SYSREF_PERIODIC;
-  assign checked = have_prev_q && sysref.mode != SYSREF_ONE_SHOT;
+  assign checked = have_prev_q && !sysref.clear && sysref.mode != SYSREF_ONE_SHOT;
   assign distance = since_q + DIST_W'(offset_q);
   assign period_ok = checked && distance == period_q && (!periodic || !missed_q);
   assign period_error = found_q && checked && !period_ok;
