@@ -172,7 +172,12 @@ SETTLE, START and RELEASE
 
 SETTLE lasts exactly SETTLE_TIME * 16 cycles, or one cycle with SETTLE_TIME =
 0. START follows, and the local timebase is re-phased in the first START
-cycle.
+cycle. That cycle still has the previous frame phase. From the next cycle on,
+a cycle holds a local frame boundary when one of its samples lies a whole
+number of frames after the divider edge's resolved position, for every legal
+F and SETTLE_TIME. For example, with L = 8, F = 16 and the divider edge
+resolved at sample 10,005 (cycle 1250), the boundaries fall in the
+even-numbered cycles.
 
 With the reference at lane k of cycle c_ref, the release cycle is c_rel as
 defined under Latency in the interface specification. The FSM is in START in
