@@ -91,11 +91,18 @@ module rsl_cal_chk
     end
   end
 
+  // The next window start reloads the settings while this count still runs
+  // on, so the rule allowance is taken with the count.
   logic [10:0] total_cycles_q;
+  logic rule_allowed_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || qual_start) begin
+    if (!rst_n) begin
       total_cycles_q <= '0;
+      rule_allowed_q <= 1'b0;
+    end else if (qual_start) begin
+      total_cycles_q <= '0;
+      rule_allowed_q <= window_tap_en && !window_pair;
     end else if ((update_en || rule_busy) && total_cycles_q != '1) begin
       total_cycles_q <= total_cycles_q + 1'b1;
     end
@@ -240,7 +247,7 @@ module rsl_cal_chk
 
   a_rule_budget :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) total_cycles_q <= 11'(UPDATE_BUDGET) +
-      (window_tap_en && !window_pair ? 11'(RULE_BUDGET) : 11'd0));
+      (rule_allowed_q ? 11'(RULE_BUDGET) : 11'd0));
 
   a_no_bandwidth_window_unless_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || !past_valid) request && kind == KIND_BANDWIDTH |->

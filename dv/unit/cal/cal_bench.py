@@ -506,6 +506,8 @@ class Bench:
         dut = self.dut
         model = self.model
         await self.wait_request()
+        # The budget follows the TAP_EN that this window started with, not a change made during it
+        rule_allowed = self.config.tap_en and not self.pair
         kind = KINDS[int(dut.kind.value)]
         assert kind == model.next_kind(), f"window {self.windows}: kind {kind}, model {model.next_kind()}"
         if kind == cal_model.BANDWIDTH:
@@ -550,7 +552,7 @@ class Bench:
         busy = int(dut.busy_cycles.value)
         self.busy_max = max(self.busy_max, busy)
         self.busy_by_kind[kind] = max(self.busy_by_kind.get(kind, 0), busy)
-        budget = UPDATE_BUDGET + (RULE_BUDGET if self.config.tap_en and not self.pair else 0)
+        budget = UPDATE_BUDGET + (RULE_BUDGET if rule_allowed else 0)
         assert busy <= budget, f"update enable high for {busy} cycles"
         assert not self.rule_errors, "; ".join(self.rule_errors)
         if self.real_rule:

@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from cal_bench import TAP_W, Bench, cal_model, cal_tap_model, unpack, unpack_status
+from cal_bench import TAP_W, UPDATE_BUDGET, Bench, cal_model, cal_tap_model, unpack, unpack_status
 
 TOPLEVEL = "rsl_cal_tb"
 SOURCES = [
@@ -185,6 +185,31 @@ async def tap_en_falls_and_rises(dut):
     kinds = await run_windows(bench, 12)
     assert BANDWIDTH in kinds
     assert bench.model.lags[-kinds.count(BANDWIDTH):][0] == cal_tap_model.bandwidth_plan.lag_schedule(bench.lanes, 1)[0]
+
+
+@cocotb.test()
+async def tap_en_falls_after_a_long_rule(dut):
+    """TAP_EN cleared while an adjacent window runs a long rule share. That window's update and rule
+    cycles stay within the budget of the TAP_EN it started with, and the next start runs a qualifier
+    window."""
+    bench = Bench(dut, pair=False, config=offsets_only(), seed=51)
+    bench.rule_cycles = 450
+    await bench.start()
+    await bench.enable()
+    for _ in range(40):
+        await bench.window()
+        if bench.model.next_kind() == cal_model.ADJACENT and bench.model.bandwidth_windows >= 2:
+            break
+    else:
+        raise AssertionError("no adjacent window with the loop due")
+
+    bench.change_config(tap_en=False)
+    await bench.window()
+    assert bench.model.bandwidth_next, "the adjacent window did not make the loop due"
+    busy = int(dut.busy_cycles.value)
+    assert busy > UPDATE_BUDGET, f"adjacent window busy for {busy} cycles, not past the update budget"
+    result = await bench.window()
+    assert result.kind == cal_model.QUAL, f"{result.kind} window with TAP_EN clear"
 
 
 async def bandwidth_results(bench):
