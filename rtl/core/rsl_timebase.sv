@@ -45,15 +45,11 @@ module rsl_timebase #(
     end
   end
 
-  // Anchor load
-  //
-  // The anchor edge lies ANCHOR_SPAN - offset samples before lane 0 of the
-  // next cycle, so the grid frame counter loads F - ANCHOR_SPAN + offset
-  // brought into 0 to F - 1. A frame of 2L needs up to WRAPS more frames
-  // added. We form every candidate in parallel from the offset one cycle
-  // ahead of the anchor and register the smallest one that is not negative.
-  // Only a frame shorter than SHORT_FRAME needs more than the first, so the
-  // others are formed from the low bits of F.
+  // Anchor load, F - ANCHOR_SPAN + offset brought into 0 to F - 1. A short
+  // frame needs up to WRAPS frames added, so we form every candidate in
+  // parallel from the offset a cycle ahead of the anchor and register the
+  // smallest one that is not negative. Only frames below SHORT_FRAME need
+  // more than the first candidate, so the others use the low bits of F.
   logic signed [GRID_FRAME_W-1:0] long_base_q, long_candidate;
   logic [WRAPS:1][SHORT_W-1:0] short_base_q, short_candidate;
   logic [FRAME_LEN_W-1:0] anchor_load, anchor_load_q;
