@@ -113,6 +113,7 @@ module rsl_ingress_formal
       .adc_data (adc_data),
       .adc_ovr  (adc_ovr),
       .ramp_en  (ramp_en),
+      .pair_mode(1'b0),
       .ctrl     (ctrl),
       .beat     (beat)
   );

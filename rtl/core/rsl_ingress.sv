@@ -16,6 +16,7 @@ module rsl_ingress
     input logic [NUM_LANES-1:0][SAMPLE_W-1:0] adc_data,
     input logic [NUM_LANES-1:0]               adc_ovr,
     input logic                               ramp_en,
+    input logic                               pair_mode,
 
     rsl_align_if.ingress ctrl,
     rsl_beat_if.tx       beat
@@ -196,5 +197,8 @@ module rsl_ingress
   assign ctrl.evt_overflow[CH]   = evt_overflow;
   assign ctrl.evt_underflow[CH]  = evt_underflow;
   assign ctrl.evt_lost[CH]       = evt_lost;
+
+  // Pair mode of the group, carried by every raw beat into the correction
+  assign beat.pair = pair_mode;
 
 endmodule

@@ -179,11 +179,10 @@ module rsl_top
       .adc_data(adc_data[c*NUM_LANES*SAMPLE_W+:NUM_LANES*SAMPLE_W]),
       .adc_ovr(adc_ovr[c*NUM_LANES+:NUM_LANES]),
       .ramp_en(csr.ramp_en[c]),
+      .pair_mode(pair_mode[c/2]),
       .ctrl(align_bus.ingress),
       .beat(raw_beat[c].tx)
     );
-
-    assign raw_beat[c].pair = pair_mode[c/2];
 
     rsl_correction #(
       .NUM_LANES(NUM_LANES),

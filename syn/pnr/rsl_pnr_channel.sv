@@ -155,8 +155,6 @@ module rsl_pnr_channel
   assign partner_raw.aligned    = 1'b0;
   assign partner_raw.pair       = pair_mode;
 
-  assign raw_beat.pair          = pair_mode;
-
   rsl_ingress #(
       .CH       (0),
       .NUM_CH   (1),
@@ -170,6 +168,7 @@ module rsl_pnr_channel
       .adc_data (adc_data),
       .adc_ovr  (adc_ovr),
       .ramp_en  (ramp_en),
+      .pair_mode(pair_mode),
       .ctrl     (align_bus.ingress),
       .beat     (raw_beat.tx)
   );

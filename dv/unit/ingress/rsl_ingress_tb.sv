@@ -110,6 +110,7 @@ module rsl_ingress_tb
       .adc_data (adc_data),
       .adc_ovr  (adc_ovr),
       .ramp_en  (ramp_en),
+      .pair_mode(1'b0),
       .ctrl     (align_bus.ingress),
       .beat     (beat_bus.tx)
   );
