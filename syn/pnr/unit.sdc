@@ -26,7 +26,7 @@ set unit_ports [dict create \
   rsl_pnr_channel {
     ramp_en frame_len_m1 mframe_len_m1 ch_enable align_mode flush restart_arm
     start_point start_valid release_pulse aligned coef_update coef_offset coef_gain
-    coef_tap partner_valid partner_sample pair_mode
+    coef_tap partner_valid partner_sample partner_ramp pair_mode
   } \
   rsl_pnr_regs {
     frame_boundary align_status sysref_status ch_running skew_stat coef_active_offset
@@ -50,7 +50,7 @@ set unit_ports [dict create \
   } \
   rsl_pnr_stats {
     beat_valid beat_sample beat_ovr beat_mark beat_mark_lane beat_first beat_ramp
-    beat_index beat_aligned coef_pending coef_swapped enable request kind lag
+    beat_index beat_aligned beat_pair coef_pending coef_swapped enable request kind lag
     window_log2_m10 pair_mode take read_en read_subadc read_quantity
   } \
   rsl_pnr_rule {clear start set lag taps spread read_data}]
