@@ -631,8 +631,11 @@ Pair mode
    beat needs the partner's beat to be valid in that cycle, and a neighbour in
    the previous or next beat needs the later of the two beats to be linked. In
    both cases the beat that holds the neighbour must carry the same ramp flag
-   as the sample's own beat. Each channel's correction computes its own lanes
-   from the partner's raw beat.
+   as the sample's own beat. A pair beat has no ramp flag of its own, and a
+   flag change in one channel removes only the neighbours whose flags differ.
+   When B leaves the ramp while A keeps counting, for example, B's last ramp
+   sample still takes lane 0 of A's next beat as its right neighbour. Each
+   channel's correction computes its own lanes from the partner's raw beat.
 
    For example, with RAMP_EN set for channel 2g+1 only, every ramp sample of
    B has data samples of A on both sides, so it has no neighbour and passes

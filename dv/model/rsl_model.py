@@ -340,7 +340,7 @@ def second_differences(beats, num_lanes, partner=None, upper=False):
     when it is linked. With a partner (pair mode) the order is A0 B0 A1 B1 ..., where this
     channel is B when upper is set. Same-beat neighbours need both beats valid, and the joint
     to the previous beat needs both beats linked. No neighbour is taken across a change of the
-    ramp flag.
+    ramp flag, and in pair mode only the two samples at the joint need to share theirs.
     """
     count = len(beats)
     own = signed_array(beats.samples, SAMPLE_BITS)
@@ -354,7 +354,7 @@ def second_differences(beats, num_lanes, partner=None, upper=False):
     first, second = (other, own) if upper else (own, other)
     merged = np.stack([first, second], axis=2).reshape(count, 2 * num_lanes)
     both = beats.valid & partner.valid
-    joined = joined_beats(beats) & joined_beats(partner)
+    joined = beats.linked & partner.linked
     links = np.repeat(both[:, None], 2 * num_lanes, axis=1)
     links[:-1, -1] = joined[1:]
     links[-1, -1] = False
@@ -586,6 +586,15 @@ def self_check():
                 o, g, s = (int(v[k]) for v in sets[c])
                 z = ((((4 * x - o) * g) << 2) + ((g * s + 8192) >> 14) * d + 8192) >> 14
                 assert outputs[c][b, k] == max(OUT_MIN, min(OUT_MAX, z)), (b, c, k)
+
+    # One channel of a pair leaves the ramp, and the joint of two ramp samples holds
+    both_ramp = free_mode_beats(np.zeros((8, 4)), np.zeros((8, 4)), 4, ramp=np.ones(8))
+    b_leaves = free_mode_beats(rng.integers(-2048, 2048, (8, 4)), np.zeros((8, 4)), 4, ramp=np.arange(8) < 5)
+    unit_set = (np.zeros(4, dtype=np.int64), np.full(4, GAIN_UNITY), np.ones(4, dtype=np.int64))
+    a_lanes = corrected_beats(both_ramp, 4, [], unit_set, partner=b_leaves)[0]
+    b_lanes = corrected_beats(b_leaves, 4, [], unit_set, partner=both_ramp, upper=True)[0]
+    assert list(b_lanes[4]) == [17, 18, 19, 20] and a_lanes[5, 0] == 20
+
     lower, upper = merge_pair([[1, 2, 3, 4]], [[5, 6, 7, 8]])
     assert list(lower[0]) == [1, 5, 2, 6] and list(upper[0]) == [3, 7, 4, 8]
 

@@ -182,7 +182,8 @@ def expected_ramp_lanes(flags_a, flags_b, raw_a, raw_b, folded_b):
     """Ramp lanes of one run in merged order, where no sample takes a neighbour of the other ramp flag.
 
     Channel A carries s = 0, so only B's lanes take a term. Inside a beat both channels are valid.
-    Lane L-1 of B reaches lane 0 of A's next beat only while neither channel's flag changes.
+    Lane L-1 of B reaches lane 0 of A's next beat when that beat carries B's flag, whatever the
+    other two flags do.
     """
     count, lanes = raw_a.shape
     raw = np.stack([raw_a, raw_b], axis=2).reshape(count, 2 * lanes)
@@ -190,9 +191,6 @@ def expected_ramp_lanes(flags_a, flags_b, raw_a, raw_b, folded_b):
     flag[:, 0::2] = flags_a[:, None]
     flag[:, 1::2] = flags_b[:, None]
     links = np.ones((count, 2 * lanes), dtype=bool)
-    steady = np.ones(count, dtype=bool)
-    steady[1:] = (flags_a[1:] == flags_a[:-1]) & (flags_b[1:] == flags_b[:-1])
-    links[:-1, -1] = steady[1:]
     links[-1, -1] = False
     flat_raw, flat_flag, flat_link = raw.reshape(-1), flag.reshape(-1), links.reshape(-1)
     flat_link[:-1] &= flat_flag[:-1] == flat_flag[1:]
@@ -245,6 +243,11 @@ def ramp_partner_errors(lanes, cycles, merged, label):
             if best is None or score < best[0]:
                 best = (score, base_b, expected, flag, wrong)
         score, base_b, expected, flag, wrong = best
+
+        # The stream runs on past the last captured beat, so its right neighbour is unknown
+        if end == len(cycles):
+            flag[-1, -1] = False
+            wrong[-1, -1] = False
         where = f"{label} run from cycle {cycles[first]} ({count} beats, ramps from {base_a:#05x} and {base_b:#05x})"
         beats = np.flatnonzero(np.any(wrong, axis=1))
         if len(beats):
