@@ -56,31 +56,28 @@ def ramp_beats(base, count, lanes, linked=None):
 # Mode changes
 
 
-class PairRun:
-    """Expected port lanes of one run of a pair's ramp beats, from the ramp start of each channel.
+# A beat on TDATA from this many cycles after the first cycle of a divider reset request is in the new mode
+NEW_MODE_FROM = 7
 
-    Every beat is predicted twice: framed as two independent beats, and framed as a merged beat.
-    A merged beat is predicted with and without its links to the beats on either side, because a
-    beat whose mode differs from its neighbour's is not linked to it.
+
+class PairRun:
+    """Expected port lanes of one run of a pair's ramp beats in one mode, from the ramp start of each channel.
+
+    The first beat of the run has no link to the one before, and lane L-1 of the last beat has
+    no right neighbour.
     """
 
-    def __init__(self, lanes, count, base_a, base_b):
-        self.lanes = lanes
+    def __init__(self, lanes, count, base_a, base_b, merged):
         sets = unit_sets(lanes)
         beats = [ramp_beats(base_a, count, lanes), ramp_beats(base_b, count, lanes)]
-        self.alone = [rm.corrected_beats(beats[c], lanes, [], sets)[0] for c in range(2)]
-        cut = [ramp_beats(base_a, count, lanes, np.zeros(count, dtype=bool)), ramp_beats(base_b, count, lanes, np.zeros(count, dtype=bool))]
-        self.merged = []
-        for pair in (beats, cut):
-            y = [rm.corrected_beats(pair[c], lanes, [], sets, partner=pair[1 - c], upper=bool(c))[0] for c in range(2)]
-            self.merged.append(np.concatenate(rm.merge_pair(*y), axis=1))
+        if merged:
+            y = [rm.corrected_beats(beats[c], lanes, [], sets, partner=beats[1 - c], upper=bool(c))[0] for c in range(2)]
+            self.ports = np.concatenate(rm.merge_pair(*y), axis=1)
+        else:
+            self.ports = np.concatenate([rm.corrected_beats(beats[c], lanes, [], sets)[0] for c in range(2)], axis=1)
 
-    def modes(self, low, high):
-        """Per beat: framed independent, framed merged."""
-        alone = np.all(low == self.alone[0], axis=1) & np.all(high == self.alone[1], axis=1)
-        ports = np.concatenate([low, high], axis=1)
-        merged = np.all((ports == self.merged[0]) | (ports == self.merged[1]), axis=1)
-        return alone, merged
+    def matches(self, low, high):
+        return np.all(np.concatenate([low, high], axis=1) == self.ports, axis=1)
 
 
 def merged_starts(low):
@@ -95,48 +92,57 @@ def merged_starts(low):
     return [(int(x), int(y)) for x, y in zip(a[fits], b[fits])]
 
 
-def mode_errors(lanes, cycles, low, high, label):
-    """Every beat of every run framed wholly in one mode. Returns (errors, independent count, merged count)."""
-    errors, alone_total, merged_total = [], 0, 0
-    for first, end in runs_of(cycles):
-        count = end - first
+def expected_modes(cycles, changes):
+    """Pair mode of every beat from its TDATA cycle. changes holds (first request cycle, new mode) in order."""
+    modes = np.zeros(len(cycles), dtype=bool)
+    for request, merged in changes:
+        modes[cycles >= request + NEW_MODE_FROM] = merged
+    return modes
+
+
+def segments(cycles, modes):
+    """(first, end) of the stretches of consecutive cycles with one mode, which the tap links."""
+    cut = np.flatnonzero((np.diff(cycles) != 1) | (modes[1:] != modes[:-1])) + 1
+    return list(zip(np.concatenate([[0], cut]).astype(int), np.concatenate([cut, [len(cycles)]]).astype(int)))
+
+
+def mode_errors(lanes, cycles, low, high, modes, label):
+    """Every beat framed in the mode that its TDATA cycle gives. Returns (errors, independent count, merged count)."""
+    errors, counts = [], [0, 0]
+    for first, end in segments(cycles, modes):
+        count, merged = end - first, bool(modes[first])
         run_low, run_high = low[first:end], high[first:end]
 
-        # Ramp starts from a few beats under either framing, scored over the whole run
+        # Ramp starts from a few beats, scored over the whole stretch
         candidates = set()
         for i in sorted({0, count // 4, count // 2, 3 * count // 4, count - 1}):
-            candidates.add((int(run_low[i][0] - lanes * i) % RAMP_MOD, int(run_high[i][0] - lanes * i) % RAMP_MOD))
-            for a, b in merged_starts(run_low[i]):
-                candidates.add(((a - lanes * i) % RAMP_MOD, (b - lanes * i) % RAMP_MOD))
+            if merged:
+                candidates.update(((a - lanes * i) % RAMP_MOD, (b - lanes * i) % RAMP_MOD) for a, b in merged_starts(run_low[i]))
+            else:
+                candidates.add((int(run_low[i][0] - lanes * i) % RAMP_MOD, int(run_high[i][0] - lanes * i) % RAMP_MOD))
         best = None
         for base_a, base_b in candidates:
-            alone, merged = PairRun(lanes, count, base_a, base_b).modes(run_low, run_high)
-            score = int(np.count_nonzero(alone | merged))
-            if best is None or score > best[0]:
-                best = (score, base_a, base_b, alone, merged)
+            good = PairRun(lanes, count, base_a, base_b, merged).matches(run_low, run_high)
+            if best is None or np.count_nonzero(good) > np.count_nonzero(best[2]):
+                best = (base_a, base_b, good)
+        base_a, base_b, good = best if best else (0, 0, np.zeros(count, dtype=bool))
+        counts[merged] += int(np.count_nonzero(good))
 
-        score, base_a, base_b, alone, merged = best
-        alone_total += int(np.count_nonzero(alone))
-        merged_total += int(np.count_nonzero(merged & ~alone))
-        wrong = np.flatnonzero(~(alone | merged))
-        where = f"{label} run from cycle {cycles[first]} ({count} beats, ramps from {base_a:#05x} and {base_b:#05x})"
+        kind = "merged" if merged else "independent"
+        where = f"{label} {kind} stretch, cycles {cycles[first]} to {cycles[end - 1]} (ramps from {base_a:#05x} and {base_b:#05x})"
+        wrong = np.flatnonzero(~good)
         if len(wrong):
-            run = PairRun(lanes, count, base_a, base_b)
             i = int(wrong[0])
+            expected = PairRun(lanes, count, base_a, base_b, merged).ports[i]
             ports = np.concatenate([run_low[i], run_high[i]])
-            errors.append(
-                f"{where}: {len(wrong)} beats framed in neither mode, first at cycle {cycles[first + i]}: "
-                f"ports {[f'{v:03x}' for v in ports]}, independent {[f'{v:03x}' for v in np.concatenate([run.alone[0][i], run.alone[1][i]])]}, "
-                f"merged {[f'{v:03x}' for v in run.merged[0][i]]}"
-            )
-        mode_list = "".join("i" if a else ("m" if m else "x") for a, m in zip(alone, merged))
-        cocotb.log.info(f"{where}: modes {mode_list[:12]} .. {mode_list[-12:]}")
-    return errors, alone_total, merged_total
+            errors.append(f"{where}: {len(wrong)} beats off the {kind} framing, first at cycle {cycles[first + i]}: ports {[f'{v:03x}' for v in ports]}, expected {[f'{v:03x}' for v in expected]}")
+        cocotb.log.info(f"{where}: {count} beats")
+    return errors, counts[0], counts[1]
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_pair_mode_change_frames_whole_beats(dut):
-    """Ramp with s = 1 on channels 2 and 3 through PAIR_MODE 0b10 and back: every beat framed in the mode of its tap terms."""
+    """Ramp with s = 1 on channels 2 and 3 through PAIR_MODE 0b10 and back: beats on TDATA by cycle r+6 in the old mode, from r+7 in the new one."""
     group = 1
     low_port, high_port = 2 * group, 2 * group + 1
     env, drive = await tap_bench(dut, 61, (low_port, high_port), 0b1100)
@@ -150,7 +156,6 @@ async def test_pair_mode_change_frames_whole_beats(dut):
         await lock(env, drive, align_config(lanes, pair_mode=0))
         await env.cycles(STEADY_CYCLES)
         drive.stop_capture()
-        modes = [record["pair"] for record in drive.resets]
     finally:
         drive.stop()
 
@@ -160,10 +165,27 @@ async def test_pair_mode_change_frames_whole_beats(dut):
         only = sorted(set(low_cycles.tolist()) ^ set(high_cycles.tolist()))
         errors.append(f"ports {low_port} and {high_port} valid in different cycles, first {only[:6]}")
     common, first, second = np.intersect1d(low_cycles, high_cycles, return_indices=True)
-    found, alone, merged = mode_errors(lanes, common, low[first] & 0xFFFF, high[second] & 0xFFFF, f"ports {low_port} and {high_port}")
+
+    # The mode of each request, and afe_pair_mode moving in the cycle after the request rises
+    resets = drive.resets[-3:]
+    changes = [(record["request"], bool(record["pair"] >> group & 1)) for record in resets]
+    if [merged for _, merged in changes] != [False, True, False]:
+        errors.append(f"test setup: afe_pair_mode at the divider resets {[record['pair'] for record in drive.resets]}, expected 0, {1 << group}, 0")
+    moves = [(cycle, mode) for cycle, _, mode in drive.pair_changes]
+    wanted = [(request + 1, (1 << group) * merged) for request, merged in changes[1:]]
+    if moves[-2:] != wanted:
+        errors.append(f"afe_pair_mode changes (cycle, value) {moves}, expected {wanted} (Divider reset request)")
+
+    modes = expected_modes(common, changes)
+    found, alone, merged = mode_errors(lanes, common, low[first] & 0xFFFF, high[second] & 0xFFFF, modes, f"ports {low_port} and {high_port}")
     errors += found
-    if modes[-3:] != [0, 1 << group, 0]:
-        errors.append(f"test setup: afe_pair_mode at the divider resets {modes}, expected 0, {1 << group}, 0")
+
+    # Both sides of each change must carry beats, or the boundary is not tested
+    for request, _ in changes[1:]:
+        near = [int(cycle - request) for cycle in common if request - 2 <= cycle <= request + NEW_MODE_FROM + 4]
+        dut._log.info(f"request in cycle {request}: beats in cycles r{near[0]:+d} to r{near[-1]:+d}" if near else f"request in cycle {request}: no beats near it")
+        if not any(1 <= offset < NEW_MODE_FROM for offset in near):
+            errors.append(f"test setup: no beat on TDATA in cycles r+1 to r+6 of the request in cycle {request}, offsets {near}")
     if alone < STEADY_CYCLES or merged < STEADY_CYCLES // 2:
         errors.append(f"test setup: {alone} independent and {merged} merged beats, expected at least {STEADY_CYCLES} and {STEADY_CYCLES // 2}")
     dut._log.info(f"{alone} independent and {merged} merged beats in {len(common)}")
