@@ -1,5 +1,6 @@
 """Alignment reference model: SYSREF capture, period checks, lock sequence and sample indexes."""
 
+import math
 from dataclasses import dataclass
 
 CORE_PERIOD_FS = 1_739_000
@@ -346,6 +347,28 @@ def predict_lock(divider, config, clock):
         release_edge=release_edge,
         tvalid_edge=release_edge + POP_TO_PORT,
     )
+
+
+# Largest occupancy at release, in words, that the buffer holds without a drop after the lock
+OCC_SUSTAIN_MAX = 11
+
+
+def release_occupancy(n_rel, arrival_cycles):
+    """Occupancy at release in words, ceil(n_rel - A) - 2, when the synchronizer does not resolve late.
+
+    arrival_cycles is A, the time from the start of cycle c_ref to the ADC edge that registers the
+    reference word at the pins, as a Fraction or an int.
+    """
+    return math.ceil(n_rel - arrival_cycles) - 2
+
+
+def release_cause(occupancies, config):
+    """CAUSE of the release check for the occupancies of the enabled channels, CAUSE_NONE when it passes."""
+    if min(occupancies) < 1:
+        return CAUSE_HEAD_WORD
+    if any(not config.occ_min <= words <= min(config.occ_max, OCC_SUSTAIN_MAX) for words in occupancies):
+        return CAUSE_OCCUPANCY
+    return CAUSE_NONE
 
 
 def index_of(instant, reference, period, pair=False, second_port=False, lanes=0):

@@ -1,6 +1,7 @@
-"""Alignment at the edges of its settings: the top of R, the shortest frames, restarts beside an edge and a smaller P."""
+"""Alignment at the edges of its settings: the top of R, the shortest frames, restarts beside an edge, and new lengths on a free channel."""
 
 import math
+from fractions import Fraction
 
 import cocotb
 from cocotb.simtime import get_sim_time
@@ -19,7 +20,7 @@ from harness.instants import (
 from model import align_model as am
 from model import rsl_model as rm
 from test_align import EVENT_IRQS, WATCHDOG_US, Session
-from test_align_corners import BeatLog, free_run_errors
+from test_align_corners import BeatLog
 
 BUILDS = ("small", "large")
 TOPLEVEL = "rsl_chip4_tb"
@@ -73,50 +74,72 @@ def first_boundary(after, prediction, config, lanes):
 # Release at the top of the legal range of R
 
 SUSTAIN_CYCLES = 3000
-PHASE_STEPS = 6
+PHASE_STEPS = 4
+
+# ADC clock phases stay this far from the core clock edges, so that no synchronizer resolves late
+EDGE_GUARD = 0.1
 
 
-def release_words(chip, prediction, channel):
-    """Occupancy at release, ceil(n_rel - A) - 2 words, from the source timing. None if the head word is missing."""
-    core_fs = chip.grid.core_fs
-    start = chip.adc_start[channel]
-    edge = max(0, (chip.edge_fs(prediction.ref_edge - 1) - start) // core_fs - 8)
-    while chip.word_lane0(channel, start + edge * core_fs) < prediction.head_lane0:
-        edge += 1
-    if chip.word_lane0(channel, start + edge * core_fs) != prediction.head_lane0:
-        return None
+def arrival_cycles(chip, channel, reference):
+    """A of one channel: start of cycle c_ref to the ADC edge that registers the reference word, in cycles.
 
-    # The source computes a word one ADC edge ahead of the edge that registers it at the pins
-    arrival = start + (edge + 1) * core_fs
-    delay = arrival - chip.edge_fs(prediction.ref_edge - 1)
-    n_rel = prediction.release_edge - prediction.ref_edge
-    return -((delay - n_rel * core_fs) // core_fs) - 2
+    The reference word starts at the reference sample (d = 0). The source computes a word at the
+    first ADC edge once its last sample is taken and the ADC latency has passed, and the pins
+    register it one edge later.
+    """
+    core_fs, sample_fs, lanes = chip.grid.core_fs, chip.grid.sample_fs, chip.lanes
+    ready = (reference + lanes - 1) * sample_fs + chip.adc_latency[channel]
+    computed = chip.adc_start[channel] + am.ceil_div(ready - chip.adc_start[channel], core_fs) * core_fs
+    ref_edge, _ = chip.clock.edge_of(reference)
+    return Fraction(computed + core_fs - chip.edge_fs(ref_edge - 1), core_fs)
 
 
-async def release_case(session, config, settings, where):
-    """One alignment. Returns 'locked', 'refused' or None when neither happened as specified."""
+class ReleasePlan:
+    """Reference sample and per-channel A of one power-up, ahead of the alignment."""
+
+    def __init__(self, session, config, lane):
+        chip, lanes = session.chip, session.lanes
+        base = config.period + session.random.randrange(config.period // lanes) * lanes
+        instant = base + (chip.clock.lane0(0) + lane) % lanes
+        self.plan = session.plan(config, instant=instant)
+        number = self.plan.number_after(int(get_sim_time("fs")))
+        self.reference = instant + (number + config.ref_periods) * config.period
+        self.lane = chip.clock.edge_of(self.reference)[1]
+        self.arrivals = [arrival_cycles(chip, channel, self.reference) for channel in range(session.channels)]
+
+
+async def release_case(session, config, settings, lane, where):
+    """One alignment whose outcome the release check decides from the predicted occupancies."""
     chip, cases, lanes = session.chip, session.cases, session.lanes
     await session.power_up(settings)
-    plan = session.plan(config)
-    alignment = session.alignment(plan, config)
+    release = ReleasePlan(session, config, lane)
+    n_rel = (release.lane + config.release) // lanes
+    words = [am.release_occupancy(n_rel, arrival) for arrival in release.arrivals]
+    cause = am.release_cause(words, config)
+    where = f"{where}, R = {config.release}, OCC_MAX {config.occ_max}, reference lane {release.lane}"
+    session.log.info("%s: A %s cycles, n_rel %d, occupancy at release %s words, expected cause %d", where, [f"{float(a):.3f}" for a in release.arrivals], n_rel, words, cause)
+
+    alignment = session.alignment(release.plan, config)
     await alignment.begin()
     lock_periods = config.edges_n + config.ref_periods + 4
-    plan.train(session.first_number(plan), lock_periods + SUSTAIN_CYCLES * lanes // config.period + 4)
+    release.plan.train(session.first_number(release.plan), lock_periods + SUSTAIN_CYCLES * lanes // config.period + 4)
     status, _ = await alignment.wait_lock(lock_periods)
     prediction = alignment.prediction
-    if prediction is not None:
-        words = [release_words(chip, prediction, channel) for channel in range(session.channels)]
-        session.log.info("%s: reference lane %d, n_rel %d, occupancy at release %s words", where, prediction.ref_lane, prediction.release_edge - prediction.ref_edge, words)
-
-    # A release that the buffer cannot sustain must fail its occupancy check
-    if status >> IRQ_ALIGN_ERROR & 1:
-        align = await chip.align_status()
-        cases.equal((am.ERROR, am.CAUSE_OCCUPANCY), (align.state, align.cause), chip.cycle(), "Latency, Legal range of R", f"{where}: STATE, CAUSE of a refused release")
-        return "refused"
-    if not cases.check(status >> IRQ_LOCKED & 1, chip.cycle(), "IRQ_LOCKED or IRQ_ALIGN_ERROR", f"IRQ_STATUS 0x{status:03X}", "Alignment", where):
+    if not cases.check(prediction is not None, chip.cycle(), "a divider restart", "none", "Divider reset handshake", where):
+        return None
+    if not cases.equal((release.reference % config.period, release.lane), (prediction.reference % config.period, prediction.ref_lane), chip.cycle(), "testbench", f"{where}: reference modulo P and lane"):
         return None
 
-    # A release that passed its check holds
+    # Refused with cause OCCUPANCY
+    align = await chip.align_status()
+    if cause != am.CAUSE_NONE:
+        cases.equal(1, status >> IRQ_ALIGN_ERROR & 1, chip.cycle(), "Latency, Legal range of R", f"{where}: IRQ_ALIGN_ERROR, IRQ_STATUS 0x{status:03X}")
+        cases.equal((am.ERROR, cause), (align.state, align.cause), chip.cycle(), "Latency, Legal range of R", f"{where}: STATE, CAUSE")
+        return "refused"
+
+    # Locked, and held with no word lost
+    if not cases.equal((1, am.LOCKED), (status >> IRQ_LOCKED & 1, align.state), chip.cycle(), "Latency, Legal range of R", f"{where}: IRQ_LOCKED and STATE, IRQ_STATUS 0x{status:03X} CAUSE {align.cause}"):
+        return None
     await chip.at_edge(max(chip.cycle() + 1, prediction.tvalid_edge + 1))
     alignment.check_head()
     await chip.cycles(SUSTAIN_CYCLES)
@@ -124,43 +147,68 @@ async def release_case(session, config, settings, where):
     await session.expect_irqs(alignment, 0, what=f"{where}: event interrupts {SUSTAIN_CYCLES} cycles after the lock")
     word = await chip.read("CH_IRQ_STATUS")
     for channel in range(session.channels):
-        cases.equal("none", channel_irqs(word, channel, CH_IRQ_LOSSES), chip.cycle(), "Lock monitoring", f"{where}: ch {channel} CH_IRQ_STATUS")
+        cases.equal("none", channel_irqs(word, channel), chip.cycle(), "Lock monitoring", f"{where}: ch {channel} CH_IRQ_STATUS")
+        stat = await chip.read(rm.REG_SKEW_STAT + 4 * channel)
+        cases.equal((words[channel] * lanes,) * 2, (bits(stat, 16, 8), bits(stat, 24, 8)), chip.cycle(), "Marker occupancy", f"{where}: ch {channel} SKEW_STAT LOCK_REF and LAST")
     align = await chip.align_status()
     cases.equal((am.LOCKED, 1, am.CAUSE_NONE), (align.state, align.aligned, align.cause), chip.cycle(), "Lock monitoring", f"{where}: STATE, ALIGNED, CAUSE")
     return "locked"
 
 
+def clock_settings(session, step):
+    """Core clock on the sample grid, ADC clock phases spread over the cycle clear of its edges, fixed ADC latencies."""
+    channels, core_fs = session.channels, session.grid.core_fs
+    span = 1 - 2 * EDGE_GUARD
+    base = (step + session.random.random()) / PHASE_STEPS
+    phases = [int((EDGE_GUARD + span * ((base + channel / (channels * PHASE_STEPS)) % 1.0)) * core_fs) for channel in range(channels)]
+    latencies = [session.random.randrange(core_fs // 2) for _ in range(channels)]
+    return dict(core_phase_fs=0, adc_phase_fs=phases, latency_fs=latencies)
+
+
 @cocotb.test(timeout_time=2 * WATCHDOG_US, timeout_unit="us")
 async def test_release_at_the_top_of_r(dut):
-    """R from 17L to 18L - 1 over ADC clock phases: a release either holds its lock or fails with cause OCCUPANCY."""
+    """R at the top of its legal range and above it, over ADC clock phases: the release locks and holds, or fails with cause OCCUPANCY, as predicted."""
     session = Session(dut, "test_release_at_the_top_of_r")
-    lanes, channels, core_fs = session.lanes, session.channels, session.grid.core_fs
+    lanes = session.lanes
     frame = 16 * lanes
     outcomes = []
 
-    # A low R must lock at any phase, so that refusing every release cannot pass
-    config = session.config(period=2 * frame, frame=frame, edges_n=1, ref_periods=3, settle_units=0, release=10 * lanes)
-    outcome = await release_case(session, config, None, "R = 10L")
-    session.cases.equal("locked", outcome, session.chip.cycle(), "Latency, Legal range of R", "R = 10L")
+    def config_for(period, release, occ_max):
+        ref_periods = -(-70 * lanes // period)
+        return session.config(period=period, frame=frame, edges_n=1, ref_periods=ref_periods, settle_units=0, ack_timeout_units=16, release=release, occ_min=1, occ_max=occ_max)
+
+    # A low R locks at any phase
+    settings = clock_settings(session, 0)
+    outcomes.append(await release_case(session, config_for(2 * frame, 10 * lanes, 11), settings, session.random.randrange(lanes), "R = 10L"))
 
     for step in range(PHASE_STEPS):
-        period, ref_periods = ((2 * frame, 3), (4 * frame, 2))[step % 2]
+        period = (2 * frame, 4 * frame)[step % 2]
+        occ_max = (11, 15)[step % 2]
+        settings = clock_settings(session, step)
+        phases = [round(phase / session.grid.core_fs, 3) for phase in settings["adc_phase_fs"]]
+        where = f"P = {period // lanes}L, ADC phases {phases} cycle"
+
+        # Top of the legal range, R = L (13 + floor(A_min)) with A_min over channels and reference lanes
+        await session.power_up(settings)
+        probe = config_for(period, 8 * lanes, occ_max)
+        arrivals = [ReleasePlan(session, probe, lane).arrivals for lane in range(lanes)]
+        top = lanes * (am.OCC_SUSTAIN_MAX + 2 + math.floor(min(min(row) for row in arrivals)))
+        outcomes.append(await release_case(session, config_for(period, top, occ_max), settings, session.random.randrange(lanes), where))
+
+        # The first R above it that a reference lane refuses
+        def refused(release, lane):
+            words = [am.release_occupancy((lane + release) // lanes, arrival) for arrival in arrivals[lane]]
+            return am.release_cause(words, probe) != am.CAUSE_NONE
+
+        release, lane = next((release, lane) for release in range(top + 1, top + lanes + 1) for lane in range(lanes) if refused(release, lane))
+        outcomes.append(await release_case(session, config_for(period, release, occ_max), settings, lane, where))
+
+        # Well above the range, 17L to 18L - 1
         extra = (0, lanes - 1)[step] if step < 2 else session.random.randrange(lanes)
-        config = session.config(
-            period=period,
-            frame=frame,
-            edges_n=1,
-            ref_periods=ref_periods,
-            settle_units=0,
-            release=17 * lanes + extra,
-            occ_min=1,
-            occ_max=15,
-        )
-        base = (step + session.random.random()) / PHASE_STEPS
-        phases = [int((base + channel / (channels * PHASE_STEPS)) % 1.0 * core_fs) for channel in range(channels)]
-        where = f"R = 17L+{extra}, P = {period // lanes}L, m = {ref_periods}, ADC phases {[round(phase / core_fs, 3) for phase in phases]} cycle"
-        outcomes.append(await release_case(session, config, dict(adc_phase_fs=phases), where))
-    session.log.info("outcomes at the top of R: %s", outcomes)
+        outcomes.append(await release_case(session, config_for(period, 17 * lanes + extra, occ_max), settings, session.random.randrange(lanes), where))
+
+    session.log.info("outcomes: %s", outcomes)
+    session.cases.check(outcomes.count("locked") >= 1 + PHASE_STEPS and outcomes.count("refused") >= 2 * PHASE_STEPS, session.chip.cycle(), "locks at the top of R and refusals above it", outcomes, "testbench")
     session.finish()
 
 
@@ -227,79 +275,189 @@ async def test_restart_drops_a_gap_in_word_t_minus_2(dut):
     await restart_cases(dut, "test_restart_drops_a_gap_in_word_t_minus_2", gap_form=True)
 
 
-# Free channel under a smaller P
+# Free channel under a new P or F
 
 FREE_CYCLES = 400
 OLD_PERIOD = 8192
 
+# Beats reach the port 7 cycles after their pop, and the ingress takes the new lengths a few
+# cycles after the request rises. A wrap inside this many cycles after the request could fall
+# on either side of it, so the tests keep their wraps out of it.
+APPLY_SPAN = 40
 
-def index_steps(run, lanes, old_period, new_period):
-    """Beats whose INDEX breaks the rule for a channel that takes a smaller P while it runs.
+# The one-shot pulse lies in this word cycle after the request, so the gap in adc_valid is a few
+# words and the free channel streams on through the divider reset.
+PULSE_AFTER_REQUEST = 2
 
-    Until the index wraps under the new P each step adds L modulo the old P or the new one. The
-    wrap is the first step down, and it must land below the new P. From then on the index counts
-    modulo the new P.
+# Cycles between the request and the wrap of the old P in the one-shot case
+WRAP_AFTER_REQUEST = 120
+
+
+def beat_errors(run, lanes, frame, step_period, jumps=0):
+    """Disagreements of one stretch of a free channel with the INDEX sequence of step_period.
+
+    step_period(cycle, index) gives the P under which the index steps on from that beat. The
+    head beat has INDEX 0, frame starts lie where the index is a multiple of F, ALIGN is clear
+    and lane k holds lane 0 plus k. Lane 0 moves on by L per beat except at up to `jumps` beats.
     """
-    wrong, wrapped = [], False
-    for (_, before, last), (cycle, user, data) in zip(run, run[1:]):
-        previous, index = bits(before, 0, 25), bits(user, 0, 25)
-        under_new = index == (previous + lanes) % new_period
-        if not (under_new or not wrapped and index == (previous + lanes) % old_period):
-            wrong.append((cycle, previous, index))
-        elif bits(data, 4, 12) != (bits(last, 4, 12) + lanes) % 4096:
-            wrong.append((cycle, "lane 0 value", bits(data, 4, 12)))
-        wrapped = wrapped or (under_new and index < previous)
+    wrong, expected, seen_jumps, previous_value = [], 0, 0, None
+    for cycle, user, data in run:
+        index, value = bits(user, 0, 25), bits(data, 4, 12)
+        starts = [lane for lane in range(lanes) if (expected + lane) % frame == 0]
+        got = (index, bits(user, 29, 1), bits(user, 25, 4) if starts else 0, bits(user, 30, 1))
+        want = (expected, int(bool(starts)), starts[0] if starts else 0, 0)
+        if got != want:
+            wrong.append((cycle, "INDEX SOF LANE ALIGN", want, got))
+        if any(bits(data, 16 * lane, 16) != ((value + lane) % 4096) << 4 for lane in range(lanes)):
+            wrong.append((cycle, "lanes", f"0x{data:X}"))
+        if previous_value is not None and value != (previous_value + lanes) % 4096:
+            seen_jumps += 1
+            if seen_jumps > jumps:
+                wrong.append((cycle, "lane 0 value", previous_value, value))
+        previous_value = value
+        expected = (expected + lanes) % step_period(cycle, expected)
     return wrong
 
 
-@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def test_free_channel_takes_a_smaller_period(dut):
-    """Channel 0 out of CH_ENABLE runs free with P = 8192, then an alignment applies P = 32L, which its INDEX must follow."""
-    session = Session(dut, "test_free_channel_takes_a_smaller_period")
-    chip, cases, lanes = session.chip, session.cases, session.lanes
-    free = 0
-    enabled = [channel for channel in range(session.channels) if channel != free]
-    mask = sum(1 << channel for channel in enabled)
-    old = session.config(period=OLD_PERIOD, frame=8 * lanes, ch_enable=mask)
-    new = session.config(period=32 * lanes, frame=8 * lanes, ch_enable=mask)
-    await session.power_up()
-    log = BeatLog(chip, free)
-    session.tracers.append(log.task)
+def wraps_of(run, lanes):
+    """Port cycles of the beats whose INDEX steps down."""
+    return [cycle for (_, before, _), (cycle, user, _) in zip(run, run[1:]) if bits(user, 0, 25) < bits(before, 0, 25)]
 
-    # Free running under the old P
+
+async def free_channel_run(session, old, new, one_shot, ready=None, run_cycles=0):
+    """Channel 0 out of CH_ENABLE runs free under `old` from an ALIGN_STOP, then the other channels align under `new`.
+
+    ready(log) returns True once the free run is where the alignment should start. The run goes
+    on for at least run_cycles after the request. Returns
+    (log, cycle of the ALIGN_STOP write, first cycle with div_reset_req high, CH_IRQ_STATUS
+    cleared before the start and read at the end).
+    """
+    chip, cases, lanes = session.chip, session.cases, session.lanes
+    await session.power_up()
+    log = BeatLog(chip, 0)
+    session.tracers.append(log.task)
     await chip.configure(old)
-    stopped = await chip.write("CMD", CMD_ALIGN_STOP) + 1
+    stopped = await chip.write("CMD", CMD_ALIGN_STOP)
     await chip.at_edge(stopped + FREE_CYCLES)
+    while ready is not None and not ready(log):
+        await chip.cycles(4)
     await chip.write("CH_IRQ_STATUS", 0xFFFFFFFF)
 
     plan = session.plan(new)
     alignment = session.alignment(plan, new)
     await alignment.begin()
-    plan.train(session.first_number(plan), 24)
+    if one_shot:
+        await First(RisingEdge(chip.ports.div_reset_req), Timer(64 * session.grid.core_fs, "fs"))
+        request = chip.cycle_of(int(get_sim_time("fs")))
+        instant = chip.clock.lane0(request + PULSE_AFTER_REQUEST + 1) + lanes // 2
+        plan.one_shot(instant * session.grid.sample_fs - session.grid.sample_fs // 2)
+    else:
+        plan.train(session.first_number(plan), 24)
     when = await session.lock(alignment)
-    if when is None:
-        session.finish()
-        return
-    await session.stream(alignment, channels=enabled)
-    alignment.check_head(channels=enabled)
-    word = await chip.read("CH_IRQ_STATUS")
-    cases.equal("UNDERFLOW", channel_irqs(word, free), chip.cycle(), "Collisions", f"ch {free} CH_IRQ_STATUS after the request")
-    for channel in enabled:
-        cases.equal("none", channel_irqs(word, channel, CH_IRQ_LOSSES), chip.cycle(), "Collisions", f"ch {channel} CH_IRQ_STATUS after the request")
+    resets = alignment.responder.resets
+    request = chip.cycle_of(resets[0].request_fs) if resets else None
 
-    # The stretch that takes the new P, then the one that follows the underflow
-    runs = [run for run in log.runs(0, chip.cycle()) if run[0][0] > stopped]
-    session.log.info("ch %d stretches (first cycle, beats, first and last INDEX) %s", free, [(run[0][0], len(run), bits(run[0][1], 0, 25), bits(run[-1][1], 0, 25)) for run in runs])
-    if not cases.equal(2, len(runs), chip.cycle(), "Ingress flush", f"ch {free} unbroken stretches from ALIGN_STOP on"):
-        session.finish()
-        return
-    for number, run in enumerate(runs):
-        period = OLD_PERIOD if number == 0 else new.period
-        for kind, (count, first) in free_run_errors(run, lanes, new.frame, period, head=True).items():
-            if kind != "order" or number > 0:
-                cases.check(False, run[0][0], "free-mode output", f"{count} beats, first at {first}", "Disabled channels", f"ch {free} {kind} in stretch {number}")
-    wrong = index_steps(runs[0], lanes, OLD_PERIOD, new.period)
-    cases.equal([], wrong[:4], chip.cycle(), "Disabled channels, Sample index", f"ch {free} (cycle, INDEX before, INDEX) steps that follow neither P = {OLD_PERIOD} nor P = {new.period}")
+    # The one-shot pulse comes before the last beats of the flushed channels leave, so their stream checks would see them
+    if when is not None and not one_shot:
+        await session.stream(alignment, channels=[channel for channel in range(1, session.channels)])
+        alignment.check_head(channels=range(1, session.channels))
+    if request is not None:
+        await chip.at_edge(max(chip.cycle() + 1, request + run_cycles))
+    return log, stopped, request, await chip.read("CH_IRQ_STATUS")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_free_channel_takes_a_smaller_period(dut):
+    """Channel 0 out of CH_ENABLE runs free with P = 8192 while an alignment applies P = 32L: its INDEX finishes the old multiframe, then counts modulo 32L."""
+    session = Session(dut, "test_free_channel_takes_a_smaller_period")
+    chip, cases, lanes = session.chip, session.cases, session.lanes
+    mask = (1 << session.channels) - 2
+    frame = 8 * lanes
+
+    def steps(request, old_period, new_period):
+        """P of each step. The new P takes over at the first wrap that the port shows after the ingress took it."""
+        taken = []
+
+        def period(cycle, index):
+            if taken:
+                return new_period
+            if index + lanes == old_period and cycle > request + APPLY_SPAN:
+                taken.append(cycle)
+            return old_period
+
+        return period
+
+    for one_shot in (False, True):
+        mode = am.ONE_SHOT if one_shot else am.PERIODIC
+        old = session.config(period=OLD_PERIOD, frame=frame, ch_enable=mask)
+        new = session.config(period=32 * lanes, frame=frame, ch_enable=mask, mode=mode, edges_n=1 if one_shot else 2)
+        where = "one-shot" if one_shot else "periodic"
+
+        def ready(log):
+            """In the one-shot case the alignment starts so that the old P wraps after the request."""
+            if not one_shot or not log.samples:
+                return True
+            cycle, _, user, _ = log.samples[-1]
+            left = (OLD_PERIOD - bits(user, 0, 25)) // lanes
+            return left <= WRAP_AFTER_REQUEST + 60
+
+        run_cycles = WRAP_AFTER_REQUEST + 3 * new.period // lanes + 60
+        log, stopped, request, word = await free_channel_run(session, old, new, one_shot, ready, run_cycles)
+        if not cases.check(request is not None, chip.cycle(), "a divider reset request", "none", "Divider reset handshake", where):
+            continue
+        runs = [run for run in log.runs(stopped + 2, chip.cycle()) if run[0][0] > stopped + 2]
+        session.log.info("%s: request in cycle %d, ch 0 stretches (first cycle, beats, first and last INDEX) %s", where, request, [(run[0][0], len(run), bits(run[0][1], 0, 25), bits(run[-1][1], 0, 25)) for run in runs])
+        wraps = [cycle for run in runs[:1] for cycle in wraps_of(run, lanes)]
+        cases.check(not any(request <= cycle <= request + APPLY_SPAN for cycle in wraps), chip.cycle(), f"no wrap in cycles {request} to {request + APPLY_SPAN}", wraps, "testbench", where)
+
+        if one_shot:
+            # One stretch through the divider reset, the old P up to its wrap, then 32L
+            if not cases.equal((1, "none"), (len(runs), channel_irqs(word, 0)), chip.cycle(), "Ingress flush", f"{where}: ch 0 stretches and CH_IRQ_STATUS"):
+                continue
+            period = steps(request, OLD_PERIOD, new.period)
+            wrong = beat_errors(runs[0], lanes, frame, period, jumps=1)
+            cases.equal([], wrong[:4], chip.cycle(), "Disabled channels, Sample index", f"{where}: ch 0 beats off the rule")
+            cases.check(len([cycle for cycle in wraps if cycle > request + APPLY_SPAN]) >= 3, chip.cycle(), "the wrap of P = 8192 and two of P = 32L", wraps, "testbench", where)
+        else:
+            # The underflow of the divider reset ends the stretch under the old P, and the next one counts modulo 32L
+            if not cases.equal((2, "UNDERFLOW"), (len(runs), channel_irqs(word, 0)), chip.cycle(), "Ingress flush", f"{where}: ch 0 stretches and CH_IRQ_STATUS"):
+                continue
+            for number, run in enumerate(runs):
+                period = steps(request, OLD_PERIOD, new.period) if number == 0 else (lambda cycle, index: new.period)
+                wrong = beat_errors(run, lanes, frame, period)
+                cases.equal([], wrong[:4], chip.cycle(), "Disabled channels, Sample index", f"{where}: ch 0 beats off the rule in stretch {number}")
+        for channel in range(1, session.channels):
+            cases.equal("none", channel_irqs(word, channel, CH_IRQ_LOSSES), chip.cycle(), "Lock monitoring", f"{where}: ch {channel} CH_IRQ_STATUS")
+    session.finish()
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def test_free_channel_takes_a_new_frame_length(dut):
+    """Channel 0 out of CH_ENABLE runs free while an alignment changes F from 8L to 6L: the request slips none of its frames."""
+    session = Session(dut, "test_free_channel_takes_a_new_frame_length")
+    chip, cases, lanes = session.chip, session.cases, session.lanes
+    mask = (1 << session.channels) - 2
+    period = 48 * lanes
+    for one_shot in (False, True):
+        mode = am.ONE_SHOT if one_shot else am.PERIODIC
+        old = session.config(period=period, frame=8 * lanes, ch_enable=mask)
+        new = session.config(period=period, frame=6 * lanes, ch_enable=mask, mode=mode, edges_n=1 if one_shot else 2)
+        where = "one-shot" if one_shot else "periodic"
+        log, stopped, request, word = await free_channel_run(session, old, new, one_shot)
+        runs = [run for run in log.runs(stopped + 2, chip.cycle()) if run[0][0] > stopped + 2]
+        session.log.info("%s: request in cycle %s, ch 0 stretches (first cycle, beats) %s, CH_IRQ_STATUS 0x%08X", where, request, [(run[0][0], len(run)) for run in runs], word)
+
+        frame_starts = [(cycle, bits(user, 0, 25), bits(user, 25, 4)) for run in runs for cycle, user, _ in run if user >> 29 & 1 and request is not None and request - 8 <= cycle <= request + 80]
+        session.log.info("%s: ch 0 frame starts (cycle, INDEX, LANE) around the request %s", where, frame_starts)
+
+        # A gap in adc_valid or a new F is no cause of a slip, and the divider reset underflows the channel only in periodic mode
+        expected = "none" if one_shot else "UNDERFLOW"
+        cases.equal(expected, channel_irqs(word, 0), chip.cycle(), "Ingress", f"{where}: ch 0 CH_IRQ_STATUS after F changed while it ran")
+        if not one_shot and len(runs) == 2:
+            wrong = beat_errors(runs[1], lanes, new.frame, lambda cycle, index: period)
+            cases.equal([], wrong[:4], chip.cycle(), "Disabled channels", f"{where}: ch 0 beats after the underflow")
+        for channel in range(1, session.channels):
+            cases.equal("none", channel_irqs(word, channel, CH_IRQ_LOSSES), chip.cycle(), "Lock monitoring", f"{where}: ch {channel} CH_IRQ_STATUS")
     session.finish()
 
 
