@@ -204,16 +204,30 @@ apart from the correction's (see Correction unit tests).
        ``test_align_corners.test_disabled_channel_align_flag``
      - ``cg_irq`` bins ``underflow``, ``lost``
    * - Channel outside CH_ENABLE running with P = 8192 when an alignment
-       applies P = 32L: its INDEX follows the new P and never steps down
-       except at a wrap below it
+       applies P = 32L, in periodic mode (the divider reset underflows it)
+       and in one-shot mode (it streams on): INDEX counts under 8192 up to
+       its wrap and modulo 32L after it, with the frame starts on multiples
+       of F
      - ``test_align_limits.test_free_channel_takes_a_smaller_period``
      - none, the test checks every beat of the channel
-   * - Release with R from 17L to 18L - 1 at six ADC clock phases and with
-       R = 10L: a release that passes its checks holds for 3,000 cycles with
-       no lock loss, channel event or lost word, and one that fails them ends
-       with cause OCCUPANCY
+   * - Channel outside CH_ENABLE running while an alignment changes F from 8L
+       to 6L, in periodic and one-shot mode: no CH_IRQ_SLIP
+     - ``test_align_limits.test_free_channel_takes_a_new_frame_length``
+     - none, the test checks the channel events
+   * - Release at four ADC clock phases with OCC_MAX 11 and 15, at R = 10L,
+       at the top of the legal range L (13 + floor(A_min)), one sample above
+       it on reference lane L-1 and at 17L to 18L - 1: the test predicts
+       each channel's occupancy from its A, and a release within
+       OCC_MIN..min(OCC_MAX, 11) locks and holds for 3,000 cycles with no
+       lock loss, channel event or lost word and with LOCK_REF and LAST at
+       the predicted occupancy, while any other ends with cause OCCUPANCY
      - ``test_align_limits.test_release_at_the_top_of_r``
      - none, the test checks the stream, the events and ALIGN_STATUS
+   * - PAIR_MODE of a ramp group changed by ALIGN_START and back, with
+       s = 1: beats on TDATA up to cycle r+6 of the request framed in the
+       old mode and from r+7 in the new one
+     - ``test_pair_beats.test_pair_mode_change_frames_whole_beats``
+     - none, the test checks every beat of the pair
    * - Commit in the last SETTLE cycle with F = 2L or 2L + 2 and SETTLE_TIME
        0 or 1, with the acknowledge before and after the divider edge is
        decided: the copy at the first boundary of the re-phased grid, the
