@@ -95,8 +95,10 @@ Everything below is in both builds unless marked, and is exercised by
   margin side, period checks in periodic, gapped and one-shot modes.
 - Alignment FSM with its local timebase: N-edge search, divider reset
   handshake with the divider edge checked on the grid, settle, start point,
-  release at reference + R with head-word and occupancy checks, lock
-  monitoring with MOVE_CONFIRM, alarm and relock policies, every timeout.
+  release at reference + R with head-word and occupancy checks (the
+  occupancy held to the 11 words that the buffer sustains at every ADC clock
+  phase, whatever OCC_MAX says), lock monitoring with MOVE_CONFIRM, alarm and
+  relock policies, every timeout.
 - Correction: 8 (small) or 32 (large) five-stage lanes with a symmetric
   three-tap filter on the raw samples (tap coefficient s_k per sub-ADC,
   folded with the gain when a set is offered), offset, gain, one rounding and
@@ -365,6 +367,13 @@ Open items, each with its reason. Tests that fail and may land are listed in
   line's three stages, so slang reports an index out of range there and
   that unit has no partner path. The product
   builds (four and eight lanes) are not affected.
+- A channel left out of CH_ENABLE that streams on through a one-shot
+  divider reset raises CH_IRQ_SLIP when the alignment changes F (8L to 6L in
+  the test), because its write side applies the new F at another word than
+  its read side expects (`test_align_limits.test_free_channel_takes_a_new_frame_length`,
+  listed in `dv/known_issues.txt`). No word is lost. In periodic mode the
+  divider reset underflows the channel first, so only CH_IRQ_UNDERFLOW is
+  raised, as specified.
 - Tap corrector: a word dropped on overflow and a phase move under the
   alarm policy do not unlink beats (as the interface specification states).
   The raw sample registers that feed the tap load with every valid beat,
