@@ -745,6 +745,26 @@ async def test_release_occupancy_bound(dut):
 
 
 @cocotb.test()
+async def test_occupancy_floor_above_sustain_bound(dut):
+    """OCC_MIN above the sustain bound passes the register check, and every release then fails."""
+    bench = await setup(dut, occ_min=SUSTAIN_MAX + 1, occ_max=15)
+    for occupancy in (SUSTAIN_MAX, SUSTAIN_MAX + 1):
+        bench.occupancy = [occupancy] * bench.channels
+        bench.source.edges = []
+        bench.source.add(periodic(bench, bench.cycle + 40, 12))
+        bench.command("align_start")
+        start = bench.cycle
+        done = lambda: bench.cycle > start + 2 and bench.status["state"] in ("ERROR", "LOCKED")
+        assert await bench.wait_for(done, 2000), occupancy
+        assert bench.status["state"] == "ERROR", (occupancy, bench.status)
+        assert bench.status["cause"] == "OCCUPANCY", (occupancy, bench.status)
+        assert bench.releases and bench.releases[-1] > start
+        bench.command("align_stop")
+        await bench.cycles(20)
+    assert not bench.irq_cycles("CONFIG_ERROR")
+
+
+@cocotb.test()
 async def test_align_stop(dut):
     bench = await setup(dut)
     lanes = bench.lanes
