@@ -174,11 +174,11 @@ SETTLE, START and RELEASE
 -------------------------
 
 SETTLE lasts exactly SETTLE_TIME * 16 cycles, or one cycle with SETTLE_TIME =
-0. START follows, and the local timebase is re-phased in the first START
-cycle. That cycle still has the previous frame phase. From the next cycle on,
-a cycle holds a local frame boundary when one of its samples lies a whole
-number of frames after the divider edge's resolved position, for every legal
-F and SETTLE_TIME. For example, with L = 8, F = 16 and the divider edge
+0. START follows, and the local timebase is re-phased in the first START cycle.
+The last SETTLE cycle still has the previous frame phase. From the first START
+cycle on, a cycle holds a local frame boundary when one of its samples lies a
+whole number of frames after the divider edge's resolved position, for every
+legal F and SETTLE_TIME. For example, with L = 8, F = 16 and the divider edge
 resolved at sample 10,005 (cycle 1250), the boundaries fall in the
 even-numbered cycles.
 
@@ -276,9 +276,9 @@ STATE meaning        CAUSE meaning
 Lengths and ALIGN_STOP
 ----------------------
 
-F and P reach the local timebase only at the START re-phase and at
+F reaches the local frame phase only at the START re-phase and at
 ALIGN_STOP. Until then the local frame boundaries keep the previous F, even
-while the FSM searches with the new P.
+while the FSM searches with the new F and P.
 
 ALIGN_STOP checks only F >= 2L and P >= 32L. When both hold, the local frame
 phase restarts in cycle t + 1 and the ingress receives the new F, P and

@@ -73,14 +73,14 @@ slowly. Every reset is synchronous and active low in its own domain.
 
 Core reset alone
    Every core unit returns to its reset state. TVALID is low from the first
-   moment of the reset. ``div_reset_req``, ``trim_load`` and PREADY are flops
-   with a synchronous reset, so they fall at the first clock edge of the reset
-   and can still be high in its first cycle. PREADY stays low in the first
-   cycle after the reset as well. Each ingress write side is held flushed by
-   a flush request that is asserted during the core reset and crosses into the
-   ADC domain through a synchronizer, so the write side writes nothing while
-   the read side is in reset. The alignment FSM leaves reset in IDLE with the
-   register defaults.
+   moment of the reset. ``div_reset_req``, ``trim_load``, ``afe_pair_mode`` and
+   PREADY are flops with a synchronous reset, so they fall at the first clock
+   edge of the reset and can still be high in its first cycle. PREADY stays low
+   in the first cycle after the reset as well. Each ingress write side is held
+   flushed by a flush request that is asserted during the core reset and
+   crosses into the ADC domain through a synchronizer, so the write side writes
+   nothing while the read side is in reset. The alignment FSM leaves reset in
+   IDLE with the register defaults.
 
 ADC reset of channel c alone
    The write side of channel c clears and writes nothing. Its running status
@@ -240,12 +240,14 @@ Trim load handshake
    ``trim_load`` and ``trim_code`` come straight from flops. The timebase
    announces only the boundaries that its own frame count reaches. It does not
    announce the boundary that an ALIGN_STOP restart makes in the next cycle
-   unless the old frame count had already announced that cycle, and it
-   announces nothing for the cycle that follows a SETTLE cycle, because the
-   re-phase in the first START cycle can move the boundary. A load that
-   misses a boundary in this way rises at the next announced one, so every load
-   rises on the frame grid in force. A load already on the bus when the
-   timebase is re-phased or restarted completes its handshake unchanged.
+   unless the old frame count had already announced that cycle. It also makes
+   no announcement in a SETTLE cycle, because the re-phase can move the
+   boundary. A boundary in the first START cycle is therefore never announced,
+   while the announcement made in the first START cycle for the next one
+   already comes from the re-phased count. A load that misses a boundary in
+   this way rises at the next announced one, so every load rises on the frame
+   grid in force. A load already on the bus when the timebase is re-phased or
+   restarted completes its handshake unchanged.
 
    The sequencer holds a skew update until the controller takes it. The
    update counts as taken in the cycle the controller accepts it, which is
@@ -289,9 +291,14 @@ Trim load handshake
    codes until the next load.
 
 Pair-mode select
-   ``afe_pair_mode[g]`` is high when group g runs in pair mode. It changes only
-   while ``div_reset_req`` is high. The analog front end then offsets channel
-   2g+1's sampling clock by half a sample.
+   ``afe_pair_mode[g]`` is high when group g runs in pair mode. It loads the
+   group's PAIR_MODE bit, as taken at the alignment start, at the end of every
+   cycle in which ``div_reset_req`` is high. When the request rises in cycle r,
+   the new mode therefore shows from cycle r+1, also when the request is high
+   in cycle r alone (with ACK_TIMEOUT = 0, or after an ALIGN_STOP whose command
+   cycle is r). Apart from a core reset, ``afe_pair_mode`` changes at no other
+   time. The analog front end offsets channel 2g+1's sampling clock by half a
+   sample while the bit is high.
 
 Time, frames and indexes
 ------------------------
@@ -302,11 +309,14 @@ P is 32L to 2^24 and must be a multiple of F and of L.
 
 Local timebase
    The alignment FSM counts core samples: cycle c holds local samples
-   ``c*L .. c*L+L-1``, where cycle 0 is the first cycle with ``rst_n`` high. The local multiframe phase counts modulo P and the local
-   frame phase modulo F. Both free-run from reset and are re-phased at lock so
-   that phase 0 falls on the reference instant. A cycle holds a local frame
-   boundary when one of its samples has frame phase 0. Shadow commits and trim
-   loads act only in such cycles.
+   ``c*L .. c*L+L-1``, where cycle 0 is the first cycle with ``rst_n`` high.
+   The local multiframe phase counts modulo P and the local frame phase
+   modulo F. Both free-run from reset. The multiframe phase is set to 0 at
+   every edge that SEARCH counts and at the divider edge, and the frame phase
+   is re-phased in the first START cycle, so that from then on phase 0 of both
+   falls on the reference instant. A cycle holds a local frame boundary when
+   one of its samples has frame phase 0. Shadow commits and trim loads act
+   only in such cycles.
 
 Data frame markers
    The ingress write side marks frame starts in the data: the sample at which
@@ -366,6 +376,13 @@ raise IRQ_CONFIG_ERROR. The check takes 11 cycles, during which STATE reads
 SEARCH (DIVRESET in one-shot mode), and a failed check enters ERROR with cause
 CONFIG.
 
+The check compares OCC_MIN with OCC_MAX as written, not with the release
+bound min(OCC_MAX, 11). An OCC_MIN above min(OCC_MAX, 11) that is not above
+OCC_MAX (12 with OCC_MAX = 15, for example) passes the check and raises no
+IRQ_CONFIG_ERROR, but no occupancy can then pass the release check. Every
+alignment that reaches the occupancy check ends in ERROR with cause
+OCCUPANCY.
+
 ===========  ==============================================================
 state        operation
 ===========  ==============================================================
@@ -415,7 +432,7 @@ cycle counts of the alignment sequence are given in Alignment timing.
 
 CMD.ALIGN_STOP returns to IDLE from any state. A request in flight is dropped.
 It also flushes every ingress, applies FRAME_LEN, MFRAME_LEN and CH_ENABLE to
-free mode, and restarts the local frame and multiframe phases at 0. Lane 0 of
+free mode, and restarts the local frame phase at 0. Lane 0 of
 the second cycle after the APB write completes holds local sample 0. This is how software changes F and P for unaligned
 operation.
 CMD.RELOCK enters SEARCH from LOCKED or ERROR and is ignored in every other
@@ -444,20 +461,24 @@ Deterministic index
 
 Disabled channels
    A channel whose bit is clear in the CH_ENABLE taken by the FSM is left out
-   of the alignment but keeps streaming. Its read side is never released by
-   the FSM, so it runs in free mode in every state: it releases itself at 8
-   words, its head beat has INDEX 0 with the frame start on lane 0, and its
-   index and frame starts follow the applied F and P. A new P that the
-   ingress applies while the channel runs takes effect at the next wrap of
-   its index. The index finishes its multiframe under the old P and then
-   counts modulo the new P from 0. For example, with L = 8 an index of 3528
-   under P = 8192 runs on to 8184 when P = 256 is applied, and then reads
-   0, 8, 16 and so on. TUSER.ALIGN is clear on every one of its beats,
-   because its index is not tied to the reference. STATUS.CH_RUNNING still
-   shows its write side. Its slips, overflows, underflows and losses raise its
-   CH_IRQ bits as usual, but they are not lock losses, and the FSM does not
-   wait for its write side. Once the ingress has applied the new CH_ENABLE,
-   the calibration leaves its reference set out (SET_RUNNING clear).
+   of the alignment but keeps streaming. Its read side is never released by the
+   FSM, so it runs in free mode in every state: it releases itself at 8 words,
+   its head beat has INDEX 0 with the frame start on lane 0, and its index and
+   frame starts follow the applied F and P. A new P that the ingress applies
+   while the channel runs takes effect at the next wrap of its index. The index
+   finishes its multiframe under the old P, and the sample at which it wraps to
+   0 becomes the channel's reference sample, from which the index counts modulo
+   the new P. For example, with L = 8 an index of 3528 under P = 8192 runs on
+   to 8184 when P = 256 is applied, and then reads 0, 8, 16 and so on. A read
+   side that restarts after a flush or an underflow takes the applied P at
+   once. The word at which a running channel takes a new F is not defined, so
+   its frame starts after an F change are not defined either, and it can raise
+   CH_IRQ_SLIP. TUSER.ALIGN is clear on every one of its beats, because its
+   index is not tied to the reference. STATUS.CH_RUNNING still shows its write
+   side. Its slips, overflows, underflows and losses raise its CH_IRQ bits as
+   usual, but they are not lock losses, and the FSM does not wait for its write
+   side. Once the ingress has applied the new CH_ENABLE, the calibration leaves
+   its reference set out (SET_RUNNING clear).
 
    The divider reset holds ``adc_valid`` low on every channel, so a disabled
    channel also loses its words from each request until the restart word. If
@@ -584,20 +605,20 @@ sub-ADC's set, old or new, and the raw codes of its neighbours.
 
 Neighbours and continuity
    During a run the correction gets one beat per cycle. We call a beat linked
-   when it and the beat of the previous cycle are both valid. A flush,
-   release, relock, underflow, ADC reset or stop always leaves at least one
-   invalid cycle, so the first beat after it is not linked. Inside a beat,
-   lanes k-1 and k+1 are the neighbours of lane k. Lane 0 takes lane L-1 of
-   the previous beat as its left neighbour when its own beat is linked, and
-   lane L-1 takes lane 0 of the next beat as its right neighbour when the
-   next beat is linked. The correction waits one cycle for that next beat,
-   which is the fifth stage. The last beat of a run still leaves after the
-   same six cycles, and its lane L-1 has no right neighbour. A beat whose
-   ramp flag differs from that of the previous beat is not linked either,
-   so switching RAMP_EN in mid-run never pairs a data sample with a ramp
-   sample. In general a sample has no neighbour from a beat whose ramp flag
-   differs from that of its own beat, which in pair mode includes the
-   partner's beat (see Pair mode below).
+   when it and the beat of the previous cycle are both valid. A flush, release,
+   relock, underflow, ADC reset or stop always leaves at least one invalid
+   cycle, so the first beat after it is not linked. Inside a beat, lanes k-1
+   and k+1 are the neighbours of lane k. Lane 0 takes lane L-1 of the previous
+   beat as its left neighbour when its own beat is linked, and lane L-1 takes
+   lane 0 of the next beat as its right neighbour when the next beat is linked.
+   The correction waits one cycle for that next beat, which is the fifth stage.
+   The last beat of a run still leaves after the same six cycles, and its lane
+   L-1 has no right neighbour. Outside pair mode, a beat whose ramp flag
+   differs from that of the previous beat is not linked either, so switching
+   RAMP_EN in mid-run never pairs a data sample with a ramp sample. In general
+   a sample has no neighbour from a beat whose ramp flag differs from that of
+   its own beat, which in pair mode includes the partner's beat (see Pair mode
+   below).
 
    Two events lose samples while the read side keeps popping, and they do
    not unlink beats: a word dropped on a buffer overflow, and a phase move
@@ -616,12 +637,14 @@ Pair mode
    ... of the group, where A is channel 2g and B channel 2g+1. Each beat is
    formed in the mode that the group's ``afe_pair_mode[g]`` shows in the
    cycle the beat enters the correction, and it keeps that mode through the
-   framer (see Output stream). That mode changes only while the divider
-   reset is requested. When ``div_reset_req`` is first high in cycle r,
-   ``afe_pair_mode[g]`` changes in cycle r+1. The beats that reach TDATA in
-   cycle r+7 or later are formed and framed in the new mode, and the ones
-   that reach it by cycle r+6 in the old mode. A beat whose mode differs
-   from that of the previous beat is not linked to it.
+   framer (see Output stream). When ``div_reset_req`` rises in cycle r, the
+   new mode shows from cycle r+1 (see Pair-mode select). A beat that arrives
+   at the framer output register in cycle r+7 or later is formed and framed
+   in the new mode, and one that arrived there by cycle r+6 in the old mode.
+   With TREADY high that is the cycle in which the beat is first on TDATA,
+   and an old-mode beat that a low TREADY holds there stays in the old mode.
+   A beat whose mode differs from that of the previous beat is not linked to
+   it.
 
    Lane k of A has lane k-1 of B's beat on its left (lane L-1 of B's previous
    beat for k = 0) and lane k of B's beat on its right. Lane k of B has lane k
@@ -640,8 +663,8 @@ Pair mode
    For example, with RAMP_EN set for channel 2g+1 only, every ramp sample of
    B has data samples of A on both sides, so it has no neighbour and passes
    unchanged (r, r+1, r+2 and so on on the odd merged lanes), whatever its
-   tap. The same holds for the few beats after a RAMP_EN change in which the
-   two channels' flags differ.
+   tap. The same holds for the beats after a RAMP_EN change in which the two
+   channels' flags differ.
 
    While one channel of the pair is held in ADC reset or flushed, its beats
    are not valid. The framer then sends nothing on either port, and the
