@@ -1296,3 +1296,124 @@ and the loop's registers gave the rows marked R12.
      - A bound checker with the pairing assertion was added. The file is not
        split yet (known issues).
      - ``test_bw_back`` with the checker bound
+
+Release bound, pair mode and free channels
+------------------------------------------
+
+A fresh reading of the specification changes for the release occupancy bound
+(11 words), the pair mode of each beat, the ramp-flag linking in pair mode,
+a free channel's index under a new P and the frame grid after the START
+re-phase gave the rows marked R13. The RTL was left as it is, and every row
+was closed in the specifications by stating what the design does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R13-1
+     - OCC_MIN = 12 with OCC_MAX = 15 passes the configuration check
+       (OCC_MIN > OCC_MAX), although no occupancy lies in
+       12..min(15, 11). Every alignment ends in ERROR with cause OCCUPANCY,
+       and IRQ_CONFIG_ERROR never fires.
+     - medium
+     - The check is kept on the fields as written. The interface
+       specification (Alignment) now says that an OCC_MIN above
+       min(OCC_MAX, 11) passes it and makes every release fail with cause
+       OCCUPANCY.
+     - unit tests ``align/test_align_fsm.test_occupancy_floor_above_sustain_bound``
+       (OCC_MIN 12, OCC_MAX 15, occupancy 11 and 12, no IRQ_CONFIG_ERROR)
+       and ``test_release_occupancy_bound``
+   * - R13-2
+     - The text kept the old frame phase in the first START cycle s and
+       blanked the announcement for s, so the announcement made in s for
+       s+1 seemed to come from the old count. With L = 8, F = 24 and the
+       divider edge at 10,005, a pending trim load could then rise in a
+       cycle off the new grid.
+     - medium
+     - The first START cycle already holds the re-phased grid, and the last
+       SETTLE cycle is the last with the old one. No announcement is made in
+       a SETTLE cycle, so a boundary in s is never announced, and the
+       announcement made in s for s+1 comes from the re-phased count
+       (Alignment timing and Trim load handshake).
+     - every lock in ``align/test_align_fsm`` checks the frame boundaries
+       from the first START cycle on against the divider edge's grid, and
+       ``test_align_limits.test_short_frames_commit_in_settle`` copies a
+       commit made in the last SETTLE cycle and loads the trims with the
+       trim controller's checker bound (a load rises only in an announced
+       boundary cycle). No test holds a trim load pending across s.
+   * - R13-3
+     - A request high in cycle r alone (ACK_TIMEOUT = 0, or ALIGN_STOP with
+       command cycle r) still changes ``afe_pair_mode`` in r+1, against
+       "changes only while ``div_reset_req`` is high".
+     - medium
+     - Pair-mode select gives the exact rule: ``afe_pair_mode`` loads at the
+       end of every cycle in which ``div_reset_req`` is high, so the new mode
+       shows from r+1 also after a one-cycle request.
+     - ``test_pair_mode.test_pair_merge``, ``test_pair_mode_off_again`` and
+       ``test_pair_both_groups_drop_lower`` (change in r+1, only with the
+       request high). No test ends a request in its first cycle.
+   * - R13-4
+     - A core reset clears PAIR_MODE, so ``afe_pair_mode`` falls with no
+       request.
+     - low
+     - ``afe_pair_mode`` is listed with the flops that fall at the first
+       clock edge of a core reset (Core reset alone).
+     - none. No test resets the core while a group is in pair mode.
+   * - R13-5
+     - CH_ENABLE = 0b01, P 8192 to 256, F 1024 to 64: channel 1 underflows
+       and restarts at INDEX 0, and the text did not say whether that
+       restart counts as the wrap, nor when the channel takes the new F.
+     - medium
+     - A read side that restarts after a flush or an underflow takes the
+       applied P at once. The word at which a running free channel takes a
+       new F is not defined, so its frame starts after the change are not
+       defined either and it can raise CH_IRQ_SLIP (Disabled channels).
+     - ``test_align_limits.test_free_channel_takes_a_smaller_period``
+       (periodic case, the restart after the underflow counts modulo the new
+       P). ``test_align_limits.test_free_channel_takes_a_new_frame_length``
+       fails on the slip and is listed in the known issues.
+   * - R13-6
+     - Old P 8192, new P 2176: after the wrap the rule gave (d - 8192) mod
+       2176, the index definition d mod 2176.
+     - low
+     - The sample at which the index wraps to 0 becomes the channel's
+       reference sample, and the index counts modulo the new P from it.
+     - ``test_align_limits.test_free_channel_takes_a_smaller_period``
+       (one-shot case, the old P up to its wrap, then modulo 32L)
+   * - R13-7
+     - In pair mode, with B leaving the ramp at beat n while A keeps
+       counting, the rule "a beat whose ramp flag differs from that of the
+       previous beat is not linked" would unlink A's lane 0 from B's lane
+       L-1 of beat n-1, although both are ramp samples.
+     - low
+     - That sentence now holds outside pair mode only. In pair mode the
+       flag of the beat that holds each neighbour decides.
+     - ``test_pair_beats.test_pair_ramp_flags_switch_apart``
+   * - R13-8
+     - "Beats that reach TDATA in cycle r+7 or later" left TREADY low open,
+       because a held old-mode beat is still on TDATA in r+7.
+     - low
+     - The boundary is stated at the framer output register (r+7 or later
+       in the new mode), and a held old-mode beat keeps its mode.
+     - ``test_pair_beats.test_pair_mode_change_frames_whole_beats`` with
+       TREADY high. No test holds TREADY low across a mode change.
+   * - R13-9
+     - The local timebase was "re-phased at lock" in one place and in the
+       first START cycle in another. They differ by R/L + 1 cycles or more,
+       and the re-phase also happens when the alignment then fails.
+     - low
+     - "In the first START cycle" in both specifications. The multiframe
+       phase follows the edges counted in SEARCH and the divider edge, and
+       ALIGN_STOP restarts the frame phase only.
+     - the frame boundary checks of ``align/test_align_fsm`` (see R13-2). No
+       test looks at the frame phase after a failed alignment.
+   * - R13-10
+     - "The few beats after a RAMP_EN change" gave no bound.
+     - low
+     - "Few" dropped.
+     - none. Wording only.
