@@ -105,21 +105,23 @@ Results
 -------
 
 The figures below come from one run of ``bash .ci/run`` on a fresh clone of
-commit 415781f, with an empty HOME, at seed 1: ``make test COVERAGE=1`` on
-both builds and then ``make coverage RERUN=0``. 1,003 tests passed, 41
-listed known issues failed as listed, and 46 were skipped by their modules
-(tests of the other build, and the ``RSL_LONG=1`` runs). The small build
-merged 111 runs and the large build 99. Paths are relative to ``rtl/``.
+commit 06edbb4, with an empty HOME, at seed 1: ``make test COVERAGE=1`` on
+both builds and then ``make coverage RERUN=0``. The commits after it add tests
+and change documents only, and leave the RTL as it was. 1,026 tests passed, 41
+listed known issues failed as listed, none of them passed, and 46 were skipped
+by their modules (tests of the other build, and the ``RSL_LONG=1`` runs). The
+small build merged 112 runs and the large build 106. Paths are relative to
+``rtl/``.
 
 ====================================  ============  ======  ============  ======  ============  ======  ============  ======
 file                                  small lines   %       branches      %       large lines   %       branches      %
 ====================================  ============  ======  ============  ======  ============  ======  ============  ======
-``core/rsl_align_fsm.sv``             55/55         100.0   112/114       98.2    55/55         100.0   112/114       98.2
+``core/rsl_align_fsm.sv``             55/55         100.0   116/116       100.0   55/55         100.0   115/116       99.1
 ``core/rsl_align_setup.sv``           11/11         100.0   30/30         100.0   11/11         100.0   30/30         100.0
 ``core/rsl_apb_config.sv``            24/24         100.0   36/36         100.0   24/24         100.0   36/36         100.0
 ``core/rsl_apb_regs.sv``              49/49         100.0   34/34         100.0   49/49         100.0   34/34         100.0
 ``core/rsl_cal_apply.sv``             22/26         84.6    68/72         94.4    22/26         84.6    68/72         94.4
-``core/rsl_cal_bandwidth.sv``         6/6           100.0   30/30         100.0   6/6           100.0   30/30         100.0
+``core/rsl_cal_bandwidth.sv``         6/6           100.0   12/12         100.0   6/6           100.0   12/12         100.0
 ``core/rsl_cal_bw_back.sv``           33/33         100.0   46/46         100.0   33/33         100.0   46/46         100.0
 ``core/rsl_cal_bw_direction.sv``      8/14          57.1    9/12          75.0    14/14         100.0   12/12         100.0
 ``core/rsl_cal_bw_front.sv``          49/49         100.0   163/164       99.4    49/49         100.0   163/164       99.4
@@ -138,10 +140,10 @@ file                                  small lines   %       branches      %     
 ``core/rsl_cal_update.sv``            54/55         98.2    74/74         100.0   54/55         98.2    74/74         100.0
 ``core/rsl_cal_wide.sv``              12/12         100.0   18/18         100.0   12/12         100.0   18/18         100.0
 ``core/rsl_corr_lane.sv``             19/19         100.0   16/16         100.0   19/19         100.0   16/16         100.0
-``core/rsl_correction.sv``            17/19         89.5    29/38         76.3    21/21         100.0   42/42         100.0
-``core/rsl_framer.sv``                4/4           100.0   8/8           100.0   5/5           100.0   20/20         100.0
+``core/rsl_correction.sv``            19/19         100.0   39/42         92.9    21/21         100.0   46/46         100.0
+``core/rsl_framer.sv``                4/4           100.0   8/8           100.0   4/4           100.0   20/20         100.0
 ``core/rsl_ingress.sv``               0/0           -       0/0           -       0/0           -       0/0           -
-``core/rsl_ingress_rd.sv``            32/33         97.0    51/52         98.1    32/33         97.0    51/52         98.1
+``core/rsl_ingress_rd.sv``            32/33         97.0    53/54         98.1    32/33         97.0    53/54         98.1
 ``core/rsl_ingress_wr.sv``            27/27         100.0   46/46         100.0   27/27         100.0   46/46         100.0
 ``core/rsl_irq_reg.sv``               3/3           100.0   6/6           100.0   3/3           100.0   6/6           100.0
 ``core/rsl_qualifier.sv``             49/50         98.0    105/106       99.1    49/50         98.0    105/106       99.1
@@ -155,27 +157,27 @@ file                                  small lines   %       branches      %     
 ``core/rsl_stats_window.sv``          17/18         94.4    28/28         100.0   17/18         94.4    28/28         100.0
 ``core/rsl_sysref_capture.sv``        19/19         100.0   22/22         100.0   19/19         100.0   22/22         100.0
 ``core/rsl_taper_rom.sv``             514/514       100.0   2/2           100.0   514/514       100.0   2/2           100.0
-``core/rsl_timebase.sv``              22/22         100.0   6/6           100.0   22/22         100.0   6/6           100.0
+``core/rsl_timebase.sv``              28/28         100.0   14/14         100.0   28/28         100.0   14/14         100.0
 ``core/rsl_top.sv``                   1/1           100.0   10/10         100.0   1/1           100.0   10/10         100.0
 ``core/rsl_trim_ctrl.sv``             49/49         100.0   45/46         97.8    49/49         100.0   45/46         97.8
 ``lib/rsl_dc_ram.sv``                 1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
 ``lib/rsl_mult.sv``                   2/2           100.0   4/4           100.0   2/2           100.0   4/4           100.0
 ``lib/rsl_sync.sv``                   1/1           100.0   2/2           100.0   1/1           100.0   2/2           100.0
-total                                 1420/1477     96.1    1536/1586     96.8    1455/1480     98.3    1577/1602     98.4
+total                                 1428/1483     96.3    1542/1584     97.3    1460/1485     98.3    1576/1600     98.5
 ====================================  ============  ======  ============  ======  ============  ======  ============  ======
 
-Both builds meet the line and branch goal, with 96.1% and 96.8% on the small
-build and 98.3% and 98.4% on the large build. Note that the generated taper
+Both builds meet the line and branch goal, with 96.3% and 97.3% on the small
+build and 98.3% and 98.5% on the large build. Note that the generated taper
 table holds about a third of the line points. The small build hits all 120 of
 its cover points, with the pair-mode points excluded, and the large build
-all 140 of its own. The generated tables of the bandwidth rule hold constant
+all 141 of its own. The generated tables of the bandwidth rule hold constant
 functions only and sit with the packages, which the report does not count.
 
 Open gaps
 ---------
 
 The largest uncovered areas of the run above are listed below. Line numbers
-are those of commit 415781f.
+are those of commit 06edbb4, which are also today's.
 
 .. list-table::
    :header-rows: 1
@@ -184,41 +186,54 @@ are those of commit 415781f.
    * - where
      - what is not reached
      - test that would reach it
-   * - ``rsl_cal_bw_operands.sv`` 178 to 199, 411 to 415 and 422 to 424,
-       ``rsl_cal_bw_turns.sv`` 350 to 364, ``rsl_cal_bw_direction.sv`` 46
-       to 49 (small build)
-     - Arms of the back half's job decode, addends, stores and step
-       direction that the large build reaches and the small build does
-       not. We have not checked which of them the four-lane job table can
-       reach at all.
-     - A back-half unit test at four lanes aimed at these arms, or an
-       exclusion with its reason if the table cannot reach them.
-   * - ``rsl_cal_bw_jobs.sv`` 47 to 65 (both builds)
-     - Arms of the job table's constant functions. They may be function
-       arms that Verilator does not count, like the ``return`` arms of
-       ``rsl_cal_apply.sv`` below. We have not checked which.
-     - none named yet
-   * - ``rsl_correction.sv`` 253 to 262 (small build)
-     - The pair-mode neighbour selection, which the small build has no pair
-       mode to reach.
-     - none (the large build reaches it)
-   * - ``rsl_cal_sequencer.sv`` 585 to 594
-     - A dropped window while the rule engine's set is taken, and the
-       second set's rule take.
+   * - ``rsl_cal_bw_turns.sv`` 350 to 355 and 361 to 364,
+       ``rsl_cal_bw_operands.sv`` 178 to 199, 219 to 225, 411 to 415 and
+       422 to 424 (small build)
+     - Stores, operands and addends of the back half's jobs for odd turns.
+       On four lanes ``angle`` gives even eighths only, so ``odd`` is
+       always false and ``slot_needed`` never asks for these jobs. The
+       missed stores are exactly those jobs. We take the operand and addend
+       arms to be the same jobs but have not traced them one by one.
+     - None. An exclusion for the small build with this reason, once the
+       operand arms are traced.
+   * - ``rsl_cal_bw_direction.sv`` 27 to 40 and 46 to 49 (small build)
+     - The odd eighths of the step direction and the arms that use their
+       sum ``b``. On four lanes every eighth is even, so ``b`` stays zero.
+     - None. An exclusion for the small build with this reason.
+   * - ``rsl_correction.sv`` 234, 252 and 253 (small build, branches only)
+     - The pair-mode sides of the ramp flag and neighbour selection, which
+       the small build has no pair mode to reach.
+     - None (the large build reaches them).
+   * - ``rsl_cal_sequencer.sv`` 586 to 587 and 592 to 595
+     - A window dropped while the rule runs, and a share window in which
+       the current set takes no part in the rule (both the move to the
+       second set and the finish).
      - A sequencer unit test that drops a bandwidth window of set 1.
-   * - ``rsl_ingress_rd.sv`` 234 to 236
+   * - ``rsl_cal_update.sv`` 484 to 486
+     - An update that runs the skew step with neither the offset nor the
+       gain step.
+     - A calibration bench test that starts an update with only the skew
+       step due.
+   * - ``rsl_ingress_rd.sv`` 235 to 237
      - The write side stopping while the read side resumes after a flush.
      - Ingress unit test with an ADC reset at the end of a flush.
-   * - ``rsl_qualifier.sv`` 158 to 159 and 534 to 535
-     - The signed top chunk of the multiplicand split, and the qualifier
-       waiting for the drift unit after a set's band test.
-     - none named yet for the first; a qualifier bench with a slowed drift
-       flag for the second.
-   * - ``rsl_stats_drift.sv`` and ``rsl_stats_window.sv``
+   * - ``rsl_qualifier.sv`` 534 to 535
+     - The qualifier waiting for the drift unit after a set's band test.
+     - A qualifier bench with a slowed drift flag.
+   * - ``rsl_stats_drift.sv`` 335 to 336, ``rsl_stats_window.sv`` 120 to 121
      - A drift test with Q of zero but a nonzero spread, and a beat missing
        mid-window seen by the window unit.
      - Statistics unit tests with one sub-ADC turning and the others
        silent, and with one beat dropped on that path.
+   * - ``rsl_stats_drift.sv`` 397, ``rsl_stats_engine.sv`` 516, and 338 on
+       the large build
+     - The default arms of the drift phase register and of the read
+       multiplexer, which have no exclusion, and the shift of the older
+       partner beats in ``history_q``.
+     - None named yet.
 
-The four ``return`` arms in ``rsl_cal_apply.sv`` (100 to 103) are reached but
-not counted by Verilator.
+The ``return`` arms of ``rsl_cal_apply.sv`` (100 to 103), of the function
+``slot_needed`` in ``rsl_cal_bw_jobs.sv`` (47 to 65) and of the function
+``chunk`` in ``rsl_qualifier.sv`` (158 to 159) show as uncovered on both
+builds, because Verilator does not count them. The blocks of all three
+functions show the calls.

@@ -178,9 +178,9 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 96.1% / 96.8%, large 98.3% / 98.4% (commit 415781f) | `make coverage` |
-| test-plan cover points | all hit | small 120 of 120, large 140 of 140 | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 36 of 36, none waived, each by the one test its row names | `make mutants-ci` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 96.3% / 97.3%, large 98.3% / 98.5% (commit 06edbb4) | `make coverage` |
+| test-plan cover points | all hit | small 120 of 120, large 141 of 141 (commit 06edbb4) | `make coverage` |
+| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit 06edbb4) | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven, a bounded proof with its depth | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
 | divider reset handshake and its progress bound | proven, a bounded proof with its depth | bounded: depth 54, pass | `make formal` |
