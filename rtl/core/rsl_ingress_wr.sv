@@ -120,15 +120,21 @@ module rsl_ingress_wr
   assign wr_full = wr_gray == {~rd_gray_sync[EB_PTR_W-1-:2], rd_gray_sync[EB_PTR_W-3:0]};
 
   // Frame and start-point arithmetic
-  logic signed [MARK_W-1:0] frame_step;
+  logic signed [MARK_W-1:0] frame_step_q;
   logic signed [MARK_W-1:0] next_mark_q;
   logic signed [MARK_W-1:0] next_mark_minus;
   logic signed [MARK_W-1:0] next_mark_wrap;
   logic                     mark_due;
 
-  assign frame_step = MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
+  // F comes from the core domain. It is quasi-static, so we take the step
+  // into a flop of this domain first, which keeps the crossing path to one
+  // adder and leaves the whole period for the marker arithmetic.
+  always_ff @(posedge adc_clk) begin
+    frame_step_q <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
+  end
+
   assign next_mark_minus = next_mark_q - MARK_W'(NUM_LANES);
-  assign next_mark_wrap = next_mark_q + frame_step;
+  assign next_mark_wrap = next_mark_q + frame_step_q;
   assign mark_due = next_mark_minus < 0;
 
   // Restart tracking. It runs through a flush because the FSM flushes and
@@ -270,7 +276,7 @@ module rsl_ingress_wr
         WR_WAIT_START: begin
           if (start_now) begin
             state_next     = WR_WRITE;
-            next_mark_next = MARK_W'(start_lane_q) + frame_step;
+            next_mark_next = MARK_W'(start_lane_q) + frame_step_q;
           end else if (start_passed) begin
             state_next = WR_LATE;
             late_next  = 1'b1;
