@@ -91,7 +91,8 @@ module rsl_cal_bw_turns
 
   // Prep picks and chain controls
   total_t x_pick_q[2], one_pick_q[2], tap_pick_q[2];
-  logic [2:0] prep_eighth_q[NUM_MODES];
+  total_t x_negated_q[2], one_negated_q[2], tap_negated_q[2];
+  logic [NUM_MODES-1:0][1:0] prep_add_q, prep_subtract_q;
   logic [NUM_MODES-1:0] chain_load_q, chain_add_q;
   logic [NUM_MODES-1:0][1:0] chain_im_q, chain_negative_q;
   logic chain_hold_q;
@@ -102,6 +103,14 @@ module rsl_cal_bw_turns
     total_t picked;
     picked = take_im ? im : re;
     return negative ? base - picked : base + picked;
+  endfunction
+
+  // base plus the value, its negated copy or zero, as one plain add
+  function automatic work_t prep_pick(work_t base, total_t value, total_t negated, logic add,
+                                      logic subtract);
+    total_t picked;
+    picked = ({TOTAL_W{add}} & value) | ({TOTAL_W{subtract}} & negated);
+    return work_t'(total_t'(base) + picked);
   endfunction
 
   // Half-sums, exact turns and stored products
@@ -116,17 +125,28 @@ module rsl_cal_bw_turns
       chain_hold_q <= 1'b0;
 
       case (phase)
-        // DFT half-sums over two sub-ADCs a cycle, a cycle after their pick
+        // DFT half-sums over two sub-ADCs a cycle, a cycle after their pick. We decode the turn
+        // of each part and negate the picks at the load, to keep the sign select out of the
+        // accumulate, which sits close to the clock period.
         B_PREP: begin
           for (int m = 0; m < NUM_MODES; m++) begin
-            prep_eighth_q[m] <= angle(NUM_LANES, m + 1, -2 * int'(prep_step));
+            automatic logic [2:0] prep_eighth = angle(NUM_LANES, m + 1, -2 * int'(prep_step));
+            for (int p = 0; p < 2; p++) begin
+              automatic logic take_re = !pick_im(prep_eighth, p[0]);
+              automatic logic negative = pick_negative(prep_eighth, p[0]);
+              prep_add_q[m][p]      <= take_re && !negative;
+              prep_subtract_q[m][p] <= take_re && negative;
+            end
           end
           for (int h = 0; h < 2; h++) begin
             automatic int k = 2 * int'(prep_step) + h;
             if (k < NUM_LANES) begin
-              x_pick_q[h]   <= total_t'($signed(x_now[k]));
-              one_pick_q[h] <= total_t'($signed(x_one[k]));
-              tap_pick_q[h] <= total_t'($signed(taps[k])) <<< TAP_DFT_FRAC;
+              x_pick_q[h]      <= total_t'($signed(x_now[k]));
+              one_pick_q[h]    <= total_t'($signed(x_one[k]));
+              tap_pick_q[h]    <= total_t'($signed(taps[k])) <<< TAP_DFT_FRAC;
+              x_negated_q[h]   <= -total_t'($signed(x_now[k]));
+              one_negated_q[h] <= -total_t'($signed(x_one[k]));
+              tap_negated_q[h] <= -(total_t'($signed(taps[k])) <<< TAP_DFT_FRAC);
             end
           end
           for (int m = 0; m < NUM_MODES; m++) begin
@@ -139,24 +159,48 @@ module rsl_cal_bw_turns
                 odd_one_q[m][p] <= '0;
                 odd_tap_q[m][p] <= '0;
               end else begin
-                dft_x_q[m][p] <= work_t'(turn_add(
-                    total_t'(dft_x_q[m][p]), x_pick_q[0], '0, prep_eighth_q[m], p[0]
-                ));
-                dft_one_q[m][p] <= work_t'(turn_add(
-                    total_t'(dft_one_q[m][p]), one_pick_q[0], '0, prep_eighth_q[m], p[0]
-                ));
-                dft_tap_q[m][p] <= work_t'(turn_add(
-                    total_t'(dft_tap_q[m][p]), tap_pick_q[0], '0, prep_eighth_q[m], p[0]
-                ));
-                odd_x_q[m][p] <= work_t'(turn_add(
-                    total_t'(odd_x_q[m][p]), x_pick_q[1], '0, prep_eighth_q[m], p[0]
-                ));
-                odd_one_q[m][p] <= work_t'(turn_add(
-                    total_t'(odd_one_q[m][p]), one_pick_q[1], '0, prep_eighth_q[m], p[0]
-                ));
-                odd_tap_q[m][p] <= work_t'(turn_add(
-                    total_t'(odd_tap_q[m][p]), tap_pick_q[1], '0, prep_eighth_q[m], p[0]
-                ));
+                dft_x_q[m][p] <= prep_pick(
+                    dft_x_q[m][p],
+                    x_pick_q[0],
+                    x_negated_q[0],
+                    prep_add_q[m][p],
+                    prep_subtract_q[m][p]
+                );
+                dft_one_q[m][p] <= prep_pick(
+                    dft_one_q[m][p],
+                    one_pick_q[0],
+                    one_negated_q[0],
+                    prep_add_q[m][p],
+                    prep_subtract_q[m][p]
+                );
+                dft_tap_q[m][p] <= prep_pick(
+                    dft_tap_q[m][p],
+                    tap_pick_q[0],
+                    tap_negated_q[0],
+                    prep_add_q[m][p],
+                    prep_subtract_q[m][p]
+                );
+                odd_x_q[m][p] <= prep_pick(
+                    odd_x_q[m][p],
+                    x_pick_q[1],
+                    x_negated_q[1],
+                    prep_add_q[m][p],
+                    prep_subtract_q[m][p]
+                );
+                odd_one_q[m][p] <= prep_pick(
+                    odd_one_q[m][p],
+                    one_pick_q[1],
+                    one_negated_q[1],
+                    prep_add_q[m][p],
+                    prep_subtract_q[m][p]
+                );
+                odd_tap_q[m][p] <= prep_pick(
+                    odd_tap_q[m][p],
+                    tap_pick_q[1],
+                    tap_negated_q[1],
+                    prep_add_q[m][p],
+                    prep_subtract_q[m][p]
+                );
               end
             end
           end
