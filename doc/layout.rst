@@ -158,35 +158,48 @@ fails the unit.
 Results
 -------
 
-These figures come from the runs of this flow on the units above, with
-``syn/pnr_report.py``. The alignment and qualifier rows come from the
-present sources of those units. The register block row comes from the
-bandwidth loop's sources, with its registers (commit fbfcc51). Later
-commits change only constants of the package that the block reads. The
-channel row comes from the same run of the loop's sources. The
-statistics engine and sequencer rows are older and are described below.
-Slack is in picoseconds, and a cell count includes tap cells and the buffers
-that layout added but not the fillers. Every unit listed has every net routed
-and no violation left in the router.
+These figures come from the runs of this flow on the units above, with the
+constraints described under Constraints and ``syn/pnr_report.py``. The
+channel, register block, alignment and qualifier rows come from the present
+sources of those units (the channel from commit 9eca3d4, the register block
+from 5eb2678, the alignment unit from 28ebc83 and the qualifier from
+ac15792, whose sources and constraints of these units the later commits
+leave as they are). The statistics engine and sequencer rows are older and
+are described below. Slack is in picoseconds, and a cell count includes tap
+cells and the buffers that layout added but not the fillers. Every unit
+listed has every net routed and no violation left in the router.
 
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC setup BC hold  BC hold
                     (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
-channel     32,640  4,119      48.8     0        26.6     0        729.5    0        44.0     0
-regs        12,933  1,592      575.6    0        56.8     0        710.0    0        46.7     0
-align       12,043  1,469      365.2    0        40.7     0        893.7    0        17.8     0
-qual        10,399  1,172      41.2     0        23.5     0        555.6    0        14.1     0
+channel     31,947  4,063      241.3    0        34.5     0        675.2    0        17.6     0
+regs        13,474  1,631      317.2    0        45.6     0        577.8    0        23.9     0
+align       11,205  1,442      269.8    0        38.1     0        843.9    0        23.6     0
+qual        9,670   1,119      35.9     0        29.6     0        475.8    0        13.0     0
 stats       45,290  5,548      9.6      0        85.2     0        659.9    0        38.4     0
 seq         46,135  5,452      65.9     0        89.8     0        565.5    0        42.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 
-The qualifier and alignment units ran one after the other with three cores
-each in about 35 minutes each. The register block and the channel then ran
-side by side with three cores each, beside syntheses and simulations, in
-about 90 minutes and two hours. The channel's router left 5,166 violations
-after its first pass and cleared them in the passes after it. Before the tap
-corrector the channel had 19,943 cells and a WC setup slack of +162.5 ps.
+The four new rows ran side by side on an eight-core machine, beside
+syntheses, simulations and a CI run: the register block and the alignment
+unit with two cores each, the channel with four and then five, and the
+qualifier with two. The alignment unit took about 70 minutes and the
+qualifier about 35. The register block's detailed routing was killed when
+the machine ran out of memory after 52 minutes, and the same run went on
+from its global routing and finished about 30 minutes later.
+
+The channel's first run on these sources missed WC setup by 58.7 ps (TNS
+-96.0 ps) on the crossing from the ``frame_len_m1`` port into the write
+side's marker counter. The step F + 1 - L was formed from the core-domain
+setting and added into the counter in the same ADC cycle, and the port's
+input delay now starts at its reference clock pin, which leaves that
+crossing its one-period datapath limit minus the clock latency. The write
+side now takes the step into a flop of the ADC domain first (commit
+9eca3d4), and the second run, whose row is above, met with +241.3 ps. The
+first run took about 70 minutes with four cores and the second about 40
+with five. Before the tap corrector the channel had
+19,943 cells and a WC setup slack of +162.5 ps.
 
 The qualifier was laid out at production size. The statistics engine is
 laid out at two lanes per channel, and the sequencer with its update datapath
@@ -194,72 +207,41 @@ and trim controller at two lanes per channel as well (38,872 cells after
 synthesis, against about 52,000 at four lanes, because most of it is the
 serial update datapath, whose size does not follow the lanes).
 
-The statistics engine at two lanes was run three times before, each time on
-a machine shared with other layouts and stopped in detailed routing. The last
-of these stopped runs, from the sources before the taper change described in
-the synthesis document, showed a worst setup slack of -22.1 ps at WC after
-global routing and the flow's timing repair (-139.5 ps before it), on the
-path from the window position through the taper table into the taper weight
-register. The taper index of the next beat now comes from a flop. The run on those
-sources, the release sources, met setup after global routing (-68.8 ps
-before the repair, on an accumulator path), and its router cleared every
-violation in four passes (5,875, 829, 11 and then 0 left). Its row above
-comes from that run, which has no drift test.
+The statistics engine and sequencer rows come from older sources and from
+the older constraints, which gave every input of a unit 170 ps of minimum
+delay. The statistics engine's row comes from the release sources, without
+the drift test, the bandwidth window and the pair flag that every beat now
+carries. Its router cleared every violation in four passes then (5,875,
+829, 11 and 0 left). The sequencer's row comes from the sources before the
+fixes of the release code review (rows R6-1 to R6-7 of the design review),
+the narrowed and shared calibration arithmetic, the abort of a dropped
+window's update, the trim controller's watch state and the bandwidth loop's
+control. It runs at 30% utilization and a placement density of 0.45
+(``syn/pnr/config.mk``), because at 45% and 0.60 the router was left with
+about 10,800 violations after its first pass.
 
-The sequencer unit's first run, at 45% utilization and a placement density
-of 0.60, left about 10,800 router violations after the first pass and was
-killed when the machine ran out of memory. It now runs at 30% and 0.45
-(``syn/pnr/config.mk``), and the router cleared every violation in its
-second pass. Its row above comes from the sources before the fixes of the
-release code review (rows R6-1 to R6-7 of the design review), which
-changed the sequencer's window control, the skew step limit and the trim
-controller's acknowledge handling by a few dozen flops. The unit was not laid
-out again after them, nor after the narrowed and shared calibration
-arithmetic, the abort of a dropped window's update and the trim
-controller's watch state.
+The register block has many tap cells because its die is large for its
+logic.
 
-The worst setup path of the channel runs from the ``frame_len_m1`` port to
-the write side's marker counter in the ADC clock domain, one of the
-quasi-static settings that cross under the one-period datapath limit. The
-register block has many tap cells because its die is large for its logic.
+Runs that did not reach the end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Runs on the bandwidth loop's sources
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The loop changed the statistics engine (the bandwidth window and its
-partner lag), the sequencer (the tap loop's control), the register block
-(its registers) and added the rule engine. We ran these units again on the
-loop's sources (commit fbfcc51, the sequencer from 0972e3f, whose wrapper
-gained the rule engine's ports), with up to four layouts, three syntheses
-and a CI run sharing the machine. The channel ran as well, for the flop and
-compare that a pair-mode change added to its correction. The register block's
-and the channel's runs reached the end, and their rows replace the older
-ones in the table above. The cell counts are those of the flow's synthesis,
-except these two, which are final counts.
+The cell counts in this table are those of the flow's synthesis.
 
 =========== ========= =============================================================
 unit        cells     how far it got
             (synth)
 =========== ========= =============================================================
-rule        83,841    Stopped in global placement. A first run, from the sources
-                      before the loop's timing changes, was cut off in detailed
-                      placement when the machine restarted. At twice the cells
-                      that route here in the time of a run, the engine needs
-                      its front and back halves as units of their own.
-stats       51,621    Met setup after global routing and its timing repair
-                      (worst WC slack +0.16 ps, -24.7 ps before the repair on
-                      the high half of a lane's ramp accumulator), then stopped
-                      in detailed routing's pin access. An earlier run on the
-                      loop's sources stopped in global routing.
-seq         36,917    The first run stopped in synthesis, because the wrapper
-                      lacked the rule engine's interface. The second met setup
+stats       STATS_SYNTH   STATS_PROGRESS
+seq         36,917    Not run on the present constraints. On the bandwidth
+                      loop's sources (commit 0972e3f) the second run met setup
                       after detailed placement (worst WC slack +118.4 ps) and
                       was stopped there to give the machine to the syntheses.
-regs        12,933    Met at WC and BC, every net routed, no DRC (the row in the
-                      table above). It ran with two cores in about two hours.
-channel     32,640    Met at WC and BC, every net routed, no DRC (the row in the
-                      table above). It ran with two cores in about 2 h 20 min,
-                      and its final report was run again after a stop.
+                      Its sources have not changed since.
+rule        83,841    Not run on the present constraints. Its two runs on the
+                      loop's sources stopped in placement. At twice the cells
+                      that route here in the time of a run, the engine needs
+                      its front and back halves as units of their own.
 =========== ========= =============================================================
 
 A lane of a bandwidth window swaps its partner sample into its second

@@ -197,7 +197,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
 | gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 185 s | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 37 minutes (2,235 s) on commit 415781f, with two syntheses and three layouts sharing the machine: suite with coverage 31 min (1,003 pass, 0 fail, 41 known, 46 skipped), formal 34 min beside it (the trim proof alone 1,036 s), mutants 221 s. An earlier run with one layout and one synthesis beside it took 28 minutes | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 36 minutes (2,187 s) on commit 06edbb4, with three layouts and a synthesis sharing the machine: suite with coverage 29 min (1,026 pass, 0 fail, 41 known, 46 skipped), formal 33 min beside it (the trim proof alone 782 s), mutants 201 s. Later commits add tests, the write side's frame step flop and the rule engine's negated copies, which were run with their own tests only | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
