@@ -232,12 +232,20 @@ The cell counts in this table are those of the flow's synthesis.
 unit        cells     how far it got
             (synth)
 =========== ========= =============================================================
-stats       STATS_SYNTH   STATS_PROGRESS
+stats       51,920    Run on the present sources (commit 9eca3d4) with three
+                      cores. It met setup after global routing and its timing
+                      repair (worst WC slack +0.67 ps, -3.9 ps before the
+                      repair on the high half of a lane's ramp accumulator).
+                      The router left 10,576 violations after its first pass,
+                      and the run was stopped in the second pass at 12.9 GB,
+                      an hour after its start, to leave the memory to the CI
+                      run and the gate-level checks. Two earlier runs on the
+                      bandwidth loop's sources stopped in global and detailed
+                      routing.
 seq         36,917    Not run on the present constraints. On the bandwidth
                       loop's sources (commit 0972e3f) the second run met setup
                       after detailed placement (worst WC slack +118.4 ps) and
                       was stopped there to give the machine to the syntheses.
-                      Its sources have not changed since.
 rule        83,841    Not run on the present constraints. Its two runs on the
                       loop's sources stopped in placement. At twice the cells
                       that route here in the time of a run, the engine needs

@@ -14,18 +14,39 @@ Results
 These figures come from one ``make synth`` run per build of the complete
 design, calibration and the bandwidth loop included. The crossing column is
 the worst slack over every clock domain crossing of the build (see below).
-Both rows were measured on commit 415781f. The commits after it change
-documents and tests, and the rule engine now takes its adder and
-multiplier through the module that shares the group's pair, with the same
-select as before.
+Both rows were measured on commit ead6b5d. The commits after it change
+documents only.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      273,347   36,524       +18.0 ps        +646.9 ps       +536.1 ps
-large      897,568   119,493      +23.2 ps        +630.6 ps       +529.3 ps
+small      274,025   36,665       +40.2 ps        +662.8 ps       +987.4 ps
+large      895,057   119,491      -15.0 ps        +629.0 ps       +1,033.1 ps
 ========== ========= ============ =============== =============== ==============
+
+The large build misses ``clk`` by 15.0 ps, with a total negative slack of
+94.7 ps, in the back half of the bandwidth rule engine. The worst paths run
+from ``own_difference_q`` into ``lag_term_m`` (-15.0 ps) and from
+``chain_im_q`` into ``chain_x`` (-8.1 ps). The RTL of these paths is the
+same as in a run that met +23.2 ps (commit 415781f). Many paths of the back
+half lie within a few tens of picoseconds of the period, and abc's mapping
+moves them by that much after changes elsewhere in the design. The run
+before this one (commit ac15792, 897,932 cells) missed by 6.0 ps on another
+path of the same half, from ``x_pick_q`` through the conditional negation
+and the 36-bit accumulate into ``dft_x``. The accumulators now add a negated
+copy that is loaded with the pick (commit f438fca), which took about 52 ps
+off that path in a synthesis of the module alone and removed it from the
+worst paths. These are two attempts at the clock on the large build, so
+the miss is listed in the README's known issues with these figures. The
+small build met +52.1 ps on commit ac15792 and +40.2 ps on the present
+sources.
+
+The crossing from ``clk`` into the ADC domain gained about 400 ps because
+the write side now takes its frame step from the core-domain F into a flop
+of the ADC domain before the marker arithmetic (commit 9eca3d4). Before
+that change the worst crossing was +583.1 ps (small) and +533.0 ps (large),
+into the write side's marker counter.
 
 The bandwidth loop adds about 81,000 cells (10,800 um^2) to the small build
 and 241,000 cells (32,200 um^2) to the large build, most of it the rule

@@ -35,14 +35,15 @@ in every lane. Its background loop sets the taps from bandwidth windows of
 the statistics engine through a rule engine per group. Every feature of the
 first release is in both builds (pair mode in the large build only). The
 release's three requirement targets are met in simulation, but the bandwidth
-loop misses its own multi-tone target (see the known issues). Both full-size builds meet
-575 MHz before placement on the final sources. The channel and register
-block were laid out from the loop's sources, which later commits change
-only by constants moved into the package, and the alignment and qualifier
-units from earlier ones, and they meet setup and hold at both corners
-with every net routed and no DRC violation. The layouts of the statistics
-engine, sequencer and rule engine on the loop's sources did not reach the
-end (see the known issues). Each figure below names the make target that measured it, and the
+loop misses its own multi-tone target (see the known issues). Before
+placement the small build meets 575 MHz on the final sources, and the large
+build misses it by 15.0 ps in the bandwidth rule engine (see the known
+issues). The channel, register block, alignment and qualifier units were
+laid out from the final sources with the present constraints, and they meet
+setup and hold at both corners with every net routed and no DRC violation.
+The statistics engine and sequencer rows come from older sources and
+constraints, and the rule engine has not been laid out to the end (see the
+known issues). Each figure below names the make target that measured it, and the
 known issues at the end list what was not run.
 
 ## Builds
@@ -188,10 +189,10 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven, a bounded proof with its depth | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +18.0 / +23.2 ps (273,347 / 897,568 cells, commit 415781f) | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +646.9 / +630.6 ps, crossings +536.1 / +529.3 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +48.8 / met +575.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted. The channel and register block from the loop's sources (commit fbfcc51, whose logic of these units the later commits leave as it is), the others from older ones. The rule engine not laid out to the end (see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit fbfcc51, 269,399 cells) |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +40.2 / -15.0 ps (274,025 / 895,057 cells, commit ead6b5d). The large build misses in the bandwidth rule engine after two attempts (-6.0 ps on commit ac15792), see the known issues | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +662.8 / +629.0 ps, crossings +987.4 / +1,033.1 ps | `make synth` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +241.3 / met +317.2 / met +269.8 / met +35.9 ps WC setup, worst hold +13.0 ps, 0 DRC, 0 unrouted, on the present sources and constraints of these units (top pins at 20 ps minimum input delay). The statistics engine (+9.6 ps) and sequencer (+65.9 ps) rows come from older sources and constraints, and the rule engine has not been laid out to the end (see the known issues) | `make pnr` |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (GATE_COMMIT) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
@@ -263,17 +264,30 @@ Open items, each with its reason. Tests that fail and may land are listed in
   engines of eight lanes. An estimate from a synthesis with the hierarchy kept
   puts the saving of a register-file store and shared working registers at
   about 16 to 22% of the engine. This was not built.
+- `make synth` of the large build misses `clk` by 15.0 ps (TNS -94.7 ps) in
+  the back half of the bandwidth rule engine, from `own_difference_q` into
+  `lag_term_m` and from `chain_im_q` into `chain_x`. These are two attempts
+  on the repaired sources: the first missed by 6.0 ps on the prep
+  accumulate into `dft_x`, which now adds a loaded negated copy, and the
+  second moved the miss to these paths, whose RTL met +23.2 ps on an earlier
+  commit. Many paths of the back half lie within a few tens of picoseconds
+  of the period and move by that much with abc's mapping (synthesis
+  document, Results). The small build meets +40.2 ps.
 - The statistics engine, sequencer and rule engine have not been laid out
-  to the end on the bandwidth loop's sources (layout document, Runs on the bandwidth loop's
-  sources). The rule engine (83,841 cells after the flow's synthesis, twice
-  what routes here in the time of a run) stopped in placement in both of its
-  runs and needs its front and back halves as units of their own. The
-  statistics engine met setup after global routing (+0.16 ps at WC) and was
-  stopped in detailed routing, and the sequencer met setup after placement
-  (+118.4 ps) and was stopped there, both to give the machine to the
-  syntheses and the CI run. Their rows in the layout table come from older
-  sources: the statistics engine without the drift test and the bandwidth
-  window, the sequencer before the shared arithmetic and the loop.
+  to the end on the present sources. The statistics engine (51,920 cells
+  after the flow's synthesis, at two lanes per channel) met setup after
+  global routing (+0.67 ps at WC) and was stopped in detailed routing with
+  10,576 violations left after the router's first pass, at 12.9 GB, to leave
+  the machine's memory to the CI run and the gate-level checks. This is its
+  third run to stop in routing, so its row in the layout table still comes
+  from the release sources and the old constraints.
+  The sequencer was not laid out on the present sources and constraints (its
+  row comes from sources before the release code review's fixes and from
+  the old constraints, which gave every unit input 170 ps of minimum delay),
+  and the rule engine (83,841 cells after the flow's synthesis, twice what
+  routes here in the time of a run) stopped in placement in both of its
+  runs and needs its front and back halves as units of their own (layout
+  document, Runs that did not reach the end).
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
