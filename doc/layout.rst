@@ -332,30 +332,30 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 These runs used Icarus Verilog 13.0 and cocotb 2.1 with seed 1 on the
-netlist of the present sources (269,399 cells), on a machine shared with
-other jobs at a load of 10 to 18. A wall time covers the simulation and the
+netlist of the present sources (commit ead6b5d, 274,025 cells), on a machine
+shared with a CI run and a layout. A wall time covers the simulation and the
 loading of the netlist, without the Icarus build before it.
 
 =================================================== ====== ========== =========
 check                                               result simulated  wall time
 =================================================== ====== ========== =========
 reset from X, seven control outputs                 pass   256 cycles
-``test_datapath.test_ramp``                         pass   10.2 us    703 s
-``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    265 s
-``test_align.test_error_retry_relock``              pass   1.26 us    110 s
-``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    131 s
-``test_tap.test_tap_gain_step``                     pass   1.52 us    185 s
+``test_datapath.test_ramp``                         pass   10.2 us    660 s
+``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    403 s
+``test_align.test_error_retry_relock``              pass   1.26 us    97 s
+``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    120 s
+``test_tap.test_tap_gain_step``                     pass   1.52 us    183 s
 =================================================== ====== ========== =========
 
-With the netlist already built, this ``make gate`` took 26 minutes and at
-most 3.0 GB of memory. The alignment and ramp tests ran at 14 to 15 ns of
-simulated time per second, and the tap test at 10 ns/s, which includes the
-model's check at its end. An earlier ``make gate`` on the release sources,
-on a quieter machine, took 13 minutes and at most 1.9 GB, and the synthesis
-before it 3 minutes 28 seconds and 0.8 GB. There the tests simulated the
-netlist at 25 to 28 ns a second, or about 15 core cycles a second. A test
-that starts a new simulation spends about 17 s loading the netlist before
-its first cycle.
+With the netlist already built, this ``make gate`` took 28 minutes. The
+tests ran at 10 to 16 ns of simulated time per second. The same checks also
+passed on the netlist of commit ac15792 (275,081 cells), one write-side flop
+and the rule engine's negated copies earlier. An earlier ``make gate`` on
+the release sources, on a quieter machine, took 13 minutes and at most
+1.9 GB, and the synthesis before it 3 minutes 28 seconds and 0.8 GB. There
+the tests simulated the netlist at 25 to 28 ns a second, or about 15 core
+cycles a second. A test that starts a new simulation spends about 17 s
+loading the netlist before its first cycle.
 
 Both alignment tests give the same result on the RTL in Verilator, at the
 same simulated time. We also ran a copy of ``test_error_retry_relock`` that

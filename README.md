@@ -192,12 +192,12 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +40.2 / -15.0 ps (274,025 / 895,057 cells, commit ead6b5d). The large build misses in the bandwidth rule engine after two attempts (-6.0 ps on commit ac15792), see the known issues | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +662.8 / +629.0 ps, crossings +987.4 / +1,033.1 ps | `make synth` |
 | layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +241.3 / met +317.2 / met +269.8 / met +35.9 ps WC setup, worst hold +13.0 ps, 0 DRC, 0 unrouted, on the present sources and constraints of these units (top pins at 20 ps minimum input delay). The statistics engine (+9.6 ps) and sequencer (+65.9 ps) rows come from older sources and constraints, and the rule engine has not been laid out to the end (see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (GATE_COMMIT) |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit ead6b5d, 274,025 cells) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
-| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 185 s | `make gate` |
+| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 183 s | `make gate` |
 | `.ci/run` wall time, 8 cores | about 30 minutes | 36 minutes (2,187 s) on commit 06edbb4, with three layouts and a synthesis sharing the machine: suite with coverage 29 min (1,026 pass, 0 fail, 41 known, 46 skipped), formal 33 min beside it (the trim proof alone 782 s), mutants 201 s. Later commits add tests, the write side's frame step flop and the rule engine's negated copies, which were run with their own tests only | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
