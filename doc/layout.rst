@@ -357,7 +357,9 @@ the tests simulated the netlist at 25 to 28 ns a second, or about 15 core
 cycles a second. A test that starts a new simulation spends about 17 s
 loading the netlist before its first cycle.
 
-Both alignment tests give the same result on the RTL in Verilator, at the
+The runs described in the rest of this section were made on an earlier
+netlist (commit fbfcc51) and were not repeated on the present one. Both
+alignment tests gave the same result on the RTL in Verilator, at the
 same simulated time. We also ran a copy of ``test_error_retry_relock`` that
 logs every edge of ``div_reset_req``, ``div_reset_ack`` and ``irq`` after
 power-up, on both models, and the two logs agree cycle for cycle. The
@@ -383,6 +385,8 @@ the netlist. The test then failed on the ramp lanes of every lock.
 The following has not been run at gate level:
 
 * the large build's netlist,
+* the new alignment and pair-mode tests of the repaired sources
+  (``test_align_limits``, ``test_pair_beats``),
 * more than one chip, so no alignment of several netlists to one SYSREF (with
   four copies Verilator ran out of memory at 15 GB, and the testbench's
   netlist build holds one chip),
