@@ -357,8 +357,8 @@ the tests simulated the netlist at 25 to 28 ns a second, or about 15 core
 cycles a second. A test that starts a new simulation spends about 17 s
 loading the netlist before its first cycle.
 
-The runs described in the rest of this section were made on an earlier
-netlist (commit fbfcc51) and were not repeated on the present one. Both
+The runs described in the rest of this section were made on earlier
+netlists and were not repeated on the present one. Both
 alignment tests gave the same result on the RTL in Verilator, at the
 same simulated time. We also ran a copy of ``test_error_retry_relock`` that
 logs every edge of ``div_reset_req``, ``div_reset_ack`` and ``irq`` after
