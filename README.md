@@ -179,9 +179,9 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 96.3% / 97.3%, large 98.3% / 98.5% (commit 06edbb4) | `make coverage` |
-| test-plan cover points | all hit | small 120 of 120, large 141 of 141 (commit 06edbb4) | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit 06edbb4) | `make mutants-ci` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 96.3% / 97.3%, large 98.3% / 98.5% (commit 69ffb88) | `make coverage` |
+| test-plan cover points | all hit | small 120 of 120, large 141 of 141 (commit 69ffb88) | `make coverage` |
+| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit 69ffb88) | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven, a bounded proof with its depth | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
 | divider reset handshake and its progress bound | proven, a bounded proof with its depth | bounded: depth 54, pass | `make formal` |
@@ -198,7 +198,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
 | gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 183 s | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 36 minutes (2,187 s) on commit 06edbb4, with three layouts and a synthesis sharing the machine: suite with coverage 29 min (1,026 pass, 0 fail, 41 known, 46 skipped), formal 33 min beside it (the trim proof alone 782 s), mutants 201 s. Later commits add tests, the write side's frame step flop and the rule engine's negated copies, which were run with their own tests only | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 32 minutes (1,901 s) on commit 69ffb88, the final sources, with a layout and a gate-level run sharing the machine: suite with coverage 26 min (1,028 pass, 0 fail, 43 known, 46 skipped), formal 28 min beside it (the trim proof alone 789 s), mutants 202 s. The commits after it change documents only | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
