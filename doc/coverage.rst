@@ -106,8 +106,13 @@ Results
 
 The figures below come from one run of ``bash .ci/run`` on a fresh clone of
 commit 06edbb4, with an empty HOME, at seed 1: ``make test COVERAGE=1`` on
-both builds and then ``make coverage RERUN=0``. The commits after it add tests
-and change documents only, and leave the RTL as it was. 1,026 tests passed, 41
+both builds and then ``make coverage RERUN=0``. The commits after it add
+tests, take the write side's frame step into a flop and give the rule
+engine's prep accumulators a negated copy of each pick. A later run of
+``bash .ci/run`` on commit 69ffb88, with those changes, gave the same
+percentages (small 1,431 of 1,486 lines and 1,542 of 1,584 branches, large
+1,463 of 1,488 lines and 1,576 of 1,600 branches) and the same cover points,
+with 1,028 tests passed and 43 known. 1,026 tests passed, 41
 listed known issues failed as listed, none of them passed, and 46 were skipped
 by their modules (tests of the other build, and the ``RSL_LONG=1`` runs). The
 small build merged 112 runs and the large build 106. Paths are relative to
@@ -177,7 +182,8 @@ Open gaps
 ---------
 
 The largest uncovered areas of the run above are listed below. Line numbers
-are those of commit 06edbb4, which are also today's.
+are those of commit 06edbb4. Of the files below, ``rsl_cal_bw_turns.sv``
+changed after it, so its lines have moved.
 
 .. list-table::
    :header-rows: 1
