@@ -203,6 +203,44 @@ apart from the correction's (see Correction unit tests).
      - ``test_align_corners.test_disabled_channel``,
        ``test_align_corners.test_disabled_channel_align_flag``
      - ``cg_irq`` bins ``underflow``, ``lost``
+   * - Channel outside CH_ENABLE running with P = 8192 when an alignment
+       applies P = 32L, in periodic mode (the divider reset underflows it)
+       and in one-shot mode (it streams on): INDEX counts under 8192 up to
+       its wrap and modulo 32L after it, with the frame starts on multiples
+       of F
+     - ``test_align_limits.test_free_channel_takes_a_smaller_period``
+     - none, the test checks every beat of the channel
+   * - Channel outside CH_ENABLE running while an alignment changes F from 8L
+       to 6L, in periodic and one-shot mode: no CH_IRQ_SLIP
+     - ``test_align_limits.test_free_channel_takes_a_new_frame_length``
+     - none, the test checks the channel events
+   * - Release at four ADC clock phases with OCC_MAX 11 and 15, at R = 10L,
+       at the top of the legal range L (13 + floor(A_min)), one sample above
+       it on reference lane L-1 and at 17L to 18L - 1: the test predicts
+       each channel's occupancy from its A, and a release within
+       OCC_MIN..min(OCC_MAX, 11) locks and holds for 3,000 cycles with no
+       lock loss, channel event or lost word and with LOCK_REF and LAST at
+       the predicted occupancy, while any other ends with cause OCCUPANCY
+     - ``test_align_limits.test_release_at_the_top_of_r``
+     - none, the test checks the stream, the events and ALIGN_STATUS
+   * - PAIR_MODE of a ramp group changed by ALIGN_START and back, with
+       s = 1: beats on TDATA up to cycle r+6 of the request framed in the
+       old mode and from r+7 in the new one
+     - ``test_pair_beats.test_pair_mode_change_frames_whole_beats``
+     - none, the test checks every beat of the pair
+   * - Commit in the last SETTLE cycle with F = 2L or 2L + 2 and SETTLE_TIME
+       0 or 1, with the acknowledge before and after the divider edge is
+       decided: the copy at the first boundary of the re-phased grid, the
+       trim load at the first boundary three or more cycles later, and the
+       coefficient swap at the head marker
+     - ``test_align_limits.test_short_frames_commit_in_settle``
+     - none, the test checks the copy, load and swap cycles
+   * - ALIGN_START and ALIGN_STOP with t two cycles after the word cycle of
+       an edge one sample late, or of the sample where a gap is counted (no
+       PERIOD_ERROR or GAP), and three cycles after it (the bit is raised)
+     - ``test_align_limits.test_restart_drops_an_edge_in_word_t_minus_2``,
+       ``test_align_limits.test_restart_drops_a_gap_in_word_t_minus_2``
+     - none, the tests check IRQ_STATUS after the decision cycle
    * - Lock monitoring: gap and period mismatch after lock under each policy
      - ``test_align.test_gap_and_period_error_after_lock``,
        ``test_align.test_phase_move_alarm``, ``test_align.test_phase_move_relock``
@@ -368,7 +406,8 @@ apart from the correction's (see Correction unit tests).
        ``test_lone_tone_on_a_hold_image``,
        ``test_lone_tone_away_from_the_hold_images``
      - none, the model has no coverage points
-   * - Tracking, duty cycle, HOLD and disable
+   * - Tracking a slow skew drift (trim moves and image level), duty cycle,
+       HOLD and disable
      - ``test_cal_track.test_track_power``,
        ``test_cal_corners.test_states_and_trim_limits``
      - ``cg_cal_state`` bins ``track_to_hold``, ``hold_to_track``, ``to_idle``
@@ -487,6 +526,8 @@ test                              what it drives
                                   with nonzero taps at every marker lane
 ``test_ramp_switch_unlinks``      the ramp flag changed in mid-run, where
                                   only the switches unlink beats
+``test_pair_partner_ramp``        pair mode with the two channels' ramp flags
+                                  switched independently
 ``test_pair_mode_change_unlinks`` the pair mode changed in mid-run, in both
                                   directions
 ================================= =============================================
@@ -549,6 +590,10 @@ Corner cases of the requirements
        build)
      - ``c_partner_missing``
      - the correction's unit test ``test_pair_partner_beats``
+   * - Pair mode with the tap on and the partner's ramp flag differing
+       from the own (large build)
+     - ``c_partner_ramp_differs``
+     - the correction's unit test ``test_pair_partner_ramp``
    * - Pair mode changed between two valid beats with the tap on (large
        build)
      - ``c_pair_mode_change``
@@ -706,7 +751,9 @@ on a loaded machine.
 The concurrent forms are ``a_pair_merge_order`` and ``a_pair_index_wraps`` for
 the merge, ``a_active_at_marker`` and ``a_swap_from_marker_lane`` for the
 swap, ``a_tap_enable``, ``a_tap_loaded``, ``a_missing_neighbour``,
-``a_left_linked`` and ``a_right_linked`` for the tap operands,
+``a_left_linked``, ``a_right_linked`` and ``a_partner_ramp`` for the tap
+operands, ``a_pair_follows_beat`` and ``a_pair_flags_agree`` for the beat's
+pair mode,
 ``a_codes_stable``, ``a_fall_after_ack`` and ``a_load_within_window`` for the
 trim bus, and ``a_offer_only_while_owned`` for the offers.
 

@@ -42,7 +42,9 @@ module rsl_correction_formal
   assign din.first = 1'b0;
   assign din.ramp = din_ramp;
   assign din.index = '0;
+  assign din.mframe_end = 1'b0;
   assign din.aligned = 1'b1;
+  assign din.pair = 1'b0;
 
   // Single-channel build, so the partner is never read
   assign partner.valid = 1'b0;
@@ -53,7 +55,9 @@ module rsl_correction_formal
   assign partner.first = 1'b0;
   assign partner.ramp = 1'b0;
   assign partner.index = '0;
+  assign partner.mframe_end = 1'b0;
   assign partner.aligned = 1'b0;
+  assign partner.pair = 1'b0;
 
   assign coef.update = coef_update;
   assign coef.offset = coef_offset;
@@ -67,7 +71,6 @@ module rsl_correction_formal
   ) u_correction (
       .clk      (clk),
       .rst_n    (rst_n),
-      .pair_mode(1'b0),
       .din      (din.rx),
       .partner  (partner.rx),
       .dout     (dout.tx),

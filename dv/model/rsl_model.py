@@ -164,7 +164,7 @@ def register_map(num_ch, num_lanes, pair_en):
         Register("ALIGN_CTRL", REG_ALIGN_CTRL, "RW", 2 | (1 << 8) | (2 << 12) | (channels << 16), align_writable, align_writable),
         Register("FRAME_LEN", REG_FRAME_LEN, "RW", 1023, 0xFFFF, 0xFFFF),
         Register("MFRAME_LEN", REG_MFRAME_LEN, "RW", 8191, 0xFFFFFF, 0xFFFFFF),
-        Register("RELEASE", REG_RELEASE, "RW", 8 * num_lanes | (1 << 16) | (15 << 24), 0x1F1F03FF, 0x1F1F03FF),
+        Register("RELEASE", REG_RELEASE, "RW", 8 * num_lanes | (1 << 16) | (11 << 24), 0x1F1F03FF, 0x1F1F03FF),
         Register("SETTLE", REG_SETTLE, "RW", 16 | (256 << 16), 0xFFFFFFFF),
         Register("SEARCH_TIMEOUT", REG_SEARCH_TIMEOUT, "RW", 16, 0xFFFF, 0xFFFF),
         Register("ALIGN_STATUS", REG_ALIGN_STATUS, "RO", 0, defined=0x00FF73FF),
@@ -339,7 +339,8 @@ def second_differences(beats, num_lanes, partner=None, upper=False):
     Alone, a channel's samples follow each other in lane order and a beat joins the previous one
     when it is linked. With a partner (pair mode) the order is A0 B0 A1 B1 ..., where this
     channel is B when upper is set. Same-beat neighbours need both beats valid, and the joint
-    to the previous beat needs both beats linked.
+    to the previous beat needs both beats linked. No neighbour is taken across a change of the
+    ramp flag, and in pair mode only the two samples at the joint need to share theirs.
     """
     count = len(beats)
     own = signed_array(beats.samples, SAMPLE_BITS)
@@ -353,11 +354,17 @@ def second_differences(beats, num_lanes, partner=None, upper=False):
     first, second = (other, own) if upper else (own, other)
     merged = np.stack([first, second], axis=2).reshape(count, 2 * num_lanes)
     both = beats.valid & partner.valid
-    joined = joined_beats(beats) & joined_beats(partner)
+    joined = beats.linked & partner.linked
     links = np.repeat(both[:, None], 2 * num_lanes, axis=1)
     links[:-1, -1] = joined[1:]
     links[-1, -1] = False
-    difference = bandwidth.second_difference(merged.reshape(-1), links.reshape(-1)).reshape(count, num_lanes, 2)
+
+    # A ramp sample never takes the partner's data sample as neighbour, nor the other way round
+    first_ramp, second_ramp = (partner.ramp, beats.ramp) if upper else (beats.ramp, partner.ramp)
+    ramp = np.stack([np.repeat(first_ramp[:, None], num_lanes, axis=1), np.repeat(second_ramp[:, None], num_lanes, axis=1)], axis=2).reshape(-1)
+    links = links.reshape(-1)
+    links[:-1] &= ramp[:-1] == ramp[1:]
+    difference = bandwidth.second_difference(merged.reshape(-1), links).reshape(count, num_lanes, 2)
     return difference[:, :, 1 if upper else 0]
 
 
@@ -579,6 +586,15 @@ def self_check():
                 o, g, s = (int(v[k]) for v in sets[c])
                 z = ((((4 * x - o) * g) << 2) + ((g * s + 8192) >> 14) * d + 8192) >> 14
                 assert outputs[c][b, k] == max(OUT_MIN, min(OUT_MAX, z)), (b, c, k)
+
+    # One channel of a pair leaves the ramp, and the joint of two ramp samples holds
+    both_ramp = free_mode_beats(np.zeros((8, 4)), np.zeros((8, 4)), 4, ramp=np.ones(8))
+    b_leaves = free_mode_beats(rng.integers(-2048, 2048, (8, 4)), np.zeros((8, 4)), 4, ramp=np.arange(8) < 5)
+    unit_set = (np.zeros(4, dtype=np.int64), np.full(4, GAIN_UNITY), np.ones(4, dtype=np.int64))
+    a_lanes = corrected_beats(both_ramp, 4, [], unit_set, partner=b_leaves)[0]
+    b_lanes = corrected_beats(b_leaves, 4, [], unit_set, partner=both_ramp, upper=True)[0]
+    assert list(b_lanes[4]) == [17, 18, 19, 20] and a_lanes[5, 0] == 20
+
     lower, upper = merge_pair([[1, 2, 3, 4]], [[5, 6, 7, 8]])
     assert list(lower[0]) == [1, 5, 2, 6] and list(upper[0]) == [3, 7, 4, 8]
 

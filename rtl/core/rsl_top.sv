@@ -179,6 +179,7 @@ module rsl_top
       .adc_data(adc_data[c*NUM_LANES*SAMPLE_W+:NUM_LANES*SAMPLE_W]),
       .adc_ovr(adc_ovr[c*NUM_LANES+:NUM_LANES]),
       .ramp_en(csr.ramp_en[c]),
+      .pair_mode(pair_mode[c/2]),
       .ctrl(align_bus.ingress),
       .beat(raw_beat[c].tx)
     );
@@ -190,7 +191,6 @@ module rsl_top
     ) u_correction (
       .clk(clk),
       .rst_n(rst_n),
-      .pair_mode(pair_mode[c/2]),
       .din(raw_beat[c].rx),
       .partner(raw_beat[PARTNER].rx),
       .dout(out_beat[c].tx),
@@ -206,8 +206,6 @@ module rsl_top
       .rst_n(rst_n),
       .own(out_beat[c].rx),
       .partner(out_beat[PARTNER].rx),
-      .pair_mode(pair_mode[c/2]),
-      .mframe_len_m1(align_bus.mframe_len_m1),
       .m_axis_tdata(m_axis_tdata[c*NUM_LANES*OUT_W+:NUM_LANES*OUT_W]),
       .m_axis_tuser(m_axis_tuser[c*TUSER_W+:TUSER_W]),
       .m_axis_tvalid(m_axis_tvalid[c]),

@@ -35,14 +35,15 @@ in every lane. Its background loop sets the taps from bandwidth windows of
 the statistics engine through a rule engine per group. Every feature of the
 first release is in both builds (pair mode in the large build only). The
 release's three requirement targets are met in simulation, but the bandwidth
-loop misses its own multi-tone target (see the known issues). Both full-size builds meet
-575 MHz before placement on the final sources. The channel and register
-block were laid out from the loop's sources, which later commits change
-only by constants moved into the package, and the alignment and qualifier
-units from earlier ones, and they meet setup and hold at both corners
-with every net routed and no DRC violation. The layouts of the statistics
-engine, sequencer and rule engine on the loop's sources did not reach the
-end (see the known issues). Each figure below names the make target that measured it, and the
+loop misses its own multi-tone target (see the known issues). Before
+placement the small build meets 575 MHz on the final sources, and the large
+build misses it by 15.0 ps in the bandwidth rule engine (see the known
+issues). The channel, register block, alignment and qualifier units were
+laid out from the final sources with the present constraints, and they meet
+setup and hold at both corners with every net routed and no DRC violation.
+The statistics engine and sequencer rows come from older sources and
+constraints, and the rule engine has not been laid out to the end (see the
+known issues). Each figure below names the make target that measured it, and the
 known issues at the end list what was not run.
 
 ## Builds
@@ -95,17 +96,20 @@ Everything below is in both builds unless marked, and is exercised by
   margin side, period checks in periodic, gapped and one-shot modes.
 - Alignment FSM with its local timebase: N-edge search, divider reset
   handshake with the divider edge checked on the grid, settle, start point,
-  release at reference + R with head-word and occupancy checks, lock
-  monitoring with MOVE_CONFIRM, alarm and relock policies, every timeout.
+  release at reference + R with head-word and occupancy checks (the
+  occupancy held to the 11 words that the buffer sustains at every ADC clock
+  phase, whatever OCC_MAX says), lock monitoring with MOVE_CONFIRM, alarm and
+  relock policies, every timeout.
 - Correction: 8 (small) or 32 (large) five-stage lanes with a symmetric
   three-tap filter on the raw samples (tap coefficient s_k per sub-ADC,
   folded with the gain when a set is offered), offset, gain, one rounding and
   saturation. Pending sets (offset, gain, tap) are taken at the data frame
   marker at sample resolution. A sample whose neighbour is not a sample of
   the same run (after a flush, release, relock, underflow, ADC reset, stop,
-  a change of the ramp flag or of pair mode) takes no tap term, and in pair
-  mode the tap follows the merged order of the two channels. The tap's own
-  registers run only while a lane has a nonzero tap.
+  a change of pair mode, or a neighbour's beat with another ramp flag) takes
+  no tap term, and in pair mode the tap follows the merged order of the two
+  channels. Each beat carries the pair mode it was formed in to the framer.
+  The tap's own registers run only while a lane has a nonzero tap.
 - Output framer: non-stalling AXI4-Stream with hold-and-drop, drop counters,
   TUSER frame start, lane, 25-bit index, aligned and overrange flags, and the
   pair-mode merge of two channels into one 16-way stream (large build).
@@ -165,8 +169,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | worst spur at window 128 and over 16 TRACK windows at 0.48 / 0.02 fs, 1 LSB rms noise, small build | -75 dBc ACQUIRE, -72 dBc TRACK | -84.4 / -81.3 dBc at window 128 (0.02 fs: over windows 128 to 143 in ACQUIRE), -84.4 / -84.4 dBc TRACK | `make test` (`test_cal_review.test_noise_dither`) |
 | worst merged spur in pair mode, tone 0.02 / 5/24 / 0.48 of 9.2 GS/s, large build | -75 dBc | -90.1 / -88.0 / -83.4 dBc | `make test` (`test_pair_cal.test_pair_spur_target`) |
 | reference model, 36 seeds per tone: small 0.02 to 0.48 fs, large 0.02 to 0.48 fs, pair mode 0.02 to 0.48 of 9.2 GS/s | -75 dBc | worst -81.6 / -80.0 / -77.7 dBc, no seed missed | No make target runs the 36-seed sweep, whose figures are recorded in the calibration document (Results). `make test` runs twelve seeds of the large build and pair mode at 0.46 to 0.48 (`test_cal_model.test_large_build_spurs_over_seeds`) |
-| tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.10% | `make test` (`test_cal_track.test_track_power`) |
-| tracking spur under 0.05 ps/ms skew drift, small build | -72 dBc | -87.7 dBc | `make test` (`test_cal_track.test_track_power`) |
+| tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.18% | `make test` (`test_cal_track.test_track_power`) |
+| tracking spur under 0.05 ps/ms skew drift on every sub-ADC in alternating directions, 40 TRACK windows (85 fs, 3.4 trim codes), tone 0.4413 fs, small build | -72 dBc, and each trim moves to cancel the drift, within 1.5 codes of it | -79.0 dBc, where the trims held at their TRACK entry codes would leave -64.7 dBc (analog model). Each trim moved 3 or 4 codes to cancel it. Over 80 windows (6.8 codes) at 0.4413 / 0.4792 fs it reads -80.4 / -79.8 dBc against -59.0 / -58.3 dBc untracked, with moves of 6 or 7 codes | `make test` (`test_cal_track.test_track_power`), 80 windows with `make test TEST_ARGS=--long` |
 | tracking with the bandwidth loop on (front ends at 2 fs with 1% mismatch, alternating), 0.05 ps/ms skew drift, enables of the statistics, drift, update and qualifier and the rule engine's busy span, small build | at most 1 cycle in 16, -72 dBc | one tone at 0.3131 fs: 4.07%, -85.3 dBc after 8 TRACK windows (4.04%, -87.5 dBc after 40). Target input: 4.33%, -69.9 dBc after 8 TRACK windows, missed (see the known issues), 4.21% and -73.3 dBc after 40 | `make test` (`test_cal_tap_loop.test_track_power_with_the_loop`), 40 windows with `make test TEST_ARGS=--long` |
 | the same in the reference model, 256 TRACK windows under drift, worst over the last 16, alternating / random pattern | -72 dBc | one tone -85.3 / -82.4 dBc, target input -72.2 / -72.4 dBc (see the known issues) | `make test` (`test_cal_tap_loop_model.test_tracking_under_skew_drift_with_the_loop`) |
 | pair mode, large build, target input, loop on and off, 256 windows (reference model) | taps held, gain and skew loops converge | taps held, same run either way, TRACK from window 140. Worst image -54.6 dBc with zero taps, -67.7 dBc with the ideal-fit taps loaded by hand (no bandwidth target in pair mode) | `make test` (`test_cal_tap_loop_model.test_pair_mode_target_input_holds_the_taps`) |
@@ -175,9 +179,9 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 96.1% / 96.8%, large 98.3% / 98.4% (commit 415781f) | `make coverage` |
-| test-plan cover points | all hit | small 120 of 120, large 140 of 140 | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 36 of 36, none waived, each by the one test its row names | `make mutants-ci` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 96.3% / 97.3%, large 98.3% / 98.5% (commit 69ffb88) | `make coverage` |
+| test-plan cover points | all hit | small 120 of 120, large 141 of 141 (commit 69ffb88) | `make coverage` |
+| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit 69ffb88) | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven, a bounded proof with its depth | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
 | divider reset handshake and its progress bound | proven, a bounded proof with its depth | bounded: depth 54, pass | `make formal` |
@@ -185,16 +189,16 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven, a bounded proof with its depth | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +18.0 / +23.2 ps (273,347 / 897,568 cells, commit 415781f) | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +646.9 / +630.6 ps, crossings +536.1 / +529.3 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +48.8 / met +575.6 / met +365.2 / met +41.2 / met +9.6 / met +65.9 ps WC setup, worst hold +14.1 ps, 0 DRC, 0 unrouted. The channel and register block from the loop's sources (commit fbfcc51, whose logic of these units the later commits leave as it is), the others from older ones. The rule engine not laid out to the end (see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit fbfcc51, 269,399 cells) |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +40.2 / -15.0 ps (274,025 / 895,057 cells, commit ead6b5d). The large build misses in the bandwidth rule engine after two attempts (-6.0 ps on commit ac15792), see the known issues | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +662.8 / +629.0 ps, crossings +987.4 / +1,033.1 ps | `make synth` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +241.3 / met +317.2 / met +269.8 / met +35.9 ps WC setup, worst hold +13.0 ps, 0 DRC, 0 unrouted, on the present sources and constraints of these units (top pins at 20 ps minimum input delay). The statistics engine (+9.6 ps) and sequencer (+65.9 ps) rows come from older sources and constraints, and the rule engine has not been laid out to the end (see the known issues) | `make pnr` |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit ead6b5d, 274,025 cells) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
-| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 185 s | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 37 minutes (2,235 s) on commit 415781f, with two syntheses and three layouts sharing the machine: suite with coverage 31 min (1,003 pass, 0 fail, 41 known, 46 skipped), formal 34 min beside it (the trim proof alone 1,036 s), mutants 221 s. An earlier run with one layout and one synthesis beside it took 28 minutes | `bash .ci/run` |
+| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 183 s | `make gate` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 32 minutes (1,901 s) on commit 69ffb88, the final sources, with a layout and a gate-level run sharing the machine: suite with coverage 26 min (1,028 pass, 0 fail, 43 known, 46 skipped), formal 28 min beside it (the trim proof alone 789 s), mutants 202 s. The commits after it change documents only | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
@@ -260,17 +264,30 @@ Open items, each with its reason. Tests that fail and may land are listed in
   engines of eight lanes. An estimate from a synthesis with the hierarchy kept
   puts the saving of a register-file store and shared working registers at
   about 16 to 22% of the engine. This was not built.
+- `make synth` of the large build misses `clk` by 15.0 ps (TNS -94.7 ps) in
+  the back half of the bandwidth rule engine, from `own_difference_q` into
+  `lag_term_m` and from `chain_im_q` into `chain_x`. These are two attempts
+  on the repaired sources: the first missed by 6.0 ps on the prep
+  accumulate into `dft_x`, which now adds a loaded negated copy, and the
+  second moved the miss to these paths, whose RTL met +23.2 ps on an earlier
+  commit. Many paths of the back half lie within a few tens of picoseconds
+  of the period and move by that much with abc's mapping (synthesis
+  document, Results). The small build meets +40.2 ps.
 - The statistics engine, sequencer and rule engine have not been laid out
-  to the end on the bandwidth loop's sources (layout document, Runs on the bandwidth loop's
-  sources). The rule engine (83,841 cells after the flow's synthesis, twice
-  what routes here in the time of a run) stopped in placement in both of its
-  runs and needs its front and back halves as units of their own. The
-  statistics engine met setup after global routing (+0.16 ps at WC) and was
-  stopped in detailed routing, and the sequencer met setup after placement
-  (+118.4 ps) and was stopped there, both to give the machine to the
-  syntheses and the CI run. Their rows in the layout table come from older
-  sources: the statistics engine without the drift test and the bandwidth
-  window, the sequencer before the shared arithmetic and the loop.
+  to the end on the present sources. The statistics engine (51,920 cells
+  after the flow's synthesis, at two lanes per channel) met setup after
+  global routing (+0.67 ps at WC) and was stopped in detailed routing with
+  10,576 violations left after the router's first pass, at 12.9 GB, to leave
+  the machine's memory to the CI run and the gate-level checks. This is its
+  third run to stop in routing, so its row in the layout table still comes
+  from the release sources and the old constraints.
+  The sequencer was not laid out on the present sources and constraints (its
+  row comes from sources before the release code review's fixes and from
+  the old constraints, which gave every unit input 170 ps of minimum delay),
+  and the rule engine (83,841 cells after the flow's synthesis, twice what
+  routes here in the time of a run) stopped in placement in both of its
+  runs and needs its front and back halves as units of their own (layout
+  document, Runs that did not reach the end).
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
@@ -364,9 +381,14 @@ Open items, each with its reason. Tests that fail and may land are listed in
   line's three stages, so slang reports an index out of range there and
   that unit has no partner path. The product
   builds (four and eight lanes) are not affected.
-- Tap corrector: in pair mode only each channel's own ramp flag unlinks a
-  beat, so a partner with a different RAMP_EN is still taken as a
-  same-beat neighbour. A word dropped on overflow and a phase move under the
+- A channel left out of CH_ENABLE that streams on through a one-shot
+  divider reset raises CH_IRQ_SLIP when the alignment changes F (8L to 6L in
+  the test), because its write side applies the new F at another word than
+  its read side expects (`test_align_limits.test_free_channel_takes_a_new_frame_length`,
+  listed in `dv/known_issues.txt`). In periodic mode the
+  divider reset underflows the channel first, so only CH_IRQ_UNDERFLOW is
+  raised, as specified.
+- Tap corrector: a word dropped on overflow and a phase move under the
   alarm policy do not unlink beats (as the interface specification states).
   The raw sample registers that feed the tap load with every valid beat,
   whatever the taps. The correction's checker compares the loaded second
