@@ -15,7 +15,7 @@ interface rsl_beat_if #(
   logic [INDEX_W-1:0]                      index;
   logic                                    mframe_end;
   logic                                    aligned;
-  // A raw beat carries the group's current pair mode, which the top level
+  // A raw beat carries the group's current pair mode, which the ingress
   // drives, and a corrected beat the mode its tap terms were formed in
   logic                                    pair;
 
