@@ -693,6 +693,17 @@ async def test_ack_high_delays_request(dut):
     assert bench.req_rises[1] >= bench.req_falls[0] + 40
 
 
+async def release_attempt(bench):
+    """Aligns again on a fresh periodic SYSREF and waits for the release to end in ERROR or LOCKED."""
+    bench.source.edges = []
+    bench.source.add(periodic(bench, bench.cycle + 40, 12))
+    bench.command("align_start")
+    start = bench.cycle
+    done = lambda: bench.cycle > start + 2 and bench.status["state"] in ("ERROR", "LOCKED")
+    ended = await bench.wait_for(done, 2000)
+    return start, ended
+
+
 @cocotb.test()
 async def test_release_checks(dut):
     bench = await setup(dut)
@@ -704,11 +715,8 @@ async def test_release_checks(dut):
     assert bench.releases and bench.status["aligned"] == 0
     bench.head_first = bench.all_channels
     bench.occupancy[bench.channels - 1] = 0
-    bench.source.edges = []
-    bench.source.add(periodic(bench, bench.cycle + 40, 12))
-    bench.command("align_start")
-    start = bench.cycle
-    assert await bench.wait_for(lambda: bench.cycle > start + 2 and bench.status["state"] == "ERROR", 2000)
+    _, ended = await release_attempt(bench)
+    assert ended and bench.status["state"] == "ERROR"
     assert bench.status["cause"] == "OCCUPANCY"
 
 
@@ -731,12 +739,8 @@ async def test_release_occupancy_bound(dut):
     for occ_max, occupancy, outcome in cases:
         bench.set_config(occ_max=occ_max)
         bench.occupancy = [occupancy] * bench.channels
-        bench.source.edges = []
-        bench.source.add(periodic(bench, bench.cycle + 40, 12))
-        bench.command("align_start")
-        start = bench.cycle
-        done = lambda: bench.cycle > start + 2 and bench.status["state"] in ("ERROR", "LOCKED")
-        assert await bench.wait_for(done, 2000), (occ_max, occupancy)
+        _, ended = await release_attempt(bench)
+        assert ended, (occ_max, occupancy)
         assert bench.status["state"] == outcome, (occ_max, occupancy, bench.status)
         if outcome == "ERROR":
             assert bench.status["cause"] == "OCCUPANCY"
@@ -750,12 +754,8 @@ async def test_occupancy_floor_above_sustain_bound(dut):
     bench = await setup(dut, occ_min=SUSTAIN_MAX + 1, occ_max=15)
     for occupancy in (SUSTAIN_MAX, SUSTAIN_MAX + 1):
         bench.occupancy = [occupancy] * bench.channels
-        bench.source.edges = []
-        bench.source.add(periodic(bench, bench.cycle + 40, 12))
-        bench.command("align_start")
-        start = bench.cycle
-        done = lambda: bench.cycle > start + 2 and bench.status["state"] in ("ERROR", "LOCKED")
-        assert await bench.wait_for(done, 2000), occupancy
+        start, ended = await release_attempt(bench)
+        assert ended, occupancy
         assert bench.status["state"] == "ERROR", (occupancy, bench.status)
         assert bench.status["cause"] == "OCCUPANCY", (occupancy, bench.status)
         assert bench.releases and bench.releases[-1] > start
