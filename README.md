@@ -198,7 +198,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
 | gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 183 s | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 32 minutes (1,901 s) on commit 69ffb88, the final sources, with a layout and a gate-level run sharing the machine: suite with coverage 26 min (1,028 pass, 0 fail, 43 known, 46 skipped), formal 28 min beside it (the trim proof alone 789 s), mutants 202 s. The commits after it change documents only | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 32 minutes (1,901 s) on commit 69ffb88, the final sources, with a layout and a gate-level run sharing the machine: suite with coverage 26 min (1,028 pass, 0 fail, 43 known, 46 skipped), formal 28 min beside it (the trim proof alone 789 s), mutants 202 s. The commits after it change documents, one interface comment and the align unit tests' shared release helper (those tests rerun on both builds) | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
