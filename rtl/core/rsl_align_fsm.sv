@@ -684,9 +684,11 @@ module rsl_align_fsm #(
   assign ingress.aligned = aligned_q;
   assign ingress.lock_event = lock_entry_q;
 
-  // Capture settings
-  assign sysref.mode = cfg_q.mode;
-  assign sysref.margin_side = cfg_q.margin_side;
+  // Capture settings. The capture resolves the edge of word t - 2 in the
+  // cycle that begins an alignment, before cfg_q has loaded, and that edge
+  // already belongs to the new run, so it sees the settings being taken.
+  assign sysref.mode = begin_align ? csr.align_cfg.mode : cfg_q.mode;
+  assign sysref.margin_side = begin_align ? csr.align_cfg.margin_side : cfg_q.margin_side;
   assign sysref.period = period_q;
   assign sysref.arm = arm_q;
   assign sysref.clear = clear_q;

@@ -131,12 +131,14 @@ module rsl_sysref_capture #(
 
   assign sysref.armed = armed_q;
 
-  // Stage A result
+  // Stage A result. The mode goes along with the word, so each edge and gap
+  // is judged under the settings that resolved it.
   logic found_q;
   logic signed [POS_W-1:0] offset_q;
   logic [LANE_W-1:0] lane_q;
   logic signed [1:0] delta_q;
   logic margin_q;
+  sysref_mode_e mode_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,12 +147,14 @@ module rsl_sysref_capture #(
       lane_q   <= '0;
       delta_q  <= '0;
       margin_q <= 1'b0;
+      mode_q   <= SYSREF_PERIODIC;
     end else begin
       found_q  <= accept;
       offset_q <= $signed({2'b00, lane}) + POS_W'(delta);
       lane_q   <= lane;
       delta_q  <= delta;
       margin_q <= flagged;
+      mode_q   <= sysref.mode;
     end
   end
 
@@ -184,8 +188,8 @@ module rsl_sysref_capture #(
   // The clear replaces the predecessor only at the end of its cycle, and the
   // edge or gap judged in that cycle already belongs to the new run, so the
   // clear also keeps it unchecked.
-  assign periodic = sysref.mode == SYSREF_PERIODIC;
-  assign checked = have_prev_q && !sysref.clear && sysref.mode != SYSREF_ONE_SHOT;
+  assign periodic = mode_q == SYSREF_PERIODIC;
+  assign checked = have_prev_q && !sysref.clear && mode_q != SYSREF_ONE_SHOT;
   assign distance = since_q + DIST_W'(offset_q);
   assign period_ok = checked && distance == period_q && (!periodic || !missed_q);
   assign period_error = found_q && checked && !period_ok;
