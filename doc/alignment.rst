@@ -31,6 +31,13 @@ edge. The first edge with word cycle t - 2 or later then has no predecessor.
 It is not period-checked, and no gap is counted before it. In one-shot mode
 no edge is period-checked.
 
+Edges from word cycle t - 2 on belong to the new alignment, so they are
+resolved and accepted with the MARGIN_SIDE and SYSREF mode of the ALIGN_CTRL
+that the alignment takes (for an automatic relock, the ALIGN_CTRL of its cycle
+t). Edges before word cycle t - 2 keep the settings of the previous
+alignment. ALIGN_STOP takes no ALIGN_CTRL, so the edges after it keep the
+settings of the last alignment.
+
 Margin resolution
    A flagged edge takes the first case that holds in the table below, looking
    only at the copy selected by ALIGN_CTRL.MARGIN_SIDE. An unflagged edge
@@ -313,4 +320,6 @@ ignores the underflow, because the channel is not enabled.
 A flush starts in the cycle the request rises, or in cycle t + 1 for
 ALIGN_STOP. The ingress takes the new F, P and CH_ENABLE once every flushed
 channel reports its write side flushed or not running. After that, each
-channel's flush is held until its write side reports flushed or not running.
+channel's flush is held until its write side reports flushed or not running
+and holds the applied F (see Frame length crossing in the interface
+specification).

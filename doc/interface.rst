@@ -471,9 +471,9 @@ Disabled channels
    the new P. For example, with L = 8 an index of 3528 under P = 8192 runs on
    to 8184 when P = 256 is applied, and then reads 0, 8, 16 and so on. A read
    side that restarts after a flush or an underflow takes the applied P at
-   once. The word at which a running channel takes a new F is not defined, so
-   its frame starts after an F change are not defined either, and it can raise
-   CH_IRQ_SLIP. TUSER.ALIGN is clear on every one of its beats, because its
+   once. A new F that the ingress applies while the channel runs takes effect
+   at one frame start, as described under Frame length crossing in Ingress,
+   and raises no slip. TUSER.ALIGN is clear on every one of its beats, because its
    index is not tied to the reference. STATUS.CH_RUNNING still shows its write
    side. Its slips, overflows, underflows and losses raise its CH_IRQ bits as
    usual, but they are not lock losses, and the FSM does not wait for its write
@@ -520,6 +520,27 @@ A word with ``adc_valid`` low is not written and not counted, so a gap in
 ``adc_valid`` never causes a slip. Only words dropped on overflow do. After a
 slip the read side takes the marker that arrived as its new frame position,
 so one disturbance raises CH_IRQ_SLIP once.
+
+Frame length crossing
+   The write side places each frame start F samples after the one before,
+   with the F that it holds when it places that frame start, and each buffer
+   word carries which F that was. The read side checks the frame that begins
+   at a marker against the same F, so a change of F never causes a slip.
+
+   A new F that the ingress applies is offered to the write side once the read
+   side has popped a marker placed with the previous offer, or at once while
+   the channel is flushed. The write side takes an offer three or four
+   ``adc_clk`` cycles after it is made, and every frame that it starts from
+   then on has the new F. A running channel therefore changes F at one frame
+   start, and every frame before it keeps the old F. For example, with L = 8
+   a channel streaming frames of 64 samples that is given F = 48 shows frame
+   starts 64 samples apart up to the first frame start placed after the
+   write side took the offer, and 48 samples apart from there on. An F
+   applied while an earlier one is still on its way is offered after it, so
+   two quick changes give two frame-start changes, in order, and the first
+   F may last only one frame. A flushed channel holds its flush until its
+   write side has taken the applied F, so the first frame after a flush has
+   it.
 
 Flush handshake
    The read side asks the write side to stop. The write side stops writing
