@@ -709,8 +709,9 @@ Ramp test mode
    that reads a wrong neighbour at a discontinuity therefore shows up in the
    ramp check. Ramp beats never saturate, and the tap never sets OVR on them.
 
-   In pair mode both channels count the same ramp, so the merged order reads
-   r, r, r+1, r+1 and d_r is -1 on the lanes of A and +1 on those of B. A
+   In pair mode, for a pair that the FSM releases, both channels count the
+   same ramp, so the merged order reads r, r, r+1, r+1 and d_r is -1 on the
+   lanes of A and +1 on those of B. A
    ramp test in pair mode with nonzero taps must take its expected values
    from the formula above.
 
@@ -827,6 +828,10 @@ Pair mode
    (see Correction, Pair mode), not the mode of the cycle it leaves, so
    across a change of PAIR_MODE every beat has its tap terms in the order
    of its own format.
+
+   In free mode each read side of a pair releases itself, so the merged
+   stream pairs the beats that the two channels deliver in one cycle and has
+   no defined sample pairing until the next lock.
 
    After an ADC reset of one channel of a pair, the two channels carry
    different sample counts. Both ports then take INDEX and the frame starts
