@@ -34,9 +34,11 @@ no edge is period-checked.
 Edges from word cycle t - 2 on belong to the new alignment, so they are
 resolved and accepted with the MARGIN_SIDE and SYSREF mode of the ALIGN_CTRL
 that the alignment takes (for an automatic relock, the ALIGN_CTRL of its cycle
-t). Edges before word cycle t - 2 keep the settings of the previous
-alignment. ALIGN_STOP takes no ALIGN_CTRL, so the edges after it keep the
-settings of the last alignment.
+t), and they are period-checked against the P that it takes. Edges before
+word cycle t - 2 keep the settings of the previous alignment. ALIGN_STOP
+changes neither MARGIN_SIDE nor the SYSREF mode, so the edges after it keep
+those of the last alignment, but when its lengths are legal the edges from
+word cycle t - 2 on are period-checked against its P.
 
 Margin resolution
    A flagged edge takes the first case that holds in the table below, looking
@@ -101,8 +103,10 @@ Configuration check
 
 ALIGN_START, RELOCK and an automatic relock take the alignment registers at
 the end of cycle t. For an automatic relock, t is the cycle in which the FSM
-decides to relock. The FSM enters SEARCH (DIVRESET in one-shot mode) in cycle
-t + 1, and the registers are checked alongside for 11 cycles, from t + 1 to
+decides to relock. After a lock loss that is two cycles before the first
+cycle in which IRQ_STATUS.LOCK_LOST reads set. The FSM enters SEARCH
+(DIVRESET in one-shot mode) in cycle t + 1, and the registers are checked
+alongside for 11 cycles, from t + 1 to
 t + 11. When the check fails, the FSM enters ERROR with cause CONFIG in cycle
 t + 12, whatever state it has reached. A request waits for the end of the
 check, so illegal settings never reach the analog block.
@@ -290,8 +294,9 @@ while the FSM searches with the new F and P.
 ALIGN_STOP checks only F >= 2L and P >= 32L. When both hold, the local frame
 phase restarts in cycle t + 1 and the ingress receives the new F, P and
 CH_ENABLE after the flush described below. When either fails, the FSM still
-goes to IDLE and flushes, but keeps the previous F, P and CH_ENABLE, leaves
-the frame phase running and raises IRQ_CONFIG_ERROR. Software must keep the
+goes to IDLE and flushes, but keeps the F, P and CH_ENABLE that the ingress
+holds (those of a request that the ingress has not yet taken are dropped),
+leaves the frame phase running and raises IRQ_CONFIG_ERROR. Software must keep the
 other register rules itself for free-running operation.
 
 Ingress flush

@@ -320,7 +320,9 @@ Local timebase
 
 Data frame markers
    The ingress write side marks frame starts in the data: the sample at which
-   writing began, and every F-th sample after it. A marker is carried with its
+   writing began, and then one frame start every F samples, each frame taking
+   the F that the write side holds at its start (see Frame length crossing
+   in Ingress). A marker is carried with its
    word as a valid bit and the lane of the sample. Coefficient swaps, TUSER's
    frame start and statistics windows follow these markers.
 
@@ -345,8 +347,11 @@ read whose first access cycle is w+5 or later, w being the edge's word cycle
 (see Cycle numbering in Alignment timing).
 
 Margin resolution
-   A flagged edge is resolved to the position of the copy selected by
-   ALIGN_CTRL.MARGIN_SIDE (late by default), whichever copy disagrees. If the
+   A flagged edge is resolved to the position of the copy selected by the
+   MARGIN_SIDE that the FSM took at the start of the current or last
+   alignment (late after reset), whichever copy disagrees. A write of
+   ALIGN_CTRL changes the side only at the next alignment start (see Edge
+   reports in Alignment timing for the edges around a start). If the
    selected copy shows no edge within one sample of the nominal position, the
    nominal position is used. An unflagged edge resolves to its nominal
    position. The resolved minus nominal difference d is -1, 0 or +1.
@@ -360,7 +365,12 @@ Period check
    Each edge is compared with the previous edge by resolved position.
    Periodic mode requires exactly P samples, gapped mode a whole non-zero
    multiple of P. In one-shot mode only the first edge after arming is used
-   and the rest are ignored until the next arm. An edge that breaks the rule
+   and the rest are ignored until the next arm. CMD.SYSREF_ARM arms the
+   capture, and so does the FSM in the cycle it raises a one-shot request.
+   Every nominal edge disarms it, whether the edge is used or not. The
+   illegal mode 3 is judged as gapped mode for as long as the FSM holds it
+   (until its configuration error and after, up to the next alignment
+   start). An edge that breaks the rule
    raises IRQ_PERIOD_ERROR. In periodic mode, when no edge arrives within P+1
    samples of the previous edge, IRQ_GAP is raised once per missing edge.
 
@@ -420,8 +430,8 @@ ERROR        Raises IRQ_ALIGN_ERROR on entry. Under the relock policy it
              for cause CONFIG, which waits for a command.
 ===========  ==============================================================
 
-In one-shot mode, CMD.ALIGN_START arms the capture, flushes the ingress and
-raises the request as soon as the configuration check has passed and every
+In one-shot mode, CMD.ALIGN_START arms the capture and flushes the ingress
+in the cycle it raises the request, and it raises the request as soon as the configuration check has passed and every
 enabled write side runs, 13 cycles after the command at the earliest (N is
 taken as 1). The single pulse is both the
 divider edge and the grid.
@@ -513,7 +523,8 @@ buffer holds 8 words. Once released it pops one word per cycle. An empty
 buffer at a pop is an underflow (CH_IRQ_UNDERFLOW), and the channel stops and
 re-releases as after a flush. A full buffer at a write is an overflow
 (CH_IRQ_OVERFLOW), and the word is dropped. Every marker is checked against
-the read side's own frame count, loaded at release. A marker where none is
+the read side's own frame count, loaded at release and stepped at each frame
+start by the F that the frame start's word carries. A marker where none is
 expected, or a missing marker, is a slip (CH_IRQ_SLIP).
 
 A word with ``adc_valid`` low is not written and not counted, so a gap in
@@ -522,25 +533,36 @@ slip the read side takes the marker that arrived as its new frame position,
 so one disturbance raises CH_IRQ_SLIP once.
 
 Frame length crossing
-   The write side places each frame start F samples after the one before,
-   with the F that it holds when it places that frame start, and each buffer
-   word carries which F that was. The read side checks the frame that begins
-   at a marker against the same F, so a change of F never causes a slip.
+   The write side fixes the length of each frame when it places the frame's
+   start, with the F that it holds then, and every buffer word carries which
+   F that was. The read side steps its frame count by the F that the word of
+   each frame start carries, so a change of F never causes a slip.
 
-   A new F that the ingress applies is offered to the write side once the read
-   side has popped a marker placed with the previous offer, or at once while
-   the channel is flushed. The write side takes an offer three or four
-   ``adc_clk`` cycles after it is made, and every frame that it starts from
-   then on has the new F. A running channel therefore changes F at one frame
-   start, and every frame before it keeps the old F. For example, with L = 8
-   a channel streaming frames of 64 samples that is given F = 48 shows frame
-   starts 64 samples apart up to the first frame start placed after the
-   write side took the offer, and 48 samples apart from there on. An F
-   applied while an earlier one is still on its way is offered after it, so
-   two quick changes give two frame-start changes, in order, and the first
-   F may last only one frame. A flushed channel holds its flush until its
-   write side has taken the applied F, so the first frame after a flush has
-   it.
+   When the ingress applies a new F, the read side offers it to the write
+   side. Only one offer is on its way at a time. The next one is made once
+   the read side has popped a frame start placed with the last offer, or at
+   once while the channel is being flushed (by the FSM, after an underflow or
+   after a lost write side). The read side offers the F that the ingress
+   holds at that time, so an F that was replaced before it could be offered
+   is never used. The write side takes an offer three or four ``adc_clk``
+   cycles after it is made and places every later frame start with it. A
+   running channel therefore changes F at one frame start, and every frame
+   before it keeps the old F. For example, with L = 8 a channel streaming
+   frames of 64 samples that is given F = 48 shows frame starts 64 samples
+   apart up to the first frame start placed after the write side took the
+   offer, and 48 samples apart from there on. At the ports the change shows
+   as that one frame start, with no CH_IRQ_SLIP. Its cycle depends on when
+   the offer is made, which the ports do not show.
+
+   A channel's flush holds until its write side has taken the F that the
+   ingress holds, so a channel that restarts after any flush starts with that
+   F. An ADC reset alone does not lose it, because the write side takes the
+   current offer again while it is flushed. A channel that the FSM does not
+   flush (a disabled channel that underflows in a request's gap, for
+   example) can restart before or after the ingress applies the new F,
+   depending on the other channels' flush handshakes, so its first frames
+   after the restart can have either F. It then changes F at one frame start
+   as above.
 
 Flush handshake
    The read side asks the write side to stop. The write side stops writing
@@ -548,7 +570,8 @@ Flush handshake
    read side then waits two cycles for the pointer crossing to settle and sets
    its read pointer to the write pointer, which leaves the buffer empty. The
    channel counts as flushed in this drained state for as long as the FSM
-   holds its flush. The request falls only once the buffer is drained, and it
+   holds its flush. The request falls only once the buffer is drained and
+   the write side holds the applied F (see Frame length crossing), and it
    cannot rise again until the acknowledge has fallen.
 
    After an ADC reset or a flush the write side writes nothing until the
