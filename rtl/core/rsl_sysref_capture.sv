@@ -83,40 +83,32 @@ module rsl_sysref_capture #(
     end
   end
 
-  // Margin flag and resolution
-  logic early_at_lane, late_at_lane;
-  logic chosen_at_lane, chosen_before, chosen_after;
-  logic flagged;
-  logic signed [1:0] delta;
+  // Margin flag, and the resolution by either copy
+  logic early_at_lane, late_at_lane, flagged;
+  logic signed [1:0] early_delta, late_delta;
 
   logic [LANE_W:0] at_index;
 
   assign at_index = {1'b0, lane} + 1'b1;
 
+  function automatic logic signed [1:0] resolve(input logic [NUM_LANES+1:0] rise,
+                                                input logic [LANE_W:0] at);
+    if (rise[at]) return 2'sd0;
+    else if (rise[at-1'b1]) return -2'sd1;
+    else if (rise[at+1'b1]) return 2'sd1;
+    else return 2'sd0;
+  endfunction
+
   always_comb begin
     early_at_lane = early_rise[at_index];
-    late_at_lane  = late_rise[at_index];
-    if (sysref.margin_side == MARGIN_EARLY) begin
-      chosen_at_lane = early_rise[at_index];
-      chosen_before  = early_rise[at_index-1'b1];
-      chosen_after   = early_rise[at_index+1'b1];
-    end else begin
-      chosen_at_lane = late_rise[at_index];
-      chosen_before  = late_rise[at_index-1'b1];
-      chosen_after   = late_rise[at_index+1'b1];
-    end
-
+    late_at_lane = late_rise[at_index];
     flagged = !(early_at_lane && late_at_lane);
-    if (!flagged || chosen_at_lane) delta = 2'sd0;
-    else if (chosen_before) delta = -2'sd1;
-    else if (chosen_after) delta = 2'sd1;
-    else delta = 2'sd0;
+    early_delta = flagged ? resolve(early_rise, at_index) : 2'sd0;
+    late_delta = flagged ? resolve(late_rise, at_index) : 2'sd0;
   end
 
   // One-shot arming
-  logic arm_q, armed_q, accept;
-
-  assign accept = found && (sysref.mode != SYSREF_ONE_SHOT || armed_q);
+  logic arm_q, armed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,32 +123,52 @@ module rsl_sysref_capture #(
 
   assign sysref.armed = armed_q;
 
-  // Stage A result. The mode goes along with the word, so each edge and gap
-  // is judged under the settings that resolved it.
-  logic found_q;
-  logic signed [POS_W-1:0] offset_q;
+  // Stage A result. The FSM switches MARGIN_SIDE and the mode late in the
+  // cycle that begins an alignment, so we only register them here and apply
+  // them to the word in stage B. The mode then also stays with its word for
+  // the period and gap checks.
+  logic found_q, unarmed_q;
+  logic signed [POS_W-1:0] early_offset_q, late_offset_q;
+  logic signed [1:0] early_delta_q, late_delta_q;
   logic [LANE_W-1:0] lane_q;
-  logic signed [1:0] delta_q;
   logic margin_q;
+  margin_side_e side_q;
   sysref_mode_e mode_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      found_q  <= 1'b0;
-      offset_q <= '0;
-      lane_q   <= '0;
-      delta_q  <= '0;
+      found_q <= 1'b0;
+      unarmed_q <= 1'b0;
+      early_offset_q <= '0;
+      late_offset_q <= '0;
+      early_delta_q <= '0;
+      late_delta_q <= '0;
+      lane_q <= '0;
       margin_q <= 1'b0;
-      mode_q   <= SYSREF_PERIODIC;
+      side_q <= MARGIN_LATE;
+      mode_q <= SYSREF_PERIODIC;
     end else begin
-      found_q  <= accept;
-      offset_q <= $signed({2'b00, lane}) + POS_W'(delta);
-      lane_q   <= lane;
-      delta_q  <= delta;
+      found_q <= found;
+      unarmed_q <= !armed_q;
+      early_offset_q <= $signed({2'b00, lane}) + POS_W'(early_delta);
+      late_offset_q <= $signed({2'b00, lane}) + POS_W'(late_delta);
+      early_delta_q <= early_delta;
+      late_delta_q <= late_delta;
+      lane_q <= lane;
       margin_q <= flagged;
-      mode_q   <= sysref.mode;
+      side_q <= sysref.margin_side;
+      mode_q <= sysref.mode;
     end
   end
+
+  // Accepted edge and its resolved offset
+  logic accepted;
+  logic signed [POS_W-1:0] offset;
+  logic signed [1:0] delta;
+
+  assign accepted = found_q && (mode_q != SYSREF_ONE_SHOT || !unarmed_q);
+  assign offset = side_q == MARGIN_EARLY ? early_offset_q : late_offset_q;
+  assign delta = side_q == MARGIN_EARLY ? early_delta_q : late_delta_q;
 
   // Period thresholds, static between alignments
   logic [DIST_W-1:0] period_q, gap_threshold_q, late_threshold_q, period_minus_lanes_q;
@@ -190,11 +202,11 @@ module rsl_sysref_capture #(
   // clear also keeps it unchecked.
   assign periodic = mode_q == SYSREF_PERIODIC;
   assign checked = have_prev_q && !sysref.clear && mode_q != SYSREF_ONE_SHOT;
-  assign distance = since_q + DIST_W'(offset_q);
+  assign distance = since_q + DIST_W'(offset);
   assign period_ok = checked && distance == period_q && (!periodic || !missed_q);
-  assign period_error = found_q && checked && !period_ok;
-  assign gap = !found_q && checked && since_q >= gap_threshold_q;
-  assign late_gap = found_q && checked && distance >= late_threshold_q;
+  assign period_error = accepted && checked && !period_ok;
+  assign gap = !accepted && checked && since_q >= gap_threshold_q;
+  assign late_gap = accepted && checked && distance >= late_threshold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -202,8 +214,8 @@ module rsl_sysref_capture #(
       missed_q <= 1'b0;
       since_q <= '0;
     end else begin
-      if (found_q) begin
-        since_q  <= LANES - DIST_W'(offset_q);
+      if (accepted) begin
+        since_q  <= LANES - DIST_W'(offset);
         missed_q <= 1'b0;
       end else if (gap) begin
         since_q  <= since_q - period_minus_lanes_q;
@@ -213,8 +225,8 @@ module rsl_sysref_capture #(
       end
 
       // An edge found with the clear is the first one of the new run
-      if (sysref.clear) have_prev_q <= found_q;
-      else if (found_q) have_prev_q <= 1'b1;
+      if (sysref.clear) have_prev_q <= accepted;
+      else if (accepted) have_prev_q <= 1'b1;
     end
   end
 
@@ -231,13 +243,13 @@ module rsl_sysref_capture #(
       sysref.period_error <= 1'b0;
       sysref.gap <= 1'b0;
     end else begin
-      sysref.edge_valid <= found_q;
-      sysref.edge_offset <= offset_q;
+      sysref.edge_valid <= accepted;
+      sysref.edge_offset <= offset;
       sysref.nominal_lane <= lane_q;
-      sysref.resolved_lane <= LANE_W'(offset_q);
-      sysref.delta <= delta_q;
+      sysref.resolved_lane <= LANE_W'(offset);
+      sysref.delta <= delta;
       sysref.margin <= margin_q;
-      sysref.period_ok <= found_q && period_ok;
+      sysref.period_ok <= accepted && period_ok;
       sysref.period_error <= period_error;
       sysref.gap <= (gap || late_gap) && periodic;
     end
