@@ -25,7 +25,16 @@ bind rsl_align_fsm rsl_align_chk #(
     .frame_left    (u_timebase.frame_left_q),
     .frame_restart (cmd_stop && stop_legal),
     .frame_rephase (rephase),
-    .cause         (cause_q)
+    .cause         (cause_q),
+    .begin_align   (begin_align),
+    .taken_mode    (csr.align_cfg.mode),
+    .taken_side    (csr.align_cfg.margin_side),
+    .held_mode     (cfg_q.mode),
+    .held_side     (cfg_q.margin_side),
+    .capture_mode  (sysref.mode),
+    .capture_side  (sysref.margin_side),
+    .edge_valid    (sysref.edge_valid),
+    .gap           (sysref.gap)
 );
 
 bind rsl_sysref_capture rsl_sysref_chk #(

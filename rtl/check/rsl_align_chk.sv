@@ -25,7 +25,16 @@ module rsl_align_chk #(
     input logic                  [rsl_pkg::FRAME_W:0] frame_left,
     input logic                                       frame_restart,
     input logic                                       frame_rephase,
-    input rsl_pkg::align_cause_e                      cause
+    input rsl_pkg::align_cause_e                      cause,
+    input logic                                       begin_align,
+    input rsl_pkg::sysref_mode_e                      taken_mode,
+    input rsl_pkg::margin_side_e                      taken_side,
+    input rsl_pkg::sysref_mode_e                      held_mode,
+    input rsl_pkg::margin_side_e                      held_side,
+    input rsl_pkg::sysref_mode_e                      capture_mode,
+    input rsl_pkg::margin_side_e                      capture_side,
+    input logic                                       edge_valid,
+    input logic                                       gap
 );
 
   // Checks start one edge after a reset at a real clock edge
@@ -71,6 +80,26 @@ module rsl_align_chk #(
 
   a_lock_event :
   assert property (lock_event |-> in_locked && $past(release_pulse));
+
+  // Capture settings. The capture takes a word's settings two cycles before
+  // its report, so an edge or gap of word t - 2 or later is reported under
+  // the ALIGN_CTRL that the FSM took in cycle t.
+  localparam int unsigned SETTINGS_AHEAD = 2;
+
+  a_capture_takes_settings :
+  assert property (begin_align |-> capture_side == taken_side && capture_mode == taken_mode);
+
+  a_capture_holds_settings :
+  assert property (!begin_align |-> capture_side == held_side && capture_mode == held_mode);
+
+  a_report_settings :
+  assert property ((edge_valid || gap) && !$past(
+      begin_align
+  ) |-> $past(
+      capture_side, SETTINGS_AHEAD
+  ) == held_side && $past(
+      capture_mode, SETTINGS_AHEAD
+  ) == held_mode);
 
   // Flush held until the ingress reports it done
   for (genvar c = 0; c < NUM_CH; c++) begin : g_flush
