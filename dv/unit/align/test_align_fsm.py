@@ -1,11 +1,12 @@
 """Unit tests of SYSREF capture and the alignment FSM."""
 
+import math
 import random
 
 import cocotb
 
 from align_env import Bench
-from align_model import (DECISION_DELAY, EARLY, GAPPED, LATE, ONE_SHOT, PERIODIC,
+from align_model import (DECISION_DELAY, EARLY, EDGE_LATENCY, GAPPED, LATE, ONE_SHOT, PERIODIC,
                          LockMonitor, grid_offset, half_period_cycle, release_cycle)
 
 TOPLEVEL = "tb_align"
@@ -969,3 +970,184 @@ async def test_stop_in_request_rise_cycle(dut):
     assert bench.req_rises[:1] == [rise], f"request rose in {bench.req_rises}, expected {rise}"
     assert stopped[:1] == [rise], f"channel 0 first seen stopped in {stopped[:1]}, expected {rise}"
     assert "START_LATE" in bench.causes, f"no START_LATE for a stop seen in the rise cycle {rise}: {bench.status}"
+
+
+# Edges around a restart. The edges of word t - 2 on belong to the new
+# alignment and take the MARGIN_SIDE and mode of the ALIGN_CTRL it takes in
+# cycle t, and the older ones keep the previous alignment's.
+RESTART_OFFSETS = (-3, -2, -1)
+FIRST_NEW_WORD = -2
+
+
+def flagged_edge(word, lanes):
+    """Edge just after sample instant n - 1 of the word's lane 1, seen by the late copy at n - 1."""
+    return word * lanes + 1 - 0.95
+
+
+def spec_report(x, side, skew, lanes):
+    """Word, margin flag and d of an edge at time x, from the margin resolution table."""
+    nominal = math.ceil(x)
+    early = math.ceil(x + skew)
+    late = math.ceil(x - skew)
+    flagged = not (early == nominal and late == nominal)
+    chosen = early if side == EARLY else late
+    delta = chosen - nominal if flagged and abs(chosen - nominal) <= 1 else 0
+    return nominal // lanes, int(flagged), delta
+
+
+def reports_of_word(bench, word):
+    return [(margin, delta) for cycle, margin, delta in bench.edge_reports
+            if cycle == word + EDGE_LATENCY]
+
+
+def check_restart_report(bench, x, old, new, offset):
+    """The edge at x is reported under the settings that govern its word."""
+    side, mode = new if offset >= FIRST_NEW_WORD else old
+    word, margin, delta = spec_report(x, side, bench.source.skew, bench.lanes)
+    expected = [] if mode == ONE_SHOT else [(margin, delta)]
+    reports = reports_of_word(bench, word)
+    assert reports == expected, (offset, old, new, reports, expected)
+
+
+async def command_at(bench, name, cycle):
+    assert bench.cycle + 1 < cycle, (bench.cycle, cycle)
+    assert await bench.wait_for(lambda: bench.cycle + 1 == cycle, 1000)
+    bench.command(name)
+    await bench.cycles(1)
+    assert bench.commands[-1] == (cycle, name), (bench.commands[-1], cycle)
+
+
+def clear_records(bench):
+    for name in ("releases", "req_rises", "req_falls", "divider_edges", "start_points",
+                 "lock_events", "evt_locks", "irqs", "boundaries"):
+        getattr(bench, name).clear()
+
+
+@cocotb.test()
+async def test_restart_side_align_start(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    for old_side, new_side in ((LATE, EARLY), (EARLY, LATE)):
+        for offset in RESTART_OFFSETS:
+            bench.set_config(margin_side=old_side)
+            await command_at(bench, "align_start", bench.cycle + 2)
+            start = bench.cycle + 20
+            x = flagged_edge(start + offset, lanes)
+            bench.source.add([x])
+            bench.set_config(margin_side=new_side)
+            await command_at(bench, "align_start", start)
+            await bench.cycles(12)
+            check_restart_report(bench, x, (old_side, PERIODIC), (new_side, PERIODIC), offset)
+
+
+@cocotb.test()
+async def test_restart_mode_align_start(dut):
+    bench = await setup(dut)
+    lanes = bench.lanes
+    for old_mode, new_mode in ((PERIODIC, ONE_SHOT), (ONE_SHOT, PERIODIC)):
+        for offset in RESTART_OFFSETS:
+            # An edge clears any arm that a one-shot request left
+            bench.source.add([(bench.cycle + 4) * lanes + 0.3])
+            await bench.cycles(10)
+            assert bench.sysref_status["armed"] == 0
+            start = bench.cycle + 14
+            # The previous command comes late enough to raise no one-shot request
+            bench.set_config(mode=old_mode)
+            await command_at(bench, "align_start", start - 10)
+            x = flagged_edge(start + offset, lanes)
+            bench.source.add([x])
+            bench.set_config(mode=new_mode)
+            await command_at(bench, "align_start", start)
+            await bench.cycles(12)
+            check_restart_report(bench, x, (LATE, old_mode), (LATE, new_mode), offset)
+            assert not [c for c in bench.req_rises if start - 10 <= c <= start], bench.req_rises
+
+
+@cocotb.test()
+async def test_restart_checks_of_word_before(dut):
+    """Period and gap checks of words t - 3 and t - 2 under a mode that changes."""
+    bench = await setup(dut)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    for offset in (-3, -2):
+        # Edge at distance P + 1 from its predecessor, new mode one-shot or gapped
+        new_mode = ONE_SHOT if offset == -3 else GAPPED
+        bench.set_config(mode=PERIODIC)
+        first = bench.cycle + 20
+        await command_at(bench, "align_start", first - 10)
+        times = [first * lanes + 0.3, first * lanes + 0.3 + period + 1]
+        bench.source.add(times)
+        word = math.ceil(times[1]) // lanes
+        start = word - offset
+        bench.set_config(mode=new_mode)
+        await command_at(bench, "align_start", start)
+        await bench.cycles(12)
+        errors = bench.irq_cycles("PERIOD_ERROR", first)
+        assert errors == ([word + 5] if offset == -3 else []), (offset, errors, word)
+        await bench.cycles(40)
+
+        # Missing edge, counted in the word that holds sample e + P + 1, new mode gapped
+        bench.set_config(mode=PERIODIC)
+        first = bench.cycle + 20
+        await command_at(bench, "align_start", first - 10)
+        edge = first * lanes + 0.3
+        bench.source.add([edge])
+        word = (math.ceil(edge) + period + 1) // lanes
+        start = word - offset
+        bench.set_config(mode=GAPPED)
+        await command_at(bench, "align_start", start)
+        await bench.cycles(12)
+        gaps = bench.irq_cycles("GAP", first)
+        assert gaps == ([word + 5] if offset == -3 else []), (offset, gaps, word)
+        await bench.cycles(40)
+
+
+async def relock_case(dut, trigger):
+    """Relocks with new settings around an edge of word t - 3, t - 2 or t - 1.
+
+    Every new alignment needs a single edge, so the edge of word t - 2 ends
+    SEARCH when it is there, and the divider edge must then lie on its grid.
+    """
+    bench = await setup(dut, policy=int(trigger == "automatic"))
+    lanes = bench.lanes
+    step = bench.cfg.period // lanes
+    first = 60
+    times = periodic(bench, first, 90, phase=0.05)
+    bench.source.add(times)
+    await lock(bench, first_cycle=first, count=0)
+    steps = [(EARLY, PERIODIC, -2), (LATE, GAPPED, -3), (EARLY, PERIODIC, -1), (LATE, ONE_SHOT, -2)]
+    old = (LATE, PERIODIC)
+    for side, mode, offset in steps:
+        x = next(t for t in times if math.ceil(t) // lanes >= bench.cycle + 12)
+        start = math.ceil(x) // lanes - offset
+        clear_records(bench)
+        bench.set_config(margin_side=side, mode=mode, edges_n=1)
+        if trigger == "automatic":
+            bench.ingress_event(start, "slip", 0)
+        else:
+            await command_at(bench, "relock", start)
+        assert await bench.wait_for(lambda: bench.cycle > start + 1, 1000)
+        assert bench.states[start:start + 2] == ["LOCKED", "DIVRESET" if mode == ONE_SHOT else "SEARCH"]
+        if trigger == "automatic":
+            assert bench.irq_cycles("LOCK_LOST") == [start + 1], (bench.irq_cycles("LOCK_LOST"), start)
+        assert await bench.wait_state("LOCKED", ALIGN_LIMIT), (side, mode, offset, bench.status)
+        check_restart_report(bench, x, old, (side, mode), offset)
+        assert bench.status["tries"] == 1, (side, mode, offset, bench.status)
+        arm = (bench.req_rises[0],) if mode == ONE_SHOT else ()
+        result = bench.model_capture(arm_words=arm)
+        expect = expected_lock(bench, result, start + 1 + FRESH_CYCLES)
+        if offset == FIRST_NEW_WORD and mode != ONE_SHOT:
+            assert expect["last"].word == start + offset
+        await bench.cycles(step)
+        check_lock(bench, expect)
+        old = (side, mode)
+
+
+@cocotb.test()
+async def test_restart_settings_relock(dut):
+    await relock_case(dut, "command")
+
+
+@cocotb.test()
+async def test_restart_settings_automatic_relock(dut):
+    await relock_case(dut, "automatic")
