@@ -482,3 +482,105 @@ def irqs_between(events, start_fs, end_fs):
         if start_fs < time_fs <= end_fs:
             mask |= bits
     return mask
+
+
+# Restarts
+
+# ALIGN_START, RELOCK and an automatic relock in command cycle t own the edges from word cycle t - 2 on
+RESTART_WORD_LEAD = 2
+
+# Every edge is decided in cycle w + 6. An automatic relock has its cycle t there.
+DECIDE_AFTER_WORD = 6
+
+# The request waits for the register check, so it rises no earlier than t + 13
+REQUEST_AFTER_COMMAND = 13
+
+
+def word_cycle(position, clock):
+    """Core cycle in which the capture words that hold a sample are on the port."""
+    return clock.edge_of(position)[0] - 1
+
+
+@dataclass
+class RestartEdge:
+    word: int
+    edge: CapturedEdge
+    owned: bool
+
+
+def restart_edges(rises, grid, window, clock, command_cycle, previous_side, taken_side):
+    """Edges around a restart in command cycle t.
+
+    An edge from word cycle t - 2 on belongs to the restart and is resolved with the MARGIN_SIDE
+    that the restart takes. An earlier edge keeps the MARGIN_SIDE of the alignment before.
+    """
+    result = []
+    for rise in rises:
+        word = word_cycle(capture_edge(rise, grid, window).nominal, clock)
+        owned = word >= command_cycle - RESTART_WORD_LEAD
+        result.append(RestartEdge(word, capture_edge(rise, grid, window, taken_side if owned else previous_side), owned))
+    return result
+
+
+def search_counts(edges, config):
+    """EDGE_COUNT after each edge of SEARCH, up to the edge that ends it, or None if none does."""
+    checker = PeriodChecker(config.mode, config.period)
+    counts = []
+    for edge in edges:
+        event = checker.edge(edge.resolved)
+        counts.append(1 if not counts or event.period_error else counts[-1] + 1)
+        if counts[-1] >= config.edges_n:
+            return counts
+    return None
+
+
+@dataclass
+class RestartPrediction:
+    owned: list
+    counts: list
+    request: int
+    divider: CapturedEdge
+    on_grid: bool
+    lock: LockPrediction
+
+    def search_edges(self):
+        return self.owned[: len(self.counts)]
+
+    def period_irqs(self, config, before):
+        """PERIOD_ERROR and GAP of the restart's own edges decided before a cycle.
+
+        The first of them has no predecessor, so it is not checked and no gap is counted before it.
+        """
+        checker = PeriodChecker(config.mode, config.period)
+        mask = 0
+        for item in self.owned:
+            if item.word + DECIDE_AFTER_WORD >= before:
+                break
+            event = checker.edge(item.edge.resolved)
+            mask |= (1 << IRQ_PERIOD_ERROR_BIT) if event.period_error else 0
+            mask |= (1 << IRQ_GAP_BIT) if event.gaps and config.mode == PERIODIC else 0
+        return mask
+
+
+def predict_restart(edges, config, clock, command_cycle):
+    """SEARCH, request, divider edge and lock of a periodic or gapped restart, from restart_edges."""
+    owned = [item for item in edges if item.owned]
+    counts = search_counts([item.edge for item in owned], config)
+    if counts is None:
+        return None
+    last = owned[len(counts) - 1].edge
+    request = max(clock.edge_of(last.resolved + config.period // 2)[0], command_cycle + REQUEST_AFTER_COMMAND)
+
+    # The divider edge is the first one whose nominal sample is at or after lane 0 of the request cycle
+    lane0 = clock.lane0(request + 1)
+    divider = next((item.edge for item in owned if item.edge.nominal >= lane0), None)
+    if divider is None:
+        return None
+    return RestartPrediction(
+        owned=owned,
+        counts=counts,
+        request=request,
+        divider=divider,
+        on_grid=on_grid(divider.resolved, last.resolved, config.period),
+        lock=predict_lock(divider, config, clock),
+    )
