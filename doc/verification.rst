@@ -241,6 +241,15 @@ apart from the correction's (see Correction unit tests).
      - ``test_align_limits.test_restart_drops_an_edge_in_word_t_minus_2``,
        ``test_align_limits.test_restart_drops_a_gap_in_word_t_minus_2``
      - none, the tests check IRQ_STATUS after the decision cycle
+   * - ALIGN_START after reset, RELOCK and an automatic relock with t one to
+       three cycles after the word cycle of a flagged edge, with MARGIN_SIDE
+       changed from the alignment before, and RELOCK into another SYSREF mode
+       beside an edge or a gap: edges from word cycle t - 2 on resolved and
+       counted with the new ALIGN_CTRL, earlier ones and the gap of word cycle
+       t - 3 with the old one, and a lock after one request
+     - ``test_align_restart_edges``, every test on both builds
+     - none, the tests check SYSREF_STATUS from w + 5, EDGE_COUNT, IRQ_STATUS,
+       the request cycle, the divider edge and the head beat against the model
    * - Lock monitoring: gap and period mismatch after lock under each policy
      - ``test_align.test_gap_and_period_error_after_lock``,
        ``test_align.test_phase_move_alarm``, ``test_align.test_phase_move_relock``
