@@ -1417,3 +1417,143 @@ was closed in the specifications by stating what the design does.
      - low
      - "Few" dropped.
      - none. Wording only.
+
+Restart settings and the frame length crossing
+----------------------------------------------
+
+Rows R14-1 and R14-2 are faults found in the RTL after release, each with a
+top-level test that failed before the fix. A fresh reading of the changed
+specification (the settings of a restart's first edges and the frame length
+crossing, with the requirements and the interface and alignment
+specifications only) gave rows R14-3 to R14-13.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R14-1
+     - ALIGN_START with MARGIN_SIDE changed to early and the first flagged
+       edge in word cycle t - 2: the capture resolved that edge with the old
+       side, SEARCH ended on it one sample off every later edge, and
+       DIVRESET retried for ever (ALIGN_STATUS 0x00800002 after 8 periods).
+     - high
+     - The capture registers both resolutions and applies the side and
+       mode in its second stage, and the FSM drives them from ALIGN_CTRL in
+       the cycle that begins an alignment. Each word keeps the mode that
+       resolved it for its period and gap checks.
+     - ``test_align_restart_edges`` (ALIGN_START, RELOCK, automatic relock
+       and mode changes, edges in word t - 3 to t - 1), unit tests
+       ``test_restart_side_align_start``, ``test_restart_mode_align_start``,
+       ``test_restart_checks_of_word_before``,
+       ``test_restart_settings_relock``,
+       ``test_restart_settings_automatic_relock``
+   * - R14-2
+     - A channel left out of CH_ENABLE that streams while F changes (8L to
+       6L through a one-shot alignment) raised CH_IRQ_SLIP with no word
+       lost, because its write side placed the next frame start with the F
+       it held at a marker and its read side checked it with the F it held
+       at the pop, up to a buffer depth later.
+     - medium
+     - F crosses to the write side as an offer on a bus held still under a
+       toggle. Every buffer word carries which offer placed its frame
+       starts, and the read side checks each frame with that F. A running
+       channel offers again only once it has popped a frame start of the
+       last offer (Frame length crossing in the interface specification).
+     - ``test_free_frame_length`` (the case, F up and down at four ADC
+       phases, quick changes, flushes, a free pair),
+       ``test_align_limits.test_free_channel_takes_a_new_frame_length``,
+       ingress unit tests
+   * - R14-3
+     - A one-shot ALIGN_START with a periodic edge in word t - 1: the text
+       did not say whether that edge, ignored in DIVRESET, used up the arm
+       that the real pulse needs, which would leave DIVRESET waiting.
+     - high
+     - Every nominal edge disarms the capture, and the FSM arms it in the
+       cycle it raises the one-shot request, so the edge before the request
+       takes nothing from the pulse after it (SYSREF capture, Period check).
+     - ``test_align_review_cases.test_one_shot_start_beside_an_edge``. No
+       cycle is specified from which SYSREF_STATUS.ARMED reads set, so the
+       test reads it four cycles after the arm.
+   * - R14-4
+     - ALIGN_START with the illegal MODE 3: edges from word t - 2 on are
+       judged in mode 3 until the next start, and no rule covered it.
+     - medium
+     - Mode 3 is judged as gapped mode for as long as the FSM holds it.
+     - ``test_align_review_cases.test_illegal_mode_is_judged_as_gapped``
+   * - R14-5
+     - P changed from 256 to 512 with ALIGN_STOP or RELOCK: the text fixed
+       MARGIN_SIDE and the mode per edge but not the P of the period check.
+     - medium
+     - Edges from word t - 2 on are period-checked against the P that the
+       alignment (or a legal ALIGN_STOP) takes.
+     - ``test_align_review_cases.test_period_at_a_restart``
+   * - R14-6
+     - For an automatic relock after an ingress event the cycle t was not
+       given at the ports, so the first edge's word cycle and the request
+       cycle could not be predicted.
+     - low
+     - After a lock loss, t is two cycles before the first cycle in which
+       IRQ_STATUS.LOCK_LOST reads set (Configuration check).
+     - ``test_align_review_cases.test_relock_cycle_after_an_underflow``
+   * - R14-7
+     - An ADC reset of a free channel after an F change: the text did not
+       say whether the reset lost the F, or whether holding the flush for
+       the F moved the first word after the reset.
+     - medium
+     - The write side takes the current offer again while it is flushed,
+       and the first-word rule after an ADC reset alone stands.
+     - ``test_align_review_cases.test_adc_reset_keeps_the_new_frame_length``
+   * - R14-8
+     - Three quick F changes on a free channel whose frames are long: the
+       text gave no depth for changes waiting behind an offer.
+     - medium
+     - One offer is on its way at a time, the next one carries the F that
+       the ingress holds then, and an F replaced before it could be offered
+       is never used.
+     - ``test_align_review_cases.test_quick_frame_length_changes_on_a_free_channel``,
+       ``test_free_frame_length.test_two_quick_changes_keep_their_order``
+   * - R14-9
+     - A disabled channel that underflows in a request's gap flushes itself,
+       and the text did not say whether that flush counts for the F.
+     - medium
+     - Every flush of the channel counts, and such a channel can restart
+       before or after the ingress applies the new F, then changes F at one
+       frame start.
+     - ``test_free_frame_length.test_stop_flushes_into_the_new_frame_length``
+       covers flushes by the FSM. No test underflows a channel across an F
+       change.
+   * - R14-10
+     - ALIGN_STOP with an illegal F two cycles after a request whose F the
+       ingress had not yet taken: "keeps the previous F" could mean either.
+     - medium
+     - ALIGN_STOP keeps the F, P and CH_ENABLE that the ingress holds and
+       drops those of the request (Lengths and ALIGN_STOP).
+     - ``test_align_review_cases.test_illegal_stop_during_a_pending_apply``
+   * - R14-11
+     - The take "three or four adc_clk cycles" after an offer cannot be
+       checked, because the offer's cycle is not seen at the ports.
+     - low
+     - The specification says what the ports show: one frame start at which
+       the spacing changes, and no slip.
+     - ``test_free_frame_length`` bounds the change from the request cycle
+       and the flush handshake.
+   * - R14-12
+     - "With the F that it holds when it places that frame start" read as a
+       live compare that could resize a frame already started.
+     - low
+     - The text says that a frame's length is fixed when its start is
+       placed.
+     - none. Wording only.
+   * - R14-13
+     - Sentences made false by the change: markers "every F-th sample", the
+       frame count "loaded at release", the flush request falling "once the
+       buffer is drained", MARGIN_SIDE read from ALIGN_CTRL at any time, and
+       "ALIGN_STOP takes no ALIGN_CTRL" (it applies CH_ENABLE).
+     - low
+     - Each sentence was corrected.
+     - none. Wording only.
