@@ -1370,13 +1370,11 @@ was closed in the specifications by stating what the design does.
        restart counts as the wrap, nor when the channel takes the new F.
      - medium
      - A read side that restarts after a flush or an underflow takes the
-       applied P at once. The word at which a running free channel takes a
-       new F is not defined, so its frame starts after the change are not
-       defined either and it can raise CH_IRQ_SLIP (Disabled channels).
+       applied P at once. A running channel takes a new F at one frame
+       start and raises no slip (Frame length crossing, see R14-2).
      - ``test_align_limits.test_free_channel_takes_a_smaller_period``
        (periodic case, the restart after the underflow counts modulo the new
-       P). ``test_align_limits.test_free_channel_takes_a_new_frame_length``
-       fails on the slip and is listed in the known issues.
+       P), ``test_align_limits.test_free_channel_takes_a_new_frame_length``
    * - R13-6
      - Old P 8192, new P 2176: after the wrap the rule gave (d - 8192) mod
        2176, the index definition d mod 2176.

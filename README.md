@@ -381,13 +381,6 @@ Open items, each with its reason. Tests that fail and may land are listed in
   line's three stages, so slang reports an index out of range there and
   that unit has no partner path. The product
   builds (four and eight lanes) are not affected.
-- A channel left out of CH_ENABLE that streams on through a one-shot
-  divider reset raises CH_IRQ_SLIP when the alignment changes F (8L to 6L in
-  the test), because its write side applies the new F at another word than
-  its read side expects (`test_align_limits.test_free_channel_takes_a_new_frame_length`,
-  listed in `dv/known_issues.txt`). In periodic mode the
-  divider reset underflows the channel first, so only CH_IRQ_UNDERFLOW is
-  raised, as specified.
 - Tap corrector: a word dropped on overflow and a phase move under the
   alarm policy do not unlink beats (as the interface specification states).
   The raw sample registers that feed the tap load with every valid beat,
