@@ -31,5 +31,9 @@ bind rsl_ingress rsl_ingress_chk u_ingress_chk (
     .rd_epoch       (rd_epoch),
     .mark_epoch_new (rd_mark_epoch_new),
     .take_epoch     (take_epoch),
-    .take_step      (take_step)
+    .take_step      (take_step),
+    .ram_waddr      (ram_waddr),
+    .ram_raddr      (ram_raddr),
+    .head_mark      (ram_rdata[WORD_W-4]),
+    .check_step     (rd_mark_epoch_new ? rd_offer_step : rd_step)
 );

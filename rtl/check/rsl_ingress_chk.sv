@@ -33,7 +33,11 @@ module rsl_ingress_chk
     input logic                rd_epoch,
     input logic                mark_epoch_new,
     input logic                take_epoch,
-    input logic [ FRAME_W+1:0] take_step
+    input logic [ FRAME_W+1:0] take_step,
+    input logic [EB_PTR_W-2:0] ram_waddr,
+    input logic [EB_PTR_W-2:0] ram_raddr,
+    input logic                head_mark,
+    input logic [ FRAME_W+1:0] check_step
 );
 
   // Pointer steps
@@ -194,11 +198,26 @@ module rsl_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) mark_epoch_new |-> (rd_epoch != offer_epoch))
   else $error("popped marker carries an epoch older than the frames being checked");
 
-  // While the read side streams, a write side that holds the current offer
-  // places its frame starts with the offer's step
+  // Outside a flush, a write side that holds the current offer places its
+  // frame starts with the offer's step
   a_take_step :
-  assert property (@(posedge adc_clk) disable iff (!adc_rst_n || !wr_past_valid) (rst_n && ram_we && rd_streaming && (take_epoch == offer_epoch)) |-> (take_step == offer_step))
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n || !wr_past_valid) (rst_n && ram_we && !rd_flushing && (take_epoch == offer_epoch)) |-> (take_step == offer_step))
   else $error("write side frame step differs from the offer it holds");
+
+  // A frame that starts at a popped marker is checked with the step the
+  // write side held when it wrote that marker. The copy follows every buffer
+  // write, so it needs no reset.
+  logic [FRAME_W+1:0] stored_step_q[EB_DEPTH];
+
+  always_ff @(posedge adc_clk) begin
+    if (ram_we) begin
+      stored_step_q[ram_waddr] <= take_step;
+    end
+  end
+
+  a_marker_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_pop && head_mark) |-> (check_step == stored_step_q[ram_raddr]))
+  else $error("frame checked with step %0d, placed with step %0d", $signed(check_step), $signed(stored_step_q[ram_raddr]));
 
   // The reset cycle is registered here instead of using |=>, because the
   // simulator's $past terms start from random values at the first edge.
