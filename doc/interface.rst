@@ -539,40 +539,47 @@ Frame length crossing
    each frame start carries, so a change of F never causes a slip.
 
    When the ingress applies a new F, the read side offers it to the write
-   side. Only one offer is on its way at a time. The next one is made once
-   the read side has popped a frame start placed with the last offer, or at
-   once while the channel is being flushed (by the FSM, after an underflow or
-   after a lost write side). The read side offers the F that the ingress
-   holds at that time, so an F that was replaced before it could be offered
-   is never used. The write side takes an offer three or four ``adc_clk``
-   cycles after it is made and places every later frame start with it. A
-   running channel therefore changes F at one frame start, and every frame
-   before it keeps the old F. For example, with L = 8 a channel streaming
-   frames of 64 samples that is given F = 48 shows frame starts 64 samples
-   apart up to the first frame start placed after the write side took the
-   offer, and 48 samples apart from there on. At the ports the change shows
-   as that one frame start, with no CH_IRQ_SLIP. Its cycle depends on when
-   the offer is made, which the ports do not show.
+   side. Only one offer is on its way at a time. The next one is made once the
+   read side has popped a frame start placed with the last offer, or at once
+   while the channel is being flushed (by the FSM, after an underflow or after
+   a lost write side). The read side offers the F that the ingress holds at
+   that time, so an F that was replaced before it could be offered is never
+   used. An offer is made at the end of the first cycle in which these
+   conditions hold. The write side takes it at the third ``adc_clk`` edge
+   after that, or at the fourth when its synchronizer resolves late, and every
+   frame that starts in a word sampled by that edge or a later one has the new
+   F. The offer comes back to the read side two ``clk`` edges after the take,
+   or three. A running channel therefore changes F at one frame start, and
+   every frame before it keeps the old F. For example, with L = 8 a channel
+   streaming frames of 64 samples that is given F = 48 shows frame starts 64
+   samples apart up to the first frame start placed after the write side took
+   the offer, and 48 samples apart from there on. At the ports the change
+   shows as that one frame start, with no CH_IRQ_SLIP. Its cycle depends on
+   when the offer is made, which the ports do not show.
 
    A channel's flush holds until its write side has taken the F that the
    ingress holds, so a channel that restarts after any flush starts with that
    F. An ADC reset alone does not lose it, because the write side takes the
-   current offer again while it is flushed. A channel that the FSM does not
-   flush (a disabled channel that underflows in a request's gap, for
-   example) can restart before or after the ingress applies the new F,
+   current offer again while it is flushed. While an offer is on its way the
+   channel does not report flushed to the FSM, so a flushed channel whose new
+   F is applied in cycle n reports flushed again from cycle n + 5, or up to
+   two cycles later when the synchronizers resolve late. A channel that the
+   FSM does not flush (a disabled channel that underflows in a request's gap,
+   for example) can restart before or after the ingress applies the new F,
    depending on the other channels' flush handshakes, so its first frames
    after the restart can have either F. It then changes F at one frame start
    as above.
 
 Flush handshake
-   The read side asks the write side to stop. The write side stops writing
-   and returns an acknowledge, which crosses back through a synchronizer. The
-   read side then waits two cycles for the pointer crossing to settle and sets
-   its read pointer to the write pointer, which leaves the buffer empty. The
-   channel counts as flushed in this drained state for as long as the FSM
-   holds its flush. The request falls only once the buffer is drained and
-   the write side holds the applied F (see Frame length crossing), and it
-   cannot rise again until the acknowledge has fallen.
+   The read side asks the write side to stop. The write side stops writing and
+   returns an acknowledge, which crosses back through a synchronizer. The read
+   side then waits two cycles for the pointer crossing to settle and sets its
+   read pointer to the write pointer, which leaves the buffer empty. The
+   channel counts as flushed in this drained state, once its write side holds
+   the applied F, for as long as the FSM holds its flush. The request falls
+   only once the buffer is drained and the write side holds the applied F (see
+   Frame length crossing), and it cannot rise again until the acknowledge has
+   fallen.
 
    After an ADC reset or a flush the write side writes nothing until the
    handshake has completed. In free mode, after an ADC reset alone that the

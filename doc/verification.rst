@@ -132,6 +132,9 @@ apart from the correction's (see Correction unit tests).
      - ``test_datapath.test_ramp``, ``test_datapath.test_overflow_slip``,
        ``test_ramp_lock.test_ramp_through_lock``
      - ``cg_irq`` bins ``slip``, ``overflow``, ``underflow``, ``lost``
+   * - Ingress: a new F taken by a running channel at one frame start
+     - ``test_align_limits.test_free_channel_takes_a_new_frame_length``
+     - none, the test checks the channel's CH_IRQ_STATUS
    * - SYSREF capture: edges, margin resolution, period check, periodic,
        gapped and one-shot modes
      - ``test_align.test_periodic_lock``, ``test_align.test_gapped_lock``,
