@@ -29,7 +29,6 @@ bind rsl_ingress rsl_ingress_chk u_ingress_chk (
     .rd_flushing    (rd_flushing),
     .rd_streaming   (rd_streaming),
     .rd_epoch       (rd_epoch),
-    .mark_epoch_new (rd_mark_epoch_new),
     .take_epoch     (take_epoch),
     .take_step      (take_step),
     .ram_waddr      (ram_waddr),

@@ -31,7 +31,6 @@ module rsl_ingress_chk
     input logic                rd_flushing,
     input logic                rd_streaming,
     input logic                rd_epoch,
-    input logic                mark_epoch_new,
     input logic                take_epoch,
     input logic [ FRAME_W+1:0] take_step,
     input logic [EB_PTR_W-2:0] ram_waddr,
@@ -159,13 +158,14 @@ module rsl_ingress_chk
   ))
   else $error("beat marked aligned on a read side not released in aligned mode");
 
-  // Frame length offer. The offered F must hold still from the toggle until
-  // the write side returns it, and it never moves without a toggle.
+  // Frame length offer. Outside a flush the offered F must hold still from
+  // the toggle until the write side returns it, and it never moves without a
+  // toggle.
   a_offer_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
       rst_n
   ) && !$past(
-      offer_acked
+      offer_acked || rd_flushing
   )) |-> $stable(
       offer_len_m1
   ))
@@ -181,22 +181,17 @@ module rsl_ingress_chk
   ))
   else $error("offered frame length changed without a new offer");
 
-  // A new offer waits for the last one, and a running read side waits until
-  // it has popped a marker of the last one
+  // A running read side offers again only once the last offer has come back
+  // and it has popped a marker of it
   a_offer_rule :
   assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
       rst_n
   ) && $changed(
       offer_epoch
   )) |-> $past(
-      offer_acked && (rd_flushing || (rd_streaming && (rd_epoch == offer_epoch)))
+      rd_flushing || (offer_acked && rd_streaming && (rd_epoch == offer_epoch))
   ))
   else $error("frame length offered against the offer rule");
-
-  // A popped marker of another epoch can only belong to the current offer
-  a_marker_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) mark_epoch_new |-> (rd_epoch != offer_epoch))
-  else $error("popped marker carries an epoch older than the frames being checked");
 
   // Outside a flush, a write side that holds the current offer places its
   // frame starts with the offer's step

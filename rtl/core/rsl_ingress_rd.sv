@@ -206,12 +206,17 @@ module rsl_ingress_rd
   assign rd_equalize = (state_q == RD_DRAINED) ||
       ((state_q == RD_FLUSH) && flush_ack_sync && (settle_q == settle_target));
 
-  // Frame length offer. F crosses only as offer_len_m1, which stays still
-  // until the write side returns the toggle. A running channel offers a new F
-  // only once it has popped a marker of the current offer, so the epoch bit of
-  // a buffered marker names either the frames we check or the offer. Nothing
-  // is offered in RD_RESUME, because the write side may still be taking the
-  // offer every cycle of its flush.
+  // Frame length offer. F crosses only as offer_len_m1, which a running
+  // channel holds still until the write side has returned the toggle and a
+  // marker of the offer has been popped, so the epoch bit of a buffered marker
+  // names either the frames we check or the offer. While we flush, the write
+  // side takes the offer every cycle and its words are thrown away, so we
+  // offer and follow the offer without waiting for the toggle. The flush
+  // falls at least a cycle after the last offer, which leaves the write side
+  // a stable bus for its last take. Waiting for the toggle there would hold
+  // the first word after an ADC reset, whose write side returns the toggle
+  // from reset. Nothing is offered in RD_RESUME, because the write side may
+  // still be taking the offer every cycle of its flush.
   logic                     offer_acked;
   logic                     offer_settled;
   logic                     offer_new;
@@ -223,9 +228,9 @@ module rsl_ingress_rd
 
   assign flushing = state_q inside {RD_FLUSH, RD_DRAINED};
   assign offer_acked = take_epoch_sync == offer_epoch;
-  assign offer_settled = offer_acked && (frame_len_m1 == offer_len_m1);
-  assign offer_new = (frame_len_m1 != offer_len_m1) && offer_acked &&
-      (flushing || ((state_q inside {RD_WAIT, RD_RUN}) && (rd_epoch_q == offer_epoch)));
+  assign offer_settled = frame_len_m1 == offer_len_m1;
+  assign offer_new = (frame_len_m1 != offer_len_m1) && (flushing ||
+      ((state_q inside {RD_WAIT, RD_RUN}) && offer_acked && (rd_epoch_q == offer_epoch)));
   assign mark_epoch_new = pop && ram_rdata[MARK_BIT] && (ram_rdata[EPOCH_BIT] != rd_epoch_q);
 
   always_ff @(posedge clk) begin
@@ -242,8 +247,11 @@ module rsl_ingress_rd
         offer_step_q <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
       end
 
-      // A flushed buffer holds no marker, so we follow the offer at once
-      if (flushing && offer_acked) begin
+      // A flushed buffer holds no marker, so we follow the offer at once. The
+      // first markers after the flush can still carry the epoch before the
+      // offer, because the toggle crosses later than the bus, and they switch
+      // us to the same step again.
+      if (flushing) begin
         rd_epoch_q <= offer_epoch;
         rd_step_q  <= offer_step_q;
       end else if (mark_epoch_new) begin
