@@ -23,7 +23,17 @@ module rsl_ingress_chk
     input logic                ch_enable,
     input logic                aligned,
     input logic                beat_valid,
-    input logic                beat_aligned
+    input logic                beat_aligned,
+    input logic [ FRAME_W-1:0] offer_len_m1,
+    input logic                offer_epoch,
+    input logic [ FRAME_W+1:0] offer_step,
+    input logic                offer_acked,
+    input logic                rd_flushing,
+    input logic                rd_streaming,
+    input logic                rd_epoch,
+    input logic                mark_epoch_new,
+    input logic                take_epoch,
+    input logic [ FRAME_W+1:0] take_step
 );
 
   // Pointer steps
@@ -144,6 +154,51 @@ module rsl_ingress_chk
       aligned && align_mode && ch_enable && (rd_aligned || rd_release_now)
   ))
   else $error("beat marked aligned on a read side not released in aligned mode");
+
+  // Frame length offer. The offered F must hold still from the toggle until
+  // the write side returns it, and it never moves without a toggle.
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
+      rst_n
+  ) && !$past(
+      offer_acked
+  )) |-> $stable(
+      offer_len_m1
+  ))
+  else $error("offered frame length changed before the write side took it");
+
+  a_offer_toggled :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
+      rst_n
+  ) && $changed(
+      offer_len_m1
+  )) |-> $changed(
+      offer_epoch
+  ))
+  else $error("offered frame length changed without a new offer");
+
+  // A new offer waits for the last one, and a running read side waits until
+  // it has popped a marker of the last one
+  a_offer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
+      rst_n
+  ) && $changed(
+      offer_epoch
+  )) |-> $past(
+      offer_acked && (rd_flushing || (rd_streaming && (rd_epoch == offer_epoch)))
+  ))
+  else $error("frame length offered against the offer rule");
+
+  // A popped marker of another epoch can only belong to the current offer
+  a_marker_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) mark_epoch_new |-> (rd_epoch != offer_epoch))
+  else $error("popped marker carries an epoch older than the frames being checked");
+
+  // While the read side streams, a write side that holds the current offer
+  // places its frame starts with the offer's step
+  a_take_step :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n || !wr_past_valid) (rst_n && ram_we && rd_streaming && (take_epoch == offer_epoch)) |-> (take_step == offer_step))
+  else $error("write side frame step differs from the offer it holds");
 
   // The reset cycle is registered here instead of using |=>, because the
   // simulator's $past terms start from random values at the first edge.

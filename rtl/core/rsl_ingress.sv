@@ -1,6 +1,7 @@
 // One channel of ADC ingress: write side on adc_clk, 16-word elastic buffer,
-// read side on clk. Only Gray pointers, the flush handshake and status levels
-// cross between the two halves, each through rsl_sync.
+// read side on clk. Only Gray pointers, the flush handshake, the frame length
+// offer toggle and status levels cross between the two halves, each through
+// rsl_sync. The offered F is quasi-static under that toggle.
 module rsl_ingress
   import rsl_pkg::*;
 #(
@@ -22,7 +23,7 @@ module rsl_ingress
     rsl_beat_if.tx       beat
 );
 
-  localparam int unsigned WORD_W = NUM_LANES * (SAMPLE_W + 1) + 6;
+  localparam int unsigned WORD_W = NUM_LANES * (SAMPLE_W + 1) + 7;
   localparam int unsigned ADDR_W = EB_PTR_W - 1;
 
   // Buffer ports
@@ -40,6 +41,9 @@ module rsl_ingress
   logic                start_valid_req;
   logic [EB_PTR_W-1:0] rd_gray;
   logic [EB_PTR_W-1:0] wr_gray;
+  logic [ FRAME_W-1:0] offer_len_m1;
+  logic                offer_epoch;
+  logic                take_epoch;
   logic                wr_running_raw;
   logic                wr_flush_ack_raw;
   logic                wr_restarted_raw;
@@ -54,6 +58,13 @@ module rsl_ingress
   logic                rd_pop;
   logic                rd_release_now;
   logic                rd_equalize;
+  logic [ FRAME_W+1:0] take_step;
+  logic                rd_offer_acked;
+  logic                rd_flushing;
+  logic                rd_streaming;
+  logic                rd_mark_epoch_new;
+  logic                rd_epoch;
+  logic [ FRAME_W+1:0] rd_offer_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (CH >= NUM_CH) begin : g_bad_channel
@@ -75,8 +86,9 @@ module rsl_ingress
       .restart_arm    (restart_arm_req),
       .start_valid    (start_valid_req),
       .rd_gray        (rd_gray),
+      .offer_epoch    (offer_epoch),
       .start_point    (ctrl.start_point),
-      .frame_len_m1   (ctrl.frame_len_m1),
+      .offer_len_m1   (offer_len_m1),
       .ram_we         (ram_we),
       .ram_waddr      (ram_waddr),
       .ram_wdata      (ram_wdata),
@@ -87,8 +99,10 @@ module rsl_ingress
       .writing        (wr_writing_raw),
       .late           (wr_late_raw),
       .overflow_toggle(wr_overflow_toggle_raw),
+      .take_epoch     (take_epoch),
       .wr_full        (wr_full),
-      .wr_flushed     (wr_flushed_adc)
+      .wr_flushed     (wr_flushed_adc),
+      .take_step      (take_step)
   );
 
   rsl_dc_ram #(
@@ -144,12 +158,15 @@ module rsl_ingress
       .wr_writing_raw        (wr_writing_raw),
       .wr_late_raw           (wr_late_raw),
       .wr_overflow_toggle_raw(wr_overflow_toggle_raw),
+      .take_epoch_raw        (take_epoch),
       .flush_req             (flush_req),
       .align_mode_req        (align_mode_req),
       .ramp_en_req           (ramp_en_req),
       .restart_arm_req       (restart_arm_req),
       .start_valid_req       (start_valid_req),
       .rd_gray               (rd_gray),
+      .offer_len_m1          (offer_len_m1),
+      .offer_epoch           (offer_epoch),
       .ram_raddr             (ram_raddr),
       .ram_rdata             (ram_rdata),
       .wr_running            (wr_running),
@@ -179,7 +196,13 @@ module rsl_ingress
       .beat_aligned          (beat.aligned),
       .rd_pop                (rd_pop),
       .rd_release_now        (rd_release_now),
-      .rd_equalize           (rd_equalize)
+      .rd_equalize           (rd_equalize),
+      .rd_offer_acked        (rd_offer_acked),
+      .rd_flushing           (rd_flushing),
+      .rd_streaming          (rd_streaming),
+      .rd_mark_epoch_new     (rd_mark_epoch_new),
+      .rd_epoch              (rd_epoch),
+      .rd_offer_step         (rd_offer_step)
   );
 
   assign ctrl.wr_running[CH]     = wr_running;

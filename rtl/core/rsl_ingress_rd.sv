@@ -7,7 +7,7 @@ module rsl_ingress_rd
   import rsl_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 8,
-    parameter int unsigned WORD_W = NUM_LANES * (SAMPLE_W + 1) + 6
+    parameter int unsigned WORD_W = NUM_LANES * (SAMPLE_W + 1) + 7
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -30,6 +30,7 @@ module rsl_ingress_rd
     input  logic                                   wr_writing_raw,
     input  logic                                   wr_late_raw,
     input  logic                                   wr_overflow_toggle_raw,
+    input  logic                                   take_epoch_raw,
     // Core flops that cross to the write side
     output logic                                   flush_req,
     output logic                                   align_mode_req,
@@ -37,6 +38,8 @@ module rsl_ingress_rd
     output logic                                   restart_arm_req,
     output logic                                   start_valid_req,
     output logic [     EB_PTR_W-1:0]               rd_gray,
+    output logic [      FRAME_W-1:0]               offer_len_m1,
+    output logic                                   offer_epoch,
     // Buffer read port
     output logic [     EB_PTR_W-2:0]               ram_raddr,
     input  logic [       WORD_W-1:0]               ram_rdata,
@@ -70,7 +73,13 @@ module rsl_ingress_rd
     // For the checker
     output logic                                   rd_pop,
     output logic                                   rd_release_now,
-    output logic                                   rd_equalize
+    output logic                                   rd_equalize,
+    output logic                                   rd_offer_acked,
+    output logic                                   rd_flushing,
+    output logic                                   rd_streaming,
+    output logic                                   rd_mark_epoch_new,
+    output logic                                   rd_epoch,
+    output logic [      FRAME_W+1:0]               rd_offer_step
 );
 
   localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
@@ -81,6 +90,7 @@ module rsl_ingress_rd
   localparam int unsigned MARK_BIT = LANE_LSB + 3;
   localparam int unsigned FIRST_BIT = LANE_LSB + 4;
   localparam int unsigned RAMP_BIT = LANE_LSB + 5;
+  localparam int unsigned EPOCH_BIT = LANE_LSB + 6;
   localparam logic [OCC_W-1:0] FREE_RELEASE_WORDS = OCC_W'(EB_DEPTH / 2);
   localparam logic [OCC_W-1:0] FULL_WORDS = OCC_W'(EB_DEPTH);
   localparam int unsigned SETTLE_CYCLES = 2;
@@ -104,6 +114,7 @@ module rsl_ingress_rd
   logic                running_sync;
   logic                flush_ack_sync;
   logic                overflow_toggle_sync;
+  logic                take_epoch_sync;
 
   rsl_sync #(
       .WIDTH(EB_PTR_W)
@@ -128,6 +139,15 @@ module rsl_ingress_rd
         wr_overflow_toggle_raw
       }),
       .q({running_sync, flush_ack_sync, wr_restarted, wr_writing, wr_late, overflow_toggle_sync})
+  );
+
+  rsl_sync #(
+      .WIDTH(1)
+  ) u_sync_take (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (take_epoch_raw),
+      .q    (take_epoch_sync)
   );
 
   assign wr_running = running_sync;
@@ -183,6 +203,60 @@ module rsl_ingress_rd
   assign rd_equalize = (state_q == RD_DRAINED) ||
       ((state_q == RD_FLUSH) && flush_ack_sync && (settle_q == settle_target));
 
+  // Frame length offer. F crosses only as offer_len_m1, which stays still
+  // until the write side returns the toggle. A running channel offers a new F
+  // only once it has popped a marker of the current offer, so the epoch bit of
+  // a buffered marker names either the frames we check or the offer. Nothing is
+  // offered in RD_RESUME, while the write side may still be taking the offer
+  // every cycle of its flush.
+  logic                     offer_acked;
+  logic                     offer_settled;
+  logic                     offer_new;
+  logic                     flushing;
+  logic                     mark_epoch_new;
+  logic signed [MARK_W-1:0] offer_step_q;
+  logic signed [MARK_W-1:0] rd_step_q;
+  logic                     rd_epoch_q;
+
+  assign flushing = state_q inside {RD_FLUSH, RD_DRAINED};
+  assign offer_acked = take_epoch_sync == offer_epoch;
+  assign offer_settled = offer_acked && (frame_len_m1 == offer_len_m1);
+  assign offer_new = (frame_len_m1 != offer_len_m1) && offer_acked &&
+      (flushing || ((state_q inside {RD_WAIT, RD_RUN}) && (rd_epoch_q == offer_epoch)));
+  assign mark_epoch_new = pop && ram_rdata[MARK_BIT] && (ram_rdata[EPOCH_BIT] != rd_epoch_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_len_m1 <= frame_len_m1;
+      offer_epoch  <= 1'b0;
+      offer_step_q <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
+      rd_epoch_q   <= 1'b0;
+      rd_step_q    <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
+    end else begin
+      if (offer_new) begin
+        offer_len_m1 <= frame_len_m1;
+        offer_epoch  <= !offer_epoch;
+        offer_step_q <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
+      end
+
+      // A flushed buffer holds no marker, so we follow the offer at once
+      if (flushing && offer_acked) begin
+        rd_epoch_q <= offer_epoch;
+        rd_step_q  <= offer_step_q;
+      end else if (mark_epoch_new) begin
+        rd_epoch_q <= !rd_epoch_q;
+        rd_step_q  <= offer_step_q;
+      end
+    end
+  end
+
+  assign rd_offer_acked = offer_acked;
+  assign rd_flushing = flushing;
+  assign rd_streaming = state_q inside {RD_WAIT, RD_RUN};
+  assign rd_mark_epoch_new = mark_epoch_new;
+  assign rd_epoch = rd_epoch_q;
+  assign rd_offer_step = offer_step_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q           <= RD_FLUSH;
@@ -227,7 +301,7 @@ module rsl_ingress_rd
           end
         end
         RD_DRAINED: begin
-          if (!want_flush) begin
+          if (!want_flush && offer_settled) begin
             state_q <= RD_RESUME;
           end
         end
@@ -283,7 +357,7 @@ module rsl_ingress_rd
 
   assign rd_released = (state_q == RD_RUN);
   assign rd_aligned = rd_released && release_aligned_q && mode_aligned;
-  assign wr_flushed = (state_q == RD_DRAINED) && flush;
+  assign wr_flushed = (state_q == RD_DRAINED) && flush && offer_settled;
 
   // Flops toward the write side
   always_ff @(posedge clk) begin
@@ -296,7 +370,8 @@ module rsl_ingress_rd
       rd_gray         <= '0;
     end else begin
       // Requests rise in any flushing state and fall only once drained
-      flush_req       <= (state_q == RD_FLUSH) || ((state_q == RD_DRAINED) && want_flush) ||
+      flush_req       <= (state_q == RD_FLUSH) ||
+          ((state_q == RD_DRAINED) && (want_flush || !offer_settled)) ||
           ((state_q inside {RD_WAIT, RD_RUN}) && (want_flush || underflow)) ||
           ((state_q == RD_RESUME) && !running_sync);
       align_mode_req <= mode_aligned;
@@ -312,7 +387,6 @@ module rsl_ingress_rd
   end
 
   // Quasi-static arithmetic constants
-  logic signed [      MARK_W-1:0] frame_step_q;
   logic        [     INDEX_W-1:0] index_wrap_step_q;
   logic signed [INDEX_CALC_W-1:0] index_ahead_step_q;
   logic signed [INDEX_CALC_W-1:0] index_ahead_wrap_step_q;
@@ -330,13 +404,11 @@ module rsl_ingress_rd
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_step_q            <= '0;
       index_wrap_step_q       <= '0;
       index_ahead_step_q      <= '0;
       index_ahead_wrap_step_q <= '0;
       load_wrap_q             <= '0;
     end else begin
-      frame_step_q <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
       if (take_mframe_len) begin
         index_wrap_step_q <= INDEX_W'(NUM_LANES) - INDEX_W'(mframe_len);
         index_ahead_step_q <= INDEX_CALC_W'(2 * NUM_LANES) - mframe_len;
@@ -459,9 +531,9 @@ module rsl_ingress_rd
       evt_slip <= slip;
       if (beat_valid) begin
         if (beat_mark || head_q) begin
-          expect_q <= MARK_W'(beat_mark ? beat_mark_lane : 3'd0) + frame_step_q;
+          expect_q <= MARK_W'(beat_mark ? beat_mark_lane : 3'd0) + rd_step_q;
         end else if (expect_due) begin
-          expect_q <= expect_q + frame_step_q;
+          expect_q <= expect_q + rd_step_q;
         end else begin
           expect_q <= expect_minus;
         end

@@ -7,7 +7,7 @@ module rsl_ingress_wr
   import rsl_pkg::*;
 #(
     parameter int unsigned NUM_LANES = 8,
-    parameter int unsigned WORD_W = NUM_LANES * (SAMPLE_W + 1) + 6
+    parameter int unsigned WORD_W = NUM_LANES * (SAMPLE_W + 1) + 7
 ) (
     input  logic                               adc_clk,
     input  logic                               adc_rst_n,
@@ -21,9 +21,10 @@ module rsl_ingress_wr
     input  logic                               restart_arm,
     input  logic                               start_valid,
     input  logic [ EB_PTR_W-1:0]               rd_gray,
-    // Quasi-static, qualified by start_valid or stable while flushed
+    input  logic                               offer_epoch,
+    // Quasi-static, qualified by start_valid or by the offer toggle
     input  logic [  START_W-1:0]               start_point,
-    input  logic [  FRAME_W-1:0]               frame_len_m1,
+    input  logic [  FRAME_W-1:0]               offer_len_m1,
     // Buffer write port
     output logic                               ram_we,
     output logic [ EB_PTR_W-2:0]               ram_waddr,
@@ -36,9 +37,11 @@ module rsl_ingress_wr
     output logic                               writing,
     output logic                               late,
     output logic                               overflow_toggle,
+    output logic                               take_epoch,
     // For the checker
     output logic                               wr_full,
-    output logic                               wr_flushed
+    output logic                               wr_flushed,
+    output logic [  FRAME_W+1:0]               take_step
 );
 
   localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
@@ -49,6 +52,7 @@ module rsl_ingress_wr
   localparam int unsigned MARK_BIT = LANE_LSB + 3;
   localparam int unsigned FIRST_BIT = LANE_LSB + 4;
   localparam int unsigned RAMP_BIT = LANE_LSB + 5;
+  localparam int unsigned EPOCH_BIT = LANE_LSB + 6;
 
   typedef enum logic [1:0] {
     WR_FLUSHED    = 2'd0,
@@ -63,6 +67,7 @@ module rsl_ingress_wr
   logic ramp_en_sync;
   logic restart_arm_sync;
   logic start_valid_sync;
+  logic offer_epoch_sync;
   logic [EB_PTR_W-1:0] rd_gray_sync;
 
   // The flush request resets to 1 so that the write side stays stopped until
@@ -84,6 +89,15 @@ module rsl_ingress_wr
       .rst_n(adc_rst_n),
       .d    ({align_mode, ramp_en, restart_arm, start_valid}),
       .q    ({align_mode_sync, ramp_en_sync, restart_arm_sync, start_valid_sync})
+  );
+
+  rsl_sync #(
+      .WIDTH(1)
+  ) u_sync_offer (
+      .clk  (adc_clk),
+      .rst_n(adc_rst_n),
+      .d    (offer_epoch),
+      .q    (offer_epoch_sync)
   );
 
   rsl_sync #(
@@ -119,22 +133,46 @@ module rsl_ingress_wr
 
   assign wr_full = wr_gray == {~rd_gray_sync[EB_PTR_W-1-:2], rd_gray_sync[EB_PTR_W-3:0]};
 
+  // Frame length offer. The read side holds the offered F still until we
+  // return the toggle, so it is sampled only when the synchronized toggle
+  // differs from ours, straight into a step flop of this domain. That keeps
+  // the crossing path to one adder and the marker arithmetic flop-fed.
+  logic signed [MARK_W-1:0] take_step_q;
+  logic                     take_epoch_q;
+  logic                     take_offer;
+
+  // While flushed we take the offer every cycle, so a reset on either side
+  // cannot leave a stale F behind. A sample caught while the read side
+  // changes the offer is never used, because the read side holds the flush
+  // until the offer comes back and offers nothing new until the write side
+  // has left the flush.
+  assign take_offer = flush_sync || (offer_epoch_sync != take_epoch_q);
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n) begin
+      take_epoch_q <= 1'b0;
+    end else if (take_offer) begin
+      take_epoch_q <= offer_epoch_sync;
+    end
+  end
+
+  always_ff @(posedge adc_clk) begin
+    if (take_offer) begin
+      take_step_q <= MARK_W'(offer_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
+    end
+  end
+
+  assign take_epoch = take_epoch_q;
+  assign take_step  = take_step_q;
+
   // Frame and start-point arithmetic
-  logic signed [MARK_W-1:0] frame_step_q;
   logic signed [MARK_W-1:0] next_mark_q;
   logic signed [MARK_W-1:0] next_mark_minus;
   logic signed [MARK_W-1:0] next_mark_wrap;
   logic                     mark_due;
 
-  // F comes from the core domain. It is quasi-static, so we take the step
-  // into a flop of this domain first, which keeps the crossing path to one
-  // adder and leaves the whole period for the marker arithmetic.
-  always_ff @(posedge adc_clk) begin
-    frame_step_q <= MARK_W'(frame_len_m1) + MARK_W'(1) - MARK_W'(NUM_LANES);
-  end
-
   assign next_mark_minus = next_mark_q - MARK_W'(NUM_LANES);
-  assign next_mark_wrap = next_mark_q + frame_step_q;
+  assign next_mark_wrap = next_mark_q + take_step_q;
   assign mark_due = next_mark_minus < 0;
 
   // Restart tracking. It runs through a flush because the FSM flushes and
@@ -276,7 +314,7 @@ module rsl_ingress_wr
         WR_WAIT_START: begin
           if (start_now) begin
             state_next     = WR_WRITE;
-            next_mark_next = MARK_W'(start_lane_q) + frame_step_q;
+            next_mark_next = MARK_W'(start_lane_q) + take_step_q;
           end else if (start_passed) begin
             state_next = WR_LATE;
             late_next  = 1'b1;
@@ -365,6 +403,7 @@ module rsl_ingress_wr
     word[MARK_BIT]    = word_mark;
     word[FIRST_BIT]   = first_q || start_now || free_start;
     word[RAMP_BIT]    = ramp_en_sync;
+    word[EPOCH_BIT]   = take_epoch_q;
   end
 
   // Buffer write and pointer
