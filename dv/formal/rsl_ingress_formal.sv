@@ -137,5 +137,9 @@ bind rsl_ingress rsl_ingress_formal_chk u_formal_chk (
     .wr_gray_seen_first(u_rd.u_sync_wr_ptr.stage_q[0]),
     .wr_gray_seen      (u_rd.u_sync_wr_ptr.stage_q[1]),
     .rd_gray_seen_first(u_wr.u_sync_rd_ptr.stage_q[0]),
-    .rd_gray_seen      (u_wr.u_sync_rd_ptr.stage_q[1])
+    .rd_gray_seen      (u_wr.u_sync_rd_ptr.stage_q[1]),
+    .take_step         (take_step),
+    .head_mark         (ram_rdata[WORD_W-4]),
+    .check_step        (rd_mark_epoch_new ? rd_offer_step : rd_step),
+    .step_switch       (rd_mark_epoch_new)
 );

@@ -2,7 +2,8 @@
 module rsl_ingress_formal_chk
   import rsl_pkg::*;
 #(
-    parameter int unsigned SEQ_W = 8
+    parameter int unsigned SEQ_W  = 8,
+    parameter int unsigned STEP_W = FRAME_W + 2
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -20,12 +21,17 @@ module rsl_ingress_formal_chk
     input logic [EB_PTR_W-1:0] wr_gray_seen_first,
     input logic [EB_PTR_W-1:0] wr_gray_seen,
     input logic [EB_PTR_W-1:0] rd_gray_seen_first,
-    input logic [EB_PTR_W-1:0] rd_gray_seen
+    input logic [EB_PTR_W-1:0] rd_gray_seen,
+    input logic [  STEP_W-1:0] take_step,
+    input logic                head_mark,
+    input logic [  STEP_W-1:0] check_step,
+    input logic                step_switch
 );
 
   // Write side: number every stored word and remember it by address
   logic [   SEQ_W-1:0] write_seq_q;
   logic [   SEQ_W-1:0] stored_seq_q             [EB_DEPTH];
+  logic [  STEP_W-1:0] stored_step_q            [EB_DEPTH];
   logic                adc_init_q = 1'b1;
   logic                adc_reset_seen_q = 1'b0;
   logic                adc_rst_n_q;
@@ -51,6 +57,7 @@ module rsl_ingress_formal_chk
     if (!adc_rst_n) adc_reset_seen_q <= 1'b1;
     if (ram_we) begin
       stored_seq_q[ram_waddr] <= write_seq_q;
+      stored_step_q[ram_waddr] <= take_step;
       write_seq_q <= write_seq_q + 1'b1;
     end
   end
@@ -77,6 +84,14 @@ module rsl_ingress_formal_chk
       assert (tracking_q);
       assert (unread != '0 && unread <= SEQ_W'(EB_DEPTH));
       assert (stored_seq_q[ram_raddr] == expect_seq_q);
+    end
+  end
+
+  // A frame that starts at a popped marker is checked with the step the
+  // write side held when it wrote that marker
+  always_ff @(posedge clk) begin
+    if (rst_n && rd_pop && tracking_q && head_mark) begin
+      assert (check_step == stored_step_q[ram_raddr]);
     end
   end
 
@@ -132,11 +147,13 @@ module rsl_ingress_formal_chk
   end
 `endif
 
-  // Reachability of a half-full pop and of a flush that discards words
+  // Reachability of a half-full pop, a flush that discards words and a
+  // frame length change at a popped marker
   always_ff @(posedge clk) begin
     if (rst_n && tracking_q) begin
       cover (rd_pop && unread == SEQ_W'(EB_DEPTH / 2));
       cover (rd_equalize && unread != '0);
+      cover (step_switch);
     end
   end
 

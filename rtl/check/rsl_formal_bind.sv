@@ -10,7 +10,10 @@ bind rsl_ingress rsl_formal_ingress_props u_formal_ingress_props (
     .rd_pop     (rd_pop),
     .rd_equalize(rd_equalize),
     .wr_gray    (wr_gray),
-    .rd_gray    (rd_gray)
+    .rd_gray    (rd_gray),
+    .take_step  (take_step),
+    .head_mark  (ram_rdata[WORD_W-4]),
+    .check_step (rd_mark_epoch_new ? rd_offer_step : rd_step)
 );
 
 bind rsl_framer rsl_formal_framer_props #(

@@ -8,7 +8,8 @@
 module rsl_formal_ingress_props
   import rsl_pkg::*;
 #(
-    parameter int unsigned SEQ_W = 8
+    parameter int unsigned SEQ_W  = 8,
+    parameter int unsigned STEP_W = FRAME_W + 2
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -20,7 +21,10 @@ module rsl_formal_ingress_props
     input logic                rd_pop,
     input logic                rd_equalize,
     input logic [EB_PTR_W-1:0] wr_gray,
-    input logic [EB_PTR_W-1:0] rd_gray
+    input logic [EB_PTR_W-1:0] rd_gray,
+    input logic [  STEP_W-1:0] take_step,
+    input logic                head_mark,
+    input logic [  STEP_W-1:0] check_step
 );
 
   // Every stored word gets a number, and the read side must pop them in
@@ -32,6 +36,7 @@ module rsl_formal_ingress_props
   logic             tracking_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
   logic [SEQ_W-1:0] stored_seq_q      [EB_DEPTH];
+  logic [STEP_W-1:0] stored_step_q     [EB_DEPTH];
   logic [SEQ_W-1:0] unread;
   logic             adc_reset_seen_q;
   logic             core_reset_seen_q;
@@ -60,6 +65,7 @@ module rsl_formal_ingress_props
   always_ff @(posedge adc_clk) begin
     if (ram_we) begin
       stored_seq_q[ram_waddr] <= write_seq_q;
+      stored_step_q[ram_waddr] <= take_step;
       write_seq_q <= write_seq_q + 1'b1;
     end
   end
@@ -89,6 +95,13 @@ module rsl_formal_ingress_props
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_pop && tracking_q |-> stored_seq_q[ram_raddr] == expect_seq_q)
   else $error("popped word %0d, expected word %0d", stored_seq_q[ram_raddr], expect_seq_q);
+
+  // A frame that starts at a popped marker is checked with the step the
+  // write side held when it wrote that marker
+  a_marker_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_pop && tracking_q && head_mark |-> check_step == stored_step_q[ram_raddr])
+  else $error("frame checked with step %0d, placed with step %0d", $signed(check_step), $signed(stored_step_q[ram_raddr]));
 
   a_write_has_room :
   assert property (@(posedge adc_clk) disable iff (!adc_rst_n)

@@ -65,6 +65,7 @@ module rsl_ingress
   logic                rd_mark_epoch_new;
   logic                rd_epoch;
   logic [ FRAME_W+1:0] rd_offer_step;
+  logic [ FRAME_W+1:0] rd_step;
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (CH >= NUM_CH) begin : g_bad_channel
@@ -202,7 +203,8 @@ module rsl_ingress
       .rd_streaming          (rd_streaming),
       .rd_mark_epoch_new     (rd_mark_epoch_new),
       .rd_epoch              (rd_epoch),
-      .rd_offer_step         (rd_offer_step)
+      .rd_offer_step         (rd_offer_step),
+      .rd_step               (rd_step)
   );
 
   assign ctrl.wr_running[CH]     = wr_running;

@@ -2,7 +2,9 @@
 // Runs the flush handshake with the write side, holds the buffer until it is
 // released (by the FSM in aligned mode, by itself at half depth in free mode)
 // and then pops one word per cycle onto the beat interface. It keeps the
-// sample index and frame position of the data and flags slips.
+// sample index and frame position of the data and flags slips. F reaches the
+// write side as an acknowledged offer, and each frame is checked with the F
+// its first marker was placed with.
 module rsl_ingress_rd
   import rsl_pkg::*;
 #(
@@ -79,7 +81,8 @@ module rsl_ingress_rd
     output logic                                   rd_streaming,
     output logic                                   rd_mark_epoch_new,
     output logic                                   rd_epoch,
-    output logic [      FRAME_W+1:0]               rd_offer_step
+    output logic [      FRAME_W+1:0]               rd_offer_step,
+    output logic [      FRAME_W+1:0]               rd_step
 );
 
   localparam int unsigned LANE_BITS = $clog2(NUM_LANES);
@@ -206,9 +209,9 @@ module rsl_ingress_rd
   // Frame length offer. F crosses only as offer_len_m1, which stays still
   // until the write side returns the toggle. A running channel offers a new F
   // only once it has popped a marker of the current offer, so the epoch bit of
-  // a buffered marker names either the frames we check or the offer. Nothing is
-  // offered in RD_RESUME, while the write side may still be taking the offer
-  // every cycle of its flush.
+  // a buffered marker names either the frames we check or the offer. Nothing
+  // is offered in RD_RESUME, because the write side may still be taking the
+  // offer every cycle of its flush.
   logic                     offer_acked;
   logic                     offer_settled;
   logic                     offer_new;
@@ -256,6 +259,7 @@ module rsl_ingress_rd
   assign rd_mark_epoch_new = mark_epoch_new;
   assign rd_epoch = rd_epoch_q;
   assign rd_offer_step = offer_step_q;
+  assign rd_step = rd_step_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,6 +1,7 @@
 // Ingress write side, ADC clock domain.
-// Registers each ADC word, stamps frame markers, the first-word tag and the
-// ramp pattern, and writes it into the elastic buffer behind a Gray pointer.
+// Registers each ADC word, stamps frame markers with the F taken from the read
+// side's offer, the first-word tag and the ramp pattern, and writes it into the
+// elastic buffer behind a Gray pointer.
 // In aligned mode it counts words from the restart word and starts writing
 // only at the word that holds the start point given by the alignment FSM.
 module rsl_ingress_wr
@@ -133,19 +134,18 @@ module rsl_ingress_wr
 
   assign wr_full = wr_gray == {~rd_gray_sync[EB_PTR_W-1-:2], rd_gray_sync[EB_PTR_W-3:0]};
 
-  // Frame length offer. The read side holds the offered F still until we
-  // return the toggle, so it is sampled only when the synchronized toggle
-  // differs from ours, straight into a step flop of this domain. That keeps
-  // the crossing path to one adder and the marker arithmetic flop-fed.
+  // Frame length offer. The offered F holds still until we return the toggle,
+  // so we sample it only when the synchronized toggle moves, into a step flop
+  // that keeps the crossing path to one adder and the marker arithmetic
+  // flop-fed. Each marker is placed with the step and epoch of its own cycle.
   logic signed [MARK_W-1:0] take_step_q;
   logic                     take_epoch_q;
   logic                     take_offer;
 
   // While flushed we take the offer every cycle, so a reset on either side
-  // cannot leave a stale F behind. A sample caught while the read side
-  // changes the offer is never used, because the read side holds the flush
-  // until the offer comes back and offers nothing new until the write side
-  // has left the flush.
+  // leaves no stale F. A sample caught mid-change is never used, because the
+  // read side holds the flush until the offer comes back and offers nothing
+  // new before the write side has left the flush.
   assign take_offer = flush_sync || (offer_epoch_sync != take_epoch_q);
 
   always_ff @(posedge adc_clk) begin
