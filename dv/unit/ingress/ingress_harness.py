@@ -208,3 +208,39 @@ class Harness:
         for position, (got, want) in enumerate(zip(run, expected)):
             assert got == want, f"beat {position} of run: got {got}, expected {want}"
         return len(run)
+
+    # Frame length changes
+
+    def drive_frame_len(self, frame_len):
+        """Drive a new F at this falling edge of clk and return the time of the next rising edge, where the read side can offer it."""
+        self.dut.frame_len_m1.value = frame_len - 1
+        return cocotb.utils.get_sim_time("ps") + CORE_PERIOD // 2
+
+    def adc_edge_after(self, time_ps, count):
+        """Time of the count-th ADC rising edge after time_ps."""
+        later = [edge for _, edge, _, _, _ in self.sampled if edge > time_ps]
+        assert len(later) >= count, "simulation has not reached that ADC edge"
+        return later[count - 1]
+
+    def words_before(self, time_ps):
+        """Number of valid words sampled before time_ps, which is the number of the first word sampled at or after it."""
+        return sum(1 for _, edge, taken, _, _ in self.sampled if taken and edge < time_ps)
+
+    def frame_starts(self, run):
+        """Frame starts of one run of beats as absolute sample numbers, after checking that no word is missing or repeated."""
+        numbers = [self.word_number[beat.samples] for beat in run]
+        assert numbers == list(range(numbers[0], numbers[0] + len(numbers))), "words of the run are not consecutive"
+        return [number * self.lanes + beat.mark_lane for number, beat in zip(numbers, run) if beat.mark]
+
+    def expected_starts(self, first_word, last_word, frame_len, changes):
+        """Frame starts from lane 0 of first_word on. Each frame start takes the F of the last change
+        (first word number, F) whose first word is not after the word that holds it."""
+        starts, sample = [], first_word * self.lanes
+        while sample < (last_word + 1) * self.lanes:
+            starts.append(sample)
+            length = frame_len
+            for word, new_len in sorted(changes):
+                if sample // self.lanes >= word:
+                    length = new_len
+            sample += length
+        return starts

@@ -489,3 +489,202 @@ async def test_period_change_while_running(dut):
     late = [beat.index for cycle, beat in h.beats if cycle > change + 2]
     assert max(late) >= new_period, "the index was below the new P at the change, the test has no case"
     assert wraps >= 3, "too few multiframes under the new P"
+
+
+# A running read side offers a new F at the first core edge after it changes,
+# and the write side takes the offer at the third ADC edge after that core
+# edge: two synchronizer flops and the take flop. A synchronizer that resolves
+# late adds an ADC cycle in silicon, which simulation never shows.
+TAKE_EDGE = 3
+
+
+def first_difference(got, want):
+    position = next((index for index, (a, b) in enumerate(zip(got, want)) if a != b), min(len(got), len(want)))
+    return f"frame starts differ from position {position}: got {got[position:position + 4]}, expected {want[position:position + 4]}"
+
+
+def check_frame_starts(h, run, frame_len, changes):
+    """Compare the frame starts of a free-mode run with the expected ones and return them."""
+    starts = h.frame_starts(run)
+    numbers = [h.word_number[beat.samples] for beat in run]
+    want = h.expected_starts(numbers[0], numbers[-1], frame_len, changes)
+    assert starts == want, first_difference(starts, want)
+    return starts
+
+
+def take_changes(h, offers, edge=TAKE_EDGE):
+    """(first word with the new F, new F) for each (offer time, new F)."""
+    return [(h.words_before(h.adc_edge_after(time, edge)), frame_len) for time, frame_len in offers]
+
+
+@cocotb.test()
+async def test_frame_length_change_while_running(dut):
+    """F changes under a running channel, to larger and smaller values, over the clock phase: every frame start follows the F taken at the marker before it, and nothing slips."""
+    h = Harness(dut, seed=26)
+    lanes = h.lanes
+    lengths = [3 * lanes + 1, 2 * lanes, 5 * lanes - 1, 2 * lanes + 1, 4 * lanes, 3 * lanes - 2]
+    await h.start(phase_ps=0)
+    await h.core_cycles(60)
+    offers = []
+    for step in range(24):
+        h.phase_shift = CORE_PERIOD // 12
+        await h.adc_cycles(2)
+        await FallingEdge(dut.clk)
+        offers.append((h.drive_frame_len(lengths[step % len(lengths)]), lengths[step % len(lengths)]))
+        await h.core_cycles(40 + step % 7)
+    await h.core_cycles(40)
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow", "lost"))
+    runs = h.runs()
+    assert len(runs) == 1
+    starts = check_frame_starts(h, runs[0], h.frame_len, take_changes(h, offers))
+    assert len(starts) > 200
+
+    # The run pins the take edge: one edge earlier or later moves some frame start
+    numbers = [h.word_number[beat.samples] for beat in runs[0]]
+    for edge in (TAKE_EDGE - 1, TAKE_EDGE + 1):
+        other = h.expected_starts(numbers[0], numbers[-1], h.frame_len, take_changes(h, offers, edge))
+        assert other != starts, f"a take at ADC edge {edge} gives the same frame starts, so the test does not pin the edge"
+
+
+@cocotb.test()
+async def test_two_quick_frame_length_changes(dut):
+    """A second F applied while the first is on its way is offered once a marker of the first has been popped: two frame-start changes, in order."""
+    h = Harness(dut, seed=27)
+    lanes = h.lanes
+    await h.start(phase_ps=0)
+    await h.core_cycles(60)
+    cycle_time = {}
+    changes = []
+    shortest = None
+    for step, gap in enumerate((1, 2, 3, 5, 1, 2, 3, 5)):
+        first_len, second_len = (3 * lanes + 1, 4 * lanes + 1) if step % 2 == 0 else (5 * lanes - 1, 2 * lanes)
+        h.phase_shift = CORE_PERIOD // 8
+        await h.adc_cycles(2)
+        await FallingEdge(dut.clk)
+        first_offer = h.drive_frame_len(first_len)
+        await h.core_cycles(gap)
+        h.drive_frame_len(second_len)
+        await h.core_cycles(60)
+        cycle_time.update((cycle, time) for cycle, _, time in h.occupancy)
+
+        # The first F starts at the first frame start in a word sampled from the take on
+        first_take = h.adc_edge_after(first_offer, TAKE_EDGE)
+        first_word = h.words_before(first_take)
+        changes.append((first_word, first_len))
+        marker_cycle = next(cycle for cycle, beat in h.beats if beat.mark and h.word_number[beat.samples] >= first_word)
+
+        # The beat of that marker is registered by the core edge that pops it, and the
+        # second F is offered at the next core edge, as the first offer has come back
+        # (two core edges after the take) by then
+        popped = cycle_time[marker_cycle] - CORE_PERIOD // 2
+        assert popped > first_take + 2 * CORE_PERIOD, "the first offer had not come back when its marker was popped"
+        second_offer = popped + CORE_PERIOD
+        changes.append((h.words_before(h.adc_edge_after(second_offer, TAKE_EDGE)), second_len))
+    await h.core_cycles(20)
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow", "lost"))
+    runs = h.runs()
+    assert len(runs) == 1
+    starts = check_frame_starts(h, runs[0], h.frame_len, changes)
+
+    # Each first F lasts at least one frame and at most a few
+    for (first_word, first_len), (second_word, _) in zip(changes[0::2], changes[1::2]):
+        frames = [sample for sample in starts if first_word * lanes <= sample < second_word * lanes]
+        assert frames, f"the F applied first never started a frame before word {second_word}"
+        shortest = len(frames) if shortest is None else min(shortest, len(frames))
+    dut._log.info("frames with the first F of each pair: at least %d", shortest)
+
+
+def core_edge_after(reference, time_ps, count):
+    """Time of the count-th core rising edge after time_ps, given one rising edge at reference."""
+    passed = (time_ps - reference) // CORE_PERIOD
+    return reference + (passed + count) * CORE_PERIOD
+
+
+@cocotb.test()
+async def test_frame_length_change_while_flushed(dut):
+    """F applied to a flushed channel: it reports flushed again once its write side holds the new F, and the first frame after the flush has it."""
+    h = Harness(dut, seed=28)
+    lanes = h.lanes
+    await h.start(phase_ps=0)
+    await h.core_cycles(60)
+    lengths = [4 * lanes - 1, 2 * lanes + 2]
+    held = []
+    for step in range(12):
+        frame_len = lengths[step % 2]
+        h.phase_shift = CORE_PERIOD // 12
+        await h.adc_cycles(2)
+        dut.flush.value = 1
+        await h.wait_for("wr_flushed")
+        offer = h.drive_frame_len(frame_len)
+        drive_cycle = h.core_cycle
+        await FallingEdge(dut.clk)
+        assert int(dut.wr_flushed.value) == 0, "flush reported while the new F was on its way"
+        await h.wait_for("wr_flushed", limit=40)
+        held.append(h.core_cycle - drive_cycle)
+
+        # The take comes back through two core flops, and the report follows the second
+        take = h.adc_edge_after(offer, TAKE_EDGE)
+        back = core_edge_after(offer, take, 2)
+        assert cocotb.utils.get_sim_time("ps") == back + CORE_PERIOD // 2, "flush reported in another cycle than the acknowledge predicts"
+
+        released = h.core_cycle
+        dut.flush.value = 0
+        await h.core_cycles(60)
+        runs = h.runs(since_cycle=released)
+        assert len(runs) == 1
+        check_frame_starts(h, runs[0], frame_len, [])
+    dut._log.info("flushed report low for %s core cycles after F changed", sorted(set(held)))
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow", "lost"))
+
+
+@cocotb.test()
+async def test_adc_reset_during_offer(dut):
+    """An ADC reset at each point of an offer on its way: the channel restarts with the new F and nothing slips."""
+    h = Harness(dut, seed=29)
+    lanes = h.lanes
+    await h.start(phase_ps=0)
+    await h.core_cycles(60)
+    lengths = [3 * lanes + 1, 2 * lanes]
+    for delay in range(7):
+        frame_len = lengths[delay % 2]
+        h.phase_shift = CORE_PERIOD // 7
+        await h.adc_cycles(2)
+        await FallingEdge(dut.clk)
+        h.drive_frame_len(frame_len)
+        await h.adc_cycles(delay)
+        dut.adc_rst_n.value = 0
+        await h.adc_cycles(ADC_RESET_CYCLES)
+        dut.adc_rst_n.value = 1
+        reset_end = h.core_cycle
+        await h.core_cycles(80)
+        runs = h.runs(since_cycle=reset_end)
+        assert len(runs) == 1, f"reset {delay} ADC cycles after the change: {len(runs)} runs"
+        check_frame_starts(h, runs[0], frame_len, [])
+    assert len(h.events["lost"]) == 7
+    assert not h.events["slip"] and not h.events["overflow"]
+
+
+@cocotb.test()
+async def test_core_reset_during_offer(dut):
+    """A core reset at each point of an offer on its way: the channel restarts with the new F and nothing slips."""
+    h = Harness(dut, seed=30)
+    lanes = h.lanes
+    await h.start(phase_ps=0)
+    await h.core_cycles(60)
+    lengths = [2 * lanes + 3, 5 * lanes]
+    for delay in range(7):
+        frame_len = lengths[delay % 2]
+        h.phase_shift = CORE_PERIOD // 7
+        await h.adc_cycles(2)
+        await FallingEdge(dut.clk)
+        h.drive_frame_len(frame_len)
+        await h.core_cycles(delay)
+        dut.rst_n.value = 0
+        await h.core_cycles(6)
+        dut.rst_n.value = 1
+        reset_end = h.core_cycle
+        await h.core_cycles(80)
+        runs = h.runs(since_cycle=reset_end)
+        assert len(runs) == 1, f"reset {delay} core cycles after the change: {len(runs)} runs"
+        check_frame_starts(h, runs[0], frame_len, [])
+    assert not h.events["slip"] and not h.events["overflow"] and not h.events["lost"]
