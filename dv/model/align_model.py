@@ -213,6 +213,112 @@ class PeriodChecker:
         return event
 
 
+def judged_mode(mode):
+    """Mode by which the capture unit judges edges. The illegal mode 3 is judged as gapped."""
+    return GAPPED if mode == 3 else mode
+
+
+# Decision cycle of an edge report or a counted gap after its word cycle
+REPORT_DELAY = 6
+
+
+@dataclass
+class EdgeReport:
+    word: int
+    resolved: int
+    mode: int
+    period: int
+    checked: bool = False
+    period_error: bool = False
+    gap_words: tuple = ()
+
+
+class EdgeReports:
+    """Period check and gap count of the capture unit across alignment restarts.
+
+    A restart with command cycle t drops the previous edge. Edges from word cycle t - 2 on take
+    the mode and P of the restart, and the first of them has no predecessor and no gap before
+    it. ALIGN_STOP keeps the mode, and keeps P as well when its lengths are illegal (mode or
+    period None). word_of(sample) gives the word cycle that holds a sample, and an edge's word
+    cycle is that of its nominal sample.
+    """
+
+    def __init__(self, mode, period, word_of):
+        self.initial = (judged_mode(mode), period)
+        self.word_of = word_of
+        self.restarts = []
+
+    def restart(self, t, mode=None, period=None):
+        self.restarts.append((t, None if mode is None else judged_mode(mode), period))
+        self.restarts.sort(key=lambda entry: entry[0])
+
+    def _settings(self, word):
+        mode, period = self.initial
+        for t, new_mode, new_period in self.restarts:
+            if word >= t - 2:
+                mode = mode if new_mode is None else new_mode
+                period = period if new_period is None else new_period
+        return mode, period
+
+    def _dropped(self, after_word, word):
+        """First word cycle after after_word and up to word from which the previous edge is dropped."""
+        bounds = [t - 2 for t, _, _ in self.restarts if after_word < t - 2 <= word]
+        return min(bounds) if bounds else None
+
+    def reports(self, edges):
+        """One EdgeReport per edge, in time order. An edge is a CapturedEdge or a resolved position."""
+        result = []
+        last = last_word = reference = None
+        for edge in edges:
+            resolved = getattr(edge, "resolved", edge)
+            word = self.word_of(getattr(edge, "nominal", edge))
+            mode, period = self._settings(word)
+            report = EdgeReport(word, resolved, mode, period)
+            if last is not None:
+                old_mode, old_period = self._settings(last_word)
+                drop = self._dropped(last_word, word)
+                gaps = []
+                limit = word if drop is None else drop
+                if old_mode != ONE_SHOT:
+                    while self.word_of(reference + old_period + 1) < limit:
+                        gaps.append(self.word_of(reference + old_period + 1))
+                        reference += old_period
+                if drop is None and mode != ONE_SHOT:
+                    if self.word_of(reference + period + 1) == word and resolved >= reference + period + 2:
+                        gaps.append(word)
+                        reference += period
+                    report.checked = True
+                    if mode == PERIODIC:
+                        report.period_error = resolved - last != period
+                    else:
+                        report.period_error = resolved - reference != period
+                report.gap_words = tuple(gaps) if old_mode == PERIODIC else ()
+            result.append(report)
+            last = reference = resolved
+            last_word = word
+        return result
+
+
+def report_irqs(reports, first, last):
+    """IRQ_STATUS bits that the reports set in decision cycles first..last."""
+    mask = 0
+    for report in reports:
+        if report.period_error and first <= report.word + REPORT_DELAY <= last:
+            mask |= 1 << IRQ_PERIOD_ERROR_BIT
+        if any(first <= word + REPORT_DELAY <= last for word in report.gap_words):
+            mask |= 1 << IRQ_GAP_BIT
+    return mask
+
+
+def report_cycles(reports):
+    """Decision cycles of every report and counted gap."""
+    cycles = []
+    for report in reports:
+        cycles.append(report.word + REPORT_DELAY)
+        cycles += [word + REPORT_DELAY for word in report.gap_words]
+    return sorted(cycles)
+
+
 # Alignment configuration and decisions
 
 
