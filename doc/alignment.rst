@@ -326,5 +326,5 @@ A flush starts in the cycle the request rises, or in cycle t + 1 for
 ALIGN_STOP. The ingress takes the new F, P and CH_ENABLE once every flushed
 channel reports its write side flushed or not running. After that, each
 channel's flush is held until its write side reports flushed or not running
-and holds the applied F (see Frame length crossing in the interface
-specification).
+and the applied F has been offered to it (see Frame length crossing in the
+interface specification).

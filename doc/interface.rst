@@ -557,13 +557,14 @@ Frame length crossing
    shows as that one frame start, with no CH_IRQ_SLIP. Its cycle depends on
    when the offer is made, which the ports do not show.
 
-   A channel's flush holds until its write side has taken the F that the
-   ingress holds, so a channel that restarts after any flush starts with that
-   F. An ADC reset alone does not lose it, because the write side takes the
-   current offer again while it is flushed. While an offer is on its way the
-   channel does not report flushed to the FSM, so a flushed channel whose new
-   F is applied in cycle n reports flushed again from cycle n + 5, or up to
-   two cycles later when the synchronizers resolve late. A channel that the
+   While the channel is flushed, the write side takes the offer in every
+   cycle, and the read side makes an offer at once, without waiting for the
+   last one to come back. The flush holds until the F that the ingress holds
+   has been offered, so a channel that restarts after any flush starts with
+   that F. An ADC reset alone does not lose it either, and it does not delay
+   the first word after the reset. A flushed channel whose new F is applied in
+   cycle n does not report flushed to the FSM in cycle n, and reports it
+   again from cycle n + 1. A channel that the
    FSM does not flush (a disabled channel that underflows in a request's gap,
    for example) can restart before or after the ingress applies the new F,
    depending on the other channels' flush handshakes, so its first frames
@@ -575,9 +576,9 @@ Flush handshake
    returns an acknowledge, which crosses back through a synchronizer. The read
    side then waits two cycles for the pointer crossing to settle and sets its
    read pointer to the write pointer, which leaves the buffer empty. The
-   channel counts as flushed in this drained state, once its write side holds
-   the applied F, for as long as the FSM holds its flush. The request falls
-   only once the buffer is drained and the write side holds the applied F (see
+   channel counts as flushed in this drained state, once the applied F has
+   been offered, for as long as the FSM holds its flush. The request falls
+   only once the buffer is drained and the applied F has been offered (see
    Frame length crossing), and it cannot rise again until the acknowledge has
    fallen.
 
