@@ -212,7 +212,7 @@ module rsl_ingress_chk
 
   a_marker_step :
   assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_pop && head_mark) |-> (check_step == stored_step_q[ram_raddr]))
-  else $error("frame checked with step %0d, placed with step %0d", $signed(check_step), $signed(stored_step_q[ram_raddr]));
+  else $error("frame checked with step %0d, placed with %0d", check_step, stored_step_q[ram_raddr]);
 
   // The reset cycle is registered here instead of using |=>, because the
   // simulator's $past terms start from random values at the first edge.

@@ -586,23 +586,17 @@ async def test_two_quick_frame_length_changes(dut):
     assert len(runs) == 1
     starts = check_frame_starts(h, runs[0], h.frame_len, changes)
 
-    # Each first F lasts at least one frame and at most a few
-    for (first_word, first_len), (second_word, _) in zip(changes[0::2], changes[1::2]):
+    # Each first F starts at least one frame
+    for (first_word, _), (second_word, _) in zip(changes[0::2], changes[1::2]):
         frames = [sample for sample in starts if first_word * lanes <= sample < second_word * lanes]
         assert frames, f"the F applied first never started a frame before word {second_word}"
         shortest = len(frames) if shortest is None else min(shortest, len(frames))
     dut._log.info("frames with the first F of each pair: at least %d", shortest)
 
 
-def core_edge_after(reference, time_ps, count):
-    """Time of the count-th core rising edge after time_ps, given one rising edge at reference."""
-    passed = (time_ps - reference) // CORE_PERIOD
-    return reference + (passed + count) * CORE_PERIOD
-
-
 @cocotb.test()
 async def test_frame_length_change_while_flushed(dut):
-    """F applied to a flushed channel: it reports flushed again once its write side holds the new F, and the first frame after the flush has it."""
+    """F applied to a flushed channel: it reports flushed again once the new F is offered, and the first frame after the flush has it."""
     h = Harness(dut, seed=28)
     lanes = h.lanes
     await h.start(phase_ps=0)
@@ -615,17 +609,16 @@ async def test_frame_length_change_while_flushed(dut):
         await h.adc_cycles(2)
         dut.flush.value = 1
         await h.wait_for("wr_flushed")
-        offer = h.drive_frame_len(frame_len)
+        h.drive_frame_len(frame_len)
         drive_cycle = h.core_cycle
-        await FallingEdge(dut.clk)
-        assert int(dut.wr_flushed.value) == 0, "flush reported while the new F was on its way"
-        await h.wait_for("wr_flushed", limit=40)
-        held.append(h.core_cycle - drive_cycle)
+        await Timer(1, "ps")
+        assert int(dut.wr_flushed.value) == 0, "flush reported in the cycle the new F was applied"
 
-        # The take comes back through two core flops, and the report follows the second
-        take = h.adc_edge_after(offer, TAKE_EDGE)
-        back = core_edge_after(offer, take, 2)
-        assert cocotb.utils.get_sim_time("ps") == back + CORE_PERIOD // 2, "flush reported in another cycle than the acknowledge predicts"
+        # The offer is made at the next edge, without waiting for the write side,
+        # and the report follows in the next cycle
+        await FallingEdge(dut.clk)
+        assert int(dut.wr_flushed.value) == 1, "flush not reported in the cycle after the new F was offered"
+        held.append(h.core_cycle - drive_cycle)
 
         released = h.core_cycle
         dut.flush.value = 0
