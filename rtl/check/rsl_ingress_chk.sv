@@ -23,7 +23,20 @@ module rsl_ingress_chk
     input logic                ch_enable,
     input logic                aligned,
     input logic                beat_valid,
-    input logic                beat_aligned
+    input logic                beat_aligned,
+    input logic [ FRAME_W-1:0] offer_len_m1,
+    input logic                offer_epoch,
+    input logic [ FRAME_W+1:0] offer_step,
+    input logic                offer_acked,
+    input logic                rd_flushing,
+    input logic                rd_streaming,
+    input logic                rd_epoch,
+    input logic                take_epoch,
+    input logic [ FRAME_W+1:0] take_step,
+    input logic [EB_PTR_W-2:0] ram_waddr,
+    input logic [EB_PTR_W-2:0] ram_raddr,
+    input logic                head_mark,
+    input logic [ FRAME_W+1:0] check_step
 );
 
   // Pointer steps
@@ -144,6 +157,62 @@ module rsl_ingress_chk
       aligned && align_mode && ch_enable && (rd_aligned || rd_release_now)
   ))
   else $error("beat marked aligned on a read side not released in aligned mode");
+
+  // Frame length offer. Outside a flush the offered F must hold still from
+  // the toggle until the write side returns it, and it never moves without a
+  // toggle.
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
+      rst_n
+  ) && !$past(
+      offer_acked || rd_flushing
+  )) |-> $stable(
+      offer_len_m1
+  ))
+  else $error("offered frame length changed before the write side took it");
+
+  a_offer_toggled :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
+      rst_n
+  ) && $changed(
+      offer_len_m1
+  )) |-> $changed(
+      offer_epoch
+  ))
+  else $error("offered frame length changed without a new offer");
+
+  // A running read side offers again only once the last offer has come back
+  // and it has popped a marker of it
+  a_offer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_reset_seen && $past(
+      rst_n
+  ) && $changed(
+      offer_epoch
+  )) |-> $past(
+      rd_flushing || (offer_acked && rd_streaming && (rd_epoch == offer_epoch))
+  ))
+  else $error("frame length offered against the offer rule");
+
+  // Outside a flush, a write side that holds the current offer places its
+  // frame starts with the offer's step
+  a_take_step :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n || !wr_past_valid) (rst_n && ram_we && !rd_flushing && (take_epoch == offer_epoch)) |-> (take_step == offer_step))
+  else $error("write side frame step differs from the offer it holds");
+
+  // A frame that starts at a popped marker is checked with the step the
+  // write side held when it wrote that marker. The copy follows every buffer
+  // write, so it needs no reset.
+  logic [FRAME_W+1:0] stored_step_q[EB_DEPTH];
+
+  always_ff @(posedge adc_clk) begin
+    if (ram_we) begin
+      stored_step_q[ram_waddr] <= take_step;
+    end
+  end
+
+  a_marker_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_pop && head_mark) |-> (check_step == stored_step_q[ram_raddr]))
+  else $error("frame checked with step %0d, placed with %0d", check_step, stored_step_q[ram_raddr]);
 
   // The reset cycle is registered here instead of using |=>, because the
   // simulator's $past terms start from random values at the first edge.
