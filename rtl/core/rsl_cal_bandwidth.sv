@@ -47,9 +47,10 @@ module rsl_cal_bandwidth
 
   // The front half owns the pair while it asks for it
   rsl_cal_share #(
-      .WIDE_W  (WIDE_W),
-      .MULT_A_W(MULT_A_W),
-      .MULT_B_W(MULT_B_W)
+      .WIDE_W      (WIDE_W),
+      .MULT_A_W    (MULT_A_W),
+      .MULT_B_W    (MULT_B_W),
+      .MULT_LATENCY(MULT_LATENCY)
   ) u_share (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -2,9 +2,10 @@
 // them while first_owns is set and the second otherwise, so the users must
 // never ask for them in the same cycle.
 module rsl_cal_share #(
-    parameter int unsigned WIDE_W   = 84,
+    parameter int unsigned WIDE_W = 84,
     parameter int unsigned MULT_A_W = 20,
-    parameter int unsigned MULT_B_W = 27
+    parameter int unsigned MULT_B_W = 27,
+    parameter int unsigned MULT_LATENCY = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,8 +51,9 @@ module rsl_cal_share #(
   );
 
   rsl_cal_mult #(
-      .A_W(MULT_A_W),
-      .B_W(MULT_B_W)
+      .A_W    (MULT_A_W),
+      .B_W    (MULT_B_W),
+      .LATENCY(MULT_LATENCY)
   ) u_mult (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -5,12 +5,13 @@ package rsl_bw_pkg;
   localparam int unsigned NUM_LAGS = 13;
   localparam int unsigned LAG_W = 4;
 
-  // Shared arithmetic pair
+  // Shared arithmetic pair. The multiplier takes two stages more than the
+  // sequencer's, which split its slice products and its last sum.
   localparam int unsigned WIDE_W = 84;
   localparam int unsigned MULT_A_W = 20;
   localparam int unsigned MULT_B_W = 27;
   localparam int unsigned PRODUCT_W = MULT_A_W + MULT_B_W;
-  localparam int unsigned MULT_LATENCY = 4;
+  localparam int unsigned MULT_LATENCY = 6;
   localparam int unsigned WIDE_LATENCY = 5;
 
   // rho_j in Q1.17, fitted rows in Q.24

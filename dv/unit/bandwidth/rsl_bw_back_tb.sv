@@ -64,8 +64,9 @@ module rsl_bw_back_tb
   );
 
   rsl_cal_mult #(
-      .A_W(20),
-      .B_W(27)
+      .A_W    (20),
+      .B_W    (27),
+      .LATENCY(MULT_LATENCY)
   ) u_mult (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -82,8 +82,9 @@ module rsl_cal_bw_front_tb
   );
 
   rsl_cal_mult #(
-      .A_W(MULT_A_W),
-      .B_W(MULT_B_W)
+      .A_W    (MULT_A_W),
+      .B_W    (MULT_B_W),
+      .LATENCY(MULT_LATENCY)
   ) u_mult (
       .clk    (clk),
       .rst_n  (rst_n),
