@@ -4,7 +4,7 @@
 // to the set's summed sums. A mode whose summed gain reaches the step bound
 // gives the signs that step the taps. Products run one per cycle on the shared
 // multiplier in phases over the modes, the wide sums run on the shared adder,
-// and every local sum is a single adder of at most 36 bits.
+// and the wider local sums run in two halves with a registered carry.
 module rsl_cal_bw_back
   import rsl_pkg::TAP_W;
   import rsl_bw_pkg::*;
@@ -67,7 +67,7 @@ module rsl_cal_bw_back
   phase_e phase_q;
   logic [LAG_W-1:0] lag_q;
   logic [PREP_W-1:0] prep_step_q;
-  logic [1:0] chain_step_q;
+  logic [EXACT_W-1:0] exact_step_q;
   logic issue_valid, return_valid, sum_valid, store_valid, phase_end;
   logic [JOB_W-1:0] issue_job, return_job, sum_job, store_job;
   phase_e issue_phase, return_phase, sum_phase, store_phase;
@@ -90,7 +90,7 @@ module rsl_cal_bw_back
   // Lag terms
   held_t gain_one_q, gain_lag_q, tap_one_q, tap_lag_q;
   logic spread_pass_q;
-  total_t one_sum_q, one_difference_q, own_sum_q, own_difference_q;
+  work_t one_sum_q, one_difference_q, own_sum_q, own_difference_q;
 
   // Per mode values, complex as [re, im]
   work_t dft_x[NUM_MODES][2], dft_one[NUM_MODES][2], dft_tap[NUM_MODES][2];
@@ -201,7 +201,7 @@ module rsl_cal_bw_back
   assign return_mode = return_job[JOB_W-1:SLOT_W];
   assign return_slot = return_job[SLOT_W-1:0];
 
-  total_t rounded, addend, rounded_q, addend_q;
+  total_t rounded, addend, rounded_q, addend_q, term_q;
   logic subtract, subtract_q;
 
   rsl_cal_bw_operands #(
@@ -277,22 +277,28 @@ module rsl_cal_bw_back
       .subtract         (subtract)
   );
 
-  total_t store_sum_q;
-  held_t  held;
+  // The sum before a store is formed in two halves, and the high half takes the
+  // low half's carry in the store cycle
+  localparam int unsigned STORE_LOW_W = TOTAL_W / 2;
 
-  assign held = hold_held(store_sum_q);
+  logic [STORE_LOW_W:0] store_low_q;
+  logic [TOTAL_W-STORE_LOW_W-1:0] store_high_q;
+  total_t store_sum;
+  held_t held;
+
+  assign store_sum = {
+    store_high_q + (TOTAL_W - STORE_LOW_W)'(store_low_q[STORE_LOW_W]), store_low_q[STORE_LOW_W-1:0]
+  };
+  assign held = hold_held(store_sum);
 
   rsl_cal_bw_turns #(
       .NUM_LANES(NUM_LANES)
   ) u_turns (
       .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (clear),
       .phase         (phase_q),
       .prep_step     (prep_step_q),
-      .chain_step    (chain_step_q),
+      .exact_step    (exact_step_q),
       .lag           (lag_q),
-      .phase_end     (phase_end),
       .x_now         (x_now),
       .x_one         (x_one),
       .taps          (taps),
@@ -304,7 +310,7 @@ module rsl_cal_bw_back
       .store_valid   (store_valid),
       .store_job     (store_job),
       .store_phase   (store_phase),
-      .store_sum     (work_t'(store_sum_q)),
+      .store_sum     (work_t'(store_sum)),
       .held          (held),
       .dft_x         (dft_x),
       .dft_one       (dft_one),
@@ -334,7 +340,7 @@ module rsl_cal_bw_back
       phase_q       <= B_IDLE;
       lag_q         <= '0;
       prep_step_q   <= '0;
-      chain_step_q  <= '0;
+      exact_step_q  <= '0;
       wide_valid_q  <= '0;
       wide_mode_q   <= '0;
       spread_pass_q <= 1'b0;
@@ -350,14 +356,18 @@ module rsl_cal_bw_back
         wide_kind_q[i] <= WIDE_OTHERS;
       end
     end else begin
-      done        <= 1'b0;
+      done <= 1'b0;
       state_write <= 1'b0;
 
-      // Pipelines
-      rounded_q   <= rounded;
-      addend_q    <= addend;
-      subtract_q  <= subtract;
-      store_sum_q <= subtract_q ? addend_q - rounded_q : addend_q + rounded_q;
+      // Pipelines. A subtracted product is inverted a cycle ahead of its sum,
+      // so the carry chains start at flops.
+      rounded_q <= rounded;
+      addend_q <= addend;
+      term_q <= subtract ? ~rounded : rounded;
+      subtract_q <= subtract;
+      store_low_q  <= {1'b0, addend_q[STORE_LOW_W-1:0]} + {1'b0, term_q[STORE_LOW_W-1:0]} +
+          (STORE_LOW_W + 1)'(subtract_q);
+      store_high_q <= addend_q[TOTAL_W-1:STORE_LOW_W] + term_q[TOTAL_W-1:STORE_LOW_W];
       if (sum_valid && sum_phase == B_LAG && sum_job == JOB_W'(4)) begin
         spread_pass_q <= rounded_q < spread_limit_q;
       end
@@ -377,7 +387,7 @@ module rsl_cal_bw_back
       case (phase_q)
         B_IDLE: begin
           prep_step_q  <= '0;
-          chain_step_q <= '0;
+          exact_step_q <= '0;
           if (start) begin
             phase_q    <= B_PREP;
             lag_q      <= lag;
@@ -431,10 +441,10 @@ module rsl_cal_bw_back
         B_LAG: begin
           prep_step_q <= '0;
           if (phase_end) begin
-            one_sum_q        <= total_t'(gain_one_q) + total_t'(d_one_q);
-            one_difference_q <= total_t'(gain_one_q) - total_t'(d_one_q);
-            own_sum_q        <= total_t'(gain_lag_q) + total_t'(d_lag_q);
-            own_difference_q <= total_t'(gain_lag_q) - total_t'(d_lag_q);
+            one_sum_q        <= work_t'(pair_sum(gain_one_q, d_one_q));
+            one_difference_q <= work_t'(pair_difference(gain_one_q, d_one_q));
+            own_sum_q        <= work_t'(pair_sum(gain_lag_q, d_lag_q));
+            own_difference_q <= work_t'(pair_difference(gain_lag_q, d_lag_q));
             if (spread_pass_q) begin
               phase_q <= B_TURN_FIRST;
             end else begin
@@ -445,10 +455,10 @@ module rsl_cal_bw_back
           end
         end
 
-        B_TURN_FIRST: if (phase_end) phase_q <= B_CHAIN;
-        B_CHAIN: begin
-          chain_step_q <= chain_step_q + 2'd1;
-          if (chain_step_q == 2'd2) begin
+        B_TURN_FIRST: if (phase_end) phase_q <= B_EXACT;
+        B_EXACT: begin
+          exact_step_q <= exact_step_q + EXACT_W'(1);
+          if (exact_step_q == EXACT_W'(EXACT_STEPS - 1)) begin
             phase_q <= B_TURN_SECOND;
           end
         end

@@ -1,7 +1,7 @@
 // Job issue of the bandwidth rule's back half. Each phase has a mask of the
 // multiplier jobs it needs (sixteen slots per mode), and we issue the lowest
 // one left in every cycle. The job's sources are selected and its operands
-// formed in the two cycles after the issue. Its tag travels with it to the
+// formed in the three cycles after the issue. Its tag travels with it to the
 // cycle its product returns, then to the sum with its addend and to the store.
 module rsl_cal_bw_jobs
   import rsl_bw_pkg::*;
@@ -39,7 +39,7 @@ module rsl_cal_bw_jobs
 );
 
   localparam int unsigned NUM_JOBS = NUM_MODES << SLOT_W;
-  localparam int unsigned RETURN_STAGES = MULT_LATENCY + 2;
+  localparam int unsigned RETURN_STAGES = MULT_LATENCY + OPERAND_STAGES;
 
   function automatic logic slot_needed(phase_e phase_value, int unsigned v, int unsigned slot,
                                        int lag_value, logic passed_mode);

@@ -1,6 +1,6 @@
 // Shared-unit traffic of the bandwidth rule's back half. We pick the sources of
-// each issued job and form its multiplier operands over the next two cycles, an
-// odd turn going in as its held part times 1/sqrt(2). Each returning product
+// each issued job and form its multiplier operands over the next three cycles,
+// an odd turn going in as its held part times 1/sqrt(2). Each returning product
 // gets its wide operation, or its rounding and the addend it meets, and the
 // back half registers what comes out.
 module rsl_cal_bw_operands
@@ -35,12 +35,12 @@ module rsl_cal_bw_operands
     input logic signed [       BEND_W-1:0]                            negative_bend_lag,
 
     // Lag terms
-    input total_t one_sum,
-    input total_t one_difference,
-    input total_t own_sum,
-    input total_t own_difference,
-    input held_t  tap_one,
-    input held_t  tap_lag,
+    input work_t one_sum,
+    input work_t one_difference,
+    input work_t own_sum,
+    input work_t own_difference,
+    input held_t tap_one,
+    input held_t tap_lag,
 
     // Per mode values, complex as [re, im]
     input work_t dft_x         [NUM_MODES][2],
@@ -121,11 +121,14 @@ module rsl_cal_bw_operands
   logic [MODE_W-1:0] job_mode;
   logic [SLOT_W-1:0] job_slot;
   logic job_part;
-  logic signed [MULT_A_W-1:0] direct_a, direct_a_q;
-  held_t direct_b, direct_b_q;
-  total_t odd_re, odd_im, odd_re_q, odd_addend_q;
+  logic signed [MULT_A_W-1:0] direct_a, direct_a_q, direct_a_sum_q;
+  held_t direct_b, direct_b_q, direct_b_sum_q;
+  work_t odd_re, odd_im;
+  work_t odd_re_q, odd_addend_q, odd_value_q;
   logic [2:0] odd_eighth;
-  logic odd_turn, odd_turn_q, odd_minus_q, odd_negative_q;
+  logic odd_turn, odd_turn_q, odd_turn_sum_q, odd_minus_q, odd_negative_q, odd_negative_sum_q;
+  logic  odd_carry_q;
+  work_t odd_value;
 
   assign job_mode = issue_job[JOB_W-1:SLOT_W];
   assign job_slot = issue_job[SLOT_W-1:0];
@@ -135,7 +138,7 @@ module rsl_cal_bw_operands
   always_comb begin
     int v;
     logic [2:0] eighth;
-    total_t re, im;
+    work_t re, im;
     v = int'(job_mode) + 1;
     eighth = '0;
     re = '0;
@@ -181,22 +184,22 @@ module rsl_cal_bw_operands
           end
           3'd2: begin
             eighth = angle(NUM_LANES, v, 1);
-            re = total_t'(tap_one);
+            re = work_t'(tap_one);
           end
           3'd3: begin
             eighth = angle(NUM_LANES, v, -1);
-            re = total_t'(odd_x[job_mode][0]);
-            im = total_t'(odd_x[job_mode][1]);
+            re = odd_x[job_mode][0];
+            im = odd_x[job_mode][1];
           end
           3'd4: begin
             eighth = angle(NUM_LANES, v, -1);
-            re = total_t'(odd_one[job_mode][0]);
-            im = total_t'(odd_one[job_mode][1]);
+            re = odd_one[job_mode][0];
+            im = odd_one[job_mode][1];
           end
           3'd5: begin
             eighth = angle(NUM_LANES, v, -1);
-            re = total_t'(odd_tap[job_mode][0]);
-            im = total_t'(odd_tap[job_mode][1]);
+            re = odd_tap[job_mode][0];
+            im = odd_tap[job_mode][1];
           end
           default: begin
             direct_a = a_one;
@@ -209,20 +212,20 @@ module rsl_cal_bw_operands
         eighth   = angle(NUM_LANES, v, 1);
         case (job_slot[3:1])
           3'd0: begin
-            re = total_t'(lag_term_1[job_mode][0]);
-            im = total_t'(lag_term_1[job_mode][1]);
+            re = work_t'(lag_term_1[job_mode][0]);
+            im = work_t'(lag_term_1[job_mode][1]);
           end
           3'd1: begin
-            re = total_t'(dft_one[job_mode][0]);
-            im = total_t'(dft_one[job_mode][1]);
+            re = dft_one[job_mode][0];
+            im = dft_one[job_mode][1];
           end
           3'd2: begin
-            re = total_t'(one_tap_turn[job_mode][0]);
-            im = total_t'(one_tap_turn[job_mode][1]);
+            re = work_t'(one_tap_turn[job_mode][0]);
+            im = work_t'(one_tap_turn[job_mode][1]);
           end
           3'd3: begin
             eighth = angle(NUM_LANES, v, int'(lag));
-            re = total_t'(own_tap);
+            re = own_tap;
           end
           3'd4: begin
             direct_a = a_one;
@@ -267,11 +270,11 @@ module rsl_cal_bw_operands
     odd_eighth = eighth;
   end
 
-  total_t odd_value;
-
   // re - im goes in as re + ~im + 1, with the sign decoded and im inverted a
-  // cycle ahead, so that the carry chain starts at flops
-  assign odd_value = odd_re_q + odd_addend_q + total_t'(odd_minus_q);
+  // cycle ahead, so that the carry chain starts at flops. The sum is formed in
+  // two limbs, and taken in, held and signed for the ports a cycle later. Every
+  // source fits WORK_W bits, so the narrower sum is exact.
+  assign odd_value = resolve(odd_value_q, odd_carry_q);
 
   always_ff @(posedge clk) begin
     direct_a_q <= direct_a;
@@ -281,8 +284,15 @@ module rsl_cal_bw_operands
     odd_minus_q <= odd_minus(odd_eighth, job_part);
     odd_negative_q <= odd_negative(odd_eighth, job_part);
     odd_turn_q <= odd_turn;
-    operand_a <= odd_turn_q ? odd_a(odd_value, odd_negative_q) : direct_a_q;
-    operand_b <= odd_turn_q ? odd_b(odd_value, odd_negative_q) : direct_b_q;
+
+    direct_a_sum_q <= direct_a_q;
+    direct_b_sum_q <= direct_b_q;
+    {odd_carry_q, odd_value_q} <= limb_add(odd_re_q, odd_addend_q, odd_minus_q, 1'b0);
+    odd_negative_sum_q <= odd_negative_q;
+    odd_turn_sum_q <= odd_turn_q;
+
+    operand_a <= odd_turn_sum_q ? odd_a(total_t'(odd_value), odd_negative_sum_q) : direct_a_sum_q;
+    operand_b <= odd_turn_sum_q ? odd_b(total_t'(odd_value), odd_negative_sum_q) : direct_b_sum_q;
   end
 
   // Wide operations: the other lags' gate parts while loading, then on returning products
@@ -407,8 +417,8 @@ module rsl_cal_bw_operands
       end
       B_TURN_FIRST: begin
         case (return_slot[3:1])
-          3'd0: addend = part ? '0 : one_sum;
-          3'd1: addend = part ? '0 : own_sum;
+          3'd0: addend = part ? '0 : total_t'(one_sum);
+          3'd1: addend = part ? '0 : total_t'(own_sum);
           3'd2: addend = part ? '0 : total_t'(tap_one);
           3'd3: addend = total_t'(dft_x[return_mode][part]);
           3'd4: addend = total_t'(dft_one[return_mode][part]);

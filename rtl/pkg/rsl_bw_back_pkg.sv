@@ -11,14 +11,17 @@ package rsl_bw_back_pkg;
   localparam int unsigned GAIN_W = 42;
   localparam int unsigned SUM_W = 64;
 
-  // Sixteen multiplier slots per mode
+  // Sixteen multiplier slots per mode, and the cycles from a job's issue to its
+  // operands at the multiplier
   localparam int unsigned SLOT_W = 4;
+  localparam int unsigned OPERAND_STAGES = 3;
 
   localparam int unsigned HELD_W = MULT_B_W;
   localparam int unsigned WORK_W = 32;
   localparam int unsigned TOTAL_W = 36;
 
   typedef logic signed [HELD_W-1:0] held_t;
+  typedef logic signed [HELD_W:0] pair_t;
   typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
 
@@ -55,7 +58,7 @@ package rsl_bw_back_pkg;
     B_PREP,
     B_LAG,
     B_TURN_FIRST,
-    B_CHAIN,
+    B_EXACT,
     B_TURN_SECOND,
     B_SCALE,
     B_GATE,
@@ -77,6 +80,43 @@ package rsl_bw_back_pkg;
     WIDE_SUM_RE,
     WIDE_SUM_IM
   } wide_e;
+
+  // Exact sums after the first turn phase, one after another on each mode
+  // part's accumulator: the turns by z^-1 of the DFT halves, the lag terms and
+  // the tap terms by z and z^m, then the chains with up to three terms each.
+  // A sum loads its base, adds a term a cycle, and is copied out in the cycle
+  // after its last term, when the next sum loads.
+  typedef enum logic [3:0] {
+    X_DFT_X,
+    X_DFT_ONE,
+    X_DFT_TAP,
+    X_LAG_ONE,
+    X_TAP_ONE,
+    X_LAG_OWN,
+    X_TAP_OWN,
+    X_CHAIN_GAIN,
+    X_CHAIN_X,
+    X_CHAIN_TAP,
+    X_NONE
+  } exact_e;
+
+  localparam int unsigned NUM_EXACT = 10;
+
+  function automatic int unsigned exact_terms(int unsigned sum);
+    return sum >= int'(X_CHAIN_GAIN) ? 3 : 1;
+  endfunction
+
+  function automatic int unsigned exact_start(int unsigned sum);
+    int unsigned start;
+    start = 0;
+    for (int unsigned i = 0; i < sum; i++) begin
+      start += exact_terms(i) + 1;
+    end
+    return start;
+  endfunction
+
+  localparam int unsigned EXACT_STEPS = exact_start(NUM_EXACT) + 1;
+  localparam int unsigned EXACT_W = $clog2(EXACT_STEPS);
 
   function automatic int unsigned num_gate_lags(int unsigned lanes);
     return lanes == 4 ? 3 : 2;
@@ -106,6 +146,34 @@ package rsl_bw_back_pkg;
 
   function automatic int unsigned row_w(int unsigned lag);
     return 3 * lag;
+  endfunction
+
+  // Sum and difference of two held values, at the one bit more that they need
+  function automatic pair_t pair_sum(held_t a, held_t b);
+    return pair_t'(a) + pair_t'(b);
+  endfunction
+
+  function automatic pair_t pair_difference(held_t a, held_t b);
+    return pair_t'(a) - pair_t'(b);
+  endfunction
+
+  // Local sums of WORK_W bits are kept as two limbs of LIMB_W bits. The low
+  // limb's carry out is registered and goes into the high limb with the next
+  // add, so no carry chain is longer than a limb, and resolve() takes in the
+  // last one.
+  localparam int unsigned LIMB_W = WORK_W / 2;
+
+  function automatic logic [WORK_W:0] limb_add(work_t base, work_t term, logic term_carry,
+                                               logic low_carry);
+    logic [LIMB_W:0] low;
+    logic [WORK_W-LIMB_W-1:0] high;
+    low  = {1'b0, base[LIMB_W-1:0]} + {1'b0, term[LIMB_W-1:0]} + (LIMB_W + 1)'(term_carry);
+    high = base[WORK_W-1:LIMB_W] + term[WORK_W-1:LIMB_W] + (WORK_W - LIMB_W)'(low_carry);
+    return {low[LIMB_W], high, low[LIMB_W-1:0]};
+  endfunction
+
+  function automatic work_t resolve(work_t value, logic low_carry);
+    return {value[WORK_W-1:LIMB_W] + (WORK_W - LIMB_W)'(low_carry), value[LIMB_W-1:0]};
   endfunction
 
   // Each helper below reads only the bits that its test, pick or sign depends on
