@@ -467,19 +467,38 @@ module rsl_cal_bw_front
   word_t [NUM_LANES-1:0] v_q;
   logic [NUM_LANES-1:0] v_valid_q;
   word_t v_round;
-  logic signed [ROUND_W-1:0] x_round;
+  logic signed [ROUND_W-1:0] x_round, x_round_q;
+  logic x_write_q;
+  logic [LANE_BITS-1:0] x_write_lane_q;
   logic x_fits;
   word_t x_value;
 
   assign v_round = X_BITS'((ROUND_W'(product >>> (V_SHIFT - 1)) + ROUND_W'(1)) >>> 1);
   assign x_round = (ROUND_W'(product >>> (X_SHIFT - 1)) + ROUND_W'(1)) >>> 1;
-  assign x_fits  = &x_round[ROUND_W-1:X_BITS-1] || ~|x_round[ROUND_W-1:X_BITS-1];
+
+  // x_k is rounded as its product returns, then held and written a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || begin_share || abandon) begin
+      x_write_q <= 1'b0;
+    end else begin
+      x_write_q <= mult_done_w;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mult_done_w) begin
+      x_round_q      <= x_round;
+      x_write_lane_q <= mult_out.index[LANE_BITS-1:0];
+    end
+  end
+
+  assign x_fits = &x_round_q[ROUND_W-1:X_BITS-1] || ~|x_round_q[ROUND_W-1:X_BITS-1];
 
   always_comb begin
     if (x_fits) begin
-      x_value = x_round[X_BITS-1:0];
+      x_value = x_round_q[X_BITS-1:0];
     end else begin
-      x_value = x_round[ROUND_W-1] ? {1'b1, {(X_BITS - 1) {1'b0}}} : {1'b0, {(X_BITS - 1) {1'b1}}};
+      x_value = x_round_q[ROUND_W-1] ? {1'b1, {(X_BITS - 1) {1'b0}}} : {1'b0, {(X_BITS - 1) {1'b1}}};
     end
   end
 
@@ -575,7 +594,7 @@ module rsl_cal_bw_front
       if (mult_issue.valid && mult_issue.kind == M_V) v_lane_q <= v_lane_q + 1'b1;
       if (mult_issue.valid && mult_issue.kind == M_W) w_lane_q <= w_lane_q + 1'b1;
       if (mult_issue.valid && mult_issue.kind == M_MEAN) mean_issued_q <= mean_issued_q + 1'b1;
-      if (mult_done_w) x_done_q <= x_done_q + 1'b1;
+      if (x_write_q) x_done_q <= x_done_q + 1'b1;
       if (wide_out.valid && wide_out.kind == A_MEAN) mean_done_q <= mean_done_q + 1'b1;
     end
   end
@@ -665,7 +684,7 @@ module rsl_cal_bw_front
       end
       if ((lag_total_valid_q && shift_valid_q && !c_valid_q && !c_fits) ||
           (mult_done_rho && !rho_fits) || (t_shift_valid_q && !t_fits) ||
-          (mult_done_w && !x_fits)) begin
+          (x_write_q && !x_fits)) begin
         held_any_q <= 1'b1;
       end
     end
@@ -709,9 +728,9 @@ module rsl_cal_bw_front
   end
 
   always_ff @(posedge clk) begin
-    if (mult_done_w) begin
-      x_now[set_q][mult_out.index[LANE_BITS-1:0]] <= x_value;
-      if (lag_q == LAG_W'(1)) x_one[set_q][mult_out.index[LANE_BITS-1:0]] <= x_value;
+    if (x_write_q) begin
+      x_now[set_q][x_write_lane_q] <= x_value;
+      if (lag_q == LAG_W'(1)) x_one[set_q][x_write_lane_q] <= x_value;
     end
   end
 
