@@ -40,6 +40,7 @@ rtl/core/rsl_stats_drift.sv
 rtl/core/rsl_stats_engine.sv
 rtl/core/rsl_qualifier.sv
 rtl/core/rsl_cal_mult.sv
+rtl/core/rsl_cal_bw_mult.sv
 rtl/core/rsl_cal_wide.sv
 rtl/core/rsl_cal_gears.sv
 rtl/core/rsl_cal_skew.sv

@@ -13,7 +13,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -G NUM_LANES=4 --top rsl_offer_formal rsl_pkg.sv rsl_stats_if.sv rsl_coef_if.sv rsl_trim_if.sv rsl_cal_arith_if.sv rsl_cal_tap_if.sv rsl_mult.sv rsl_cal_mult.sv rsl_cal_wide.sv rsl_cal_gears.sv rsl_cal_skew_if.sv rsl_cal_apply.sv rsl_cal_skew.sv rsl_cal_stop.sv rsl_cal_update.sv rsl_cal_lags.sv rsl_cal_share.sv rsl_cal_sets.sv rsl_cal_sequencer.sv rsl_offer_formal.sv
+read_slang -G NUM_LANES=4 --top rsl_offer_formal rsl_pkg.sv rsl_stats_if.sv rsl_coef_if.sv rsl_trim_if.sv rsl_cal_arith_if.sv rsl_cal_tap_if.sv rsl_mult.sv rsl_cal_mult.sv rsl_cal_bw_mult.sv rsl_cal_wide.sv rsl_cal_gears.sv rsl_cal_skew_if.sv rsl_cal_apply.sv rsl_cal_skew.sv rsl_cal_stop.sv rsl_cal_update.sv rsl_cal_lags.sv rsl_cal_share.sv rsl_cal_sets.sv rsl_cal_sequencer.sv rsl_offer_formal.sv
 prep -top rsl_offer_formal
 # Every net of the update datapath becomes free
 cutpoint w:u_sequencer.u_update.* w:*.clk %d
@@ -31,6 +31,7 @@ rtl/if/rsl_cal_arith_if.sv
 rtl/if/rsl_cal_tap_if.sv
 rtl/lib/rsl_mult.sv
 rtl/core/rsl_cal_mult.sv
+rtl/core/rsl_cal_bw_mult.sv
 rtl/core/rsl_cal_wide.sv
 rtl/core/rsl_cal_gears.sv
 rtl/core/rsl_cal_apply.sv

@@ -2,9 +2,9 @@
 // them while first_owns is set and the second otherwise, so the users must
 // never ask for them in the same cycle.
 module rsl_cal_share #(
-    parameter int unsigned WIDE_W = 84,
-    parameter int unsigned MULT_A_W = 20,
-    parameter int unsigned MULT_B_W = 27,
+    parameter int unsigned WIDE_W       = 84,
+    parameter int unsigned MULT_A_W     = 20,
+    parameter int unsigned MULT_B_W     = 27,
     parameter int unsigned MULT_LATENCY = 4
 ) (
     input logic clk,
@@ -50,18 +50,36 @@ module rsl_cal_share #(
       .result  (arith_result)
   );
 
-  rsl_cal_mult #(
-      .A_W    (MULT_A_W),
-      .B_W    (MULT_B_W),
-      .LATENCY(MULT_LATENCY)
-  ) u_mult (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .enable (arith_enable),
-      .a      (arith_mult_a),
-      .b      (arith_mult_b),
-      .product(arith_product)
-  );
+  // The rule engine takes the six-stage multiplier, the sequencer the four-stage one
+  if (MULT_LATENCY == 6) begin : g_mult_six
+    rsl_cal_bw_mult #(
+        .A_W(MULT_A_W),
+        .B_W(MULT_B_W)
+    ) u_mult (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .enable (arith_enable),
+        .a      (arith_mult_a),
+        .b      (arith_mult_b),
+        .product(arith_product)
+    );
+  end else begin : g_mult_four
+    if (MULT_LATENCY != 4) begin : g_latency_check
+      $error("rsl_cal_share: MULT_LATENCY must be 4 or 6");
+    end
+
+    rsl_cal_mult #(
+        .A_W(MULT_A_W),
+        .B_W(MULT_B_W)
+    ) u_mult (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .enable (arith_enable),
+        .a      (arith_mult_a),
+        .b      (arith_mult_b),
+        .product(arith_product)
+    );
+  end
 
   assign first.result   = arith_result;
   assign first.product  = arith_product;

@@ -16,6 +16,7 @@ SOURCES = [
     "rtl/pkg/rsl_bw_back_pkg.sv",
     "rtl/if/rsl_cal_arith_if.sv",
     "rtl/core/rsl_cal_mult.sv",
+    "rtl/core/rsl_cal_bw_mult.sv",
     "rtl/core/rsl_cal_wide.sv",
     "rtl/core/rsl_cal_bw_direction.sv",
     "rtl/core/rsl_cal_bw_prep.sv",

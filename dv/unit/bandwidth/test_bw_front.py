@@ -18,6 +18,7 @@ SOURCES = [
     "rtl/pkg/rsl_bw_tables.sv",
     "rtl/if/rsl_cal_arith_if.sv",
     "rtl/core/rsl_cal_mult.sv",
+    "rtl/core/rsl_cal_bw_mult.sv",
     "rtl/core/rsl_cal_wide.sv",
     "rtl/core/rsl_cal_bw_front.sv",
     "dv/unit/bandwidth/rsl_cal_bw_front_tb.sv",

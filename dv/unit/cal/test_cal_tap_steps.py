@@ -18,6 +18,7 @@ SOURCES = [
     "rtl/lib/rsl_sync.sv",
     "rtl/core/rsl_cal_wide.sv",
     "rtl/core/rsl_cal_mult.sv",
+    "rtl/core/rsl_cal_bw_mult.sv",
     "rtl/core/rsl_cal_gears.sv",
     "rtl/core/rsl_cal_skew.sv",
     "rtl/core/rsl_cal_stop.sv",
