@@ -63,10 +63,9 @@ module rsl_bw_back_tb
       .result  (arith.result)
   );
 
-  rsl_cal_mult #(
-      .A_W    (20),
-      .B_W    (27),
-      .LATENCY(MULT_LATENCY)
+  rsl_cal_bw_mult #(
+      .A_W(20),
+      .B_W(27)
   ) u_mult (
       .clk    (clk),
       .rst_n  (rst_n),

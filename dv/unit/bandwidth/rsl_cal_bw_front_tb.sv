@@ -81,10 +81,9 @@ module rsl_cal_bw_front_tb
       .result  (arith.result)
   );
 
-  rsl_cal_mult #(
-      .A_W    (MULT_A_W),
-      .B_W    (MULT_B_W),
-      .LATENCY(MULT_LATENCY)
+  rsl_cal_bw_mult #(
+      .A_W(MULT_A_W),
+      .B_W(MULT_B_W)
   ) u_mult (
       .clk    (clk),
       .rst_n  (rst_n),
