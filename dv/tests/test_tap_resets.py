@@ -21,7 +21,7 @@ from harness.analog_drive import (
 )
 from model import bandwidth
 from model import rsl_model as rm
-from test_cal_tap_loop import FAST_LOOP, LANES, NO_CONVERGENCE, fast_bench, signed_taps
+from test_cal_tap_loop import FAST_LOOP, LANES, NO_CONVERGENCE, TRACK_GAP, fast_bench, signed_taps
 
 BUILDS = ("small",)
 TIMEOUT = 600
@@ -759,12 +759,14 @@ async def test_tap_ctrl_on_the_boundary_after_reset(dut):
         windows, taps = await until_step(bench, WIDE_TAPS, 90, "with CLAMP 512")
         range_first = await bench.tap_range()
 
-        # Another commit takes the shadow, and the next step pulls every tap in
+        # Another commit takes the shadow, and the next step pulls every tap in. The sets are in
+        # TRACK by now, where the tracking gap and a window's processing, the rule engine's
+        # included, take longer than the default stall limit.
         await env.write(rm.REG_CAL_IRQ_STATUS, 1 << (8 * GROUP + CAL_IRQ_TAP_RANGE))
         await bench.bench.commit(FAST_LOOP)
         pulled = None
         for count in range(bench.bench.windows + 1, bench.bench.windows + 41):
-            await bench.run(count)
+            await bench.run(count, stall_limit=3 * TRACK_GAP)
             if max(map(abs, bench.tap_reads[-1][2])) <= clamp:
                 pulled = count
                 break
