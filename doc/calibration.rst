@@ -2646,6 +2646,6 @@ That count leaves out the rule engine's own arithmetic, whose busy time the
 sequencer's checker bounds at 1,024 cycles per window. The skew-drift target
 (-72 dBc under a slow programmed drift) was not run with the loop on. On the
 target input the sets reach TRACK at window 164 with the loop and at 134
-without it in the model. The rule engine takes 158 and 226 cycles for the
-front half of a product-lag window for both sets, and 436 and 676 cycles with
+without it in the model. The rule engine takes 182 and 236 cycles for the
+front half of a product-lag window for both sets, and 550 and 776 cycles with
 the back half, on the small and large build (``dv/unit/bandwidth``).
