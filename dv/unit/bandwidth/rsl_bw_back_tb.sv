@@ -63,7 +63,7 @@ module rsl_bw_back_tb
       .result  (arith.result)
   );
 
-  rsl_cal_mult #(
+  rsl_cal_bw_mult #(
       .A_W(20),
       .B_W(27)
   ) u_mult (

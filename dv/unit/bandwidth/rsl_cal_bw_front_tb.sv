@@ -81,7 +81,7 @@ module rsl_cal_bw_front_tb
       .result  (arith.result)
   );
 
-  rsl_cal_mult #(
+  rsl_cal_bw_mult #(
       .A_W(MULT_A_W),
       .B_W(MULT_B_W)
   ) u_mult (
