@@ -132,9 +132,13 @@ apart from the correction's (see Correction unit tests).
      - ``test_datapath.test_ramp``, ``test_datapath.test_overflow_slip``,
        ``test_ramp_lock.test_ramp_through_lock``
      - ``cg_irq`` bins ``slip``, ``overflow``, ``underflow``, ``lost``
-   * - Ingress: a new F taken by a running channel at one frame start
-     - ``test_align_limits.test_free_channel_takes_a_new_frame_length``
-     - none, the test checks the channel's CH_IRQ_STATUS
+   * - Ingress: a new F taken by a running channel at one frame start, quick
+       changes, flushes and an ADC reset during the crossing
+     - ``test_align_limits.test_free_channel_takes_a_new_frame_length``,
+       ``test_free_frame_length``,
+       ``test_align_review_cases.test_adc_reset_keeps_the_new_frame_length``,
+       ``test_align_review_cases.test_quick_frame_length_changes_on_a_free_channel``
+     - none, the tests check each channel's frame starts and CH_IRQ_STATUS
    * - SYSREF capture: edges, margin resolution, period check, periodic,
        gapped and one-shot modes
      - ``test_align.test_periodic_lock``, ``test_align.test_gapped_lock``,
@@ -253,6 +257,13 @@ apart from the correction's (see Correction unit tests).
      - ``test_align_restart_edges``, every test on both builds
      - none, the tests check SYSREF_STATUS from w + 5, EDGE_COUNT, IRQ_STATUS,
        the request cycle, the divider edge and the head beat against the model
+   * - The review cases of a restart's settings: the one-shot arm beside an
+       edge, the illegal mode judged as gapped, P at a restart, the relock
+       cycle after an underflow, ALIGN_STOP with an illegal F during a pending
+       apply
+     - ``test_align_review_cases``, every test on both builds
+     - none, the tests check IRQ_STATUS, ALIGN_STATUS and SYSREF_STATUS against
+       the specification's cycles and the model
    * - Lock monitoring: gap and period mismatch after lock under each policy
      - ``test_align.test_gap_and_period_error_after_lock``,
        ``test_align.test_phase_move_alarm``, ``test_align.test_phase_move_relock``
