@@ -91,9 +91,13 @@ Everything below is in both builds unless marked, and is exercised by
   restart detection and start point for alignment, sample-resolution frame
   markers, a 16-word elastic buffer with Gray pointers through `rsl_sync`,
   self-release in free mode, index and slip checks, overflow, underflow and
-  channel-lost events.
+  channel-lost events. F crosses to the write side as an offer, and every
+  buffer word carries which F placed its frame starts, so a running channel
+  takes a new F at one frame start without a slip.
 - SYSREF capture with early and late copies, the fixed software-selected
-  margin side, period checks in periodic, gapped and one-shot modes.
+  margin side, period checks in periodic, gapped and one-shot modes. The
+  edges from word cycle t - 2 of a restart on are judged with the settings
+  that the restart takes.
 - Alignment FSM with its local timebase: N-edge search, divider reset
   handshake with the divider edge checked on the grid, settle, start point,
   release at reference + R with head-word and occupancy checks (the
@@ -286,8 +290,12 @@ Open items, each with its reason. Tests that fail and may land are listed in
   the old constraints, which gave every unit input 170 ps of minimum delay),
   and the rule engine (83,841 cells after the flow's synthesis, twice what
   routes here in the time of a run) stopped in placement in both of its
-  runs and needs its front and back halves as units of their own (layout
-  document, Runs that did not reach the end).
+  runs on older sources and needs its front and back halves as units of
+  their own (layout document, Runs that did not reach the end). It was not
+  run on the present sources, whose pipeline stages close its timing. The
+  sequencer's logic is unchanged by that repair, because the rule engine
+  took a six-stage multiplier of its own and the shared arithmetic still
+  gives the sequencer the unchanged four-stage one.
 - The drift test for weak tones near even multiples of fs/(2M) is blind near
   fs/2 while the tone's phase at the window centre is close to 0 or pi. With
   frame-locked windows a tone 50 dB down then still parks the offsets (model:
