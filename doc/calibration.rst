@@ -2613,8 +2613,8 @@ delay and one tap leaves -78.1 dBc (alternating) and -81.4 dBc (random).
 ===== ============ ========================= ========================= ==========
 build pattern      model, loop on (off), dBc RTL, loop on (off), dBc   target
 ===== ============ ========================= ========================= ==========
-small alternating  -72.8 (-68.7)             -71.6 (-68.8)             -75 dBc
-small random, 1    -74.3 (-70.0)             -72.7                     -75 dBc
+small alternating  -72.8 (-68.7)             -71.3 (-68.8)             -75 dBc
+small random, 1    -74.3 (-70.0)             -76.1                     -75 dBc
 small random, 2    -77.4 (-74.2)                                       -75 dBc
 small random, 3    -76.6 (-73.7)                                       -75 dBc
 large alternating  -75.6 (-70.0)             -73.7 (-70.5)             -75 dBc
@@ -2627,13 +2627,15 @@ The RTL's large-build runs and the loop-off runs of the multi-tone input run
 only with ``RSL_LONG=1``, which ``make test TEST_ARGS=--long`` sets. The
 loop becomes due at about window 69, once the gain and skew loops reach
 gear 3, so a run has only 43 to 47 bandwidth windows and the taps are
-still moving at window 256 (gears 1 and 2). The multi-tone target is therefore missed on the small build with both patterns
-and on the large build with the alternating pattern. These are the third
+still moving at window 256 (gears 1 and 2). The multi-tone target is therefore missed with the alternating pattern on both
+builds. The RTL figures of the small build come from the sources with the rule engine's pipeline stages, which move each
+bandwidth window's steps by a few cycles against the data, and the large-build figures from the sources before them
+(not run again). These are the third
 and fourth attempts at the target after the two of the plan, and the misses
 are listed in ``dv/known_issues.txt``.
 
 The other targets hold. Single tones at 0.02, 5/24 and 0.48 fs with the loop
-on leave every spur at -84.4, -85.1 and -85.2 dBc after 128 windows in the
+on leave every spur at -84.9, -81.0 and -84.5 dBc after 128 windows in the
 RTL (model -83.4, -85.6 and -85.4 dBc), and the taps stay at zero. One tone
 at 0.2475 or 0.26 fs reaches TRACK with the loop on. The tests then allow
 each tap to move by at most two steps of gear 3 over 1,000 TRACK windows in

@@ -669,7 +669,7 @@ and the loop's registers gave the rows marked R12.
      - model test ``test_cal_bandwidth.test_ideal_reach_table``. The
        closed-loop figures at this corner are from
        ``test_cal_tap_loop.test_multi_tone_target`` and
-       ``test_multi_tone_loop_off`` (-71.6 dBc with the loop and -68.8 dBc
+       ``test_multi_tone_loop_off`` (-71.3 dBc with the loop and -68.8 dBc
        without, alternating pattern, small build). The first fails and is in
        the known issues.
    * - 19

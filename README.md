@@ -164,9 +164,9 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | ideal fit of gain, delay and one symmetric tap, front ends at 2 fs with 1% mismatch, alternating / random (model, for the bandwidth corrector) | -75 dBc | -78.1 / -81.4 dBc (gain and delay alone -69.0 / -72.6 dBc) | `make test` (`test_cal_bandwidth.test_ideal_reach_table`) |
 | model bandwidth rule in the closed-loop model prototype, front ends at 2 fs with 1% mismatch | -75 dBc | Target input -77.9 dBc. Random pattern on 3 seeds -73.2 to -75.1 dBc. Large build on 3 runs -74.6 to -76.2 dBc. 13 of 16 random tone sets met, worst -74.7 dBc. Single runs scatter by about 3 dB with the rounding of the loop's totals (see the known issues) | `make test` (`test_cal_bandwidth.test_model_rule_in_closed_loop`, `test_model_rule_over_random_spectra`) |
 | hardware plan of the model bandwidth rule (one partner lag per window, bandwidth windows from the last gain and skew gear, numerators summed before a step), bit-exact and floating point alike, after 256 windows | -75 dBc | Target input -70.9 dBc. Random pattern on 3 seeds -72.6 to -75.4 dBc. Large build on 2 runs -73.7 and -78.5 dBc. 11 of 16 random tone sets met, worst -71.4 dBc. After 128 windows -67.4 to -72.9 dBc (see the known issues) | `make test` (`test_cal_bandwidth.test_plan_in_closed_loop`, `test_plan_over_random_spectra`) |
-| RTL bandwidth loop, single tone 0.02 / 5/24 / 0.48 fs, front ends at 2 fs with 1% mismatch, 128 windows, small build | -75 dBc | -84.4 / -85.1 / -85.2 dBc | `make test` (`test_cal_tap_loop.test_single_tone_with_the_loop`) |
+| RTL bandwidth loop, single tone 0.02 / 5/24 / 0.48 fs, front ends at 2 fs with 1% mismatch, 128 windows, small build | -75 dBc | -84.9 / -81.0 / -84.5 dBc | `make test` (`test_cal_tap_loop.test_single_tone_with_the_loop`) |
 | RTL bandwidth loop on from ENABLE, one tone at 0.2475 / 0.26 fs, small build | TRACK reached, taps within two gear-3 steps | pass over 8 TRACK windows (64 with `make test TEST_ARGS=--long`) | `make test` (`test_cal_tap_loop.test_one_tone_holds_the_taps_in_track`) |
-| RTL bandwidth loop, target input at 2 fs with 1% mismatch, 256 windows in ACQUIRE, alternating / random pattern, small build | -75 dBc | -71.6 / -72.7 dBc, missed (see the known issues). Loop off -68.8 dBc (alternating) | `make test` (`test_cal_tap_loop.test_multi_tone_target`), loop off with `make test TEST_ARGS=--long` (`test_multi_tone_loop_off`) |
+| RTL bandwidth loop, target input at 2 fs with 1% mismatch, 256 windows in ACQUIRE, alternating / random pattern, small build | -75 dBc | -71.3 dBc, missed (see the known issues) / -76.1 dBc. Loop off -68.8 dBc (alternating) | `make test` (`test_cal_tap_loop.test_multi_tone_target`), loop off with `make test TEST_ARGS=--long` (`test_multi_tone_loop_off`) |
 | the same on the large build's tone set, alternating / random pattern | -75 dBc | -73.7 dBc, missed (see the known issues) / -76.7 dBc. Loop off -70.5 dBc (alternating) | `make test TEST_ARGS=--long` (`test_cal_tap_loop.test_multi_tone_target`, `test_multi_tone_loop_off`) |
 | qualifier freeze at the centre of and inside every band, none outside, both builds | as specified | every band k = 1 to 3 (small) and 1 to 7 (large) | `make test` (`test_cal_bands.test_band_freeze`) |
 | worst spur, large build without pair mode, 5fs/24 | -75 dBc | -89.1 dBc | `make test` (`test_cal_qualifier.test_large_convergence`) |
@@ -175,7 +175,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | reference model, 36 seeds per tone: small 0.02 to 0.48 fs, large 0.02 to 0.48 fs, pair mode 0.02 to 0.48 of 9.2 GS/s | -75 dBc | worst -81.6 / -80.0 / -77.7 dBc, no seed missed | No make target runs the 36-seed sweep, whose figures are recorded in the calibration document (Results). `make test` runs twelve seeds of the large build and pair mode at 0.46 to 0.48 (`test_cal_model.test_large_build_spurs_over_seeds`) |
 | tracking: statistics, drift and update enables high, small build | at most 1 cycle in 16 (6.25%) | 5.18% | `make test` (`test_cal_track.test_track_power`) |
 | tracking spur under 0.05 ps/ms skew drift on every sub-ADC in alternating directions, 40 TRACK windows (85 fs, 3.4 trim codes), tone 0.4413 fs, small build | -72 dBc, and each trim moves to cancel the drift, within 1.5 codes of it | -79.0 dBc, where the trims held at their TRACK entry codes would leave -64.7 dBc (analog model). Each trim moved 3 or 4 codes to cancel it. Over 80 windows (6.8 codes) at 0.4413 / 0.4792 fs it reads -80.4 / -79.8 dBc against -59.0 / -58.3 dBc untracked, with moves of 6 or 7 codes | `make test` (`test_cal_track.test_track_power`), 80 windows with `make test TEST_ARGS=--long` |
-| tracking with the bandwidth loop on (front ends at 2 fs with 1% mismatch, alternating), 0.05 ps/ms skew drift, enables of the statistics, drift, update and qualifier and the rule engine's busy span, small build | at most 1 cycle in 16, -72 dBc | one tone at 0.3131 fs: 4.07%, -85.3 dBc after 8 TRACK windows (4.04%, -87.5 dBc after 40). Target input: 4.33%, -69.9 dBc after 8 TRACK windows, missed (see the known issues), 4.21% and -73.3 dBc after 40 | `make test` (`test_cal_tap_loop.test_track_power_with_the_loop`), 40 windows with `make test TEST_ARGS=--long` |
+| tracking with the bandwidth loop on (front ends at 2 fs with 1% mismatch, alternating), 0.05 ps/ms skew drift, enables of the statistics, drift, update and qualifier and the rule engine's busy span, small build | at most 1 cycle in 16, -72 dBc | one tone at 0.3131 fs: 4.10%, -87.8 dBc after 8 TRACK windows. Target input: 4.24%, -67.8 dBc after 8 TRACK windows, missed (see the known issues). The 40-window runs (4.04%, -87.5 dBc and 4.21%, -73.3 dBc) come from the sources before the rule engine's pipeline stages and were not run again | `make test` (`test_cal_tap_loop.test_track_power_with_the_loop`), 40 windows with `make test TEST_ARGS=--long` |
 | the same in the reference model, 256 TRACK windows under drift, worst over the last 16, alternating / random pattern | -72 dBc | one tone -85.3 / -82.4 dBc, target input -72.2 / -72.4 dBc (see the known issues) | `make test` (`test_cal_tap_loop_model.test_tracking_under_skew_drift_with_the_loop`) |
 | pair mode, large build, target input, loop on and off, 256 windows (reference model) | taps held, gain and skew loops converge | taps held, same run either way, TRACK from window 140. Worst image -54.6 dBc with zero taps, -67.7 dBc with the ideal-fit taps loaded by hand (no bandwidth target in pair mode) | `make test` (`test_cal_tap_loop_model.test_pair_mode_target_input_holds_the_taps`) |
 | enables with one channel idle / in ADC reset, the other in TRACK | at most 1 cycle in 16 | 4.93% / 4.93% (small), 5.18% in reset (large) | `make test` (`test_cal_sets`) |
@@ -219,11 +219,15 @@ Open items, each with its reason. Tests that fail and may land are listed in
 
 - The bandwidth loop misses its multi-tone target. With the loop on, the
   target input (five to seven tones, front ends at 2 fs with 1% mismatch)
-  reads -71.6 dBc (alternating) and -72.7 dBc (random) on the small build and
-  -73.7 dBc on the large build (alternating) after 256 windows, against
-  -75 dBc, and the loop-off figures are -68.8 dBc (small) and -70.5 dBc
-  (large) (`test_cal_tap_loop.test_multi_tone_target`, listed in
-  `dv/known_issues.txt`). The large build's random run meets it (-76.7 dBc).
+  reads -71.3 dBc (alternating) on the small build and -73.7 dBc on the
+  large build (alternating, from the sources before the rule engine's
+  pipeline stages) after 256 windows, against -75 dBc, and the loop-off
+  figures are -68.8 dBc (small) and -70.5 dBc (large)
+  (`test_cal_tap_loop.test_multi_tone_target/pattern=alternate`, listed in
+  `dv/known_issues.txt`). The random pattern meets it (-76.1 dBc small,
+  -76.7 dBc large). The pipeline stages move each bandwidth window's steps
+  by a few cycles against the data, which moved the small build's figures
+  from -71.6 and -72.7 dBc.
   The large build's runs and the loop-off runs need
   `make test TEST_ARGS=--long`. The reference model with the loop misses too,
   at -72.8 dBc (alternating) and -74.3 dBc (random) on the small build
@@ -248,14 +252,15 @@ Open items, each with its reason. Tests that fail and may land are listed in
 - Tracking with the loop on meets -72 dBc on one tone but not reliably on
   the multi-tone target input. The sets reach TRACK with the taps still at
   their first gear, because the taps take no part in convergence, and after
-  8 TRACK windows under the slow drift the target input reads -69.9 dBc
+  8 TRACK windows under the slow drift the target input reads -67.8 dBc
   (`test_cal_tap_loop.test_track_power_with_the_loop/source=target`, listed
-  in `dv/known_issues.txt`), -73.3 dBc after 40. In the reference model the
+  in `dv/known_issues.txt`). Before the rule engine's pipeline stages it read
+  -69.9 dBc after 8 windows and -73.3 dBc after 40. In the reference model the
   worst of the last 16 of 256 TRACK windows meets it by 0.2 to 0.4 dB, but
   read after every window over 1,024 TRACK windows it reaches -70.1 dBc, and
   17 to 18 of 64 blocks of 16 windows hold one window above -72 dBc, most of
   them in the first 400 windows while the taps settle. The duty limit holds
-  with the rule engine's busy span counted (4.33% at most).
+  with the rule engine's busy span counted (4.24% at most).
 - The spread gate reads the stored rho_2, so a change from many tones to one
   just after a lag-2 window can still step the taps up to twice, and a set
   that stops keeps its part of the rule's state (calibration specification,
