@@ -162,7 +162,7 @@ These figures come from the runs of this flow on the units above, with the
 constraints described under Constraints and ``syn/pnr_report.py``. The
 channel, register block, alignment and qualifier rows come from the present
 sources of those units (the channel from commit 9eca3d4, the register block
-from 5eb2678, the alignment unit from 28ebc83 and the qualifier from
+from 5eb2678, the alignment unit from 3067f55 and the qualifier from
 ac15792, whose sources and constraints of these units the later commits
 leave as they are). The statistics engine and sequencer rows are older and
 are described below. Slack is in picoseconds, and a cell count includes tap
@@ -175,11 +175,16 @@ unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC s
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 channel     31,947  4,063      241.3    0        34.5     0        675.2    0        17.6     0
 regs        13,474  1,631      317.2    0        45.6     0        577.8    0        23.9     0
-align       11,205  1,442      269.8    0        38.1     0        843.9    0        23.6     0
+align       11,170  1,440      241.0    0        16.4     0        807.9    0        15.0     0
 qual        9,670   1,119      35.9     0        29.6     0        475.8    0        13.0     0
 stats       45,290  5,548      9.6      0        85.2     0        659.9    0        38.4     0
 seq         46,135  5,452      65.9     0        89.8     0        565.5    0        42.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
+
+The alignment unit was laid out again after the capture began to judge
+the edges of a restart's word cycle t - 2 with the settings that the restart
+takes (commit 3067f55). It ran with three cores beside two syntheses, the
+channel's layout and a CI run, and took about 30 minutes.
 
 The four new rows ran side by side on an eight-core machine, beside
 syntheses, simulations and a CI run: the register block and the alignment
@@ -246,10 +251,12 @@ seq         36,917    Not run on the present constraints. On the bandwidth
                       loop's sources (commit 0972e3f) the second run met setup
                       after detailed placement (worst WC slack +118.4 ps) and
                       was stopped there to give the machine to the syntheses.
-rule        83,841    Not run on the present constraints. Its two runs on the
-                      loop's sources stopped in placement. At twice the cells
-                      that route here in the time of a run, the engine needs
-                      its front and back halves as units of their own.
+rule        83,841    Not run on the present sources, which add the pipeline
+                      stages of its timing repair, nor on the present
+                      constraints. Its two runs on the loop's sources stopped
+                      in placement. At twice the cells that route here in the
+                      time of a run, the engine needs its front and back halves
+                      as units of their own.
 =========== ========= =============================================================
 
 A lane of a bandwidth window swaps its partner sample into its second
