@@ -14,50 +14,47 @@ Results
 These figures come from one ``make synth`` run per build of the complete
 design, calibration and the bandwidth loop included. The crossing column is
 the worst slack over every clock domain crossing of the build (see below).
-Both rows were measured on commit ead6b5d. The commits after it change
-documents only.
+Both rows were measured on commit d6521cb. The commits after it change
+documents, the test plan and the mutant table only.
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      274,025   36,665       +40.2 ps        +662.8 ps       +987.4 ps
-large      895,057   119,491      -15.0 ps        +629.0 ps       +1,033.1 ps
+small      271,292   36,518       +159.1 ps       +630.6 ps       +1,086.9 ps
+large      891,427   119,352      +73.0 ps        +600.7 ps       +998.7 ps
 ========== ========= ============ =============== =============== ==============
 
-The large build misses ``clk`` by 15.0 ps, with a total negative slack of
-94.7 ps, in the back half of the bandwidth rule engine. The worst paths run
-from ``own_difference_q`` into ``lag_term_m`` (-15.0 ps) and from
-``chain_im_q`` into ``chain_x`` (-8.1 ps). The RTL of these paths is the
-same as in a run that met +23.2 ps (commit 415781f). Many paths of the back
-half lie within a few tens of picoseconds of the period, and abc's mapping
-moves them by that much after changes elsewhere in the design. The run
-before this one (commit ac15792, 897,932 cells) missed by 6.0 ps on another
-path of the same half, from ``x_pick_q`` through the conditional negation
-and the 36-bit accumulate into ``dft_x``. The accumulators now add a negated
-copy that is loaded with the pick (commit f438fca), which took about 52 ps
-off that path in a synthesis of the module alone and removed it from the
-worst paths. These are two attempts at the clock on the large build, so
-the miss is listed in the README's known issues with these figures. The
-small build met +52.1 ps on commit ac15792 and +40.2 ps on the present
-sources.
+On the small build the five worst ``clk`` paths run in the correction
+lanes, from the tap's second difference into its product register
+(+159.1 ps). On the large build the worst paths stay in the back half of
+the bandwidth rule engine, from the returned job's tag into the term
+register that takes the multiplier's product (+73.0 ps), with the next one
+into the rounded product at +109.7 ps.
 
-The crossing from ``clk`` into the ADC domain gained about 400 ps because
-the write side now takes its frame step from the core-domain F into a flop
-of the ADC domain before the marker arithmetic (commit 9eca3d4). Before
-that change the worst crossing was +583.1 ps (small) and +533.0 ps (large),
-into the write side's marker counter.
+Many paths of the back half would lie within a few tens of picoseconds of
+the period with a select, a conditional negation, a wide adder and a hold in
+one cycle, so they are spread over more cycles. The DFT half-sums
+accumulate in two 16-bit limbs with a registered carry, the exact turns and chains form their sums in a phase of
+their own from terms picked and inverted a cycle ahead, the odd turn's
+operand sum has a stage of its own, and each sum before a store is formed
+in two halves. The front half rounds x_k as the product returns and holds
+and writes it a cycle later. The rule engine's multiplier takes six stages
+(unsigned slices with the signs added as rows, half products, and the last
+sum split in two), while the sequencer keeps the unchanged four-stage
+multiplier. Every sum is the same integer as before, so the steps stay
+bit-exact. A run of the same rule engine RTL without the alignment and
+ingress repairs gave +128.6 ps on the large build, so abc's mapping still
+moves this path by about 55 ps between runs, which the present +73.0 ps
+covers.
+
+The write side takes its frame step from the offered F into a flop of the
+ADC domain before the marker arithmetic, so the crossing from ``clk`` into
+the ADC domain ends at that flop.
 
 The bandwidth loop adds about 81,000 cells (10,800 um^2) to the small build
 and 241,000 cells (32,200 um^2) to the large build, most of it the rule
-engines of their groups (see the known issues in the README). Its worst path on ``clk`` runs in the back half on both builds, from the
-lag register into the exact turn of the tap's DFT term (small) and from the
-DFT angle's pick into the odd lag term (large).
-The run just before the last change, with the back half split into three
-files, missed ``clk`` by 19.5 ps on the odd turn's path into the
-multiplier's A operand: a flop decoded the sign of the turn, inverted the
-imaginary part and fed a 32-bit adder and the hold test. The decode and the
-inversion now come from flops a cycle ahead, so the adder starts at flops.
+engines of their groups (see the known issues in the README).
 Before the split the small build had +84.8 ps on ``clk`` (269,399 cells,
 36,173 um^2, commit fbfcc51), and before the bandwidth loop +151.5 ps
 (192,475 cells, 25,721 um^2, commit b34b3f2). abc moves these margins by

@@ -36,9 +36,8 @@ the statistics engine through a rule engine per group. Every feature of the
 first release is in both builds (pair mode in the large build only). The
 release's three requirement targets are met in simulation, but the bandwidth
 loop misses its own multi-tone target (see the known issues). Before
-placement the small build meets 575 MHz on the final sources, and the large
-build misses it by 15.0 ps in the bandwidth rule engine (see the known
-issues). The channel, register block, alignment and qualifier units were
+placement both builds meet 575 MHz on the final sources (+159.1 ps small,
++73.0 ps large). The channel, register block, alignment and qualifier units were
 laid out from the final sources with the present constraints, and they meet
 setup and hold at both corners with every net routed and no DRC violation.
 The statistics engine and sequencer rows come from older sources and
@@ -193,8 +192,8 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven, a bounded proof with its depth | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +40.2 / -15.0 ps (274,025 / 895,057 cells, commit ead6b5d). The large build misses in the bandwidth rule engine after two attempts (-6.0 ps on commit ac15792), see the known issues | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +662.8 / +629.0 ps, crossings +987.4 / +1,033.1 ps | `make synth` |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +159.1 / +73.0 ps (271,292 / 891,427 cells, commit d6521cb). The large build's worst path is in the bandwidth rule engine's back half (synthesis document, Results) | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +630.6 / +600.7 ps, crossings +1,086.9 / +998.7 ps | `make synth` |
 | layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +241.3 / met +317.2 / met +269.8 / met +35.9 ps WC setup, worst hold +13.0 ps, 0 DRC, 0 unrouted, on the present sources and constraints of these units (top pins at 20 ps minimum input delay). The statistics engine (+9.6 ps) and sequencer (+65.9 ps) rows come from older sources and constraints, and the rule engine has not been laid out to the end (see the known issues) | `make pnr` |
 | gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit ead6b5d, 274,025 cells) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
@@ -273,15 +272,6 @@ Open items, each with its reason. Tests that fail and may land are listed in
   engines of eight lanes. An estimate from a synthesis with the hierarchy kept
   puts the saving of a register-file store and shared working registers at
   about 16 to 22% of the engine. This was not built.
-- `make synth` of the large build misses `clk` by 15.0 ps (TNS -94.7 ps) in
-  the back half of the bandwidth rule engine, from `own_difference_q` into
-  `lag_term_m` and from `chain_im_q` into `chain_x`. These are two attempts
-  on the repaired sources: the first missed by 6.0 ps on the prep
-  accumulate into `dft_x`, which now adds a loaded negated copy, and the
-  second moved the miss to these paths, whose RTL met +23.2 ps on an earlier
-  commit. Many paths of the back half lie within a few tens of picoseconds
-  of the period and move by that much with abc's mapping (synthesis
-  document, Results). The small build meets +40.2 ps.
 - The statistics engine, sequencer and rule engine have not been laid out
   to the end on the present sources. The statistics engine (51,920 cells
   after the flow's synthesis, at two lanes per channel) met setup after
