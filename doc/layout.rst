@@ -161,7 +161,7 @@ Results
 These figures come from the runs of this flow on the units above, with the
 constraints described under Constraints and ``syn/pnr_report.py``. The
 channel, register block, alignment and qualifier rows come from the present
-sources of those units (the channel from commit 9eca3d4, the register block
+sources of those units (the channel from commit 3cb31e1, the register block
 from 5eb2678, the alignment unit from 3067f55 and the qualifier from
 ac15792, whose sources and constraints of these units the later commits
 leave as they are). The statistics engine and sequencer rows are older and
@@ -173,7 +173,7 @@ listed has every net routed and no violation left in the router.
 unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC setup BC hold  BC hold
                     (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
-channel     31,947  4,063      241.3    0        34.5     0        675.2    0        17.6     0
+channel     32,424  4,136      234.4    0        47.2     0        558.5    0        26.4     0
 regs        13,474  1,631      317.2    0        45.6     0        577.8    0        23.9     0
 align       11,170  1,440      241.0    0        16.4     0        807.9    0        15.0     0
 qual        9,670   1,119      35.9     0        29.6     0        475.8    0        13.0     0
@@ -181,10 +181,11 @@ stats       45,290  5,548      9.6      0        85.2     0        659.9    0   
 seq         46,135  5,452      65.9     0        89.8     0        565.5    0        42.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 
-The alignment unit was laid out again after the capture began to judge
-the edges of a restart's word cycle t - 2 with the settings that the restart
-takes (commit 3067f55). It ran with three cores beside two syntheses, the
-channel's layout and a CI run, and took about 30 minutes.
+The alignment unit was laid out again on the repaired capture (commit
+3067f55), with three cores beside two syntheses and simulations, in about
+30 minutes. The channel was laid out again on the ingress's frame length
+crossing (commit 3cb31e1), with four cores beside two syntheses, a CI run
+and the alignment unit's layout, in about 2 hours 15 minutes.
 
 The four new rows ran side by side on an eight-core machine, beside
 syntheses, simulations and a CI run: the register block and the alignment

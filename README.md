@@ -182,9 +182,9 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 96.3% / 97.3%, large 98.3% / 98.5% (commit 69ffb88) | `make coverage` |
-| test-plan cover points | all hit | small 120 of 120, large 141 of 141 (commit 69ffb88) | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit 69ffb88) | `make mutants-ci` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 95.6% / 97.1%, large 97.5% / 98.5% (commit d6521cb) | `make coverage` |
+| test-plan cover points | all hit | small 120 of 120, large 141 of 141 (commit d6521cb) | `make coverage` |
+| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit d6521cb, with the two ingress rows followed to their moved lines and run again) | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven, a bounded proof with its depth | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
 | divider reset handshake and its progress bound | proven, a bounded proof with its depth | bounded: depth 54, pass | `make formal` |
@@ -194,14 +194,14 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
 | setup slack on `clk`, small / large, before placement | 0 ps or more | +159.1 / +73.0 ps (271,292 / 891,427 cells, commit d6521cb). The large build's worst path is in the bandwidth rule engine's back half (synthesis document, Results) | `make synth` |
 | setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +630.6 / +600.7 ps, crossings +1,086.9 / +998.7 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +241.3 / met +317.2 / met +269.8 / met +35.9 ps WC setup, worst hold +13.0 ps, 0 DRC, 0 unrouted, on the present sources and constraints of these units (top pins at 20 ps minimum input delay). The statistics engine (+9.6 ps) and sequencer (+65.9 ps) rows come from older sources and constraints, and the rule engine has not been laid out to the end (see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit ead6b5d, 274,025 cells) |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +234.4 / met +317.2 / met +241.0 / met +35.9 ps WC setup, worst hold +13.0 ps, 0 DRC, 0 unrouted, on the present sources and constraints of these units (top pins at 20 ps minimum input delay). The statistics engine (+9.6 ps) and sequencer (+65.9 ps) rows come from older sources and constraints, and the rule engine has not been laid out to the end (see the known issues) | `make pnr` |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit d6521cb, 271,292 cells) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
-| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 183 s | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 32 minutes (1,901 s) on commit 69ffb88, the final sources, with a layout and a gate-level run sharing the machine: suite with coverage 26 min (1,028 pass, 0 fail, 43 known, 46 skipped), formal 28 min beside it (the trim proof alone 789 s), mutants 202 s. The commits after it change documents, one interface comment and the align unit tests' shared release helper (those tests rerun on both builds) | `bash .ci/run` |
+| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 153 s | `make gate` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 71 minutes on commit d6521cb, with two syntheses, a layout and helpers' simulations sharing the machine (load about 15 to 23): suite with coverage 56 min (1,137 pass, 0 fail, 40 known, 1 xpass, 47 skipped), formal 64 min beside it (the trim proof alone 1,718 s), mutants 356 s. The mutant step failed there on the two ingress rows whose lines had moved, which were then followed and killed. The 32 minutes of the previous release were measured with less load | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
