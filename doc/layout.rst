@@ -187,13 +187,11 @@ The alignment unit was laid out again on the repaired capture (commit
 crossing (commit 3cb31e1), with four cores beside two syntheses, a CI run
 and the alignment unit's layout, in about 2 hours 15 minutes.
 
-The four new rows ran side by side on an eight-core machine, beside
-syntheses, simulations and a CI run: the register block and the alignment
-unit with two cores each, the channel with four and then five, and the
-qualifier with two. The alignment unit took about 70 minutes and the
-qualifier about 35. The register block's detailed routing was killed when
-the machine ran out of memory after 52 minutes, and the same run went on
-from its global routing and finished about 30 minutes later.
+The register block and qualifier rows ran side by side on an eight-core
+machine with two cores each, beside syntheses, simulations and a CI run.
+The qualifier took about 35 minutes. The register block's detailed routing
+was killed when the machine ran out of memory after 52 minutes, and the same
+run went on from its global routing and finished about 30 minutes later.
 
 The channel's first run on these sources missed WC setup by 58.7 ps (TNS
 -96.0 ps) on the crossing from the ``frame_len_m1`` port into the write
