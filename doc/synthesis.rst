@@ -43,10 +43,13 @@ and writes it a cycle later. The rule engine's multiplier takes six stages
 (unsigned slices with the signs added as rows, half products, and the last
 sum split in two), while the sequencer keeps the unchanged four-stage
 multiplier. Every sum is the same integer as before, so the steps stay
-bit-exact. A run of the same rule engine RTL without the alignment and
-ingress repairs gave +128.6 ps on the large build, so abc's mapping still
-moves this path by about 55 ps between runs, which the present +73.0 ps
-covers.
+bit-exact. In a synthesis of the rule engine alone every endpoint has at
+least +313.5 ps (four lanes) and +303.6 ps (eight lanes). In the flat large
+build the same path read +203.8 ps in a run of the same rule engine logic
+beside another sequencer multiplier and without the alignment and ingress
+repairs, and +73.0 ps here, so abc's mapping of the flat design still moves
+it by more than 100 ps between runs. The margin on the large build is
+therefore smaller than the module figures suggest.
 
 The write side takes its frame step from the offered F into a flop of the
 ADC domain before the marker arithmetic, so the crossing from ``clk`` into
