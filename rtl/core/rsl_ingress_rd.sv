@@ -229,7 +229,7 @@ module rsl_ingress_rd
   assign flushing = state_q inside {RD_FLUSH, RD_DRAINED};
   assign offer_acked = take_epoch_sync == offer_epoch;
   assign offer_settled = frame_len_m1 == offer_len_m1;
-  assign offer_new = (frame_len_m1 != offer_len_m1) && (flushing ||
+  assign offer_new = !offer_settled && (flushing ||
       ((state_q inside {RD_WAIT, RD_RUN}) && offer_acked && (rd_epoch_q == offer_epoch)));
   assign mark_epoch_new = pop && ram_rdata[MARK_BIT] && (ram_rdata[EPOCH_BIT] != rd_epoch_q);
 
