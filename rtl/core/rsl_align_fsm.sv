@@ -33,6 +33,8 @@ module rsl_align_fsm #(
   localparam int unsigned ANCHOR_DELAY = DECISION_DELAY + 1;
   localparam int unsigned ANCHOR_SPAN = ANCHOR_DELAY * NUM_LANES;
   localparam int unsigned TIMER_W = 20;
+  localparam int unsigned ARM_LEAD = 5;
+  localparam int unsigned ONE_SHOT_ARM = 10 - ARM_LEAD;
   localparam logic [NUM_CH-1:0] BUILT = '1;
 
   localparam align_cfg_t CFG_RESET = '{
@@ -238,7 +240,7 @@ module rsl_align_fsm #(
   logic [PERIOD_W-1:0] half_left_q;
   logic half_pending_q, req_pending_q, req_q, await_divider_q;
   logic divider_seen_q, ack_seen_q, restart_arm_q, start_valid_q, write_stopped_q;
-  logic [2:0] req_age_q;
+  logic [2:0] req_age_q, arm_age_q;
   logic [START_W-1:0] release_left_q, start_point_q;
   logic [TIMER_W-1:0] timer_q;
   logic [PERIOD_W-1:0] search_cycles_q;
@@ -436,14 +438,27 @@ module rsl_align_fsm #(
   assign write_stopped = write_stopped_q || (restart_arm_q && !all_running);
 
   // Sequencing
-  logic leaving_align, want_request, raise_request;
+  logic leaving_align, want_request, raise_request, arm_due;
 
   assign leaving_align = state_next inside {S_IDLE, S_ERROR} || begin_align;
   assign want_request = req_pending_q || (half_pending_q && half_left_q < PERIOD_W'(NUM_LANES));
+
+  // The write sides' restart tracking is armed six cycles before the request
+  // can rise, and the request waits until it has been armed that long with
+  // every enabled write side running. A gap that begins in the first request
+  // cycle then still finds every tracking armed behind its synchronizer.
+  // Arming later than that keeps the hold of a request dropped by a command
+  // ahead of the arm, where the tracking ignores it.
+  assign arm_due = state_q == S_DIVRESET && !restart_arm_q
+      && ((half_pending_q && half_left_q < PERIOD_W'((ARM_LEAD + 2) * NUM_LANES))
+      || (req_pending_q && (cfg_q.mode != SYSREF_ONE_SHOT
+      || timer_q >= TIMER_W'(ONE_SHOT_ARM))));
+
   // The request waits for the register check, so illegal settings never
   // reach the analog block.
   assign raise_request = state_q == S_DIVRESET && want_request && !ack_sync && all_running
-      && state_next == S_DIVRESET && !begin_align && !check_active_q;
+      && arm_age_q == 3'(ARM_LEAD) && state_next == S_DIVRESET && !begin_align
+      && !check_active_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -468,6 +483,7 @@ module rsl_align_fsm #(
       start_valid_q <= 1'b0;
       write_stopped_q <= 1'b0;
       req_age_q <= '0;
+      arm_age_q <= '0;
       release_left_q <= '0;
       start_point_q <= '0;
       timer_q <= '0;
@@ -540,11 +556,15 @@ module rsl_align_fsm #(
         end
       end
 
+      // Restart arm ahead of the request
+      if (arm_due) restart_arm_q <= 1'b1;
+      if (!restart_arm_q || !all_running) arm_age_q <= '0;
+      else if (arm_age_q != 3'(ARM_LEAD)) arm_age_q <= arm_age_q + 1'b1;
+
       // Request and acknowledge
       if (raise_request) begin
         req_pending_q <= 1'b0;
         req_q <= 1'b1;
-        restart_arm_q <= 1'b1;
         await_divider_q <= 1'b1;
         divider_seen_q <= 1'b0;
         ack_seen_q <= 1'b0;

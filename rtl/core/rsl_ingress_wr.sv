@@ -175,13 +175,16 @@ module rsl_ingress_wr
   assign next_mark_wrap = next_mark_q + take_step_q;
   assign mark_due = next_mark_minus < 0;
 
-  // Restart tracking. It runs through a flush because the FSM flushes and
-  // arms in the same cycle, and with a short multiframe the restart word can
-  // arrive before the flush handshake is over.
+  // Restart tracking. It runs through a flush because the FSM flushes in the
+  // cycle of the request, and the gap and restart word can arrive before the
+  // flush handshake is over. The FSM arms us well ahead of the request, so we
+  // wait for a valid word first: a gap still running at the arm belongs to
+  // an earlier request or to our own reset, and only the next one counts.
   typedef enum logic [1:0] {
     RESTART_IDLE  = 2'd0,
-    RESTART_GAP   = 2'd1,
-    RESTART_COUNT = 2'd2
+    RESTART_ARMED = 2'd1,
+    RESTART_GAP   = 2'd2,
+    RESTART_COUNT = 2'd3
   } restart_state_e;
 
   restart_state_e                    restart_q;
@@ -197,8 +200,8 @@ module rsl_ingress_wr
       word_index_next = '0;
     end else begin
       unique case (restart_q)
-        RESTART_IDLE: begin
-          restart_next = RESTART_GAP;
+        RESTART_IDLE, RESTART_ARMED: begin
+          restart_next = valid_q ? RESTART_GAP : RESTART_ARMED;
         end
         RESTART_GAP: begin
           if (!valid_q) begin
@@ -210,9 +213,6 @@ module rsl_ingress_wr
           if (valid_q) begin
             word_index_next = word_index_q + 1'b1;
           end
-        end
-        default: begin
-          restart_next = RESTART_IDLE;
         end
       endcase
     end
