@@ -137,10 +137,32 @@ Let e be the resolved position of the edge that ended SEARCH. The request is
 due in the cycle after the one that holds sample e + P/2. In one-shot mode it
 is due in the first DIVRESET cycle (t + 1). ``div_reset_req`` rises in the
 cycle it is due, or later while the acknowledge, seen through a two-flop
-synchronizer, is still high or an enabled write side is not running. It also
+synchronizer, is still high or the restart arm below is not yet ready. It also
 waits for the register check, so it rises no earlier than t + 13. Only a
 one-shot request can meet this limit, because the edge that ends SEARCH has
 word cycle t - 2 or later and P/2 is at least 16 cycles.
+
+Restart arm
+   The analog block may begin the gap in ``adc_valid`` right after the request
+   rises, and the divider edge may follow in the next cycle, so the gap can be
+   over within two or three ADC cycles. The FSM therefore arms the write
+   sides' restart tracking ahead of the request. The arm rises six cycles
+   before the request can first rise: in cycle t + 7 in one-shot mode, where
+   the register check holds the request until t + 13, and six cycles before
+   the due cycle in periodic and gapped mode. The request rises only in a
+   cycle preceded by six cycles in which the arm was high and every enabled
+   write side ran. A request that an enabled write side held back by not
+   running therefore rises in cycle x + 6 at the earliest, x being the first
+   cycle in which every enabled write side runs again. In every other case the
+   arm is ready when the request is due, and the request keeps the timing
+   given above.
+
+   The arm stays high until the release or the end of the alignment, and falls
+   with the request after an off-grid divider edge (below). After the arm
+   reaches a write side, the write side waits for a valid word and then takes
+   the next gap (see Ingress in the interface specification). The arm rises no
+   earlier than t + 7, so a gap that a request dropped by a command in cycle t
+   may still cause is already running when the arm arrives and is not taken.
 
 The divider edge is the first edge whose nominal sample is at or after lane 0
 of the first cycle with the request high. Edges before it are ignored in
@@ -151,19 +173,20 @@ after sample 10,264.
 
 The divider edge must lie on the grid e + jP by resolved position (in
 one-shot mode it always does). If it does not, the request and the restart
-tracking fall in cycle w + 7, and a new request is due in the cycle after the
-one that holds that edge's resolved position plus P/2. The grid stays the one
-from SEARCH. Each request, the first and every repeat, adds one to
-ALIGN_STATUS.DIVRESET_TRIES, which counts from 0 at each alignment start and
-saturates at 15.
+arm fall in cycle w + 7, and a new request is due in the cycle after the
+one that holds that edge's resolved position plus P/2. The arm rises again
+six cycles before that, so it stays low for at least three cycles. The grid
+stays the one from SEARCH. Each request, the first and every repeat, adds
+one to ALIGN_STATUS.DIVRESET_TRIES, which counts from 0 at each alignment
+start and saturates at 15.
 
 The request falls at the second rising clock edge after the edge that first
 samples ``div_reset_ack`` high. A request that is due but held back by a high
 acknowledge rises at the second rising clock edge after the edge that first
-samples ``div_reset_ack`` low, unless an enabled write side is still not
-running then. For example, an acknowledge that falls during cycle n is first
-sampled low by the edge that starts cycle n + 1, and ``div_reset_req`` is high
-from cycle n + 3. SETTLE begins two cycles after the later of that first
+samples ``div_reset_ack`` low, unless the restart arm is not ready then.
+For example, an acknowledge that falls during cycle n is first sampled low by
+the edge that starts cycle n + 1, and ``div_reset_req`` is high from cycle
+n + 3. SETTLE begins two cycles after the later of that first
 synchronized acknowledge cycle and the decision cycle of an on-grid divider
 edge. ``afe_pair_mode`` takes ALIGN_CTRL.PAIR_MODE in the cycle after
 the request rises.

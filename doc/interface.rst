@@ -403,9 +403,10 @@ SEARCH       Waits until every enabled write side runs, then counts
              edge restarts the count. After N edges it goes to DIVRESET.
              After SEARCH_TIMEOUT multiframes without success, ERROR with
              cause SEARCH_TIMEOUT.
-DIVRESET     Half a period after the last edge, flushes every enabled
-             ingress and raises ``div_reset_req``. The next edge is the
-             divider edge. It must lie on the SEARCH grid by resolved
+DIVRESET     Arms the write sides' restart tracking, and half a period
+             after the last edge flushes every enabled ingress and raises
+             ``div_reset_req``. The next edge is the divider edge. It
+             must lie on the SEARCH grid by resolved
              position, otherwise the request is dropped and repeated half a
              period after that edge. On the acknowledge the request falls and
              the FSM enters SETTLE. Without acknowledge within ACK_TIMEOUT,
@@ -431,10 +432,10 @@ ERROR        Raises IRQ_ALIGN_ERROR on entry. Under the relock policy it
 ===========  ==============================================================
 
 In one-shot mode, CMD.ALIGN_START arms the capture and flushes the ingress
-in the cycle it raises the request, and it raises the request as soon as the configuration check has passed and every
-enabled write side runs, 13 cycles after the command at the earliest (N is
-taken as 1). The single pulse is both the
-divider edge and the grid.
+in the cycle it raises the request, and it raises the request as soon as the
+configuration check has passed and the restart arm is ready (see Restart arm
+in Alignment timing), 13 cycles after the command at the earliest (N is
+taken as 1). The single pulse is both the divider edge and the grid.
 
 A command takes effect in the FSM two cycles after the APB write that carries
 it completes (one cycle in the register block, one in the FSM). The exact
@@ -506,17 +507,22 @@ Ingress
 The write side writes one buffer word per valid ADC word. Free mode (FSM in
 IDLE, SEARCH or ERROR): after its reset or a flush it writes every valid word,
 tags the first with the first-word flag and marks lane 0 of it as a frame
-start. Aligned mode (from DIVRESET): after the flush it waits for the gap in
-``adc_valid`` that follows the request and counts samples from the restart
-word. It writes nothing until its count reaches the start point, then writes
-from the word that holds the start point, tags it first and marks the start
-point's lane as a frame start. If the FSM leaves aligned mode while a write
+start. Aligned mode (from DIVRESET): the FSM arms restart tracking six
+cycles before it raises the request. From the arm on, the write side waits
+for a valid word, then for the next gap in ``adc_valid``, and counts samples
+from the first valid word after that gap, the restart word. A gap that is
+already running when the arm arrives is not taken. The write side writes
+nothing until its count reaches the start point, then writes from the word
+that holds the start point, tags it first and marks the start point's lane
+as a frame start. If the FSM leaves aligned mode while a write
 side waits, that write side starts writing in free mode.
 
-The FSM flushes the ingress and arms restart tracking in the same cycle. The
-tracking is not cleared by the flush and depends only on the aligned mode and
-the arm, so a gap and restart word that arrive while the flush handshake is
-still running are counted.
+The FSM flushes the ingress in the cycle the request rises, after the arm.
+The tracking is not cleared by the flush and depends only on the arm, so a
+gap that begins in the first request cycle and a restart word that arrives
+while the flush handshake is still running are counted. It also runs for a
+channel that an underflow or a lost write side left in free mode, which
+returns to aligned mode only with that flush.
 
 The read side holds until released. In free mode it releases itself when the
 buffer holds 8 words. Once released it pops one word per cycle. An empty

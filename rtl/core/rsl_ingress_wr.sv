@@ -177,9 +177,11 @@ module rsl_ingress_wr
 
   // Restart tracking. It runs through a flush because the FSM flushes in the
   // cycle of the request, and the gap and restart word can arrive before the
-  // flush handshake is over. The FSM arms us well ahead of the request, so we
-  // wait for a valid word first: a gap still running at the arm belongs to
-  // an earlier request or to our own reset, and only the next one counts.
+  // flush handshake is over. It follows the arm alone, not the aligned mode,
+  // because a channel that was lost stays in free mode until that flush.
+  // The FSM arms us well ahead of the request, so we wait for a valid word
+  // first: a gap still running at the arm belongs to an earlier request or
+  // to our own reset, and only the next one counts.
   typedef enum logic [1:0] {
     RESTART_IDLE  = 2'd0,
     RESTART_ARMED = 2'd1,
@@ -195,7 +197,7 @@ module rsl_ingress_wr
   always_comb begin
     restart_next    = restart_q;
     word_index_next = word_index_q;
-    if (!align_mode_sync || !restart_arm_sync) begin
+    if (!restart_arm_sync) begin
       restart_next    = RESTART_IDLE;
       word_index_next = '0;
     end else begin
