@@ -157,12 +157,14 @@ Restart arm
    arm is ready when the request is due, and the request keeps the timing
    given above.
 
-   The arm stays high until the release or the end of the alignment, and falls
-   with the request after an off-grid divider edge (below). After the arm
-   reaches a write side, the write side waits for a valid word and then takes
-   the next gap (see Ingress in the interface specification). The arm rises no
-   earlier than t + 7, so a gap that a request dropped by a command in cycle t
-   may still cause is already running when the arm arrives and is not taken.
+   The arm stays high until the release. It falls with the request after an
+   off-grid divider edge (below), and it is low from cycle t + 1 after every
+   command that begins or ends an alignment and from the first ERROR cycle.
+   While the arm is high, a write side waits for a valid word and then takes
+   the next gap (see Ingress in the interface specification). The arm rises
+   no earlier than t + 7, so the gap of a request dropped by a command in
+   cycle t, which ends within four ADC cycles after the request falls, is
+   over or still running when the arm arrives, and is not taken.
 
 The divider edge is the first edge whose nominal sample is at or after lane 0
 of the first cycle with the request high. Edges before it are ignored in
@@ -186,9 +188,9 @@ acknowledge rises at the second rising clock edge after the edge that first
 samples ``div_reset_ack`` low, unless the restart arm is not ready then.
 For example, an acknowledge that falls during cycle n is first sampled low by
 the edge that starts cycle n + 1, and ``div_reset_req`` is high from cycle
-n + 3. SETTLE begins two cycles after the later of that first
-synchronized acknowledge cycle and the decision cycle of an on-grid divider
-edge. ``afe_pair_mode`` takes ALIGN_CTRL.PAIR_MODE in the cycle after
+n + 3. SETTLE begins two cycles after the later of the first cycle in which
+the synchronized acknowledge reads high and the decision cycle of an on-grid
+divider edge. ``afe_pair_mode`` takes ALIGN_CTRL.PAIR_MODE in the cycle after
 the request rises.
 
 Acknowledge timeout

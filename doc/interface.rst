@@ -94,8 +94,9 @@ ADC reset of channel c alone
    Ingress.
 
 No port accepts a transfer while the logic behind it is in reset. The ADC
-ports ignore ``adc_valid`` while ``adc_rst_n[c]`` is low and while the core
-domain holds the channel flushed.
+ports ignore ``adc_valid`` while ``adc_rst_n[c]`` is low. While the core
+domain holds the channel flushed they write nothing, but the restart
+tracking still sees ``adc_valid`` (see Ingress).
 
 A reset must stay low for at least four cycles of its own clock and four
 cycles of ``clk``, so that the other domain sees it through its
@@ -168,7 +169,11 @@ ADC words
    On each rising edge of ``adc_clk[c]`` with ``adc_valid[c]`` high, lane k of
    ``adc_data[c]`` holds sub-ADC k's sample, which is channel sample
    ``n*L + k`` of word n. The overrange bit goes with its sample. A word with
-   ``adc_valid`` low carries nothing and is not counted.
+   ``adc_valid`` low carries nothing and is not counted. Outside an ADC reset,
+   ``adc_valid`` is low only in the gap of a divider reset, and a change of
+   ``afe_pair_mode`` falls inside that gap. The ingress takes other gaps
+   without a slip, but one that comes while the restart tracking is armed is
+   taken as the restart gap (see Ingress).
 
 SYSREF capture words
    In each core cycle bit k of ``sysref_phase`` is the SYSREF level at sample
@@ -179,17 +184,20 @@ SYSREF capture words
 
 Divider reset handshake
    ``div_reset_req`` rises in a cycle chosen by the alignment FSM. The analog
-   block resets every channel's clock dividers on the first SYSREF rising edge
-   after it sees the request, at the sample where the nominal flop first sees
-   SYSREF high (the nominal position). It holds ``adc_valid`` low on every
+   block resets every channel's clock dividers on the divider edge, the first
+   SYSREF rising edge whose nominal sample is at or after lane 0 of the first
+   cycle with the request high, at the sample where the nominal flop first
+   sees SYSREF high (the nominal position). It holds ``adc_valid`` low on every
    channel from at most four ADC cycles after the request rises until the first
-   word after the restart. That word (the restart word) holds, in lane 0, the
-   sample taken at the nominal position. After the restart word the analog
-   block raises ``div_reset_ack``. The request stays high until the
-   acknowledge is seen or times out, or until CMD.ALIGN_START or
-   CMD.ALIGN_STOP drops it. The acknowledge falls after the request
-   falls. A request that falls before any edge arrived resets nothing. An
-   acknowledge that is still high when a request would rise delays that
+   word after the restart, and at least one word is low. That word (the
+   restart word) holds, in lane 0, the sample taken at the nominal position.
+   After the restart word the analog block raises ``div_reset_ack``. The
+   request stays high until the acknowledge is seen or times out, until
+   CMD.ALIGN_START or CMD.ALIGN_STOP drops it, or until the FSM drops it
+   after an off-grid divider edge. The acknowledge falls after the request
+   falls. A request that falls before any edge arrived resets nothing, and
+   ``adc_valid`` is high again from at most four ADC cycles after it falls.
+   An acknowledge that is still high when a request would rise delays that
    request until it falls.
 
 Trim load handshake
@@ -295,8 +303,8 @@ Pair-mode select
    group's PAIR_MODE bit, as taken at the alignment start, at the end of every
    cycle in which ``div_reset_req`` is high. When the request rises in cycle r,
    the new mode therefore shows from cycle r+1, also when the request is high
-   in cycle r alone (with ACK_TIMEOUT = 0, or after an ALIGN_STOP whose command
-   cycle is r). Apart from a core reset, ``afe_pair_mode`` changes at no other
+   in cycle r alone (with ACK_TIMEOUT = 0 in periodic or gapped mode, or after
+   an ALIGN_STOP whose command cycle is r). Apart from a core reset, ``afe_pair_mode`` changes at no other
    time. The analog front end offsets channel 2g+1's sampling clock by half a
    sample while the bit is high.
 
@@ -404,7 +412,7 @@ SEARCH       Waits until every enabled write side runs, then counts
              After SEARCH_TIMEOUT multiframes without success, ERROR with
              cause SEARCH_TIMEOUT.
 DIVRESET     Arms the write sides' restart tracking, and half a period
-             after the last edge flushes every enabled ingress and raises
+             after the last edge flushes the ingress and raises
              ``div_reset_req``. The next edge is the divider edge. It
              must lie on the SEARCH grid by resolved
              position, otherwise the request is dropped and repeated half a
@@ -431,11 +439,12 @@ ERROR        Raises IRQ_ALIGN_ERROR on entry. Under the relock policy it
              for cause CONFIG, which waits for a command.
 ===========  ==============================================================
 
-In one-shot mode, CMD.ALIGN_START arms the capture and flushes the ingress
-in the cycle it raises the request, and it raises the request as soon as the
-configuration check has passed and the restart arm is ready (see Restart arm
-in Alignment timing), 13 cycles after the command at the earliest (N is
-taken as 1). The single pulse is both the divider edge and the grid.
+In one-shot mode, the FSM enables the SYSREF capture for its single edge and
+flushes the ingress in the cycle it raises the request. It raises the
+request as soon as the configuration check has passed and the restart
+tracking has been armed long enough (see Restart arm in Alignment timing),
+in cycle t + 13 at the earliest (N is taken as 1). The single pulse is both
+the divider edge and the grid.
 
 A command takes effect in the FSM two cycles after the APB write that carries
 it completes (one cycle in the register block, one in the FSM). The exact
@@ -499,7 +508,7 @@ Disabled channels
    Either way it releases itself again after the restart word and starts over
    at INDEX 0. For example, take ALIGN_START from reset with CH_ENABLE =
    0b01. Channel 1 is flushed by the first request and raises nothing. A later
-   RELOCK underflows it once, and channel 0 stays locked throughout.
+   RELOCK underflows it once, and channel 0 locks again.
 
 Ingress
 -------
@@ -507,14 +516,19 @@ Ingress
 The write side writes one buffer word per valid ADC word. Free mode (FSM in
 IDLE, SEARCH or ERROR): after its reset or a flush it writes every valid word,
 tags the first with the first-word flag and marks lane 0 of it as a frame
-start. Aligned mode (from DIVRESET): the FSM arms restart tracking six
-cycles before it raises the request. From the arm on, the write side waits
-for a valid word, then for the next gap in ``adc_valid``, and counts samples
-from the first valid word after that gap, the restart word. A gap that is
-already running when the arm arrives is not taken. The write side writes
-nothing until its count reaches the start point, then writes from the word
-that holds the start point, tags it first and marks the start point's lane
-as a frame start. If the FSM leaves aligned mode while a write
+start. Aligned mode (from DIVRESET): the FSM arms restart tracking at least
+six cycles before it raises the request. The arm is one level for every
+channel. While it is high, the write side waits for a valid word, then for
+the next gap in ``adc_valid``, and counts samples from the first valid word
+after that gap, the restart word. A gap that is already running when the arm
+arrives, or when the write side leaves an ADC reset with the arm high, is not
+taken. When the arm falls the tracking starts again from the beginning at
+its next rise, and nothing else changes in the write side. A channel outside
+the CH_ENABLE that the FSM took runs free and ignores its count. The write
+side keeps writing in free mode until the request's flush. After the flush
+it writes nothing until its count reaches the start point, then writes from
+the word that holds the start point, tags it first and marks the start
+point's lane as a frame start. If the FSM leaves aligned mode while a write
 side waits, that write side starts writing in free mode.
 
 The FSM flushes the ingress in the cycle the request rises, after the arm.
