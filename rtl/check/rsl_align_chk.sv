@@ -10,6 +10,8 @@ module rsl_align_chk #(
     input logic                                       check_active,
     input logic                                       leaving_align,
     input logic                                       divider_edge,
+    input logic                                       off_grid_edge,
+    input logic                                       in_release,
     input logic                                       in_start,
     input logic                                       align_mode,
     input logic                                       restart_arm,
@@ -20,6 +22,7 @@ module rsl_align_chk #(
     input logic                  [        NUM_CH-1:0] flush,
     input logic                  [        NUM_CH-1:0] wr_flushed,
     input logic                  [        NUM_CH-1:0] wr_running,
+    input logic                  [        NUM_CH-1:0] ch_enable,
     input logic                                       frame_boundary,
     input logic                  [rsl_pkg::FRAME_W:0] frame_len,
     input logic                  [rsl_pkg::FRAME_W:0] frame_left,
@@ -77,6 +80,27 @@ module rsl_align_chk #(
 
   a_start_valid_armed :
   assert property (start_valid |-> restart_arm);
+
+  // Restart arm. The request needs six cycles with the arm high and every
+  // enabled write side running, and the arm falls only with an off-grid
+  // divider edge, the release or the end of the alignment.
+  localparam int unsigned ARM_CYCLES = 6;
+
+  logic arm_running;
+  logic [2:0] arm_cycles_q;
+
+  assign arm_running = restart_arm && &(wr_running | ~ch_enable);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !arm_running) arm_cycles_q <= '0;
+    else if (arm_cycles_q != 3'(ARM_CYCLES)) arm_cycles_q <= arm_cycles_q + 1'b1;
+  end
+
+  a_req_after_arm :
+  assert property ($rose(div_reset_req) |-> arm_cycles_q == 3'(ARM_CYCLES));
+
+  a_arm_fall :
+  assert property ($fell(restart_arm) |-> $past(off_grid_edge || in_release || leaving_align));
 
   a_lock_event :
   assert property (lock_event |-> in_locked && $past(release_pulse));

@@ -9,6 +9,11 @@ bind rsl_ingress rsl_ingress_chk u_ingress_chk (
     .ram_we         (ram_we),
     .wr_full        (wr_full),
     .wr_flushed_adc (wr_flushed_adc),
+    .restart_armed  (u_wr.restart_arm_sync),
+    .restart_valid  (u_wr.valid_q),
+    // RESTART_COUNT by value, because Verilator faults on a hierarchical
+    // reference to the enum constant
+    .restart_count  (u_wr.restart_q == 2'd3),
     .rd_pop         (rd_pop),
     .rd_release_now (rd_release_now),
     .rd_equalize    (rd_equalize),

@@ -11,6 +11,9 @@ module rsl_ingress_chk
     input logic                ram_we,
     input logic                wr_full,
     input logic                wr_flushed_adc,
+    input logic                restart_armed,
+    input logic                restart_valid,
+    input logic                restart_count,
     input logic                rd_pop,
     input logic                rd_release_now,
     input logic                rd_equalize,
@@ -213,6 +216,26 @@ module rsl_ingress_chk
   a_marker_step :
   assert property (@(posedge clk) disable iff (!rst_n || !rd_past_valid) (rd_pop && head_mark) |-> (check_step == stored_step_q[ram_raddr]))
   else $error("frame checked with step %0d, placed with %0d", check_step, stored_step_q[ram_raddr]);
+
+  // Restart tracking counts only after a valid word and then a low word,
+  // both seen with the arm high
+  logic armed_valid_q;
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n || !restart_armed) begin
+      armed_valid_q <= 1'b0;
+    end else if (restart_valid) begin
+      armed_valid_q <= 1'b1;
+    end
+  end
+
+  a_restart_after_gap :
+  assert property (@(posedge adc_clk) disable iff (!adc_rst_n || !wr_past_valid) $rose(
+      restart_count
+  ) |-> $past(
+      restart_armed && !restart_valid && armed_valid_q
+  ))
+  else $error("restart tracking counts without a valid word and a gap after the arm");
 
   // The reset cycle is registered here instead of using |=>, because the
   // simulator's $past terms start from random values at the first edge.

@@ -69,6 +69,7 @@ class Bench:
         self.aligned_status = []
         self.aligned_flag = []
         self.running_history = []
+        self.arm_history = []
         self.edge_reports = []
         self.boundaries = []
         self.flush_rises = []
@@ -178,6 +179,7 @@ class Bench:
         self.causes.append(self.status["cause"])
         self.aligned_status.append(self.status["aligned"])
         self.aligned_flag.append(int(dut.aligned.value))
+        self.arm_history.append(int(dut.restart_arm.value))
         events = int(dut.evt_global.value)
         for bit, name in IRQ_NAMES.items():
             if events >> bit & 1:

@@ -1151,3 +1151,155 @@ async def test_restart_settings_relock(dut):
 @cocotb.test()
 async def test_restart_settings_automatic_relock(dut):
     await relock_case(dut, "automatic")
+
+
+# Restart arm. The arm leads the request by six cycles, and the request waits
+# for six cycles with the arm high and every enabled write side running.
+ARM_LEAD = 6
+
+
+def rises(history, after=0):
+    return [c for c in range(max(after, 1), len(history)) if history[c] and not history[c - 1]]
+
+
+def falls(history, after=0):
+    return [c for c in range(max(after, 1), len(history)) if history[c - 1] and not history[c]]
+
+
+async def due_in_divreset(bench, after):
+    """Wait for DIVRESET and return the due cycle of the first request, from the model."""
+    assert await bench.wait_state("DIVRESET", ALIGN_LIMIT), bench.status
+    entry = bench.first_cycle("DIVRESET", after)
+    result = bench.model_capture()
+    last = search_edges(bench, result.edges, search_start(bench, after), entry)
+    assert last is not None, "model finds no edge that ends SEARCH"
+    due = half_period_cycle(last, bench.cfg.period, bench.lanes) + 1
+    assert bench.cycle + 2 < due - ARM_LEAD, f"test setup: DIVRESET in {entry}, request due in {due}"
+    return due
+
+
+async def stop_channel(bench, first, last, channel=0):
+    """Channel seen stopped from cycle first to cycle last."""
+    assert await bench.wait_for(lambda: bench.cycle + 1 == first, ALIGN_LIMIT)
+    bench.running &= ~(1 << channel)
+    await bench.cycles(last - first + 1)
+    bench.running = bench.all_channels
+    stopped = [c for c, running in enumerate(bench.running_history) if not running >> channel & 1]
+    assert stopped[-(last - first + 1):] == list(range(first, last + 1)), "test setup: stop not where planned"
+
+
+async def fresh_alignment(bench, **fields):
+    bench.command("align_stop")
+    await bench.cycles(20)
+    bench.set_config(**fields)
+    bench.source.edges = []
+    bench.source.add(periodic(bench, bench.cycle + 40, 12))
+    bench.command("align_start")
+    await bench.cycles(1)
+    return bench.commands[-1][0]
+
+
+@cocotb.test()
+async def test_arm_one_shot(dut):
+    """One-shot mode: the arm rises in t + 7 and the request six cycles later, in t + 13."""
+    bench = await setup(dut, mode=ONE_SHOT)
+    bench.command("align_start")
+    await bench.cycles(20)
+    command = bench.commands[-1][0]
+    assert rises(bench.arm_history) == [command + 7], (command, rises(bench.arm_history))
+    assert bench.req_rises == [command + 7 + ARM_LEAD], (command, bench.req_rises)
+    assert all(bench.arm_history[command + 7:]), "arm fell before the release"
+
+
+@cocotb.test()
+async def test_arm_periodic(dut):
+    """Periodic and gapped mode: the arm rises six cycles before the due cycle and stays high up to the release."""
+    bench = await setup(dut)
+    for mode in (PERIODIC, GAPPED):
+        clear_records(bench)
+        command = await fresh_alignment(bench, mode=mode)
+        assert await bench.wait_state("LOCKED", ALIGN_LIMIT), (mode, bench.status)
+        result = bench.model_capture()
+        expect = expected_lock(bench, result, search_start(bench, command + 1))
+        check_lock(bench, expect)
+        due, release = expect["rise"], expect["release"]
+        assert rises(bench.arm_history, command) == [due - ARM_LEAD], (mode, due, rises(bench.arm_history, command))
+        assert falls(bench.arm_history, command) == [release + 1], (mode, release, falls(bench.arm_history, command))
+
+
+@cocotb.test()
+async def test_request_waits_for_write_side(dut):
+    """A write side stopped around the due cycle holds the request until x + 6, x the first cycle all run again."""
+    bench = await setup(dut)
+    channel = bench.channels - 1
+    # (first stopped cycle, cycle after the last one) relative to the due cycle
+    for first, back in ((-7, -3), (-7, 0), (-2, 4), (-1, 1)):
+        clear_records(bench)
+        command = await fresh_alignment(bench)
+        due = await due_in_divreset(bench, command + 1)
+        await stop_channel(bench, due + first, due + back - 1, channel)
+        x = due + back
+        assert await bench.wait_for(lambda: bench.req_rises, 100), (first, back, bench.status)
+        assert bench.req_rises == [max(due, x + ARM_LEAD)], (first, back, due, bench.req_rises)
+        assert rises(bench.arm_history, command) == [due - ARM_LEAD], (first, back, due, rises(bench.arm_history, command))
+        assert await bench.wait_state("LOCKED", ALIGN_LIMIT), (first, back, bench.status)
+
+
+@cocotb.test()
+async def test_stop_after_arm_restarts_count(dut):
+    """A one-cycle stop between the arm and the due cycle restarts the six-cycle count."""
+    bench = await setup(dut)
+    for offset in range(-ARM_LEAD, 0):
+        clear_records(bench)
+        command = await fresh_alignment(bench)
+        due = await due_in_divreset(bench, command + 1)
+        stop = due + offset
+        await stop_channel(bench, stop, stop)
+        assert await bench.wait_for(lambda: bench.req_rises, 100), (offset, bench.status)
+        assert bench.req_rises == [stop + 1 + ARM_LEAD], (offset, due, bench.req_rises)
+        assert rises(bench.arm_history, command) == [due - ARM_LEAD], (offset, due, rises(bench.arm_history, command))
+
+
+@cocotb.test()
+async def test_arm_low_after_off_grid_divider_edge(dut):
+    """After an off-grid divider edge the arm falls with the request in w + 7 and rises six cycles before the repeat."""
+    bench = await setup(dut)
+    lanes = bench.lanes
+    period = bench.cfg.period
+    times = periodic(bench, 60, 20)
+    times = [t + 5 if j in (2, 3) else t for j, t in enumerate(times)]
+    bench.source.add(times)
+    bench.command("align_start")
+    assert await bench.wait_state("LOCKED", ALIGN_LIMIT), bench.status
+    edges = bench.model_capture().edges
+    requests = bench.req_rises
+    assert len(requests) == 3, requests
+    arm_falls, arm_rises = falls(bench.arm_history), rises(bench.arm_history)
+    for number, (rise, repeat) in enumerate(zip(requests, requests[1:])):
+        divider = next(e for e in edges if e.nominal >= rise * lanes)
+        drop = divider.word + DECISION_DELAY + 1
+        due = half_period_cycle(divider, period, lanes) + 1
+        assert repeat == due, (number, repeat, due)
+        assert drop in bench.req_falls, (number, drop, bench.req_falls)
+        assert arm_falls[number] == drop, (number, drop, arm_falls)
+        assert arm_rises[number + 1] == due - ARM_LEAD, (number, due, arm_rises)
+        assert due - ARM_LEAD - drop >= 3, f"arm low for {due - ARM_LEAD - drop} cycles"
+
+
+@cocotb.test()
+async def test_one_shot_ack_hold(dut):
+    """A one-shot request held back by a high acknowledge that falls in cycle n rises in n + 3, or in t + 13 when that is later."""
+    bench = await setup(dut, mode=ONE_SHOT)
+    bench.ack_enabled = False
+    for delay in (4, 10, 11, 17, 30):
+        clear_records(bench)
+        bench.command("align_stop")
+        await bench.cycles(10)
+        command = bench.cycle + 3
+        bench.ack = 1
+        bench.ack_fall_at = command + delay
+        await command_at(bench, "align_start", command)
+        await bench.cycles(delay + 20)
+        assert bench.ack_fall_at is None and bench.ack == 0, "test setup: acknowledge still high"
+        assert bench.req_rises == [max(command + delay + 3, command + 13)], (delay, command, bench.req_rises)
+        assert rises(bench.arm_history, command) == [command + 7], (delay, rises(bench.arm_history, command))

@@ -39,6 +39,23 @@ def drift(step_ps, half_cycles):
     return lambda cycle: CORE_PERIOD + (step_ps if (cycle // half_cycles) % 2 == 0 else -step_ps)
 
 
+async def start_and_release(h, start_point, release_words):
+    """Start point once the write side has restarted, then the release, as in START and RELEASE."""
+    dut = h.dut
+    await h.wait_for("wr_restarted")
+    dut.start_point.value = start_point
+    dut.start_valid.value = 1
+    await h.wait_for("wr_writing", limit=4000)
+    while int(dut.rd_occupancy.value) < release_words:
+        await FallingEdge(dut.clk)
+    assert int(dut.rd_head_first.value) == 1, "head word is not tagged first at release"
+    await h.pulse("release_pulse")
+    dut.restart_arm.value = 0
+    dut.start_valid.value = 0
+    await h.core_cycles(2)
+    h.release_cycle = h.releases[-1]
+
+
 async def aligned_start(h, start_point, release_words, gap_cycles=5, late_start=False):
     """One aligned start as the FSM runs it: flush and arm together, a short
     restart gap that ends before the flush handshake does, start point, release.
@@ -65,19 +82,10 @@ async def aligned_start(h, start_point, release_words, gap_cycles=5, late_start=
 
     if late_start:
         await h.adc_cycles((start_point >> h.lane_bits) + 4)
-    dut.start_point.value = start_point
-    dut.start_valid.value = 1
-    if late_start:
+        dut.start_point.value = start_point
+        dut.start_valid.value = 1
         return restart_word
-    await h.wait_for("wr_writing", limit=4000)
-    while int(dut.rd_occupancy.value) < release_words:
-        await FallingEdge(dut.clk)
-    assert int(dut.rd_head_first.value) == 1, "head word is not tagged first at release"
-    await h.pulse("release_pulse")
-    dut.restart_arm.value = 0
-    dut.start_valid.value = 0
-    await h.core_cycles(2)
-    h.release_cycle = h.releases[-1]
+    await start_and_release(h, start_point, release_words)
     return restart_word
 
 
@@ -681,3 +689,258 @@ async def test_core_reset_during_offer(dut):
         assert len(runs) == 1, f"reset {delay} core cycles after the change: {len(runs)} runs"
         check_frame_starts(h, runs[0], frame_len, [])
     assert not h.events["slip"] and not h.events["overflow"] and not h.events["lost"]
+
+
+# Restart arm. The FSM arms the tracking six core cycles before it raises the
+# request and flushes, and the analog block may begin the gap in the first
+# word it samples after the request rises.
+ARM_LEAD = 6
+
+
+def planned_cycles(h, begin_ps, end_ps):
+    """ADC cycles whose sampling edge lies in (begin_ps, end_ps], for a steady ADC clock."""
+    assert h.period_fn is None and h.phase_shift == 0
+    cycle, edge = h.sampled[-1][0], round(h.sampled[-1][1])
+    first = cycle + (begin_ps - edge) // h.adc_period + 1
+    last = cycle + (end_ps - edge) // h.adc_period
+    assert first > cycle + 1, "test setup: the word of that ADC edge is already driven"
+    return set(range(first, last + 1))
+
+
+def now_ps():
+    return round(cocotb.utils.get_sim_time("ps"))
+
+
+def request_time(arm_ps, lead=ARM_LEAD):
+    """Core edge that raises the request, for an arm driven at the falling edge arm_ps."""
+    return arm_ps + CORE_PERIOD // 2 + (lead - 1) * CORE_PERIOD
+
+
+def first_valid_after(h, cycle):
+    """Number of the first valid word sampled in ADC cycle `cycle` or later."""
+    return next(h.word_number[samples] for number, _, taken, samples, _ in h.sampled if taken and number >= cycle)
+
+
+def sampled_at(h, cycle):
+    return next(entry for entry in h.sampled if entry[0] == cycle)
+
+
+async def request_and_flush(h):
+    """Flush as the FSM does from the request cycle on, until the write side is flushed."""
+    h.dut.flush.value = 1
+    await h.wait_for("wr_flushed")
+    h.dut.flush.value = 0
+
+
+def check_restart(h, restart_word, start_point):
+    runs = h.runs(since_cycle=h.release_cycle)
+    assert runs, "no beat after the release"
+    h.check_run(runs[0], start_lane=start_point % h.lanes, first_word=restart_word + (start_point >> h.lane_bits))
+
+
+async def arm_and_request(h, low, gap_words=1):
+    """Arm at the next falling core edge, then raise the request and flush six
+    cycles later. The gap of gap_words words starts at the first ADC edge
+    after the request rises. Returns the time of the arm and the first ADC
+    cycle of the gap."""
+    dut = h.dut
+    await FallingEdge(dut.clk)
+    armed = now_ps()
+    dut.restart_arm.value = 1
+    requested = request_time(armed)
+    gap = min(planned_cycles(h, requested, requested + CORE_PERIOD))
+    low.update(range(gap, gap + gap_words))
+    await h.core_cycles(ARM_LEAD)
+    await request_and_flush(h)
+    edge = sampled_at(h, gap)[1]
+    assert edge > requested >= edge - h.adc_period, "test setup: gap not in the first word after the request"
+    return armed, gap
+
+
+@cocotb.test()
+async def test_gap_in_first_request_cycle(dut):
+    """A one-word gap in the first word sampled after the request is taken, over the ADC clock phase."""
+    h = Harness(dut, seed=31)
+    await h.start(phase_ps=0)
+    await h.core_cycles(40)
+    dut.align_mode.value = 1
+    low = set()
+    h.valid_fn = lambda cycle: cycle not in low
+    start = h.mframe_len + 1
+    for _ in range(12):
+        h.phase_shift = CORE_PERIOD // 12
+        await h.adc_cycles(2)
+        _, gap = await arm_and_request(h, low)
+        restart_word = first_valid_after(h, gap + 1)
+        await start_and_release(h, start, release_words=6)
+        await h.core_cycles(20)
+        check_restart(h, restart_word, start)
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow", "lost"))
+
+
+@cocotb.test()
+async def test_gap_running_at_arm(dut):
+    """A gap that is already running when the arm arrives is not taken, and the next gap is."""
+    h = Harness(dut, seed=32)
+    await h.start(phase_ps=0)
+    await h.core_cycles(40)
+    dut.align_mode.value = 1
+    low = set()
+    h.valid_fn = lambda cycle: cycle not in low
+    start = h.mframe_len + 2
+    for _ in range(4):
+        h.phase_shift = CORE_PERIOD // 4
+        await h.adc_cycles(2)
+
+        # The arm reaches the write side at the second ADC edge after the
+        # core edge that takes it, and the gap covers that word and the next
+        await FallingEdge(dut.clk)
+        armed = now_ps() + 3 * CORE_PERIOD
+        running = planned_cycles(h, armed - 3 * CORE_PERIOD // 2, armed + 4 * CORE_PERIOD)
+        low.update(running)
+        await h.core_cycles(2)
+        armed_at, gap = await arm_and_request(h, low)
+        assert armed_at == armed
+        seen = [entry for entry in h.sampled if entry[1] > armed + CORE_PERIOD // 2][1:3]
+        assert all(entry[0] in running for entry in seen), "test setup: gap not running when the arm arrives"
+        restart_word = first_valid_after(h, gap + 1)
+        await start_and_release(h, start, release_words=10)
+        await h.core_cycles(20)
+        check_restart(h, restart_word, start)
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow", "lost"))
+
+
+@cocotb.test()
+async def test_low_word_after_adc_reset_while_armed(dut):
+    """Low words right after an ADC reset while armed are not taken; the gap after the request is."""
+    h = Harness(dut, seed=33)
+    await h.start(phase_ps=0)
+    await h.core_cycles(40)
+    dut.align_mode.value = 1
+    low = set()
+    h.valid_fn = lambda cycle: cycle not in low
+    start = h.mframe_len + 3
+    await FallingEdge(dut.clk)
+    dut.restart_arm.value = 1
+    await h.core_cycles(10)
+
+    # Valid stays low from inside the reset through the fifth word after it
+    await FallingEdge(dut.adc_clk)
+    reset_ps = now_ps()
+    dut.adc_rst_n.value = 0
+    released = reset_ps + (ADC_RESET_CYCLES + 1) * h.adc_period
+    after_reset = planned_cycles(h, reset_ps + 2 * h.adc_period, released + 5 * h.adc_period)
+    low.update(after_reset)
+    await h.adc_cycles(ADC_RESET_CYCLES)
+    await FallingEdge(dut.adc_clk)
+    dut.adc_rst_n.value = 1
+    assert now_ps() == released
+
+    # The request waits six cycles for the write side to run again
+    await h.wait_for("wr_running")
+    back = now_ps()
+    requested = request_time(back)
+    gap = min(planned_cycles(h, requested, requested + CORE_PERIOD))
+    low.add(gap)
+    await h.core_cycles(ARM_LEAD)
+    await request_and_flush(h)
+    assert [entry[2] for entry in h.sampled if released < entry[1] <= released + 5 * h.adc_period] == [0] * 5
+    restart_word = first_valid_after(h, gap + 1)
+    await start_and_release(h, start, release_words=6)
+    await h.core_cycles(20)
+    check_restart(h, restart_word, start)
+    assert len(h.events["lost"]) == 1
+
+
+@cocotb.test()
+async def test_arm_repeat_during_old_gap(dut):
+    """An arm that falls for three cycles and rises again while the old gap runs takes the gap after the repeat."""
+    h = Harness(dut, seed=34)
+    await h.start(phase_ps=0)
+    await h.core_cycles(40)
+    dut.align_mode.value = 1
+    low = set()
+    h.valid_fn = lambda cycle: cycle not in low
+    start = h.mframe_len + 1
+    for _ in range(4):
+        h.phase_shift = CORE_PERIOD // 4
+        await h.adc_cycles(2)
+
+        # First request, with a long gap that outlasts the arm drop
+        await FallingEdge(dut.clk)
+        armed = now_ps()
+        dut.restart_arm.value = 1
+        requested = request_time(armed)
+        rearmed = armed + 13 * CORE_PERIOD
+        old_gap = planned_cycles(h, requested, rearmed + 4 * CORE_PERIOD)
+        low.update(old_gap)
+        await h.core_cycles(ARM_LEAD)
+        dut.flush.value = 1
+        await h.core_cycles(4)
+        dut.restart_arm.value = 0
+        await h.core_cycles(3)
+        assert now_ps() == rearmed
+        dut.restart_arm.value = 1
+        await h.wait_for("wr_flushed")
+        dut.flush.value = 0
+        assert now_ps() < rearmed + ARM_LEAD * CORE_PERIOD, "test setup: first flush still running at the repeat"
+
+        # Repeat six cycles after the arm rose again
+        repeat = request_time(rearmed)
+        gap = min(planned_cycles(h, repeat, repeat + CORE_PERIOD))
+        low.add(gap)
+        while now_ps() < rearmed + ARM_LEAD * CORE_PERIOD:
+            await FallingEdge(dut.clk)
+        await request_and_flush(h)
+        assert max(old_gap) + 1 < gap, "test setup: no valid word between the gaps"
+        seen = [entry for entry in h.sampled if entry[1] > rearmed + CORE_PERIOD // 2][1:3]
+        assert all(entry[0] in old_gap for entry in seen), "test setup: old gap over before the arm rose again"
+        restart_word = first_valid_after(h, gap + 1)
+        await start_and_release(h, start, release_words=6)
+        await h.core_cycles(20)
+        check_restart(h, restart_word, start)
+    assert not any(h.events[name] for name in ("slip", "overflow", "underflow", "lost"))
+
+
+async def free_channel_restart(h, cause):
+    """Channel latched free by an underflow or a lost write side, then armed and flushed by a request."""
+    dut = h.dut
+    await h.start(phase_ps=0)
+    await h.core_cycles(60)
+    dut.align_mode.value = 1
+    low = set()
+    h.valid_fn = lambda cycle: cycle not in low
+    start = h.mframe_len + 1
+    if cause == "underflow":
+        await FallingEdge(dut.clk)
+        now = now_ps()
+        low.update(planned_cycles(h, now + 2 * CORE_PERIOD, now + 20 * CORE_PERIOD))
+        await h.core_cycles(40)
+    else:
+        await FallingEdge(dut.adc_clk)
+        dut.adc_rst_n.value = 0
+        await h.adc_cycles(ADC_RESET_CYCLES)
+        dut.adc_rst_n.value = 1
+        await h.wait_for("wr_running")
+    assert h.events[cause], f"test setup: no {cause}"
+    await h.wait_for("rd_released", limit=100)
+    released = h.core_cycle
+    await h.core_cycles(20)
+    assert [c for c, _ in h.beats if c > released], "test setup: channel not running free"
+    _, gap = await arm_and_request(h, low)
+    restart_word = first_valid_after(h, gap + 1)
+    await start_and_release(h, start, release_words=6)
+    await h.core_cycles(20)
+    check_restart(h, restart_word, start)
+
+
+@cocotb.test()
+async def test_restart_after_underflow(dut):
+    """A channel left in free mode by an underflow before the request still counts the restart."""
+    await free_channel_restart(Harness(dut, seed=35), "underflow")
+
+
+@cocotb.test()
+async def test_restart_after_lost_write_side(dut):
+    """A channel left in free mode by a lost write side before the request still counts the restart."""
+    await free_channel_restart(Harness(dut, seed=36), "lost")
