@@ -690,3 +690,46 @@ def predict_restart(edges, config, clock, command_cycle):
         on_grid=on_grid(divider.resolved, last.resolved, config.period),
         lock=predict_lock(divider, config, clock),
     )
+
+
+# Request timing
+
+# The restart arm rises this many cycles before the request can first rise, and the request needs
+# as many cycles of high arm and running write sides right before its own cycle
+ARM_LEAD = 6
+
+# An acknowledge that falls during cycle m is first sampled low in m + 1, and a request that it
+# held back is high from m + 3
+ACK_LOW_TO_REQUEST = 3
+
+# After an off-grid divider edge in word cycle w the request and the arm are low from w + 7
+OFF_GRID_DROP = DECIDE_AFTER_WORD + 1
+
+
+def request_due(resolved, period, clock):
+    """Cycle after the one whose capture words hold sample resolved + P/2."""
+    return clock.edge_of(resolved + period // 2)[0]
+
+
+def request_cycle(due, arm=None, running=None, acknowledge_fall=None, check_end=None):
+    """Cycle in which div_reset_req rises.
+
+    arm is the first cycle of the restart arm, six cycles before the due cycle unless given.
+    running is the first cycle x from which every enabled write side runs again after a stop,
+    acknowledge_fall the cycle during which a still high acknowledge fell, and check_end the first
+    cycle after the register check (t + 13).
+    """
+    arm = due - ARM_LEAD if arm is None else arm
+    ready = max(arm, arm if running is None else running) + ARM_LEAD
+    cycle = max(due, ready)
+    if acknowledge_fall is not None:
+        cycle = max(cycle, acknowledge_fall + ACK_LOW_TO_REQUEST)
+    if check_end is not None:
+        cycle = max(cycle, check_end)
+    return cycle
+
+
+def divider_edge(edges, request, clock):
+    """First edge whose nominal sample is at or after lane 0 of the request's first cycle."""
+    lane0 = clock.lane0(request + 1)
+    return next((edge for edge in edges if edge.nominal >= lane0), None)
