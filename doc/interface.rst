@@ -945,7 +945,8 @@ All registers are 32 bits at word addresses. PSLVERR is raised on an unmapped
 address (including channels, lanes and groups that the build lacks) and on a
 write to a read-only register. An address that is not a multiple of 4 is
 unmapped. A write with PSLVERR changes nothing. Reads take
-one wait state (PREADY low in the first access cycle), writes none. Reserved
+one wait state (PREADY low in the first access cycle) and return the values
+of that first access cycle, writes none. Reserved
 bits read 0. Fields and bits of channels and groups that the build lacks are
 reserved, also inside a mapped register (CH_ENABLE[3:2], PAIR_MODE and
 RAMP_EN[3:2] on the small build, for example).
@@ -1085,9 +1086,8 @@ Window count
    shows the window's events from cycle n as well, and ``irq`` rises in cycle
    n+1 when one of them is enabled. A W1C of one of these bits that completes
    in cycle n-1 leaves it set, and one that completes in cycle n clears it. A
-   read returns the values of its first access cycle (the one with PREADY
-   low). A read whose first
-   access cycle is n therefore returns the new count and the new status bits,
+   read whose first access cycle is n returns the new count and the new
+   status bits,
    and one whose first access cycle is n-1 returns the old ones. A
    CAL_IRQ_TRIM_RANGE caused by the window's skew update is set in a later
    cycle, when the trim controller applies the moves.
