@@ -1087,8 +1087,7 @@ Window count
    n+1 when one of them is enabled. A W1C of one of these bits that completes
    in cycle n-1 leaves it set, and one that completes in cycle n clears it. A
    read whose first access cycle is n returns the new count and the new
-   status bits,
-   and one whose first access cycle is n-1 returns the old ones. A
+   status bits, and one whose first access cycle is n-1 returns the old ones. A
    CAL_IRQ_TRIM_RANGE caused by the window's skew update is set in a later
    cycle, when the trim controller applies the moves.
 
