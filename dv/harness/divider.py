@@ -24,6 +24,8 @@ class DividerReset:
     restart_fs: int = None
     ack_fs: int = None
     release_fs: int = None
+    hold_fs: int = None
+    unhold_fs: int = None
     aborted: bool = False
 
 
@@ -33,20 +35,24 @@ class DividerResponder:
     adc_valid drops within hold_cycles ADC cycles of the request and comes back with the
     restart word, whose lane 0 is the nominal edge sample. The acknowledge follows the
     restart word after ack_cycles core cycles (None never acknowledges) and falls
-    release_cycles after the request falls.
+    release_cycles after the request falls. A request that falls before its divider edge
+    leaves adc_valid low for dropped_hold_cycles more core cycles.
     """
 
-    def __init__(self, chip, plan, ack_cycles=8, hold_cycles=1, detect_fs=0, release_cycles=2, seed=0):
+    def __init__(self, chip, plan, ack_cycles=8, hold_cycles=1, detect_fs=0, release_cycles=2, dropped_hold_cycles=0, seed=0):
         self.chip = chip
         self.plan = plan
         self.ack_cycles = ack_cycles
         self.hold_cycles = hold_cycles
         self.detect_fs = detect_fs
         self.release_cycles = release_cycles
+        self.dropped_hold_cycles = dropped_hold_cycles
         self.random = random.Random(seed)
         self.resets = []
         self.task = None
         self.restarted = None
+        self.holds = 0
+        self.unhold_task = None
 
     @property
     def requests(self):
@@ -64,6 +70,9 @@ class DividerResponder:
         if self.task is not None:
             self.task.cancel()
             self.task = None
+        if self.unhold_task is not None:
+            self.unhold_task.cancel()
+            self.unhold_task = None
 
     def _request_high(self):
         return bool(read_int(self.chip.ports.div_reset_req))
@@ -74,6 +83,31 @@ class DividerResponder:
         if time_fs > now:
             await First(Timer(time_fs - now, "fs"), FallingEdge(self.chip.ports.div_reset_req))
         return self._request_high()
+
+    def _hold(self, record):
+        self.holds += 1
+        record.hold_fs = int(get_sim_time("fs"))
+        self.chip.hold(True)
+
+    def _drop(self, record):
+        """End the hold of a request that fell before its divider edge."""
+        record.aborted = True
+        record.release_fs = int(get_sim_time("fs"))
+        if not self.dropped_hold_cycles:
+            record.unhold_fs = record.release_fs
+            self.chip.hold(False)
+            return
+        holds = self.holds
+
+        async def unhold():
+            await Timer(self.dropped_hold_cycles * self.chip.grid.core_fs, "fs")
+
+            # A newer request that holds adc_valid keeps it low
+            if self.holds == holds:
+                record.unhold_fs = int(get_sim_time("fs"))
+                self.chip.hold(False)
+
+        self.unhold_task = cocotb.start_soon(unhold())
 
     async def _run(self):
         chip = self.chip
@@ -88,7 +122,7 @@ class DividerResponder:
             if not await self._until(record.request_fs + self.hold_cycles * core_fs):
                 record.aborted = True
                 continue
-            chip.hold(True)
+            self._hold(record)
 
             # Divider edge
             seen = record.request_fs + self.detect_fs
@@ -99,17 +133,16 @@ class DividerResponder:
                     break
                 rise = self.plan.first_rise_after(seen)
             if rise is None:
-                record.aborted = True
-                chip.hold(False)
+                self._drop(record)
                 continue
             nominal = ceil_div(rise, chip.grid.sample_fs)
             if not await self._until(nominal * chip.grid.sample_fs):
-                record.aborted = True
-                chip.hold(False)
+                self._drop(record)
                 continue
             record.rise_fs = rise
             record.nominal = nominal
             chip.restart(nominal)
+            record.unhold_fs = int(get_sim_time("fs"))
             record.restart_fs = chip.restart_seen_fs(nominal)
             if self.restarted is not None:
                 self.restarted(record)
