@@ -698,9 +698,10 @@ sample, with their model.
      - two lanes
      - bounded, depth 32 with resets, 52 without
    * - ``align:bmc``
-     - divider reset handshake and its progress bound
+     - divider reset handshake and its progress bound, and a request that
+       rises only after the restart arm has been high for six cycles
      - small build
-     - bounded, depth 54
+     - bounded, depth 56
    * - ``pair:prove``
      - the two ports of a pair carry the merged stream in order, each merged
        group once on each port, and the merged index is 2i or 2i + L modulo

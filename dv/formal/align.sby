@@ -5,12 +5,14 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 54
+# A request rises in step 14 at the earliest, and 56 is the least depth in
+# which that request's wait can run past the progress bound of 40 cycles
+bmc: depth 56
 cover: mode cover
 cover: depth 40
 
 [engines]
-# Bitwuzla finishes the depth-54 check in about half the time yices takes
+# Bitwuzla finishes the depth-56 check in about half the time yices takes
 bmc: smtbmc bitwuzla
 cover: smtbmc yices
 

@@ -114,6 +114,7 @@ module rsl_align_formal
   logic       restart_arm_q;
   logic [2:0] edge_history_q;
   logic [7:0] req_age_q;
+  logic [5:0] arm_history_q = '0;
 
   always_ff @(posedge clk) begin
     init_q         <= 1'b0;
@@ -122,6 +123,7 @@ module rsl_align_formal
     ack_sync_q     <= {ack_sync_q[1:0], div_reset_ack};
     command_q      <= command;
     restart_arm_q  <= ingress.restart_arm;
+    arm_history_q  <= {arm_history_q[4:0], ingress.restart_arm};
     edge_history_q <= {edge_history_q[1:0], edge_valid};
     if (div_reset_req && !req_q) begin
       req_age_q <= 8'd1;
@@ -193,6 +195,13 @@ module rsl_align_formal
       if (req_fell && !ack_sync_q[2]) begin
         assert (command_q || state inside {ALIGN_IDLE, ALIGN_ERROR} || edge_history_q[2]);
       end
+    end
+  end
+
+  // Restart arm six cycles ahead of the request
+  always_comb begin
+    if (!init_q && rst_n && req_rose) begin
+      assert (ingress.restart_arm && &arm_history_q);
     end
   end
 

@@ -290,6 +290,16 @@ module rsl_formal_align_props
   ) |-> command_q || state inside {ALIGN_IDLE, ALIGN_ERROR} || edge_history_q[2])
   else $error("divider reset request dropped without a cause");
 
+  // Restart arm high in the request's first cycle and the six before it
+  logic [5:0] arm_history_q;
+
+  always_ff @(posedge clk) arm_history_q <= {arm_history_q[4:0], restart_arm};
+
+  a_arm_ahead_of_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reset_seen_q && $rose(div_reset_req) |-> restart_arm && &arm_history_q)
+  else $error("divider reset request raised without six cycles of restart arm");
+
   // SETTLE or ERROR within ACK_TIMEOUT*16 + PROGRESS_SLACK cycles of the
   // request, unless a command arrives or an off-grid edge restarts it
   logic        waiting_q;

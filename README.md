@@ -187,7 +187,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit d6521cb, with the two ingress rows followed to their moved lines and run again) | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven, a bounded proof with its depth | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
-| divider reset handshake and its progress bound | proven, a bounded proof with its depth | bounded: depth 54, pass | `make formal` |
+| divider reset handshake and its progress bound, and six cycles of restart arm before every request | proven, a bounded proof with its depth | bounded: depth 56, pass | `make formal` |
 | pair-mode merge order, nothing lost or duplicated, index modulo 2P for every legal P | proven | unbounded (k-induction, depth 6), eight lanes, pass | `make formal` |
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven, a bounded proof with its depth | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
