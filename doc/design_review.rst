@@ -1555,3 +1555,179 @@ specifications only) gave rows R14-3 to R14-13.
      - low
      - Each sentence was corrected.
      - none. Wording only.
+
+Restart arm
+-----------
+
+Row R15-1 is a fault found in the RTL after release, with top-level tests
+that failed before the fix. A fresh reading of the changed specification
+(the restart arm and the write side's tracking, with the requirements and the
+interface and alignment specifications only) gave rows R15-2 to R15-15. Rows
+R15-5 and R15-6 describe faults of the divider reset handshake that the
+change did not touch. They are not fixed and stand in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 8 32 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R15-1
+     - One-shot alignment with F = 8L, P = 64L and the pulse in the cycle
+       after the request: the write sides looked for the gap in
+       ``adc_valid`` only once the arm, raised with the request, had crossed
+       their synchronizer, about four ADC clock edges later. A gap of one or
+       two words was over by then, no write side reached its start point,
+       and the release found the buffers empty (ERROR with HEAD_WORD). A
+       repeat held back by the acknowledge and a request held back by a
+       stopped write side could rise just before an edge in the same way,
+       and a write side left in free mode by its loss saw the arm only with
+       the request's flush.
+     - high
+     - The FSM arms restart tracking six cycles before the request can
+       first rise, and the request waits until the arm has been high for
+       six cycles with every enabled write side running. The write side
+       tracks from the arm alone, waits for a valid word and takes the next
+       gap (Restart arm in Alignment timing, Ingress in the interface
+       specification).
+     - ``test_divider_edge_after_request`` (pulse one to three cycles after
+       the request on every lane), ``test_divider_request_held``,
+       ``test_restart_arm_stale_gaps``, ingress unit tests
+       ``test_gap_in_first_request_cycle``, ``test_gap_running_at_arm``,
+       ``test_low_word_after_adc_reset_while_armed``,
+       ``test_arm_repeat_during_old_gap``, ``test_restart_after_underflow``,
+       ``test_restart_after_lost_write_side``, align unit tests
+       ``test_arm_one_shot``, ``test_arm_periodic``,
+       ``test_request_waits_for_write_side``,
+       ``test_stop_after_arm_restarts_count``,
+       ``test_arm_low_after_off_grid_divider_edge``,
+       ``test_one_shot_ack_hold``, the proof ``align:bmc`` (request only
+       after six cycles of arm)
+   * - R15-2
+     - A restart word that arrives during the request's flush: the text said
+       that the ADC ports ignore ``adc_valid`` while the channel is held
+       flushed, and also that such a restart word is counted.
+     - high
+     - A flush stops writing only, and the restart tracking still sees
+       ``adc_valid``.
+     - ``test_divider_edge_after_request``, whose restart words arrive
+       during the flush
+   * - R15-3
+     - A gap in ``adc_valid`` while the arm is high and before the request
+       (six cycles, or longer while the request is held back) is taken as
+       the restart gap, and the channel locks a few words off with no event.
+       The text did not say that the ADC keeps ``adc_valid`` high outside a
+       divider reset.
+     - high
+     - The ADC words contract now says that, outside an ADC reset,
+       ``adc_valid`` is low only in the gap of a divider reset, that a change
+       of ``afe_pair_mode`` falls inside that gap, and that a gap while the
+       tracking is armed is taken as the restart gap.
+     - none, a contract of the analog block. Listed in the known issues.
+   * - R15-4
+     - A one-shot request dropped by a command before its edge: the text did
+       not say when its gap ends, so it could run into the next request's
+       gap, and the write side, waiting for a valid word, would never count.
+     - high
+     - The analog block raises ``adc_valid`` again within four ADC cycles
+       after such a request falls, and the arm rises no earlier than t + 7.
+     - ``test_restart_arm_stale_gaps.test_one_shot_restart_after_a_dropped_request``,
+       ``test_relock_after_an_ack_timeout_with_valid_held`` (holds that end 0
+       to 8 cycles after the request falls)
+   * - R15-5
+     - An off-grid divider edge with an ADC latency near the top of the legal
+       range of R (P = 256, R = 360, about 40 cycles): the repeat is due
+       half a period after the edge, before that reset's restart word, so
+       the two gaps merge, no write side counts, and the off-grid reset's
+       acknowledge is taken for the repeat.
+     - high
+     - Not fixed. The repeat's timing and the acknowledge rule are those of
+       the release and were not changed here. Listed in the known issues.
+     - none. ``test_restart_arm_stale_gaps.test_off_grid_repeat_stale_word_sweep``
+       runs restart words from two cycles before to five after the new arm,
+       at latencies that end before the repeat.
+   * - R15-6
+     - A stale acknowledge: the acknowledge of a request that a command or
+       an off-grid edge dropped can rise after the next request rose, and is
+       taken as that request's acknowledge.
+     - high
+     - Not fixed, for the same reason as R15-5. Listed in the known issues.
+     - none
+   * - R15-7
+     - The contract allowed a divider reset whose gap holds no word, and the
+       write side then has no gap to take.
+     - medium
+     - At least one word is low before the restart word.
+     - none, a contract of the analog block. The top-level tests check that
+       their analog model keeps it.
+   * - R15-8
+     - A held request that rises in the cycle of a SYSREF edge: the analog
+       block reset on the first edge "after it sees the request", which need
+       not be the FSM's divider edge.
+     - medium
+     - The contract names the divider edge by the FSM's rule (the first
+       edge whose nominal sample is at or after lane 0 of the first request
+       cycle).
+     - every alignment test, because the testbench's analog block takes
+       the divider edge by this rule
+   * - R15-9
+     - CH_ENABLE changed by the alignment: the text did not say which
+       CH_ENABLE gates the arm. The ingress applies the new one only after
+       the flush, so gating by it would arm a newly enabled channel late.
+     - medium
+     - The arm is one level for every channel, and a channel outside the
+       CH_ENABLE that the FSM took runs free and ignores its count.
+     - ``test_restart_arm_review_cases``
+   * - R15-10
+     - "Aligned mode (from DIVRESET) ... writes nothing" could stop the
+       free-running streams at DIVRESET entry or at the arm, and underflow
+       them before the request.
+     - medium
+     - The write side keeps writing in free mode until the request's
+       flush.
+     - ``test_restart_arm_review_cases``
+   * - R15-11
+     - What a fall of the arm does, whether the tracking follows its level
+       or its edge (an ADC reset that spans the rise), and when it falls on
+       commands were not given.
+     - medium
+     - A fall only restarts the tracking, the tracking follows the level,
+       and the arm is low from cycle t + 1 after every command that begins
+       or ends an alignment and from the first ERROR cycle.
+     - ``test_restart_arm_review_cases``, ingress unit test
+       ``test_low_word_after_adc_reset_while_armed``
+   * - R15-12
+     - An ADC reset of one channel that meets the request's flush: if
+       CH_RUNNING never read 0, the alignment would end in HEAD_WORD rather
+       than START_LATE.
+     - medium
+     - No change. A reset stays low for at least four cycles of both clocks,
+       so CH_RUNNING reads 0 and the alignment ends with START_LATE.
+     - ``test_align_collisions.test_adc_reset_in_flush_and_settle``
+   * - R15-13
+     - The acknowledge timer starts in the due cycle, so in one-shot mode
+       ACK_TIMEOUT = 0 ends in ERROR before any request, against the
+       Pair-mode select text that such a request is high for one cycle.
+     - low
+     - The Pair-mode select text now limits that case to periodic and
+       gapped mode. The timer is unchanged.
+     - none. Wording only.
+   * - R15-14
+     - The handshake contract listed the reasons for the request to fall
+       without the off-grid divider edge.
+     - low
+     - Added to the list. What the analog block does after that drop is
+       part of R15-5 and R15-6.
+     - none. Wording only.
+   * - R15-15
+     - Wording: "six cycles before" where the request can be held longer,
+       the antecedent of the acknowledge cycle that starts SETTLE, "13
+       cycles after the command", the two meanings of "arm" in the one-shot
+       text, "every enabled ingress" in the DIVRESET row against the flush
+       table, and "channel 0 stays locked throughout" a RELOCK.
+     - low
+     - Each sentence was corrected.
+     - none. Wording only.
