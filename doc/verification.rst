@@ -264,6 +264,19 @@ apart from the correction's (see Correction unit tests).
      - ``test_align_review_cases``, every test on both builds
      - none, the tests check IRQ_STATUS, ALIGN_STATUS and SYSREF_STATUS against
        the specification's cycles and the model
+   * - The restart arm: a one-shot divider edge one to three cycles after the
+       request on every lane, a repeat held back by the acknowledge and a
+       request held back by a stopped write side rising just before an edge,
+       the x + 6 rule, a first request on time, holds of a dropped request
+       that end 0 to 8 cycles after it falls, stale restart words around the
+       new arm, and the review cases (CH_ENABLE changed by the alignment,
+       streams until the flush, commands after a counted restart, an ADC
+       reset across the arm, pair mode)
+     - ``test_divider_edge_after_request``, ``test_divider_request_held``,
+       ``test_restart_arm_stale_gaps``, ``test_restart_arm_review_cases``,
+       every test on both builds (pair mode on the large build)
+     - none, the tests check the request cycle, the divider edge,
+       ALIGN_STATUS, the head beat and the stream against the model
    * - Lock monitoring: gap and period mismatch after lock under each policy
      - ``test_align.test_gap_and_period_error_after_lock``,
        ``test_align.test_phase_move_alarm``, ``test_align.test_phase_move_relock``
