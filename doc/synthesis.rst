@@ -12,78 +12,67 @@ Results
 -------
 
 These figures come from one ``make synth`` run per build of the complete
-design, calibration and the bandwidth loop included. The crossing column is
-the worst slack over every clock domain crossing of the build (see below).
-Both rows were measured on commit d6521cb. The commits after it change
-documents, the test plan and the mutant table only.
+design, calibration and the bandwidth loop included, on commit e0a7e8c. The
+commits after it change tests, checkers, the formal harness and documents,
+and no file in ``rtl/core`` or ``rtl/lib``. The crossing column is the worst
+slack over every clock domain crossing of the build (see below).
 
 ========== ========= ============ =============== =============== ==============
 build      cells     area (um^2)  worst slack     worst slack     worst slack
                                   ``clk``         ``adc_clk``     crossing
 ========== ========= ============ =============== =============== ==============
-small      271,292   36,518       +159.1 ps       +630.6 ps       +1,086.9 ps
-large      891,427   119,352      +73.0 ps        +600.7 ps       +998.7 ps
+small      271,365   36,550       +141.4 ps       +675.8 ps       +1,054.6 ps
+large      892,449   119,431      +103.8 ps       +617.7 ps       +1,005.1 ps
 ========== ========= ============ =============== =============== ==============
 
-On the small build the five worst ``clk`` paths run in the correction
-lanes, from the tap's second difference into its product register
-(+159.1 ps). On the large build the worst paths stay in the back half of
-the bandwidth rule engine, from the returned job's tag into the term
-register that takes the multiplier's product (+73.0 ps), with the next one
-into the rounded product at +109.7 ps.
+On both builds the worst ``clk`` path runs in a correction lane, from the
+tap's second difference (``second_q``) into its product register
+(``product_q``). On the small build ``adc_clk0`` has +703.6 ps and
+``adc_clk1`` +675.8 ps. The worst crossing of both builds is in the group
+``clk to adc_clk1, all``.
 
-Many paths of the back half would lie within a few tens of picoseconds of
-the period with a select, a conditional negation, a wide adder and a hold in
-one cycle, so they are spread over more cycles. The DFT half-sums
-accumulate in two 16-bit limbs with a registered carry, the exact turns and chains form their sums in a phase of
-their own from terms picked and inverted a cycle ahead, the odd turn's
-operand sum has a stage of its own, and each sum before a store is formed
-in two halves. The front half rounds x_k as the product returns and holds
-and writes it a cycle later. The rule engine's multiplier takes six stages
-(unsigned slices with the signs added as rows, half products, and the last
-sum split in two), while the sequencer keeps the unchanged four-stage
-multiplier. Every sum is the same integer as before, so the steps stay
-bit-exact. In a synthesis of the rule engine alone every endpoint has at
-least +313.5 ps (four lanes) and +303.6 ps (eight lanes). In the flat large
-build the same path read +203.8 ps in a run of the same rule engine logic
-beside another sequencer multiplier and without the alignment and ingress
-repairs, and +73.0 ps here, so abc's mapping of the flat design still moves
-it by more than 100 ps between runs. The margin on the large build is
-therefore smaller than the module figures suggest.
+These margins are not fixed figures. abc's mapping of the flat design moves
+them by tens of picoseconds between runs of nearly the same sources, and the
+paths of the bandwidth rule engine's back half on the large build by more
+than 100 ps. On commit d6521cb, whose core sources differ only in the
+alignment FSM and the ingress, ``make synth`` gave +159.1 ps on the small
+build and +73.0 ps on the large one, with the large build's worst path in
+the back half (from the returned job's tag into the term register that
+takes the multiplier's product).
+
+The rule engine's back half is pipelined so that no cycle holds a select, a conditional
+negation, a wide adder and a hold together. The DFT half-sums accumulate in
+two 16-bit limbs with a registered carry. The exact turns and chains form
+their sums in a phase of their own from terms picked and inverted a cycle
+ahead, the odd turn's operand sum has a stage of its own, and each sum
+before a store is formed in two halves. The front half rounds x_k as the
+product returns, and holds and writes it a cycle later. The rule engine's
+multiplier takes six stages (unsigned slices with the signs added as rows,
+half products, and the last sum split in two), and the sequencer's
+multiplier takes four. The stages change no result, so the steps stay
+bit-exact with the reference model. In a flat synthesis of the rule engine
+alone (not a make target, on the rule engine sources of both runs above)
+every endpoint has at least +313.5 ps at four lanes and +303.6 ps at eight
+lanes, so the margin of these paths in the flat large build is smaller than
+the module figures suggest.
+
+The drift unit compresses the three terms of M_k into a carry-save pair and
+adds the pair in two 22-bit halves with a registered carry, because one
+44-bit carry chain does not fit in a cycle. The deviation Lr M_k - sum M_j
+(a shift by the set size and a 48-bit subtraction) also runs in two halves
+with a registered carry. Each of the two carries adds a cycle to every pass
+of the drift test.
 
 The write side takes its frame step from the offered F into a flop of the
 ADC domain before the marker arithmetic, so the crossing from ``clk`` into
 the ADC domain ends at that flop.
 
-The bandwidth loop adds about 81,000 cells (10,800 um^2) to the small build
-and 241,000 cells (32,200 um^2) to the large build, most of it the rule
-engines of their groups (see the known issues in the README).
-Before the split the small build had +84.8 ps on ``clk`` (269,399 cells,
-36,173 um^2, commit fbfcc51), and before the bandwidth loop +151.5 ps
-(192,475 cells, 25,721 um^2, commit b34b3f2). abc moves these margins by
-some tens of picoseconds after small RTL changes.
-
-The first run with the drift test missed ``clk`` by 25.7 ps on the small
-build. The five worst paths ran from ``ramp_q`` to ``part_q`` in the drift
-unit, through one 44-bit subtractor that formed M_k. The drift unit now
-compresses the three terms of M_k into a carry-save pair and adds it in two
-22-bit halves with a registered carry. The large build then missed ``clk``
-by 165.9 ps on the drift unit's deviation (Lr M_k - sum M_j, a shift by the
-set size and a 48-bit subtraction), which now also runs in two halves with
-a registered carry. Each pass of the drift test is two cycles longer for
-the two changes. On the
-netlist before that change, with OpenSTA limited to those flops, the worst
-path ending in the sequencer had +96.6 ps (into the slice products of the
-shared multiplier), the worst ending in the shared adder +345.0 ps, and the
-worst ending in the qualifier +468.7 ps.
-
-Before the first multiplicand of each statistics lane was registered, the
-large build missed clk by 2.2 ps on that operand path. The taper table's
-read path met clk here but missed it by 22 ps after placement and global
-routing of the statistics unit (see the layout document), so the taper index
-of the next beat now comes from a flop of its own. abc moves these
-margins by some tens of picoseconds after small RTL changes, so they are read
-again after every change to the statistics lanes.
+Against commit b34b3f2, the last without the bandwidth loop, the present
+builds are about 79,000 cells (10,800 um^2) larger on the small build and
+236,000 cells (32,200 um^2) on the large one. Most of the difference is the
+rule engines of the groups (see the known issues in the README). On that
+commit ``make synth`` gave 192,475 cells and 25,721 um^2 on the small build
+and 656,309 cells and 87,262 um^2 on the large one.
 
 Every flop maps to DFFHQx4, the only flop of the library with a true output,
 so the flop area here is about 8% above what a DFFHQNx1 with an inverter
@@ -129,10 +118,10 @@ The window kind and the pair mode of the statistics engine reach every lane of
 a group, about a thousand loads on the large build. From one flop, the buffer
 chain alone takes 0.9 ns. Yosys merges identical register copies, so each
 lane keeps its own copy and loads it only while that lane is idle. The
-enables differ from lane to lane, so the copies survive synthesis. The engine changes
-the settings only between windows, and every lane is idle for at least four
-cycles before its first take, so the copies always hold the engine's values
-when they are used.
+enables differ from lane to lane, so the copies survive synthesis. The
+engine changes the settings only between windows, and every lane is idle
+for at least four cycles before its first take, so the copies always hold
+the engine's values when they are used.
 
 The first multiplier of a lane takes the taper weight of the current or the
 previous beat, from either window in pair mode, or the sample difference in a
@@ -141,7 +130,10 @@ operands come straight from lane registers. The window reads the taper table
 one beat ahead, which makes its weight belong to the beat at the tap, and the
 lane registers the selected weight with the sample at the take. The fanout of
 the shared weight flop and the selects then fall in the cycle before the
-multiplier, where there is no arithmetic.
+multiplier, where there is no arithmetic. The taper index of the next beat
+comes from a flop of its own. Without it, the path from the window position
+through the taper table into the weight register meets ``clk`` here but not
+after placement and global routing of the statistics unit.
 
 Area by unit
 ------------
@@ -149,19 +141,22 @@ Area by unit
 ``make units`` synthesizes the same design with every unit kept as a module of
 its own and everything below a unit flattened into it. Nothing is optimized
 across a unit boundary, so the sum is a little larger than the flat figure
-of ``make synth`` on the same sources. On the small build of b34b3f2 it is
-26,066 um^2 against 25,721 um^2. The target uses the hierarchy mode of
+of ``make synth`` on the same sources. The target uses the hierarchy mode of
 ``read_slang``, which is marked experimental and warns about interface
-fields that two units drive in part. The figures are
-per instance, taken from the first instance where instances differ by a few
-cells. The trim stop sits inside the update, so it is counted in the
-sequencer row.
+fields that two units drive in part. The figures are per instance, taken
+from the first instance where instances differ by a few cells. The trim
+stop sits inside the update, so it is counted in the sequencer row.
+``make units`` is not part of CI.
 
-The table comes from one ``make units`` run of both builds on commit
-b34b3f2, the sources of the small row under Results. The small build took
-5 minutes and 0.7 GB, the large one 22 minutes and 1.8 GB, each on one core
-of a loaded machine (166 s and 602 s of processor time). ``make units`` is
-not part of CI.
+The table and the per-channel shares below come from one ``make units`` run
+of both builds on commit b34b3f2 and were not run again on the present
+sources. Those sources have the tap corrector but not the bandwidth loop, so
+there is no row for the rule engine, and the sequencer, statistics engine,
+ingress, SYSREF capture, timebase and register block have changed since. On
+that commit the small build's sum is 26,066 um^2 against 25,721 um^2 from
+``make synth``. The small build took 5 minutes and 0.7 GB, the large one
+22 minutes and 1.8 GB, each on one core of a loaded machine (166 s and
+602 s of processor time).
 
 ================================== ========= ================ ================
 unit                               instances small build      large build
@@ -185,24 +180,16 @@ top-level wiring                   one       682 / 59         2,714 / 234
 sum                                          194,832 / 26,066 658,982 / 87,702
 ================================== ========= ================ ================
 
-The tap corrector changed three units. The correction grew from 8,374 cells
-and 1,118 um^2 to the figures above on the small build, and from 16,422 cells
-and 2,166 um^2 on the large one. The register block gained the shadow and
-committed TAP registers and the read paths of TAP and TAP_ACTIVE
-(6,355 / 1,022 and 15,839 / 2,576 before), and the sequencer holds the taps that the loops load
-(35,062 / 4,798 and 48,902 / 6,738 before). The top level wires the taps
-through. The sources of the other units did not change, and their cell counts
-moved by up to 1.5% (the alignment FSM) between this run and the one before
-it.
-
-The correction more than doubled because each lane now folds the gain into
-the tap with a 17 x 12 multiplier behind the pending set, multiplies h by the
-second difference with a 14 x 14 multiplier, and keeps h, the second
-difference and the tap product in registers of its own. The input stage also
-holds every raw beat for a cycle, with the last lane of the beat before it
-and, in pair mode, the partner's beat. One small-build correction has 1,294
-flops. A lane's tap registers hold while both of its sets have a zero s, as
-given under Tap in the interface specification.
+More than half of the correction is the tap corrector. Each lane folds the
+gain into the tap with a 17 x 12 multiplier behind the pending set,
+multiplies h by the second difference with a 14 x 14 multiplier, and keeps
+h, the second difference and the tap product in registers of its own. The
+input stage also holds every raw beat for a cycle, with the last lane of the
+beat before it and, in pair mode, the partner's beat. One small-build
+correction has 1,294 flops. A lane's tap registers hold while both of its sets have a zero s, as
+given under Tap in the interface specification. The register block holds the
+shadow and committed TAP registers and the read paths of TAP and TAP_ACTIVE,
+and the sequencer holds the taps that the loops load.
 
 Per channel, with every instance counted, each group's units split over its
 two channels and the shared units over every channel, the area comes to:
@@ -215,21 +202,21 @@ calibration                              8,214        13,931
 shared units                             1,250        1,205
 ======================================== ============ ============
 
-The calibration takes 63% of the area on the small build and 64% on the
-large one, about 2.3 and 2.1 times the data path of the channels it serves.
-Before the tap corrector it was 71% and 73%. The reasons follow.
+On those sources the calibration takes 63% of the area on the
+small build and 64% on the large one, about 2.3 and 2.1 times the data path
+of the channels it serves. The reasons follow.
 
 Statistics engine
    Each sub-ADC has a lane with three 17-bit multipliers in two stages, one
    for the taper weight and one for each product, and 167 accumulator bits,
    because a window runs up to 2^20 tapered samples at full precision and
    takes every beat. The third multiplier works in adjacent windows only,
-   where SQ_k and ADJ_k need two products of the same weighted sample. On the
-   small build the engine takes about 1,290 um^2 per sub-ADC, its window
-   control included. In TRACK the lanes work for at most one window time in
-   16, and every register has a flop enable, so the engine's share of
-   switching power is far below its share of area. Its leakage scales with
-   area.
+   where SQ_k and ADJ_k need two products of the same weighted sample. In
+   the run above the engine takes about 1,290 um^2 per sub-ADC on the small
+   build, its window control included. In TRACK the lanes work for at most
+   one window time in 16, and every register has a flop enable, so the
+   engine's share of switching power is far below its share of area. Its
+   leakage scales with area.
 
 Calibration sequencer
    The sequencer holds the group's 84-bit adder in four 21-bit limbs and its
@@ -239,18 +226,17 @@ Calibration sequencer
    every sub-ADC. Those sums are 1,288 flops on the small build and 2,576
    on the large one. Every width is the one derived in
    Arithmetic widths of the calibration specification, and the skew sums,
-   which add up to 15 windows of position errors, set the widest. Until the
-   widths were cut, every value was 96 bits wide and the sums alone took
-   1,536 flops on the small build.
+   which add up to 15 windows of position errors, set the widest.
 
-   We kept the limbs. A plain registered 84-bit adder of three operands,
-   synthesized alone with the same libraries and abc settings (not a make
-   target), missed the clock by far, and every pass is scheduled around the
-   five-cycle latency of the limbs. The sums stay in flops. In the sign pass they are read
-   at two places and written at a third in one cycle, which a register file
-   with one port cannot do without a slower schedule, and at 2,576 bits or
-   less they are below the 4,096 bits from which the platform would map a
-   RAM macro. A register-file wrapper was not synthesized for comparison.
+   We keep the limbs because a plain registered 84-bit adder of three
+   operands, synthesized alone with the same libraries and abc settings (not
+   a make target), misses the clock by far, and every pass is scheduled
+   around the five-cycle latency of the limbs. The sums stay in flops. In the
+   sign pass they are read at two places and written at a third in one
+   cycle, which a register file with one port cannot do without a slower
+   schedule, and at 2,576 bits or less they are below the 4,096 bits from
+   which the platform would map a RAM macro. A register-file wrapper was not
+   synthesized for comparison.
 
 Qualifier
    The qualifier has no adder or multiplier of its own. Its tests compare
@@ -259,20 +245,16 @@ Qualifier
    while its ``busy`` flop is set. The schedule is given in Arithmetic widths
    of the calibration specification. The operands and results pass through
    an interface (``rsl_cal_arith_if``), and the sequencer selects the
-   qualifier's or the update's operands with ``busy``, as it already did for
-   the result bank. Before the widths were cut, the qualifier ran on a 96-bit
-   adder of its own, and after the cut on a 76-bit adder and a 20 x 20
-   multiplier of its own.
+   qualifier's or the update's operands with ``busy``, as it does for the
+   result bank.
 
-   Sharing takes 839 um^2 out of the qualifier on the small build and
-   834 um^2 on the large one. The sequencer grows by 165 and 222 um^2 for
-   the operand select and the wider multiplier (20 x 27 instead of 18 x 27),
-   so the two units save 674 and 612 um^2 together.
-
-The table below gives the two units at 96 bits, after the widths were cut,
-and with the shared arithmetic, from ``make units-small`` and
-``make units-large`` on the sources of each step. The changes in area are
-against the 96-bit design.
+The table below compares three versions of the qualifier and the sequencer
+with update: every value 96 bits wide with a 96-bit adder in the qualifier,
+the widths cut with a 76-bit adder and a 20 x 20 multiplier in the
+qualifier, and the present shared arithmetic. The figures come from
+``make units-small`` and ``make units-large`` on the sources of each
+version, all before the tap corrector and the bandwidth loop, and were not
+run again. The changes in area are against the 96-bit version.
 
 ========================================= ================ ================
 unit, cells / um^2                        small build      large build
@@ -287,16 +269,21 @@ both units, widths cut                    -12.4%           -12.0%
 both units, shared arithmetic             -21.6%           -18.6%
 ========================================= ================ ================
 
-The target for the two units together is a cut of one third, and it is
-still missed with the shared arithmetic. The width table shows why narrower
+Sharing takes 839 um^2 out of the qualifier on the small build and 834 um^2
+on the large one. The sequencer grows by 165 and 222 um^2 for the operand
+select and the wider multiplier (20 x 27 instead of 18 x 27), so the two
+units save 674 and 612 um^2 together. The target for the two units together
+is a cut of one third, which the shared arithmetic misses. Narrower
 arithmetic cannot do much more, because the skew sums, the spacings and the
-band test need 74 to 84 bits, not far below 96. The two units also hold the
-control, the register copy, the offsets and gains, the gears and the trim
-stop state, which neither step touches.
+band test need 74 to 84 bits (Arithmetic widths in the calibration
+specification), not far below 96. The two units also hold the control, the
+register copy, the offsets and gains, the gears and the trim stop state,
+which neither step touches.
 
 Ingress
-   The 16-word elastic buffer is built from flops, about 680 um^2 per
-   channel on the small build including its read mux. It is written on
+   The 16-word elastic buffer is built from flops. On commit 17e6335 it
+   took about 680 um^2 per channel on the small build, its read mux
+   included, and that figure was not measured again. It is written on
    ``adc_clk`` and read asynchronously on ``clk``, and at 928 bits on the
    small build it is far below the 4,096 bits from which the platform would
    map a RAM macro.
