@@ -40,21 +40,21 @@ build and +73.0 ps on the large one, with the large build's worst path in
 the back half (from the returned job's tag into the term register that
 takes the multiplier's product).
 
-The rule engine's back half is pipelined so that no cycle holds a select, a conditional
-negation, a wide adder and a hold together. The DFT half-sums accumulate in
-two 16-bit limbs with a registered carry. The exact turns and chains form
-their sums in a phase of their own from terms picked and inverted a cycle
-ahead, the odd turn's operand sum has a stage of its own, and each sum
+The rule engine's back half is pipelined so that no cycle holds a select, a
+conditional negation, a wide adder and a hold together. The DFT half-sums
+accumulate in two 16-bit limbs with a registered carry. The exact turns and
+chains form their sums in a phase of their own from terms picked and inverted
+a cycle ahead, the odd turn's operand sum has a stage of its own, and each sum
 before a store is formed in two halves. The front half rounds x_k as the
 product returns, and holds and writes it a cycle later. The rule engine's
 multiplier takes six stages (unsigned slices with the signs added as rows,
-half products, and the last sum split in two), and the sequencer's
-multiplier takes four. The stages change no result, so the steps stay
-bit-exact with the reference model. In a flat synthesis of the rule engine
-alone (not a make target, on the rule engine sources of both runs above)
-every endpoint has at least +313.5 ps at four lanes and +303.6 ps at eight
-lanes, so the margin of these paths in the flat large build is smaller than
-the module figures suggest.
+half products, and the last sum split in two), and the sequencer's multiplier
+takes four. The stages change no result, so the steps stay bit-exact with the
+reference model. In a flat synthesis of the rule engine alone (not a make
+target, on the rule engine sources of both runs above) every endpoint has at
+least +313.5 ps at four lanes and +303.6 ps at eight lanes, so the margin of
+these paths in the flat large build is smaller than the module figures
+suggest.
 
 The drift unit compresses the three terms of M_k into a carry-save pair and
 adds the pair in two 22-bit halves with a registered carry, because one
