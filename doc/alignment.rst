@@ -228,7 +228,8 @@ pulse to every enabled read side. The cause START_LATE is set in three cases:
 * an enabled write side reports in START that it had already passed its
   start point
 * an enabled write side is seen stopped in any cycle from the one in which
-  ``div_reset_req`` rises to c_rel - 1, and the FSM enters ERROR in c_rel
+  ``div_reset_req`` rises for the divider edge that is taken (the last
+  request, after any repeat) to c_rel - 1, and the FSM enters ERROR in c_rel
   without a release pulse
 
 The late report crosses two synchronizers, so it reaches the FSM before the
