@@ -36,8 +36,8 @@ the statistics engine through a rule engine per group. Every feature of the
 first release is in both builds (pair mode in the large build only). The
 release's three requirement targets are met in simulation, but the bandwidth
 loop misses its own multi-tone target (see the known issues). Before
-placement both builds meet 575 MHz on the final sources (+159.1 ps small,
-+73.0 ps large). The channel, register block, alignment and qualifier units were
+placement both builds meet 575 MHz on the final sources (+141.4 ps small,
++103.8 ps large). The channel, register block, alignment and qualifier units were
 laid out from the final sources with the present constraints, and they meet
 setup and hold at both corners with every net routed and no DRC violation.
 The statistics engine and sequencer rows come from older sources and
@@ -98,7 +98,9 @@ Everything below is in both builds unless marked, and is exercised by
   edges from word cycle t - 2 of a restart on are judged with the settings
   that the restart takes.
 - Alignment FSM with its local timebase: N-edge search, divider reset
-  handshake with the divider edge checked on the grid, settle, start point,
+  handshake with the divider edge checked on the grid and the write sides'
+  restart tracking armed six cycles ahead of the request (so a divider edge
+  in the cycle after the request is counted), settle, start point,
   release at reference + R with head-word and occupancy checks (the
   occupancy held to the 11 words that the buffer sustains at every ADC clock
   phase, whatever OCC_MAX says), lock monitoring with MOVE_CONFIRM, alarm and
@@ -192,15 +194,15 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | coefficient swap from the marker lane, one set per sample, each lane's h and second difference from its own set and raw neighbours | proven | unbounded (k-induction, depth 8), four lanes, normal mode, pass | `make formal` |
 | trim bus contract (codes held while loading), timeout bound and event, update handshake and `loaded` | proven, a bounded proof with its depth | bounded: depth 72, two lanes, ACK_TIMEOUT up to 2, moves up to 15 codes, late acknowledges inside the watch window, pass | `make formal` |
 | sequencer offers coefficients only while ENABLE is set | proven | unbounded (k-induction, depth 4), update datapath cut, pass | `make formal` |
-| setup slack on `clk`, small / large, before placement | 0 ps or more | +159.1 / +73.0 ps (271,292 / 891,427 cells, commit d6521cb). The large build's worst path is in the bandwidth rule engine's back half (synthesis document, Results) | `make synth` |
-| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +630.6 / +600.7 ps, crossings +1,086.9 / +998.7 ps | `make synth` |
-| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +234.4 / met +317.2 / met +241.0 / met +35.9 ps WC setup, worst hold +13.0 ps, 0 DRC, 0 unrouted, on the present sources and constraints of these units (top pins at 20 ps minimum input delay). The statistics engine (+9.6 ps) and sequencer (+65.9 ps) rows come from older sources and constraints, and the rule engine has not been laid out to the end (see the known issues) | `make pnr` |
-| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit d6521cb, 271,292 cells) |
+| setup slack on `clk`, small / large, before placement | 0 ps or more | +141.4 / +103.8 ps (271,365 / 892,449 cells, commit e0a7e8c). The worst paths of both builds run in a correction lane's tap. The flat mapping moves these margins by tens of picoseconds between runs, and the large build's rule engine paths by more than 100 ps (synthesis document, Results) | `make synth` |
+| setup slack on every `adc_clk` and on the crossings, small / large | 0 ps or more | +675.8 / +617.7 ps, crossings +1,054.6 / +1,005.1 ps | `make synth` |
+| layout of channel / register block / SYSREF and alignment / qualifier / statistics engine / sequencer / rule engine units, WC and BC | no negative slack, all routed, no DRC | met +235.8 / met +317.2 / met +246.0 / met +35.9 ps WC setup, worst hold +13.0 ps, 0 DRC, 0 unrouted, on the present sources and constraints of these units (channel and alignment on commit e0a7e8c, top pins at 20 ps minimum input delay). The statistics engine (+9.6 ps) and sequencer (+65.9 ps) rows come from older sources and constraints, and the rule engine has not been laid out to the end (see the known issues) | `make pnr` |
+| gate level, small build: control outputs known after reset from X | known | all seven known in the 256 cycles after reset | `make gate` (commit e0a7e8c, 271,365 cells) |
 | gate level, small build: `test_datapath.test_ramp` on the netlist | pass | pass | `make gate` |
 | gate level, small build: `test_ramp_lock.test_ramp_through_lock` on the netlist, three locks | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
-| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 153 s | `make gate` |
+| gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 118 s | `make gate` |
 | `.ci/run` wall time, 8 cores | about 30 minutes | 71 minutes on commit d6521cb, with two syntheses, a layout and helpers' simulations sharing the machine (load about 15 to 23): suite with coverage 56 min (1,137 pass, 0 fail, 40 known, 1 xpass, 47 skipped), formal 64 min beside it (the trim proof alone 1,718 s), mutants 356 s. The mutant step failed there on the two ingress rows whose lines had moved, which were then followed and killed. The 32 minutes of the previous release were measured with less load | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
@@ -347,6 +349,33 @@ Open items, each with its reason. Tests that fail and may land are listed in
   takes the count cycle from the `irq` rise of a first run, because the
   specification states that cycle against the ports, not against the
   window's last sample.
+- Two faults of the divider reset handshake remain, found by the reading of
+  the restart arm's specification (design review R15-5 and R15-6) and not
+  changed here. After an off-grid divider edge the repeat is due half a
+  period after that edge, so with an ADC latency near the top of the legal
+  range of R (about 40 cycles with P = 256 and R = 360, for example) it rises
+  before the off-grid reset's restart word, the two gaps merge and the
+  alignment ends in HEAD_WORD. And the acknowledge of a request that a
+  command or an off-grid edge dropped can rise after the next request has
+  risen and be taken as its acknowledge. That ends in HEAD_WORD or
+  OCCUPANCY, or, when the occupancy lands in range, in a lock on the wrong
+  restart. No test runs either case.
+- A write side takes any gap in `adc_valid` that comes while its restart
+  tracking is armed as the restart gap. The arm rises six cycles before the
+  request and stays up while a request is held back, so a gap there, which
+  the ADC words contract excludes, would lock the channel a few words off
+  with no event (design review R15-3). The tracking is checked by the
+  ingress checker and by unit and top-level tests, but by no proof, and the
+  checker compares the tracking state by its encoding because Verilator
+  faults on a hierarchical reference to the enum constant.
+- The specification gives no cycle for the last beat of a stream that a
+  request flushes. In `test_restart_arm_review_cases` a stream that the FSM
+  released ends in the cycle before the request and a self-released one six
+  cycles after it, so that module judges every stream only up to the cycle
+  before the request. The alignment harness starts its beat checks two
+  cycles after the restart word, and the modules whose divider edge follows
+  the request within a few cycles start them later themselves, because
+  free-mode beats popped before the flush still leave after that point.
 - Gate level covers one chip of the small build, without delays and on few
   seeds. The tap's arithmetic runs there in one test of manual sets in
   normal mode (`test_tap.test_tap_gain_step`), and a ramp with odd taps
@@ -355,7 +384,8 @@ Open items, each with its reason. Tests that fail and may land are listed in
   Saturation by the tap, a relock or RAMP_EN change with nonzero taps, pair
   mode and the bandwidth loop have not run on a netlist. Of the alignment's
   error paths only an acknowledge timeout with its retry, and a missing and a
-  late SYSREF edge after lock, run there. The large build's netlist, several
+  late SYSREF edge after lock, run there, and none of the restart arm's
+  tests. The large build's netlist, several
   netlists aligning to one SYSREF, the search timeout, configuration and
   occupancy errors, relock after a lock loss and ADC reset hold have not
   been simulated at gate level.
