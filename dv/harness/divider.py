@@ -109,6 +109,16 @@ class DividerResponder:
 
         self.unhold_task = cocotb.start_soon(unhold())
 
+    def _ack_fs(self, number, record):
+        """Time at which the acknowledge of request number rises."""
+        core_fs = self.chip.grid.core_fs
+        return record.restart_fs + self.ack_cycles * core_fs + self.random.randrange(core_fs)
+
+    def _ack_low_fs(self, number, record):
+        """Time at which the acknowledge of request number falls, its request having fallen."""
+        core_fs = self.chip.grid.core_fs
+        return record.release_fs + self.release_cycles * core_fs + self.random.randrange(core_fs)
+
     async def _run(self):
         chip = self.chip
         core_fs = chip.grid.core_fs
@@ -116,6 +126,7 @@ class DividerResponder:
             if not self._request_high():
                 await RisingEdge(chip.ports.div_reset_req)
             record = DividerReset(int(get_sim_time("fs")))
+            number = len(self.resets)
             self.resets.append(record)
 
             # Valid drops within a few ADC cycles
@@ -153,13 +164,12 @@ class DividerResponder:
                     await FallingEdge(chip.ports.div_reset_req)
                 record.release_fs = int(get_sim_time("fs"))
                 continue
-            ack_fs = record.restart_fs + self.ack_cycles * core_fs + self.random.randrange(core_fs)
-            if await self._until(ack_fs):
+            if await self._until(self._ack_fs(number, record)):
                 chip.ports.div_reset_ack.value = 1
                 record.ack_fs = int(get_sim_time("fs"))
                 await FallingEdge(chip.ports.div_reset_req)
                 record.release_fs = int(get_sim_time("fs"))
-                await Timer(self.release_cycles * core_fs + self.random.randrange(core_fs), "fs")
+                await Timer(self._ack_low_fs(number, record) - record.release_fs, "fs")
                 chip.ports.div_reset_ack.value = 0
             else:
                 record.release_fs = int(get_sim_time("fs"))

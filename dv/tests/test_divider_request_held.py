@@ -1,10 +1,8 @@
 """Divider reset requests held back by the acknowledge or by a stopped write side, and requests that nothing holds back."""
 
 import cocotb
-from cocotb.simtime import get_sim_time
-from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
 
-from harness.divider import DividerReset, DividerResponder
+from harness.divider import DividerResponder
 from harness.instants import CH_IRQ_LOST, REG, bits
 from model import align_model as am
 from test_align import WATCHDOG_US, Session
@@ -56,63 +54,20 @@ class HeldResponder(DividerResponder):
         core_fs = self.chip.grid.core_fs
         return self.chip.edge_fs(cycle) + core_fs // 4 + self.random.randrange(core_fs // 2)
 
-    async def _run(self):
-        chip = self.chip
-        core_fs = chip.grid.core_fs
-        while True:
-            if not self._request_high():
-                await RisingEdge(chip.ports.div_reset_req)
-            record = DividerReset(int(get_sim_time("fs")))
-            number = len(self.resets)
-            self.resets.append(record)
-            rise_cycle, fall_cycle = self.timing.get(number, (None, None))
+    def _ack_fs(self, number, record):
+        rise_cycle, _ = self.timing.get(number, (None, None))
+        if rise_cycle is None:
+            return super()._ack_fs(number, record)
+        return max(record.restart_fs, self.inside(rise_cycle))
 
-            if not await self._until(record.request_fs + self.hold_cycles * core_fs):
-                record.aborted = True
-                continue
-            chip.hold(True)
-
-            # Divider edge
-            seen = record.request_fs + self.detect_fs
-            rise = self.plan.first_rise_after(seen)
-            while rise is None and self._request_high():
-                await First(self.plan.changed.wait(), FallingEdge(chip.ports.div_reset_req))
-                rise = self.plan.first_rise_after(seen)
-            if rise is None:
-                record.aborted = True
-                chip.hold(False)
-                continue
-            nominal = am.ceil_div(rise, chip.grid.sample_fs)
-            if not await self._until(nominal * chip.grid.sample_fs):
-                record.aborted = True
-                chip.hold(False)
-                continue
-            record.rise_fs = rise
-            record.nominal = nominal
-            chip.restart(nominal)
-            record.restart_fs = chip.restart_seen_fs(nominal)
-            if self.restarted is not None:
-                self.restarted(record)
-
-            # Acknowledge
-            if rise_cycle is None:
-                ack_fs = record.restart_fs + self.ack_cycles * core_fs + self.random.randrange(core_fs)
-            else:
-                ack_fs = max(record.restart_fs, self.inside(rise_cycle))
-            if not await self._until(ack_fs):
-                record.release_fs = int(get_sim_time("fs"))
-                continue
-            chip.ports.div_reset_ack.value = 1
-            record.ack_fs = int(get_sim_time("fs"))
-            await FallingEdge(chip.ports.div_reset_req)
-            record.release_fs = int(get_sim_time("fs"))
-            if fall_cycle is None:
-                low_fs = record.release_fs + self.release_cycles * core_fs + self.random.randrange(core_fs)
-            else:
-                low_fs = max(record.release_fs + core_fs // 4, self.inside(fall_cycle))
-            await Timer(low_fs - record.release_fs, "fs")
-            chip.ports.div_reset_ack.value = 0
-            self.ack_low[number] = low_fs
+    def _ack_low_fs(self, number, record):
+        _, fall_cycle = self.timing.get(number, (None, None))
+        if fall_cycle is None:
+            low_fs = super()._ack_low_fs(number, record)
+        else:
+            low_fs = max(record.release_fs + self.chip.grid.core_fs // 4, self.inside(fall_cycle))
+        self.ack_low[number] = low_fs
+        return low_fs
 
 
 def held_alignment(session, plan, config, timing=None):

@@ -738,6 +738,17 @@ def check_restart(h, restart_word, start_point):
     h.check_run(runs[0], start_lane=start_point % h.lanes, first_word=restart_word + (start_point >> h.lane_bits))
 
 
+async def gap_harness(dut, seed):
+    """Harness in aligned mode whose adc_valid is low in the ADC cycles of the returned set."""
+    h = Harness(dut, seed=seed)
+    await h.start(phase_ps=0)
+    await h.core_cycles(40)
+    dut.align_mode.value = 1
+    low = set()
+    h.valid_fn = lambda cycle: cycle not in low
+    return h, low
+
+
 async def arm_and_request(h, low, gap_words=1):
     """Arm at the next falling core edge, then raise the request and flush six
     cycles later. The gap of gap_words words starts at the first ADC edge
@@ -760,12 +771,7 @@ async def arm_and_request(h, low, gap_words=1):
 @cocotb.test()
 async def test_gap_in_first_request_cycle(dut):
     """A one-word gap in the first word sampled after the request is taken, over the ADC clock phase."""
-    h = Harness(dut, seed=31)
-    await h.start(phase_ps=0)
-    await h.core_cycles(40)
-    dut.align_mode.value = 1
-    low = set()
-    h.valid_fn = lambda cycle: cycle not in low
+    h, low = await gap_harness(dut, 31)
     start = h.mframe_len + 1
     for _ in range(12):
         h.phase_shift = CORE_PERIOD // 12
@@ -781,12 +787,7 @@ async def test_gap_in_first_request_cycle(dut):
 @cocotb.test()
 async def test_gap_running_at_arm(dut):
     """A gap that is already running when the arm arrives is not taken, and the next gap is."""
-    h = Harness(dut, seed=32)
-    await h.start(phase_ps=0)
-    await h.core_cycles(40)
-    dut.align_mode.value = 1
-    low = set()
-    h.valid_fn = lambda cycle: cycle not in low
+    h, low = await gap_harness(dut, 32)
     start = h.mframe_len + 2
     for _ in range(4):
         h.phase_shift = CORE_PERIOD // 4
@@ -813,12 +814,7 @@ async def test_gap_running_at_arm(dut):
 @cocotb.test()
 async def test_low_word_after_adc_reset_while_armed(dut):
     """Low words right after an ADC reset while armed are not taken; the gap after the request is."""
-    h = Harness(dut, seed=33)
-    await h.start(phase_ps=0)
-    await h.core_cycles(40)
-    dut.align_mode.value = 1
-    low = set()
-    h.valid_fn = lambda cycle: cycle not in low
+    h, low = await gap_harness(dut, 33)
     start = h.mframe_len + 3
     await FallingEdge(dut.clk)
     dut.restart_arm.value = 1
@@ -855,12 +851,7 @@ async def test_low_word_after_adc_reset_while_armed(dut):
 @cocotb.test()
 async def test_arm_repeat_during_old_gap(dut):
     """An arm that falls for three cycles and rises again while the old gap runs takes the gap after the repeat."""
-    h = Harness(dut, seed=34)
-    await h.start(phase_ps=0)
-    await h.core_cycles(40)
-    dut.align_mode.value = 1
-    low = set()
-    h.valid_fn = lambda cycle: cycle not in low
+    h, low = await gap_harness(dut, 34)
     start = h.mframe_len + 1
     for _ in range(4):
         h.phase_shift = CORE_PERIOD // 4
