@@ -44,48 +44,68 @@ multiplier per group, which sit in the sequencer. Both are laid out with the
 seq unit, so the qual unit holds the qualifier's control, its set totals and
 its tests, and nothing of the arithmetic. Both wrappers bring the qualifier's
 side of the shared arithmetic (``rsl_cal_arith_if``) out as flat ports at the
-interface's full widths: the operands leave the qual unit and enter the seq
+interface's full widths. The operands leave the qual unit and enter the seq
 unit, and the result and product go the other way. Tying these ports off
 instead would let synthesis remove the qualifier's operand logic and fold
-away its use of the results. The qual unit has 581 port bits, 435 of them
-for the arithmetic, and it still runs at 45% utilization. The alignment unit
-needed 25% for about 430 ports, so the qual unit may need a lower figure too.
-The flow's ``synth`` target, run with the arguments that ``make pnr`` passes,
-maps the qual unit to 9,462 cells (1,099 um^2) and the seq unit, at two lanes
-per channel, to 34,787 cells (4,401 um^2). The qual row under Results comes
-from the present sources. The seq row comes from a layout made before the
-arithmetic moved, and the seq unit has not been laid out since.
+away its use of the results. Of the qual unit's 581 port bits, 435 carry the
+arithmetic.
 
 The stats wrapper brings out the drift test flags (``drift_busy`` and
 ``drift``) that the qualifier reads, and the align wrapper brings out the
 early frame boundary (``frame_boundary_ahead``) that the trim controller
-reads. Without these ports synthesis removes the logic behind them, and the
-align row under Results comes from a run with the port. The
-flow's ``synth`` target maps the stats unit to 52,017 cells (6,437 um^2) with
-the drift flags brought out and to 44,601 cells (5,528 um^2) without them, so
-the stats row under Results, from the sources before the drift test, does not
-contain the drift unit. The stats unit has not been laid out with it.
+reads. Without these ports synthesis would remove the logic behind them.
 
 The sequencer talks to the bandwidth rule engine over ``rsl_cal_tap_if``. The
 seq wrapper brings the sequencer's side of it out as flat ports and the rule
 wrapper the engine's side, so each unit keeps the logic behind the other's
-requests. The rule engine maps to 83,841 cells (10,714 um^2) in the flow's
-synthesis at four lanes, about twice what routes here in the time of one
-run, and it has not been laid out to the end (see Results).
+requests.
 
-One group's statistics engine maps to about 58,000 cells at four lanes per
-channel, more than routes here in an hour, so it is laid out at two lanes per
-channel. Note that this halves the fanout of the window settings, which are
-the critical paths of the full engine in synthesis (see the synthesis
-document), so its slack is better than that of the full engine would be. The calibration logic of one group maps to
-about 60,000 cells, so the qualifier and the sequencer are separate units.
+The table below gives the size of each unit after the flow's ``synth``
+target, run on the sources of commit e0a7e8c with the arguments that
+``make pnr`` passes, and the floorplan settings in ``syn/pnr/config.mk``. Layout adds tap cells
+and buffers to these counts.
 
-The register block has about 1,200 ports for 5,000 cells and the alignment
-unit about 430 for 9,000, so their dies are sized for the pins at 12% and 25%
-utilization instead of 45%. The first run of the register block at 45% was
-stopped with 2,577 router violations after the first pass. The channel later
-cleared a similar count in three more passes, so the smaller utilization may
-not be needed.
+=========== ========= ========= ======= ========== =========== =========
+unit        lanes per port bits cells   area       utilization placement
+            channel                     (um^2)                 density
+=========== ========= ========= ======= ========== =========== =========
+channel     4         616       31,441  4,024      45%         0.60
+regs        4         1,469     10,201  1,401      12%         0.60
+align       4         429       10,804  1,421      25%         0.60
+stats       2         226       51,920  6,458      45%         0.60
+qual        4         581       9,462   1,099      45%         0.60
+seq         2         1,568     37,731  4,712      30%         0.45
+rule        4         138       81,931  10,663     45%         0.60
+=========== ========= ========= ======= ========== =========== =========
+
+One group's statistics engine maps to 93,733 cells at four lanes per
+channel, more than routes here in an hour, so the stats unit is laid out at
+two lanes per channel. Note that this halves the fanout of the window
+settings, which are the critical paths of the full engine in synthesis (see
+the synthesis document), so its slack is better than that of the full engine
+would be. At two lanes a bandwidth window's lane would also swap its partner
+sample into its second operand's delay line five cycles after its take. The
+delay line has three stages, so the swap falls past its end and the stats
+unit has no partner path. The product builds swap two cycles after the take
+at four lanes and one at eight, and are not affected.
+
+The seq unit is laid out at two lanes per channel as well, which takes it
+from 46,199 cells to 37,731. It shrinks less than the statistics engine,
+because most of it is the serial update datapath, whose size does not follow
+the lanes. The qualifier and the sequencer together come to about 56,000
+cells at four lanes, so they are separate units. Every other unit is laid
+out at production size.
+
+The register block and the alignment unit have many pins for their cells, so
+their dies are sized for the pins at 12% and 25% utilization. These figures
+were chosen because the register block's router, at 45%, was left with 2,577
+violations after its first pass. That run was stopped after the pass, so the
+register block may route at a higher figure. The qual unit routes at 45% with
+more pins per cell than the alignment unit, so the alignment unit may as
+well. Because its die is large for its logic, the register block's cell
+count under Results holds many tap cells. The seq unit runs at
+30% utilization and a placement density of 0.45, because at 45% and 0.60 its
+router was left with about 10,800 violations after its first pass.
 
 Constraints
 -----------
@@ -125,8 +145,8 @@ corner being analysed, so the hold check at BC is credited with BC's
 insertion delay. OpenSTA keeps one reference pin per port and clock edge, so
 the maximum delay of an internal port is measured from the same pin. Without
 the credit the sequencer unit, which latches its whole configuration straight
-from its ports, asked for about 7,000 hold buffers at clock tree synthesis
-and stopped at the flow's buffer limit.
+from its ports, needs about 7,000 hold buffers at clock tree synthesis and
+stops at the flow's buffer limit.
 
 An input that is in neither list stops the flow with an error, and so does a
 listed name that is not a port. A new port must therefore be placed in one
@@ -158,112 +178,74 @@ fails the unit.
 Results
 -------
 
-These figures come from the runs of this flow on the units above, with the
-constraints described under Constraints and ``syn/pnr_report.py``. The
-channel, register block, alignment and qualifier rows come from the present
-sources of those units (the channel from commit 3cb31e1, the register block
-from 5eb2678, the alignment unit from 3067f55 and the qualifier from
-ac15792, whose sources and constraints of these units the later commits
-leave as they are). The statistics engine and sequencer rows are older and
-are described below. Slack is in picoseconds, and a cell count includes tap
+Every row below comes from ``make pnr UNIT=<unit>`` and
+``syn/pnr_report.py``. Slack is in picoseconds, and a cell count includes tap
 cells and the buffers that layout added but not the fillers. Every unit
-listed has every net routed and no violation left in the router.
+listed has every net routed and no violation left in the router, and meets
+setup and hold at both corners.
 
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 unit        cells   area       WC setup WC setup WC hold  WC hold  BC setup BC setup BC hold  BC hold
                     (um^2)     WNS      TNS      WNS      TNS      WNS      TNS      WNS      TNS
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
-channel     32,424  4,136      234.4    0        47.2     0        558.5    0        26.4     0
+channel     32,394  4,124      235.8    0        30.6     0        570.1    0        22.9     0
 regs        13,474  1,631      317.2    0        45.6     0        577.8    0        23.9     0
-align       11,170  1,440      241.0    0        16.4     0        807.9    0        15.0     0
+align       11,604  1,473      246.0    0        16.1     0        826.7    0        15.5     0
 qual        9,670   1,119      35.9     0        29.6     0        475.8    0        13.0     0
 stats       45,290  5,548      9.6      0        85.2     0        659.9    0        38.4     0
 seq         46,135  5,452      65.9     0        89.8     0        565.5    0        42.0     0
 =========== ======= ========== ======== ======== ======== ======== ======== ======== ======== ========
 
-The alignment unit was laid out again on the repaired capture (commit
-3067f55), with three cores beside two syntheses and simulations, in about
-30 minutes. The channel was laid out again on the ingress's frame length
-crossing (commit 3cb31e1), with four cores beside two syntheses, a CI run
-and the alignment unit's layout, in about 2 hours 15 minutes.
+The channel and alignment rows come from commit e0a7e8c, the register block
+row from commit 5eb2678 and the qualifier row from commit ac15792, all with
+the present constraints. The later commits leave the sources and constraints
+of these four units as they are. The runs shared their machine with other
+jobs. The channel ran on three cores beside another layout, two syntheses
+and simulations, and took 55 minutes with a peak of 8.9 GB. Its detailed
+routing cleared its violations in four passes. The alignment unit ran on two
+cores in 42 minutes, with a peak of 5.8 GB. The register block and the
+qualifier ran side by side on two cores each, and the qualifier took about
+35 minutes.
 
-The register block and qualifier rows ran side by side on an eight-core
-machine with two cores each, beside syntheses, simulations and a CI run.
-The qualifier took about 35 minutes. The register block's detailed routing
-was killed when the machine ran out of memory after 52 minutes, and the same
-run went on from its global routing and finished about 30 minutes later.
-
-The channel's first run on these sources missed WC setup by 58.7 ps (TNS
--96.0 ps) on the crossing from the ``frame_len_m1`` port into the write
-side's marker counter. The step F + 1 - L was formed from the core-domain
-setting and added into the counter in the same ADC cycle, and the port's
-input delay now starts at its reference clock pin, which leaves that
-crossing its one-period datapath limit minus the clock latency. The write
-side now takes the step into a flop of the ADC domain first (commit
-9eca3d4), and the second run, whose row is above, met with +241.3 ps. The
-first run took about 70 minutes with four cores and the second about 40
-with five. Before the tap corrector the channel had
-19,943 cells and a WC setup slack of +162.5 ps.
-
-The qualifier was laid out at production size. The statistics engine is
-laid out at two lanes per channel, and the sequencer with its update datapath
-and trim controller at two lanes per channel as well (38,872 cells after
-synthesis, against about 52,000 at four lanes, because most of it is the
-serial update datapath, whose size does not follow the lanes).
-
-The statistics engine and sequencer rows come from older sources and from
-the older constraints, which gave every input of a unit 170 ps of minimum
-delay. The statistics engine's row comes from the release sources, without
-the drift test, the bandwidth window and the pair flag that every beat now
-carries. Its router cleared every violation in four passes then (5,875,
-829, 11 and 0 left). The sequencer's row comes from the sources before the
-fixes of the release code review (rows R6-1 to R6-7 of the design review),
-the narrowed and shared calibration arithmetic, the abort of a dropped
-window's update, the trim controller's watch state and the bandwidth loop's
-control. It runs at 30% utilization and a placement density of 0.45
-(``syn/pnr/config.mk``), because at 45% and 0.60 the router was left with
-about 10,800 violations after its first pass.
-
-The register block has many tap cells because its die is large for its
-logic.
+The statistics engine and sequencer rows come from older sources and from the
+older constraints, which gave every input of a unit 170 ps of minimum delay.
+Neither unit has been laid out to the end on the present sources (see Runs
+that did not reach the end). The statistics engine's row comes from the
+release sources, which have no drift test, no bandwidth window and no pair
+flag on the beats. The sequencer's row comes from the sources before the
+fixes of the release code review (rows R6-1 to R6-7 of the design review).
+Those sources lack the narrowed and shared calibration arithmetic, the abort
+of a dropped window's update, the trim controller's watch state and the
+bandwidth loop's control.
 
 Runs that did not reach the end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cell counts in this table are those of the flow's synthesis.
+The cell counts in this table are those of the flow's synthesis on the
+sources of each run.
 
 =========== ========= =============================================================
 unit        cells     how far it got
             (synth)
 =========== ========= =============================================================
-stats       51,920    Run on the present sources (commit 9eca3d4) with three
-                      cores. It met setup after global routing and its timing
-                      repair (worst WC slack +0.67 ps, -3.9 ps before the
-                      repair on the high half of a lane's ramp accumulator).
-                      The router left 10,576 violations after its first pass,
-                      and the run was stopped in the second pass at 12.9 GB,
-                      an hour after its start, to leave the memory to the CI
-                      run and the gate-level checks. Two earlier runs on the
-                      bandwidth loop's sources stopped in global and detailed
-                      routing.
-seq         36,917    Not run on the present constraints. On the bandwidth
-                      loop's sources (commit 0972e3f) the second run met setup
-                      after detailed placement (worst WC slack +118.4 ps) and
-                      was stopped there to give the machine to the syntheses.
+stats       51,920    Run on the present sources and constraints (commit 9eca3d4)
+                      with three cores. It met setup after global routing and
+                      its timing repair, with a worst WC slack of +0.67 ps. The
+                      router left 10,576 violations after its first pass, and
+                      the run was stopped in the second pass at 12.9 GB, an
+                      hour after its start, to free the machine's memory for
+                      other jobs.
+seq         36,917    Not run on the present sources or constraints. On the
+                      sources of commit 0972e3f it met setup after detailed
+                      placement (worst WC slack +118.4 ps) and was stopped
+                      there to free the machine for syntheses.
 rule        83,841    Not run on the present sources, which add the pipeline
                       stages of its timing repair, nor on the present
-                      constraints. Its two runs on the loop's sources stopped
-                      in placement. At twice the cells that route here in the
-                      time of a run, the engine needs its front and back halves
-                      as units of their own.
+                      constraints. Both of its runs, on the bandwidth loop's
+                      sources, stopped in placement. At twice the cells that
+                      route here in the time of a run, the engine needs its
+                      front and back halves as units of their own.
 =========== ========= =============================================================
-
-A lane of a bandwidth window swaps its partner sample into its second
-operand's delay line a fixed number of cycles after its take, five at two
-lanes per channel, two at four and one at eight. The delay line has three
-stages, so at two lanes the swap falls past its end, the stats unit has no
-partner path, and its figures do not include it. The product builds are not
-affected.
 
 Gate level
 ----------
