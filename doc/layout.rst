@@ -320,30 +320,25 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 These runs used Icarus Verilog 13.0 and cocotb 2.1 with seed 1 on the
-netlist of the present sources (commit ead6b5d, 274,025 cells), on a machine
-shared with a CI run and a layout. A wall time covers the simulation and the
+netlist of commit e0a7e8c (271,365 cells), whose design sources the later
+commits leave as they are, on a machine shared with two layouts, a
+synthesis and simulations. A wall time covers the simulation and the
 loading of the netlist, without the Icarus build before it.
 
 =================================================== ====== ========== =========
 check                                               result simulated  wall time
 =================================================== ====== ========== =========
 reset from X, seven control outputs                 pass   256 cycles
-``test_datapath.test_ramp``                         pass   10.2 us    660 s
-``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    403 s
-``test_align.test_error_retry_relock``              pass   1.26 us    97 s
-``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    120 s
-``test_tap.test_tap_gain_step``                     pass   1.52 us    183 s
+``test_datapath.test_ramp``                         pass   10.2 us    1,025 s
+``test_ramp_lock.test_ramp_through_lock``           pass   3.34 us    418 s
+``test_align.test_error_retry_relock``              pass   1.26 us    148 s
+``test_align.test_gap_and_period_error_after_lock`` pass   1.51 us    128 s
+``test_tap.test_tap_gain_step``                     pass   1.52 us    118 s
 =================================================== ====== ========== =========
 
-With the netlist already built, this ``make gate`` took 28 minutes. The
-tests ran at 10 to 16 ns of simulated time per second. The same checks also
-passed on the netlist of commit ac15792 (275,081 cells), one write-side flop
-and the rule engine's negated copies earlier. An earlier ``make gate`` on
-the release sources, on a quieter machine, took 13 minutes and at most
-1.9 GB, and the synthesis before it 3 minutes 28 seconds and 0.8 GB. There
-the tests simulated the netlist at 25 to 28 ns a second, or about 15 core
-cycles a second. A test that starts a new simulation spends about 17 s
-loading the netlist before its first cycle.
+With the netlist already built, this ``make gate`` took about 36 minutes,
+the Icarus builds included. A test that starts a new simulation spends
+about 17 s loading the netlist before its first cycle.
 
 The runs described in the rest of this section were made on earlier
 netlists and were not repeated on the present one. Both
@@ -373,8 +368,10 @@ the netlist. The test then failed on the ramp lanes of every lock.
 The following has not been run at gate level:
 
 * the large build's netlist,
-* the new alignment and pair-mode tests of the repaired sources
-  (``test_align_limits``, ``test_pair_beats``),
+* the newer alignment and pair-mode tests (``test_align_limits``,
+  ``test_pair_beats``, ``test_align_restart_edges``,
+  ``test_divider_edge_after_request``, ``test_divider_request_held``,
+  ``test_restart_arm_stale_gaps``, ``test_restart_arm_review_cases``),
 * more than one chip, so no alignment of several netlists to one SYSREF (with
   four copies Verilator ran out of memory at 15 GB, and the testbench's
   netlist build holds one chip),

@@ -34,8 +34,8 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement. The register block has about 1,200 ports for 5,000
-# cells and the alignment unit about 450 for 9,000, and at the usual
+# Floorplan and placement. The register block has about 1,500 ports for 10,000
+# cells and the alignment unit about 430 for 11,000, and at the usual
 # utilization the router cannot reach all their pins.
 ifeq ($(UNIT),regs)
 export CORE_UTILIZATION ?= 12
