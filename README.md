@@ -184,9 +184,9 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | ramp mode with odd taps through a flush, an ADC reset, an underflow, a lock, a relock and a RAMP_EN change | no sample lost, duplicated or reordered, no tap term without a real neighbour | pass, every sample checked | `make test` (`test_tap.test_tap_ramp_breaks`, `test_tap_ramp_relock`, `test_tap_ramp_switch`) |
 | four chips, 50 resets: lock time from the first SYSREF edge | 4 periods | 3.17 periods worst | `make test` (`test_latency.test_latency_four_chips`) |
 | four chips, 50 resets: index spread of one analog instant | 0 samples | 0 samples | `make test` (`test_latency.test_latency_four_chips`) |
-| line / branch coverage of rtl/core and rtl/lib | 90% | small 95.6% / 97.1%, large 97.5% / 98.5% (commit d6521cb) | `make coverage` |
-| test-plan cover points | all hit | small 120 of 120, large 141 of 141 (commit d6521cb) | `make coverage` |
-| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit d6521cb, with the two ingress rows followed to their moved lines and run again) | `make mutants-ci` |
+| line / branch coverage of rtl/core and rtl/lib | 90% | small 95.6% / 97.1%, large 97.5% / 98.5% (commit 076679f) | `make coverage` |
+| test-plan cover points | all hit | small 120 of 120, large 141 of 141 (commit 076679f) | `make coverage` |
+| mutants killed | 30 of 30 (at most two waived) | 35 of 35, none waived, each by the one test its row names (commit 076679f) | `make mutants-ci` |
 | framer hold-and-drop | proven | unbounded (k-induction), pass | `make formal` |
 | elastic buffer order, no loss or duplication | proven, a bounded proof with its depth | bounded: depth 32 with free resets of the minimum width, depth 52 without mid-run resets, pass. Unbounded induction did not converge (see the known issues) | `make formal` |
 | divider reset handshake and its progress bound, and six cycles of restart arm before every request | proven, a bounded proof with its depth | bounded: depth 56, pass | `make formal` |
@@ -203,7 +203,7 @@ per sub-ADC in ACQUIRE, unless the row says otherwise.
 | gate level, small build: `test_align.test_error_retry_relock` on the netlist, acknowledge timeout retried under the relock policy | pass | pass | `make gate` |
 | gate level, small build: `test_align.test_gap_and_period_error_after_lock` on the netlist, missing and late SYSREF edge after lock | pass | pass | `make gate` |
 | gate level, small build: `test_tap.test_tap_gain_step` on the netlist, eight manual sets with nonzero taps swapped at markers, every sample against the reference model | pass | pass, 1.52 us simulated in 118 s | `make gate` |
-| `.ci/run` wall time, 8 cores | about 30 minutes | 71 minutes on commit d6521cb, with two syntheses, a layout and helpers' simulations sharing the machine (load about 15 to 23): suite with coverage 56 min (1,137 pass, 0 fail, 40 known, 1 xpass, 47 skipped), formal 64 min beside it (the trim proof alone 1,718 s), mutants 356 s. The mutant step failed there on the two ingress rows whose lines had moved, which were then followed and killed. The 32 minutes of the previous release were measured with less load | `bash .ci/run` |
+| `.ci/run` wall time, 8 cores | about 30 minutes | 26 minutes on commit 076679f with the machine otherwise idle: suite with coverage 21 min (1,321 pass, 0 fail, 40 known, 0 xpass, 48 skipped), formal 23 min beside it, mutants 129 s | `bash .ci/run` |
 
 Cells and area by build and by unit, and the crossing constraints, are in
 `doc/synthesis.rst`. Layout per unit is in `doc/layout.rst`. Layout runs the
