@@ -118,6 +118,16 @@ async def check_locked(session, alignment, tries, what, limit_periods=None):
     return True
 
 
+def first_request_plan(session, alignment, config, t):
+    """Planned edges, the model's SEARCH result, and the due and rise cycles of the first request (result None when SEARCH cannot end)."""
+    edges = alignment.search_edges()
+    result = am.search(edges, config)
+    if not session.cases.check(result is not None, t, "a completed SEARCH", "too few edges planned", "testbench"):
+        return edges, None, None, None
+    due = am.request_due(result.last.resolved, config.period, session.chip.clock)
+    return edges, result, due, am.request_cycle(due, check_end=t + am.REQUEST_AFTER_COMMAND)
+
+
 def request_rise(chip, record):
     return chip.cycle_of(record.request_fs)
 
@@ -147,13 +157,10 @@ async def test_repeat_held_by_acknowledge(dut, units, lead):
     shift = session.random.randrange(2, 2 * lanes + 1)
     plan.train(first, 12, shift={off: shift * session.grid.sample_fs})
 
-    edges = alignment.search_edges()
-    result = am.search(edges, config)
-    if not cases.check(result is not None, t, "a completed SEARCH", "too few edges planned", "testbench"):
+    edges, result, due, first_request = first_request_plan(session, alignment, config, t)
+    if result is None:
         session.finish()
         return
-    due = am.request_due(result.last.resolved, config.period, chip.clock)
-    first_request = am.request_cycle(due, check_end=t + am.REQUEST_AFTER_COMMAND)
     moved = am.divider_edge(edges, first_request, chip.clock)
     usable = moved is not None and moved.rise_fs == plan.pulses[off - first][0] and not am.on_grid(moved.resolved, result.last.resolved, config.period)
     if not cases.check(usable, t, "the moved edge off the grid as the first divider edge", moved, "testbench", what):
@@ -359,13 +366,10 @@ async def test_first_request_on_time(dut, units, mode):
     t = alignment.command_cycle
     plan.train(session.first_number(plan), 12)
 
-    edges = alignment.search_edges()
-    result = am.search(edges, config)
-    if not cases.check(result is not None, t, "a completed SEARCH", "too few edges planned", "testbench"):
+    edges, result, due, expected = first_request_plan(session, alignment, config, t)
+    if result is None:
         session.finish()
         return
-    due = am.request_due(result.last.resolved, config.period, chip.clock)
-    expected = am.request_cycle(due, check_end=t + am.REQUEST_AFTER_COMMAND)
     divider = am.divider_edge(edges, expected, chip.clock)
     locked = await check_locked(session, alignment, 1, what)
     resets = alignment.responder.resets
